@@ -1,0 +1,180 @@
+==================================
+Menominee-GNSS Design Review
+==================================
+
+1 Method
+========
+
+The microarchitecture plan was reviewed before design work by working
+concrete cases through it: operations that meet on the same state, full
+queues, errors and resets in mid-operation, and the budgets recomputed.
+A second reading of the plan against the requirements added six cases
+(R1 to R6). Each finding below was shown by a failing case, and the plan
+and the specification were changed to remove it.
+
+2 Findings
+==========
+
+The table gives each finding with its failing case, its severity, the fix
+and the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - After reset no channel is enabled. A commit is merged only at a
+       context fetch, and disabled channels are never fetched, so the first
+       commit stays pending and every later shadow write is refused.
+     - high
+     - A FULL commit to a disabled channel is written through the context
+       RAM in an idle cycle, and the channel joins at the next block.
+     - not yet covered
+   * - DR2
+     - The latch falls at position 32 of a block and a channel's epoch at
+       position 40. The epoch is counted before the record is built, so
+       the code measurement is 1 ms wrong. A carrier wrap after the latch
+       gives a one-cycle error in the same way.
+     - high
+     - The latch-block report gives wraps and epoch after the latch sample
+       apart, and the time unit builds the record between the two parts.
+     - not yet covered
+   * - DR3
+     - A channel at +1500 Hz sleeps 310 ms. Its 465 carrier cycles and 310
+       code epochs are never reported, so transmit time, accumulated
+       carrier and bit phase are wrong after wake.
+     - high
+     - Wake propagation sends the whole cycles and epochs as one wide
+       report and advances the bit phase and count. Not yet built.
+     - not yet covered
+   * - DR4
+     - A measurement epoch or PPS falls inside sleep. Its block is never
+       processed, so the time unit waits for it forever.
+     - high
+     - After wake the next epoch and PPS move past the resume block, and
+       the skipped ones are counted in an EVENT record. Not yet built.
+     - not yet covered
+   * - DR5
+     - 24 dumps leave the engines within one block while the loop takes 60
+       to 200 cycles per dump, and the loop waits on a stalled ring, so
+       dumps are lost and updates are late.
+     - high
+     - One dump slot per channel with a queue in epoch order. The loop
+       never waits on a ring, and the host drops and counts what a ring
+       cannot take.
+     - not yet covered
+   * - DR6
+     - The core reset is pulsed while the core clock is stopped. Nothing
+       requests the clock, so the reset never ends and the first APB
+       access hangs.
+     - high
+     - The AON logic requests the clock at once on a core reset. In this
+       version the clock request never falls.
+     - not yet covered (needs sleep)
+   * - DR7
+     - An update computed late in a block is merged one block later, while
+       the model applies it at block k + D, so the loop cannot match the
+       model.
+     - medium
+     - Each loop update carries its target block and is merged only at the
+       fetch for that block.
+     - not yet covered
+   * - DR8
+     - A strong signal on a fine-bin border fills four list entries with
+       one peak, so the ratio of largest to third largest is 1 and the job
+       fails.
+     - medium
+     - The list holds peaks. A cell within two half chips and one bin of a
+       listed peak replaces it if larger and is dropped otherwise.
+     - not yet covered
+   * - DR9
+     - A checkpoint spacing in samples makes a checkpoint and a segment end
+       meet in the drain in one cycle, and one energy is lost.
+     - medium
+     - Checkpoints fall on segment ends and are counted in segments.
+     - not yet covered
+   * - DR10
+     - One C/N0 point of the detection target is about 600 million cycles
+       at the top level, far beyond the CI budget.
+     - high
+     - Statistical targets are measured on the acquisition units with the
+       snapshot loaded by backdoor, and tracking accuracy on the engines
+       fed with the model's streams.
+     - not yet covered
+   * - DR11
+     - Stepping the Gold generators one chip at a time after wake takes up
+       to 1022 steps per channel, nearly ten blocks for twelve channels.
+     - high
+     - The generators jump by stored powers of the LFSR matrices, at most
+       ten steps per register.
+     - not yet covered
+   * - DR12
+     - A cold search with a serial 20 ms capture takes 25,630,656 cycles,
+       over the 24,000,000 target.
+     - medium
+     - Replay of a pass starts as soon as its samples are written, so only
+       the first 1 ms of capture precedes the search.
+     - not yet covered
+   * - DR13
+     - With channel c fixed to engine c mod 2, eight satellites on even
+       channels load engine 0 alone, whose enable reaches 43 percent.
+     - medium
+     - The scheduler deals the enabled channels alternately to the engines
+       at each block.
+     - not yet covered
+   * - R1
+     - The ACQ domain is powered up with no reset. Pass tags, valid bits
+       and segment flags hold random values, so the first search after
+       power-up can report a false peak.
+     - high
+     - ``mnm_pwr`` drives an ACQ reset that is asserted while the domain
+       is off and released after the acknowledge, with the clock running,
+       before isolation opens.
+     - not yet covered
+   * - R2
+     - A fresh-capture job from the loop sits in the queue ahead of host
+       jobs for the current snapshot. Its capture waits for them and they
+       wait behind it, so the queue hangs, or the capture overwrites the
+       snapshot they search.
+     - high
+     - Each job is tagged at push with the snapshot it searches. Jobs of
+       the current snapshot overtake a job waiting for a capture, and each
+       result gives its snapshot number.
+     - not yet covered
+   * - R3
+     - Sleep entry stops the core clock while an AXI response is
+       outstanding or a W beat is valid, so the ring hangs after wake or a
+       beat is written twice. A capture is cut across the sleep.
+     - high
+     - Sleep entry blocks new records, drains the FIFOs, waits for every
+       response and ends any search and capture first. Not yet built.
+     - not yet covered (needs sleep)
+   * - R4
+     - A FULL commit merged just before a code epoch makes a short dump,
+       and the channel's next dump comes one block later and overwrites
+       the unread slot, so one dump is lost and another is processed twice.
+     - high
+     - The first epoch after a FULL commit restarts the accumulators
+       without a dump, so every dump covers a whole code period.
+     - not yet covered
+   * - R5
+     - Calibration by slots over 2^11 ticks extrapolated across 900 ms of
+       sleep gives up to 14 slots of error, close to a chip, beyond the
+       DLL pull-in range.
+     - medium
+     - Calibration counts core cycles, five times finer, over 2^CAL_AVG
+       windows. The code error after wake is to be checked against the
+       true sky once sleep is built.
+     - not yet covered
+   * - R6
+     - In host-loop mode every carrier update is a commit that restarts the
+       accumulators, so each dump is cut short by the firmware latency.
+     - medium
+     - A RATE commit sets only the NCO rates and keeps phases,
+       accumulators and generation.
+     - not yet covered

@@ -1,0 +1,1016 @@
+==========================================
+Menominee-GNSS Interface Specification
+==========================================
+
+.. contents::
+   :depth: 2
+
+1 Design
+========
+
+Menominee-GNSS is a GPS L1 C/A and SBAS baseband subsystem. Front-end
+samples arrive at 16.368 Msps and are decimated to a 4.092 Msps tracking
+stream and a 2.046 Msps snapshot stream. A 20 ms snapshot is searched by a
+256-lane time-domain correlator. Up to 24 channels are tracked by two
+time-shared engines. Dumps, discriminators, measurements and acquisition
+results are written as 32-byte records into rings in system memory by an
+AXI4 write master, and software programs the block over APB.
+
+This document specifies what is seen at the ports and registers. Every
+number that a test needs is given here once. Features marked *not yet
+built* are specified so that the rest of the design can rely on them, and
+their registers are not mapped in this version.
+
+1.1 Units
+---------
+
+The top level ``mnm_top`` contains the units listed below.
+
+=============== ============================================================
+Unit            Function
+=============== ============================================================
+``mnm_fe``      sample crossing, fs/4 mix, blanking, AGC, decimation
+``mnm_tbase``   receiver time, measurement epochs, PPS, timemark
+``mnm_pwr``     clock-gate enables, power handshakes, 32.768 kHz counter
+``mnm_snap``    snapshot capture and replay
+``mnm_acqcorr`` 256-lane acquisition correlator (ACQ power domain)
+``mnm_acqctl``  job queue, pass sequencing, peak list, results
+``mnm_codegen`` code NCO, Gold generator and replicas, one per engine
+``mnm_trkeng``  two tracking engines, context RAM, scheduler, commits
+``mnm_loop``    dump store and discriminator datapath
+``mnm_host``    APB registers, record FIFOs, AXI4 write master, interrupts
+=============== ============================================================
+
+1.2 Units of measure
+--------------------
+
+The following units are used throughout.
+
+============================ ==============================================
+Quantity                     Unit
+============================ ==============================================
+receiver time                sample slot at 16.368 MHz (48 bits)
+tracking sample *n*          slots 4n to 4n+3 (4.092 Msps)
+tracking block *b*           tracking samples 64b to 64b+63 (256 slots)
+snapshot sample *m*          slots 8m to 8m+7 of the capture (2.046 Msps)
+carrier phase and frequency  cycles x 2^32, per tracking sample
+code phase                   chip index 0 to 1022 plus 32-bit fraction
+code rate                    chips x 2^32 per tracking sample
+acquisition Doppler          cycles x 2^32 per snapshot sample
+acquisition code phase       half chips 0 to 2045
+============================ ==============================================
+
+2 Clocks and Resets
+===================
+
+The block has three clocks. ``core_clk`` is exactly five times ``fe_clk``
+because both come from one TCXO, but their phase relation is unknown.
+
+============ ============= ===================================================
+Clock        Frequency     Logic
+============ ============= ===================================================
+``core_clk`` 81.84 MHz     every unit, APB slave, AXI master
+``fe_clk``   16.368 MHz    input register and write side of the sample FIFO
+``aon_clk``  32.768 kHz    tick counter, clock request (always-on domain)
+============ ============= ===================================================
+
+Each reset input is active low, asserted asynchronously and released
+synchronously by the reset synchronizer of its domain (two clock edges).
+While ``scan_en`` is high the synchronizers pass the reset input straight
+through. The effect of each reset asserted alone is given below.
+
+============== ===============================================================
+Reset          Effect
+============== ===============================================================
+``fe_rst_n``   Both sides of the sample FIFO are flushed. The core sees gap
+               samples and refills before popping again (Section 4.1).
+               Receiver time, tracking and every register keep running.
+``core_rst_n`` Every core register returns to its reset value, receiver time
+               restarts at 0, every channel is disabled, the job queue and
+               the rings are emptied. The FIFO write side is held in reset
+               by a synchronized copy of the core reset. ``pready``,
+               ``awvalid`` and ``wvalid`` are low while it is asserted.
+``aon_rst_n``  The tick counter restarts at 0 and ``core_clk_req`` is
+               asserted. Core logic sees the tick count jump, and a running
+               calibration window is discarded (Section 9.3).
+============== ===============================================================
+
+No port accepts a transfer while the logic behind it is in reset. The
+first APB access may start in the first ``core_clk`` cycle after the
+synchronized core reset is released.
+
+The ACQ power domain has its own reset, driven by ``mnm_pwr``
+(Section 9.2), which is asserted whenever the domain is off and is
+released only after power is acknowledged, with its clock running, and
+before the isolation clamps open.
+
+3 Ports
+=======
+
+The ports of ``mnm_top`` are listed below. Inputs marked *async* are
+synchronized inside the block.
+
+============================ === ======= ========== ==========================
+Port                         Dir Width   Clock      Function
+============================ === ======= ========== ==========================
+``core_clk``                 in  1                  core clock
+``core_rst_n``               in  1       async      core reset
+``fe_clk``                   in  1                  front-end sample clock
+``fe_rst_n``                 in  1       async      front-end reset
+``aon_clk``                  in  1                  32.768 kHz clock
+``aon_rst_n``                in  1       async      always-on reset
+``fe_i_sign``                in  1       fe_clk     I sign, 1 is negative
+``fe_i_mag``                 in  1       fe_clk     I magnitude, 1 is 3
+``fe_q_sign``                in  1       fe_clk     Q sign
+``fe_q_mag``                 in  1       fe_clk     Q magnitude
+``fe_valid``                 in  1       fe_clk     sample present
+``fe_enable``                out 1       core_clk   front-end enable (FE_EN)
+``psel``                     in  1       core_clk   APB select
+``penable``                  in  1       core_clk   APB enable
+``pwrite``                   in  1       core_clk   APB write
+``paddr``                    in  12      core_clk   APB byte address
+``pwdata``                   in  32      core_clk   APB write data
+``prdata``                   out 32      core_clk   APB read data
+``pready``                   out 1       core_clk   APB ready
+``pslverr``                  out 1       core_clk   APB error
+``awid``                     out 4       core_clk   AXI write address ID, 0
+``awaddr``                   out 32      core_clk   AXI write address
+``awlen``                    out 8       core_clk   burst length, 7
+``awsize``                   out 3       core_clk   beat size, 2 (4 bytes)
+``awburst``                  out 2       core_clk   burst type, 1 (INCR)
+``awlock``                   out 1       core_clk   0
+``awcache``                  out 4       core_clk   4'b0011
+``awprot``                   out 3       core_clk   3'b000
+``awvalid``                  out 1       core_clk   AXI address valid
+``awready``                  in  1       core_clk   AXI address ready
+``wdata``                    out 32      core_clk   AXI write data
+``wstrb``                    out 4       core_clk   4'b1111
+``wlast``                    out 1       core_clk   last beat
+``wvalid``                   out 1       core_clk   AXI data valid
+``wready``                   in  1       core_clk   AXI data ready
+``bid``                      in  4       core_clk   response ID
+``bresp``                    in  2       core_clk   response
+``bvalid``                   in  1       core_clk   response valid
+``bready``                   out 1       core_clk   response ready
+``irq``                      out 1       core_clk   level interrupt
+``pps``                      out 1       core_clk   pulse per second
+``timemark``                 in  1       async      timemark input
+``acq_pwr_req``              out 1       core_clk   ACQ power request
+``acq_pwr_ack``              in  1       async      ACQ power acknowledge
+``acq_iso_en``               out 1       core_clk   ACQ isolation, 1 clamps
+``snap_pwr_req``             out 1       core_clk   SNAP power request
+``snap_pwr_ack``             in  1       async      SNAP power acknowledge
+``snap_iso_en``              out 1       core_clk   SNAP isolation, 1 clamps
+``core_clk_req``             out 1       aon_clk    core clock request
+``core_clk_ack``             in  1       async      core clock running
+``aon_wake_req``             in  1       aon_clk    wake request from the SoC
+``scan_en``                  in  1                  scan enable, 0 in use
+``cg_test_en``               in  1                  clock gates forced on
+============================ === ======= ========== ==========================
+
+The power handshakes are four-phase: a request rises, the acknowledge
+rises, the request falls, the acknowledge falls. A request never changes
+while it differs from its acknowledge. ``core_clk_req`` stays high in this
+version because sleep is not yet built (Section 9.4). ``aon_wake_req`` is
+synchronized and readable, and has no other effect in this version.
+
+4 Sample Path
+=============
+
+4.1 Crossing and slots
+----------------------
+
+On every ``fe_clk`` edge the input register captures the five input bits
+and writes them as one entry into an eight-entry asynchronous FIFO. The
+core side creates one *slot* every five ``core_clk`` cycles, and receiver
+time advances by one at every slot (Section 5.1). At each slot the core
+side pops one entry, unless it is refilling.
+
+After a reset of either side, and after the FIFO has been found empty at a
+slot, the core side refills. While refilling it pops nothing and every slot
+is a gap. Refilling ends once four entries are present, and popping starts
+at the next slot. The receiver time of the first slot that pops after a
+refill is held in FE_START. An entry whose valid bit is low, a slot at
+which the FIFO is empty and a refill slot all give a *gap sample* whose I
+and Q values are 0, and each gap slot is counted in FE_GAPS. A write into a
+full FIFO is dropped and counted in FE_OVERFLOWS.
+
+After a refill, input entry *k* (counted from the first entry written after
+the FIFO became empty) is the sample of slot FE_START + k, for as long as
+no further refill happens. The front-end model uses this relation.
+
+4.2 Sample values
+-----------------
+
+An input sample has I and Q values of plus or minus 1 (magnitude bit 0) or
+plus or minus 3 (magnitude bit 1). The sign bit 1 is negative. In 1-bit
+mode (FE_CTRL.MODE_2BIT = 0) both magnitude bits are taken as 0, so values
+are plus or minus 1.
+
+4.3 Mix by fs/4
+---------------
+
+With FE_CTRL.MIX = 1 the sample of slot *s* is multiplied by j^s, and with
+MIX = 2 by (-j)^s, where *s* is the receiver time of the slot. MIX = 1
+moves a signal at -4.092 MHz to 0 Hz. For MIX = 1 the result (I', Q') for
+s mod 4 = 0, 1, 2, 3 is (I, Q), (-Q, I), (-I, -Q), (Q, -I). For MIX = 2 it
+is (I, Q), (Q, -I), (-I, -Q), (-Q, I). MIX = 0 and 3 leave the sample
+unchanged. Gap samples stay 0.
+
+4.4 Pulse blanking
+------------------
+
+Blanking acts only when FE_CTRL.BLANK_EN = 1 and MODE_2BIT = 1. A slot is
+*high* if it is not a gap and its I or Q magnitude bit is set (after the
+mix, which keeps magnitudes). Let c(s) be the number of high slots among
+slots s - W + 1 to s, where W = BLANK_CFG.WINDOW_M1 + 1 (1 to 32). Slots
+before blanking was last enabled count as not high. The slot *triggers* if
+BLANK_CFG.THRESHOLD is not 0 and c(s) is at least THRESHOLD. A triggering
+slot is blanked, and so are the HOLD slots that follow it, where
+BLANK_CFG.HOLD is 0 to 65535. A trigger during a hold restarts the hold. A
+blanked slot has I and Q values of 0 and is counted in FE_BLANKED. Gap
+slots are never counted as blanked.
+
+4.5 AGC statistics
+------------------
+
+While AGC_WINDOW is not 0, the sample path counts, over windows of
+AGC_WINDOW slots, four events on the mixed and blanked samples: I value
++3 or -3, I value greater than 0, Q value +3 or -3, Q value greater than 0.
+A window starts at the first slot after AGC_WINDOW is written and
+restarts at the slot after each window ends. At the end of a window the
+four counts are copied into AGC_I_MAG, AGC_I_POS, AGC_Q_MAG and AGC_Q_POS
+and the AGC interrupt cause is set.
+
+4.6 Decimation
+--------------
+
+Tracking sample *n* is formed from slots 4n to 4n+3 and snapshot sample *m*
+from slots 8m to 8m+7, so the decimator phase follows receiver time. The I
+values (after mix and blanking) of the slots are summed, and likewise Q.
+Each sum is requantized to 2-bit sign and magnitude as follows:
+
+* sign is 1 if the sum is negative, 0 if it is positive, and equal to the
+  lowest bit of the sample index (*n* or *m*) if the sum is 0, so that
+  gaps and zero sums carry no DC;
+* magnitude is 1 if the absolute value of the sum is at least the
+  threshold (FE_CTRL.DEC4_THR for tracking, DEC8_THR for snapshot).
+
+Sample *n* is delivered to the tracking engines within 8 core cycles after
+the slot 4n+3 strobe, and sample *m* to the snapshot within 8 cycles after
+the slot 8m+7 strobe.
+
+5 Receiver Time and Measurements
+================================
+
+5.1 Receiver time
+-----------------
+
+Receiver time is a 48-bit count of slots. It is 0 after a core reset and
+advances by one every five ``core_clk`` cycles. The *slot strobe* of slot
+*t* is the core cycle in which receiver time becomes *t*. Reading
+RXTIME_LO returns bits 31:0 and copies bits 47:32 of the same value into
+RXTIME_HI, so a read of RXTIME_LO followed by RXTIME_HI is atomic.
+
+5.2 Measurement epochs
+----------------------
+
+With MEAS_CTRL.MEAS_EN = 1, a measurement epoch occurs at every slot *t*
+that is a multiple of PERIOD_MS x 16368 and lies at least 512 slots after
+the write that set MEAS_EN. Its *latch sample* is tracking sample L = t / 4, in block
+L / 64 at position L mod 64.
+
+Each engine captures, for every channel it processes in the latch block,
+the carrier phase, carrier frequency, chip index and code fraction of the
+latch sample (the values used for sample L, Section 6.2). The block report
+of the latch block gives the carrier wraps and the code epoch of samples up
+to and including L apart from those after L (Section 6.6). ``mnm_tbase``
+holds, per channel, the carrier cycle count and the code epoch count. It
+adds the part up to L, forms the measurement record, and then adds the
+rest, so a record never pairs a phase with a count from the other side of
+the latch.
+
+Once every channel scheduled in the latch block has reported it, one
+MEAS_HDR record and then one MEAS record per scheduled channel, in
+ascending channel order, are written to the measurement ring. Records of
+epoch *e* are all written before any record of epoch *e* + 1. The counts of
+a channel are set to 0 when a full commit takes effect (Section 6.5).
+
+For channel *c* at latch sample L the record gives:
+
+* code epochs N_code, the number of samples n at or before L, since the
+  last full commit, with an epoch (Section 6.3), and the chip index and
+  code fraction of sample L, so the code phase is
+  N_code x 1023 + chip + fraction / 2^32 chips;
+* carrier cycles W, the sum of the wraps of samples at or before L since
+  the last full commit, and the carrier phase of sample L, so the
+  accumulated carrier is W + phase / 2^32 cycles.
+
+5.3 PPS
+-------
+
+With PPS_CTRL.EN = 1, ``pps`` rises PPS_CTRL.OFFSET core cycles (0 to 4)
+after the slot strobe of slot PPS_TIME and stays high for PPS_CTRL.WIDTH
+slots (0 is taken as 1). With PPS_PERIOD not 0 it repeats at PPS_TIME +
+k x PPS_PERIOD. A pulse whose slot has passed before it becomes due, for
+example because EN was set late, is skipped, and the next one is due one
+period later.
+
+5.4 Timemark
+------------
+
+A rising edge on ``timemark`` is synchronized by two ``core_clk`` flops and
+detected in the next cycle. The receiver time of that cycle and its phase
+(core cycles since the slot strobe, 0 to 4) are stored in TMARK_LO and
+TMARK_HI, TMARK_HI.VALID is set, the timemark interrupt cause is set, and
+an EVENT record (code TIMEMARK) is written to the measurement ring. The
+stored value lies two to three core cycles after the edge at the pin. The
+input must stay high and then low for at least four core cycles each.
+
+6 Tracking
+==========
+
+6.1 Schedule
+------------
+
+Tracking samples are grouped into blocks of 64. While block *b* + 1 is
+being filled, the engines process block *b*. At each block boundary the
+enabled channels are dealt alternately to the two engines in ascending
+channel order (the first to engine 0, the second to engine 1, and so on).
+Each engine processes its channels one after the other, one sample per
+cycle. A channel is processed against the whole block, so the results
+below do not depend on which engine or slot it gets.
+
+6.2 Channel state and wipeoff
+-----------------------------
+
+Each channel holds a carrier phase P and frequency F (32 bits, F signed),
+a code chip index C (0 to 1022), a code fraction R and a code rate V (32
+bits, unsigned), the Gold generator state for chip C + 2, a chip history,
+a generation number, ten accumulators of 18 bits and its mode. For each
+tracking sample *n* in order the engine does the following.
+
+1. Wipeoff. With p = P[31:28], the sample values I and Q (plus or minus 1
+   or 3) give I' = I x COS[p] + Q x SIN[p] and Q' = Q x COS[p] - I x SIN[p]
+   with the tables below.
+2. Replicas. For each replica *r* the chip is that of index
+   floor(C + R / 2^32 + o_r / 256) modulo 1023, where the offsets o_r are
+   +D_VE, +D_E, 0, -D_E and -D_VE for very early, early, prompt, late and
+   very late (CH_SPACING). Only the top eight bits of R take part, so the
+   index is C + floor((R[31:24] + o_r) / 256).
+3. Epoch. If sample *n* has an epoch (Section 6.3), each accumulator is
+   copied into a dump and then set to the contribution of sample *n* alone.
+   Otherwise the contribution is added. The contribution to the I and Q
+   accumulators of replica *r* is I' x c_r and Q' x c_r, where c_r is
+   +1 for a chip bit 0 and -1 for a chip bit 1. Accumulators wrap in two's
+   complement.
+4. Update. P = P + F and R = R + V, modulo 2^32. A carry out of R advances
+   C by one, from 1022 to 0.
+
+The wipeoff tables, indexed by p from 0 to 15, are
+round(4 cos((p + 1/2) pi / 8)) and round(4 sin((p + 1/2) pi / 8)):
+
+===== == == == == == == == == == == == == == == == ==
+p     0  1  2  3  4  5  6  7  8  9  10 11 12 13 14 15
+===== == == == == == == == == == == == == == == == ==
+COS   4  3  2  1  -1 -2 -3 -4 -4 -3 -2 -1 1  2  3  4
+SIN   1  2  3  4  4  3  2  1  -1 -2 -3 -4 -4 -3 -2 -1
+===== == == == == == == == == == == == == == == == ==
+
+The same tables are used by the acquisition correlator.
+
+6.3 Gold codes, epochs and wraps
+--------------------------------
+
+The C/A generator has registers g1 and g2 of stages 1 to 10, stage 10
+being the output. The chip bit is g1[10] xor g2[10]. Each step shifts both
+registers towards stage 10 with new g1[1] = g1[3] xor g1[10] and new
+g2[1] = g2[2] xor g2[3] xor g2[6] xor g2[8] xor g2[9] xor g2[10]. Chip 0 of
+a code is the output with g1 all ones and g2[s] = G2_INIT[10 - s], so
+G2_INIT bit 0 holds stage 10. G2_INIT is supplied by software for GPS and
+SBAS PRNs alike, and 0 is not a valid value.
+
+Sample *n* has an *epoch* if the update from sample n-1 to sample *n*
+carried C from 1022 to 0. It has a carrier *wrap* of +1 if F is not
+negative and that update made P[31:0] smaller as an unsigned number, of -1
+if F is negative and the update made P larger, and of 0 otherwise. The
+first sample after a full commit has neither.
+
+6.4 Dumps
+---------
+
+The ten accumulators copied at an epoch form a *dump*, which carries the
+channel, its generation and the block and position of the epoch sample.
+It covers the samples from the previous epoch sample up to the sample
+before the epoch. After a full commit the first epoch restarts the
+accumulators and gives no dump, so every dump covers one whole code period
+and a channel's dumps come at least 63 blocks apart. Every dump goes to
+``mnm_loop``, which writes a DUMP record and then a DISC record for it to
+the measurement ring when the channel is in host-loop mode. Dumps of a
+channel are delivered in epoch order and exactly once.
+
+6.5 Commits
+-----------
+
+Software programs one channel at a time through the shadow registers
+(CH_PRN to CH_MODE) and CH_COMMIT, which names the channel and the kind of
+commit. The three kinds are given below.
+
+============ ================================================================
+Kind         Effect when it takes effect at the start of block *b*
+============ ================================================================
+FULL (0)     Sets every channel field from the shadow registers, enables the
+             channel, clears the accumulators and the first-epoch state,
+             increments the generation modulo 256, and sets the channel's
+             measurement counts to 0. Sample 64b is processed with the
+             shadow values, without an epoch or a wrap.
+RATE (1)     Sets F and V only. Phases, accumulators, Gold state and
+             generation continue, so no dump is cut short.
+DISABLE (2)  Removes the channel from the schedule. A dump already made is
+             still delivered.
+============ ================================================================
+
+A commit is *pending* from the CH_COMMIT write until it takes effect. For
+an enabled channel it takes effect at the next block whose context fetch
+for that channel starts after the write, which is the next or the second
+next block. For a disabled channel a FULL commit takes effect at the next
+block boundary, a DISABLE commit completes at once, and a RATE commit is
+refused. CH_COMMIT_BLOCK gives the low 32 bits of the block at which the
+last commit took effect. A pending commit completes within 2 x 1280 core
+cycles.
+
+6.6 Block reports
+-----------------
+
+For every channel and block it processes, an engine reports to
+``mnm_tbase`` the sum of the wraps of the 64 samples, whether one of them
+had an epoch, and whether a full commit took effect at the block. In the
+latch block the report also gives the wraps and epoch of the samples after
+the latch sample separately, and the values captured at the latch sample.
+
+7 Discriminators
+================
+
+For each dump, ``mnm_loop`` computes three discriminators with the
+fixed-point operations below, and writes them in a DISC record when the
+channel is in host-loop mode. Values are integers and >>> is an arithmetic
+right shift.
+
+7.1 CORDIC
+----------
+
+The vectoring CORDIC takes a pair (x, y) of signed integers of at most 20
+bits and a start angle z. Angles are in units of 2^-16 cycle (16 bits,
+wrapping). The steps are:
+
+1. If x < 0, then x = -x and y = -y and z = z + 0x8000.
+2. x and y are extended to 24 bits and shifted left by 2.
+3. For i = 0 to 13: if y >= 0, then x, y, z become x + (y >>> i),
+   y - (x >>> i), z + A[i]; otherwise x - (y >>> i), y + (x >>> i),
+   z - A[i], using the values of x and y from before the step.
+4. The angle is z. The magnitude is x >>> 2, which includes the CORDIC gain
+   of about 1.6468.
+
+A[i] = round(2^16 x atan(2^-i) / (2 pi)): 8192, 4836, 2555, 1297, 651, 326,
+163, 81, 41, 20, 10, 5, 3, 1.
+
+7.2 Discriminators
+------------------
+
+The discriminators use the prompt, early and late sums of the dump.
+
+PLL
+  The two-quadrant arctangent of (P_I, P_Q): the CORDIC of
+  (P_I, P_Q) with z = 0, where step 1 is applied without adding 0x8000.
+  The result lies within plus and minus 0x4000 and is in units of 2^-16
+  cycle.
+
+FLL
+  With the previous dump's prompt (I1, Q1) of the same channel and
+  generation, cross = I1 x P_Q - Q1 x P_I and dot = I1 x P_I + Q1 x P_Q.
+  Both are shifted right arithmetically by s, the smallest shift that
+  brings both into the range -2^19 to 2^19 - 1. The FLL value is the
+  two-quadrant CORDIC angle of (dot, cross) as for the PLL, in units of
+  2^-16 cycle per code period. Without a previous dump of the same
+  generation it is 0 and the record flag FLL_VALID is 0.
+
+DLL
+  |E| and |L| are the CORDIC magnitudes of (E_I, E_Q) and (L_I, L_Q).
+  The value is ((|E| - |L|) x 2^15) / (|E| + |L|), with the quotient of
+  the magnitudes truncated toward 0 and the sign applied afterwards, or 0
+  when |E| + |L| is 0. It is in units of 2^-15.
+
+The prompt magnitude |P|, the CORDIC magnitude of (P_I, P_Q), is also
+reported.
+
+8 Acquisition
+=============
+
+8.1 Snapshot
+------------
+
+A snapshot holds snapshot samples 0 to 40919 of one capture. Sample 0 is
+the first snapshot sample whose first slot is at or after the capture
+time, or, for a capture *now*, the first one that starts after the
+capture begins. Its slot is reported as the snapshot time, with an 8-bit
+snapshot number that increments at every capture, in SNAP_T0 and in an
+EVENT record (code CAPTURE) written when the capture starts. Sample *m* is
+stored as a 4-bit field (bit 0 I sign, bit 1 I magnitude, bit 2 Q sign,
+bit 3 Q magnitude) in bits 4(m mod 8) + 3 to 4(m mod 8) of word m / 8,
+which is word (m / 8) mod 1024 of bank (m / 8) / 1024.
+
+Replay reads samples from the snapshot at one per cycle. A pass may start
+before the capture has written its samples and then waits for them. The
+snapshot is *valid* once its capture has started and until its SNAP power
+is released. Power is released when no queued or running job uses the
+snapshot and SNAP_CTRL.RETAIN is 0.
+
+8.2 Jobs
+--------
+
+A job is written into the JOB registers and pushed by a write to JOB_PUSH.
+The queue holds eight jobs. A job names the snapshot it searches when it
+is pushed: a job with FRESH = 0 uses the newest snapshot (captured,
+capturing or requested), and a job with FRESH = 1 requests a new capture
+and uses it. A host capture (SNAP_CTRL.CAPTURE) also requests a new
+snapshot.
+
+Jobs run in push order, except that a job waiting for a fresh capture is
+overtaken by every queued job that uses the current snapshot. A capture
+starts only when no running or queued job uses the current snapshot, so a
+job never searches samples other than those of the snapshot it names.
+
+A job is rejected without a search if its segment length is below 256 or
+above 20460, its segment count or bin count is 0, the product of segment
+length and count is above 40920, its G2_INIT is 0, its mode is not 0
+(modes 1 and 2 are not yet built), or the snapshot it names is no longer
+valid. Every job ends in exactly one ACQ record, in the order in which jobs
+end.
+
+8.3 Search order and passes
+---------------------------
+
+An exhaustive job searches bins i = 0 to B - 1, where B is JOB_BINS, with
+Doppler word D_i = JOB_DOPPLER + (i - floor(B / 2)) x JOB_STEP (modulo
+2^32). For each bin it runs eight *passes*, code blocks k = 0 to 7, and pass
+(i, k) tests code phases tau = 256k + j for lanes j = 0 to 255. Phases 2046
+and 2047 of block 7 are masked and produce no cell. A pass replays
+snapshot samples 0 to S x N - 1, where S is the segment length and N the
+segment count. Passes follow one another with no idle cycle, across
+blocks, bins and jobs.
+
+8.4 Correlation
+---------------
+
+For pass (i, k) and snapshot sample *m*, the wiped sample is formed as in
+Section 6.2, step 1, with p = theta_m[31:28] and theta_m = m x D_i modulo
+2^32. The code value of lane phase tau at sample *m* is c_r (Section 6.2)
+of chip floor((m + tau) / 2) modulo 1023 of the job's code. For segment
+s = 0 to N - 1, the coherent sums are
+
+  I_s(tau) = sum over m from sS to sS + S - 1 of I'_m x code(m, tau)
+
+and Q_s(tau) likewise, in 22-bit lanes that cannot overflow. The segment
+energy is e_s = min((I_s^2 + Q_s^2) >>> JOB_CONTROL.ENERGY_SHIFT,
+2^32 - 1). The noncoherent energy after segment *s* is
+E_s = min(E_(s-1) + e_s, 2^32 - 1), with E_0 = e_0. The cell energy of the
+pass is E_(N-1).
+
+A *checkpoint* falls after segment *s* if JOB_CONTROL.CHECKPOINT is not 0
+and (s + 1) is a multiple of it, and always after the last segment. At each
+checkpoint the running energies of the pass are streamed to ``mnm_acqctl``.
+An exhaustive job uses only the last.
+
+8.5 Peak list
+-------------
+
+The peak list of a job holds up to five peaks (code phase, bin, energy),
+ranked by energy. Cells enter it in search order: bins, then code blocks,
+then lanes. A cell is a *neighbour* of a peak when their code phases are
+at most 2 apart modulo 2046 and their bins at most 1 apart. For each cell:
+
+1. If it is a neighbour of one or more listed peaks, the highest-ranked of
+   them is taken. If the cell's energy is greater, that peak takes the
+   cell's phase, bin and energy and moves up past every peak of smaller
+   energy. Otherwise the cell is dropped.
+2. Otherwise, if the list has fewer than five peaks or the cell's energy
+   is greater than that of the fifth, the cell is inserted below every
+   peak of greater or equal energy, and a sixth peak falls out.
+
+So ties keep the earlier cell ranked higher.
+
+8.6 Decision and result
+-----------------------
+
+After the last pass, with peak energies E1 to E5 (0 for an empty entry),
+the job is *detected* if E1 x 256 >= JOB_THRESHOLD.COARSE x E5, and *not
+detected* otherwise. The ACQ record gives the status, the phase and bin of
+the first peak, the five energies, the snapshot number, the step (0 for an
+exhaustive job), the number of segments searched, and the core cycles from
+the job's start to its result. An abort (ACQ_ABORT) ends the running job,
+with the status aborted, at once. Its in-flight lanes are flushed by pass
+tag, and the next job starts in the following cycle. With FLUSH, every
+queued job also ends aborted, in queue order.
+
+8.7 Budget
+----------
+
+An exhaustive cold search of 32 PRNs, 41 bins and one segment of 2046
+samples, started with a host capture *now* and jobs with FRESH = 0 pushed
+as the queue allows, must take at most 24,000,000 core cycles from the
+SNAP_CTRL write to the last ACQ record written to memory.
+
+9 Power
+=======
+
+9.1 Clock gating
+----------------
+
+Each tracking engine, the acquisition array and the loop datapath has a
+clock gate. With PWR_CTRL.GATE_EN = 1 each gate is enabled only while its
+unit has work: an engine from one cycle before its first channel of a
+block until the write-back of its last, the array while the ACQ domain is
+on, and the loop datapath while a dump is being processed. ``cg_test_en``
+forces every gate on. CYCLE_COUNT, ENG0_ON and ENG1_ON count core cycles
+and the cycles in which each engine gate is enabled, so the enable
+fraction is ENGx_ON / CYCLE_COUNT.
+
+9.2 Power domains
+-----------------
+
+The ACQ domain (lanes and noncoherent memory) is requested when a job is
+queued or PWR_CTRL.ACQ_KEEP is 1, and released when the queue is empty and
+no job runs. Power-up: ``acq_pwr_req`` rises, and after the synchronized
+acknowledge the ACQ reset is held for 4 cycles with the clock running,
+released, and then ``acq_iso_en`` falls. Power-down: ``acq_iso_en`` rises,
+the ACQ reset is asserted, the clock is stopped and ``acq_pwr_req`` falls.
+The SNAP domain (snapshot banks) follows the same sequence without a
+reset. It is requested before a capture and released as in Section 8.1. No
+logic drives into a domain before its acknowledge, and every output of a
+domain is clamped to 0 while ``*_iso_en`` is high.
+
+9.3 Always-on counter and calibration
+-------------------------------------
+
+The AON domain counts ``aon_clk`` ticks in a 32-bit counter, read as
+TICK_COUNT through a Gray-coded synchronizer. With PWR_CTRL.CAL_EN = 1 the
+core counts its own cycles over 2^(CAL_K + CAL_AVG) ticks, starting at a
+tick edge, and stores the count in CAL_VALUE with CAL_VALID set. Windows
+repeat while CAL_EN is 1. Counting core cycles rather than slots, and over
+several windows, keeps the extrapolation error after sleep under one slot
+per 2^(CAL_AVG) seconds of sleep for K = 11.
+
+9.4 Sleep (not yet built)
+-------------------------
+
+Sleep entry will block new records, drain the record FIFOs, wait for every
+AXI write response, finish or abort a running search and capture, wait for
+a block boundary and an empty dump path, and only then lower
+``core_clk_req``. A core reset while the core clock is stopped will raise
+``core_clk_req`` at once, and the core will leave reset awake with receiver
+time marked unknown. After wake, the next measurement epoch and PPS move to
+the first multiple after the block at which tracking resumes, and the
+skipped ones are counted in an EVENT record (code SKIPPED).
+
+10 Host Interface
+=================
+
+10.1 APB
+--------
+
+The APB slave is zero wait state: ``pready`` is high in every access
+phase except during core reset. ``paddr[1:0]`` are ignored. An access gets
+``pslverr`` (and a write has no effect) if its address is not mapped, if
+it writes a read-only register, or for the refusals given with each
+register. A read of a write-only register returns 0.
+
+10.2 Register map
+-----------------
+
+The registers are listed below with their reset values. Fields not listed
+read as 0 and ignore writes.
+
+======= ================= ==== =========== ===================================
+Offset  Name              Type Reset       Fields
+======= ================= ==== =========== ===================================
+0x000   ID                RO   0x4D4E4D01  block identifier
+0x004   CTRL              RW   0x00000000  [0] FE_EN
+0x008   STATUS            RO   0x00000000  [0] FE_RUNNING [1] ACQ_BUSY
+                                           [2] SNAP_VALID [3] CAPTURING
+                                           [4] COMMIT_PENDING [5] MRING_RUN
+                                           [6] BRING_RUN
+0x00C   IRQ_STATUS        W1C  0x00000000  causes, below
+0x010   IRQ_ENABLE        RW   0x00000000  one bit per cause
+0x014   IRQ_COAL          RW   0x00000001  [7:0] COUNT [31:16] TIMEOUT
+0x040   FE_CTRL           RW   0x000A0601  [0] MODE_2BIT [2:1] MIX
+                                           [3] BLANK_EN [11:8] DEC4_THR
+                                           [20:16] DEC8_THR
+0x044   BLANK_CFG         RW   0x00000000  [4:0] WINDOW_M1 [13:8] THRESHOLD
+                                           [31:16] HOLD
+0x048   AGC_WINDOW        RW   0x00000000  [23:0] slots, 0 is off
+0x04C   AGC_I_MAG         RO   0x00000000  [23:0]
+0x050   AGC_I_POS         RO   0x00000000  [23:0]
+0x054   AGC_Q_MAG         RO   0x00000000  [23:0]
+0x058   AGC_Q_POS         RO   0x00000000  [23:0]
+0x05C   FE_GAPS           RO   0x00000000  saturating count
+0x060   FE_OVERFLOWS      RO   0x00000000  saturating count
+0x064   FE_BLANKED        RO   0x00000000  saturating count
+0x068   FE_START_LO       RO   0x00000000  receiver time [31:0]
+0x06C   FE_START_HI       RO   0x00000000  [15:0] receiver time [47:32]
+0x080   RXTIME_LO         RO   0x00000000  receiver time [31:0]
+0x084   RXTIME_HI         RO   0x00000000  [15:0] bits [47:32]
+0x088   MEAS_CTRL         RW   0x00010000  [0] MEAS_EN [31:16] PERIOD_MS
+0x08C   MEAS_COUNT        RO   0x00000000  epochs emitted
+0x090   PPS_TIME_LO       RW   0x00000000  first pulse slot [31:0]
+0x094   PPS_TIME_HI       RW   0x00000000  [15:0] slot [47:32]
+0x098   PPS_PERIOD        RW   0x00F9C180  slots, 0 for one pulse
+0x09C   PPS_CTRL          RW   0x003FF000  [0] EN [6:4] OFFSET
+                                           [31:8] WIDTH
+0x0A0   TMARK_LO          RO   0x00000000  receiver time [31:0]
+0x0A4   TMARK_HI          RO   0x00000000  [15:0] time [47:32]
+                                           [18:16] PHASE [31] VALID
+0x0C0   PWR_CTRL          RW   0x0000B001  [0] GATE_EN [1] ACQ_KEEP
+                                           [8] CAL_EN [15:12] CAL_K
+                                           [18:16] CAL_AVG
+0x0C4   PWR_STATUS        RO   0x00000000  [0] ACQ_REQ [1] ACQ_ACK
+                                           [2] ACQ_ISO [3] SNAP_REQ
+                                           [4] SNAP_ACK [5] SNAP_ISO
+                                           [8] CAL_VALID [9] WAKE_REQ
+0x0C8   TICK_COUNT        RO   0x00000000  ticks of aon_clk
+0x0CC   CAL_VALUE         RO   0x00000000  core cycles per window
+0x0D0   CYCLE_COUNT       RO   0x00000000  core cycles
+0x0D4   ENG0_ON           RO   0x00000000  engine 0 gate-on cycles
+0x0D8   ENG1_ON           RO   0x00000000  engine 1 gate-on cycles
+0x0DC   COUNT_CLEAR       WO   -           any write clears 0x0D0 to 0x0D8
+0x100   JOB_PRN           RW   0x00000000  [9:0] G2_INIT [23:16] TAG
+0x104   JOB_DOPPLER       RW   0x00000000  centre Doppler word (signed)
+0x108   JOB_STEP          RW   0x00000000  bin step word
+0x10C   JOB_BINS          RW   0x00000029  [7:0] bin count
+0x110   JOB_SEGMENT       RW   0x000107FE  [14:0] LENGTH [23:16] COUNT
+0x114   JOB_CONTROL       RW   0x00000000  [1:0] MODE [2] FRESH
+                                           [11:8] ENERGY_SHIFT
+                                           [23:16] CHECKPOINT
+0x118   JOB_THRESHOLD     RW   0x02000200  [15:0] COARSE [31:16] FINE
+0x11C   JOB_PUSH          WO   -           any write pushes the job
+0x120   ACQ_STATUS        RO   0x00000000  [3:0] QUEUE_LEVEL [4] BUSY
+                                           [5] CAPTURING [6] SNAP_VALID
+                                           [15:8] SNAP_ID
+0x124   ACQ_ABORT         WO   -           [0] ABORT [1] FLUSH
+0x128   SNAP_CTRL         RW   0x00000000  [0] CAPTURE [1] AT_TIME
+                                           [2] RETAIN
+0x12C   SNAP_TIME_LO      RW   0x00000000  capture time [31:0]
+0x130   SNAP_TIME_HI      RW   0x00000000  [15:0] capture time [47:32]
+0x134   SNAP_T0_LO        RO   0x00000000  snapshot time [31:0]
+0x138   SNAP_T0_HI        RO   0x00000000  [15:0] time [47:32]
+                                           [31:24] SNAP_ID
+0x200   CH_PRN            RW   0x00000000  [9:0] G2_INIT
+0x204   CH_CODE_CHIP      RW   0x00000000  [9:0] chip index
+0x208   CH_CODE_FRAC      RW   0x00000000  code fraction
+0x20C   CH_CODE_RATE      RW   0x40000000  code rate
+0x210   CH_CARR_PHASE     RW   0x00000000  carrier phase
+0x214   CH_CARR_FREQ      RW   0x00000000  carrier frequency (signed)
+0x218   CH_SPACING        RW   0x01000080  [7:0] EARLY [24:16] VERY_EARLY
+0x21C   CH_MODE           RW   0x00000001  [0] HOST_LOOP [1] SBAS
+0x220   CH_COMMIT         WO   -           [4:0] CHANNEL [9:8] KIND
+0x224   CH_STATUS         RO   0x00000000  [0] PENDING [12:8] CHANNEL
+0x228   CH_ENABLED        RO   0x00000000  [23:0] enabled channels
+0x22C   CH_COMMIT_BLOCK   RO   0x00000000  block of the last commit
+0x300   MRING_BASE        RW   0x00000000  [31:5] base, [4:0] read 0
+0x304   MRING_SIZE        RW   0x00000000  [15:0] records
+0x308   MRING_RPTR        RW   0x00000000  [15:0] read index
+0x30C   MRING_WPTR        RO   0x00000000  [15:0] write index
+0x310   MRING_CTRL        RW   0x00000000  [0] EN
+0x314   MRING_STATUS      W1C  0x00000000  [0] RUN (RO) [1] ERROR
+                                           [2] FULL_DROP [3] STOP_DROP
+                                           [4] FIFO_DROP
+0x318   MRING_DROPS       RO   0x00000000  saturating drop count
+0x320   BRING_BASE        RW   0x00000000  as MRING_BASE
+0x324   BRING_SIZE        RW   0x00000000  as MRING_SIZE
+0x328   BRING_RPTR        RW   0x00000000  as MRING_RPTR
+0x32C   BRING_WPTR        RO   0x00000000  as MRING_WPTR
+0x330   BRING_CTRL        RW   0x00000000  as MRING_CTRL
+0x334   BRING_STATUS      W1C  0x00000000  as MRING_STATUS
+0x338   BRING_DROPS       RO   0x00000000  as MRING_DROPS
+======= ================= ==== =========== ===================================
+
+The interrupt causes in IRQ_STATUS and IRQ_ENABLE are listed below.
+``irq`` is high while any bit of IRQ_STATUS and IRQ_ENABLE is set in both.
+
+=== ============ ============================================================
+Bit Name         Set when
+=== ============ ============================================================
+0   MRING        coalescing condition met on the measurement ring
+1   BRING        coalescing condition met on the bit ring
+2   MRING_ERR    measurement ring stopped by an error response
+3   BRING_ERR    bit ring stopped by an error response
+4   MRING_DROP   a record for the measurement ring was dropped
+5   BRING_DROP   a record for the bit ring was dropped
+6   ACQ_DONE     an ACQ record was written to memory
+7   LOSS_LOCK    reserved, not set in this version
+8   AGC          an AGC window ended
+9   TIMEMARK     a timemark was recorded
+=== ============ ============================================================
+
+The refusals, each answered with ``pslverr`` and no effect, are:
+
+* any write to a shadow register (0x200 to 0x21C) or CH_COMMIT while a
+  commit is pending;
+* CH_COMMIT with CHANNEL above 23, KIND 3, or KIND 1 to a disabled
+  channel;
+* CH_CODE_CHIP above 1022;
+* JOB_PUSH with eight jobs queued;
+* SNAP_CTRL with CAPTURE = 1 while a job is queued or running or a capture
+  is requested or running;
+* MEAS_CTRL with MEAS_EN = 1 while MEAS_EN is 1, or with PERIOD_MS = 0;
+* PPS_CTRL with OFFSET above 4;
+* xRING_BASE or xRING_SIZE while that ring's EN is 1, xRING_SIZE below 2,
+  and xRING_RPTR at or above xRING_SIZE.
+
+10.3 Rings
+----------
+
+Each ring is an array of SIZE records of 32 bytes at BASE. Software owns
+BASE, SIZE and RPTR, and the block owns WPTR, the index of the next record
+to be written. Records RPTR up to WPTR - 1 (modulo SIZE) are valid. Writing
+BASE or SIZE sets WPTR to 0. A ring is *full* when WPTR + 1 equals RPTR
+modulo SIZE.
+
+A record for a ring is dropped, counted in DROPS and flagged in STATUS,
+when the ring's record FIFO is full (FIFO_DROP), when the ring is full at
+the time the record would be issued (FULL_DROP), or when the ring is not
+running (STOP_DROP). The record FIFO of the measurement ring holds 128
+records. It covers a stall of the AXI write channels of up to 1 ms (81,840
+core cycles) at the highest record rate of Section 10.6. The bit ring's
+FIFO holds 16 records.
+
+Each record is written as one burst of eight beats, word 0 first, at
+BASE + 32 x WPTR. WPTR advances after the burst's OKAY response, in the
+order in which bursts were issued. At most four bursts are outstanding.
+An AW is never issued later than the first W beat of its burst. The two
+rings are served round robin by record.
+
+A response other than OKAY stops the ring. Its WPTR stays at the failed
+record, the responses of bursts issued after it are discarded, ERROR is
+set, the ring's error cause is raised, and records for the ring are then
+dropped (STOP_DROP) until software writes CTRL.EN = 1 again, which
+resumes writing at WPTR. Writing CTRL.EN = 0 stops the ring once its
+outstanding bursts have their responses.
+
+10.4 Interrupt coalescing
+-------------------------
+
+Each ring counts the records whose responses arrive. Its cause bit is set
+when the count reaches IRQ_COAL.COUNT (0 is taken as 1), or when
+IRQ_COAL.TIMEOUT x 1024 core cycles have passed since the first record
+counted, if TIMEOUT is not 0. The count and the timer are then cleared.
+The error, ACQ_DONE, AGC and TIMEMARK causes are set at once.
+
+10.5 Records
+------------
+
+Every record has eight 32-bit words, word 0 at the lowest address, and
+this header in word 0:
+
+======= ========== ==========================================================
+Bits    Field      Meaning
+======= ========== ==========================================================
+[7:0]   TYPE       record type
+[12:8]  CHANNEL    channel, or 0
+[23:16] GEN / TAG  channel generation, or job tag for ACQ
+[31:24] SEQ        per-ring sequence number, incremented for every record
+                   accepted into the ring's FIFO
+======= ========== ==========================================================
+
+Bits [15:13] of word 0 depend on the type. The record types are given
+below. Accumulators and discriminators are signed, two's complement.
+
+DUMP (0x01)
+
+  ==== ========================================================================
+  Word Content
+  ==== ========================================================================
+  1    [15:0] block of the epoch sample [21:16] position of it in the block
+  2-7  the ten 18-bit accumulators packed from bit 0 of word 2 upward:
+       P_I, P_Q, E_I, E_Q, L_I, L_Q, VE_I, VE_Q, VL_I, VL_Q (180 bits,
+       bits 180 to 191 are 0)
+  ==== ========================================================================
+
+DISC (0x02), written after the DUMP of the same dump. Word 0 bit 13 is
+FLL_VALID.
+
+  ==== ========================================================================
+  Word Content
+  ==== ========================================================================
+  1    as DUMP
+  2    [15:0] PLL [31:16] FLL
+  3    [15:0] DLL
+  4    prompt magnitude
+  5-7  0
+  ==== ========================================================================
+
+MEAS_HDR (0x03)
+
+  ==== ========================================================================
+  Word Content
+  ==== ========================================================================
+  1    receiver time of the latch slot [31:0]
+  2    [15:0] receiver time [47:32] [31:16] epoch count [15:0]
+  3    [23:0] channels in this epoch
+  4-7  0
+  ==== ========================================================================
+
+MEAS (0x04)
+
+  ==== ========================================================================
+  Word Content
+  ==== ========================================================================
+  1    code epoch count N_code
+  2    [9:0] chip index at the latch sample
+  3    code fraction at the latch sample
+  4    carrier cycles W (signed)
+  5    carrier phase at the latch sample
+  6    carrier frequency at the latch sample
+  7    [15:0] epoch count [15:0], as in MEAS_HDR
+  ==== ========================================================================
+
+ACQ (0x05). Word 0 bits [15:13] are the status: 0 detected, 1 not
+detected, 2 aborted, 3 rejected.
+
+  ==== ========================================================================
+  Word Content
+  ==== ========================================================================
+  1    [10:0] code phase [18:11] bin [26:19] segments searched [28:27] step
+  2    [7:0] snapshot number [31:8] cycles used, saturating
+  3-7  E1 to E5
+  ==== ========================================================================
+
+EVENT (0x06)
+
+  ==== ========================================================================
+  Word Content
+  ==== ========================================================================
+  1    [7:0] event code: 1 TIMEMARK, 2 CAPTURE, 3 SKIPPED
+  2    receiver time [31:0]
+  3    [15:0] receiver time [47:32] [18:16] phase (TIMEMARK)
+  4    [7:0] snapshot number (CAPTURE), count (SKIPPED)
+  5-7  0
+  ==== ========================================================================
+
+Records of one source reach a ring in the order in which the source made
+them. The sources are the loop (DUMP, DISC), the receiver time unit
+(MEAS_HDR, MEAS, EVENT TIMEMARK), the acquisition control (ACQ) and the
+snapshot (EVENT CAPTURE).
+
+10.6 Record rates
+-----------------
+
+With 24 channels in host-loop mode the loop makes 48 records per
+millisecond, all of which can fall in one block. A measurement period of
+1 ms adds 25. Within any 1 ms the measurement ring receives at most 121
+records.
+
+11 Collisions
+=============
+
+The table below gives the outcome wherever two requests meet on one
+register, channel or resource.
+
+================================= ===========================================
+Case                              Outcome
+================================= ===========================================
+shadow write or second commit     refused with ``pslverr``, the pending
+while a commit is pending         commit is not changed
+commit to a disabled channel      FULL is written through the context RAM in
+                                  an idle cycle and the channel joins at the
+                                  next block, DISABLE completes at once,
+                                  RATE is refused
+commit against a dump in flight   the dump keeps its old generation and is
+                                  delivered, and its DUMP and DISC records
+                                  carry that generation
+commit against a pending loop     the host commit is merged first, a loop
+update at the same fetch          update whose generation is no longer
+                                  current is dropped
+FULL commit near a code epoch     the first epoch after it gives no dump, so
+                                  the dump slot is never overwritten
+host capture against replay       refused with ``pslverr`` while a job is
+                                  queued or running
+fresh-capture job against jobs    jobs of the current snapshot overtake the
+of the current snapshot           waiting job, and the capture starts when
+                                  none of them remain
+abort against the end of a job    the job that ends first wins, and the
+in the same cycle                 abort then applies to nothing and is
+                                  ignored, so every job has one record
+abort with no job running         ignored (FLUSH still empties the queue)
+job queue full                    JOB_PUSH refused with ``pslverr``
+two records in one cycle          taken round robin, none lost
+ring full                         record dropped, counted, FULL_DROP set,
+                                  drop cause raised
+AXI error response                ring stopped at the failed record,
+                                  ERROR set, error cause raised
+RXTIME_LO read against its        the read returns the value before the
+increment                         increment and RXTIME_HI is latched from
+                                  the same value
+sleep against wake                not yet built, order will be free
+core reset while core clock is    not yet built (the clock is never stopped
+stopped                           in this version)
+================================= ===========================================

@@ -1,0 +1,98 @@
+==================================
+Menominee-GNSS Unit Interfaces
+==================================
+
+1 Conventions
+=============
+
+Signals between units are named source_destination_meaning and carry the
+packed types of ``mnm_pkg``. Every unit runs on ``core_clk`` or on a gated
+copy of it, so no unit-to-unit signal crosses a clock domain. A strobe
+marked *valid* without a ready is taken by the consumer in the cycle it is
+high and is never held back. A valid/ready pair follows the AXI rule: the
+source holds valid and data until ready is seen.
+
+The receiver time unit defines two broadcast signals. ``tbase_slot`` is
+high for one cycle every five cycles, in the cycle in which
+``tbase_rxtime`` takes the value of the new slot. ``tbase_rxtime`` then
+holds that value for five cycles.
+
+2 Signals
+=========
+
+The unit-to-unit signals are listed below with their rules.
+
+================================ ===========================================
+Signal                           Rule
+================================ ===========================================
+``fe_trk_sample``,               strobe, one per tracking sample, at most
+``fe_trk_index``                 8 cycles after the strobe of slot 4n+3,
+                                 with n in ``fe_trk_index``
+``fe_snap_sample``,              strobe, one per snapshot sample, at most
+``fe_snap_index``                8 cycles after the strobe of slot 8m+7
+``host_fe_cfg``                  register fields, static between writes;
+                                 ``agc_restart`` pulses on AGC_WINDOW writes
+``fe_host_status``               counters and AGC results, ``agc_done``
+                                 pulses for one cycle per window
+``tbase_trk_latch``              next latch sample, valid from at least
+                                 2,560 cycles before its block is processed
+                                 until that block is done
+``trk_tbase_report[e]``          strobe, one per channel and block from
+                                 engine e, at most one per 64 cycles
+``trk_tbase_mask``               strobe at the start of each block's
+                                 processing with the channels scheduled
+``tbase_host_status``            timemark value, ``timemark_event`` pulse
+``host_trk_commit``              strobe for one cycle on an accepted
+                                 CH_COMMIT write, with the shadow values
+``trk_host_status``              ``pending`` from the cycle after the commit
+                                 strobe until it takes effect, ``done``
+                                 pulses then, ``enabled`` channel mask
+``trk_loop_dump[e]``             strobe, at most one per 64 cycles per
+                                 engine, never held back
+``loop_trk_update``              strobe, merged at the fetch for its target
+                                 block (hardware loops, not yet built: 0)
+``trk_pwr_eng_busy[e]``          high one cycle before engine e needs its
+                                 clock and until it no longer does
+``pwr_eng_clk_en[e]``            clock enable of engine e, registered
+``loop_pwr_busy``                loop datapath needs its clock next cycle
+``acqctl_pwr_acq_want``          ACQ domain needed
+``pwr_acq_ready``                ACQ domain powered, out of reset and open
+``snap_pwr_want``,               SNAP domain needed, powered and open
+``pwr_snap_ready``
+``host_acq_push``                strobe on an accepted JOB_PUSH write with
+                                 ``host_acq_job``; the host refuses the
+                                 write while ``acq_host_full`` is high
+``host_acq_abort``,              strobes from ACQ_ABORT
+``host_acq_flush``
+``host_acq_capture``             strobe on an accepted SNAP_CTRL write with
+                                 CAPTURE = 1; the host refuses it while
+                                 ``acq_host_capture_refuse`` is high
+``acqctl_snap_capture``          strobe, start a capture at once or at time
+``acqctl_snap_replay``,          valid/ready, one request per pass
+``snap_acqctl_replay_ready``
+``acqctl_snap_flush``            strobe, drop queued replays and prefetch
+``acqctl_snap_hold``             snapshot still needed by a job
+``snap_acqcorr_sample``,         valid/ready, one sample per cycle
+``acqcorr_snap_ready``
+``acqctl_acqcorr_pass``,         valid/ready, one descriptor per pass,
+``acqcorr_acqctl_pass_ready``    accepted before the previous pass ends
+``acqctl_acqcorr_abort``,        strobe, flush lanes whose pass tag bit is
+``acqctl_acqcorr_abort_mask``    set in the mask
+``acqcorr_acqctl_drain``         strobe, one lane energy per cycle, with
+                                 the pass tag, the lane, the segment index
+                                 of the checkpoint and ``last`` for the
+                                 final segment
+``acqcorr_acqctl_idle``          no pass in flight
+``*_host_record``,               valid/ready; the host takes a record from
+``host_*_record_ready``          every source within 48 cycles, and drops
+                                 it itself when its ring cannot take it
+================================ ===========================================
+
+3 Isolation
+===========
+
+The outputs of ``mnm_acqcorr`` reach the core through clamps in
+``mnm_top`` that hold valid and ready at 0 and idle at 1 while
+``acq_iso_en`` is high. The snapshot banks are clamped inside
+``mnm_snap``, which reads nothing from them while ``pwr_snap_ready`` is
+low.

@@ -1,0 +1,391 @@
+// =============================================================================
+// mnm_pkg.sv : shared widths, records and unit interface types
+// =============================================================================
+
+package mnm_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int unsigned NUM_CHANNELS = 24;
+  localparam int unsigned CHANNEL_W = 5;
+  localparam int unsigned NUM_ENGINES = 2;
+  localparam int unsigned RXTIME_W = 48;
+  localparam int unsigned BLOCK_SAMPLES = 64;
+  localparam int unsigned BLOCK_POS_W = 6;
+  localparam int unsigned BLOCK_W = 40;
+  localparam int unsigned SLOTS_PER_MS = 16368;
+  localparam int unsigned CORE_PER_SLOT = 5;
+  localparam int unsigned CHIPS_PER_CODE = 1023;
+  localparam int unsigned CHIP_W = 10;
+  localparam int unsigned NCO_W = 32;
+  localparam int unsigned ACC_W = 18;
+  localparam int unsigned NUM_CORRELATORS = 5;
+  localparam int unsigned GEN_W = 8;
+  localparam int unsigned SPACING_W = 9;
+
+  localparam int unsigned SNAP_SAMPLES = 40920;
+  localparam int unsigned SNAP_INDEX_W = 16;
+  localparam int unsigned SNAP_BANKS = 5;
+  localparam int unsigned SNAP_BANK_WORDS = 1024;
+  localparam int unsigned SNAP_ID_W = 8;
+  localparam int unsigned ACQ_LANES = 256;
+  localparam int unsigned ACQ_PHASES = 2046;
+  localparam int unsigned ACQ_PHASE_W = 11;
+  localparam int unsigned ACQ_BLOCKS = 8;
+  localparam int unsigned ACQ_LANE_W = 22;
+  localparam int unsigned ACQ_ENERGY_W = 32;
+  localparam int unsigned ACQ_SEG_MIN = 256;
+  localparam int unsigned ACQ_SEG_MAX = 20460;
+  localparam int unsigned ACQ_SEG_W = 15;
+  localparam int unsigned ACQ_BIN_W = 8;
+  localparam int unsigned ACQ_QUEUE_DEPTH = 8;
+  localparam int unsigned ACQ_PEAKS = 5;
+  localparam int unsigned JOB_TAG_W = 8;
+
+  localparam int unsigned RECORD_WORDS = 8;
+  localparam int unsigned RECORD_W = 32 * RECORD_WORDS;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned AXI_ADDR_W = 32;
+  localparam int unsigned AXI_DATA_W = 32;
+  localparam int unsigned AXI_ID_W = 4;
+
+  typedef logic [CHANNEL_W-1:0] channel_t;
+  typedef logic [RXTIME_W-1:0] rxtime_t;
+  typedef logic [NUM_CHANNELS-1:0] channel_mask_t;
+  typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic [RECORD_W-1:0] record_t;
+  typedef logic [BLOCK_W-1:0] block_t;
+
+  // ---------------------------------------------------------------------------
+  // Samples
+  // ---------------------------------------------------------------------------
+  // Bit 0 is the I sign, matching the sample files and the snapshot words.
+  typedef struct packed {
+    logic q_mag;
+    logic q_sign;
+    logic i_mag;
+    logic i_sign;
+  } sample_t;
+
+  typedef struct packed {
+    logic    valid;
+    sample_t sample;
+  } sample_strobe_t;
+
+  // ---------------------------------------------------------------------------
+  // Record types and ring selection
+  // ---------------------------------------------------------------------------
+  typedef enum logic [7:0] {
+    REC_DUMP     = 8'h01,
+    REC_DISC     = 8'h02,
+    REC_MEAS_HDR = 8'h03,
+    REC_MEAS     = 8'h04,
+    REC_ACQ      = 8'h05,
+    REC_EVENT    = 8'h06,
+    REC_BITS     = 8'h07
+  } record_type_e;
+
+  typedef enum logic [7:0] {
+    EVENT_TIMEMARK = 8'h01,
+    EVENT_CAPTURE  = 8'h02,
+    EVENT_SKIPPED  = 8'h03
+  } event_code_e;
+
+  typedef enum logic {
+    RING_MEAS = 1'b0,
+    RING_BITS = 1'b1
+  } ring_e;
+
+  // One record source port into mnm_host (valid/ready, ready within 48 cycles)
+  typedef struct packed {
+    logic    valid;
+    ring_e   ring;
+    record_t record;
+  } record_req_t;
+
+  // ---------------------------------------------------------------------------
+  // Front end
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    MIX_NONE = 2'd0,
+    MIX_UP   = 2'd1,
+    MIX_DOWN = 2'd2
+  } mix_e;
+
+  typedef struct packed {
+    logic        enable;
+    logic        mode_2bit;
+    mix_e        mix;
+    logic        blank_enable;
+    logic [4:0]  blank_window_m1;
+    logic [5:0]  blank_threshold;
+    logic [15:0] blank_hold;
+    logic [23:0] agc_window;
+    logic        agc_restart;
+    logic [3:0]  dec4_threshold;
+    logic [4:0]  dec8_threshold;
+  } fe_cfg_t;
+
+  typedef struct packed {
+    logic [23:0] agc_i_mag;
+    logic [23:0] agc_i_pos;
+    logic [23:0] agc_q_mag;
+    logic [23:0] agc_q_pos;
+    logic        agc_done;
+    logic [31:0] gap_count;
+    logic [31:0] overflow_count;
+    logic [31:0] blank_count;
+    rxtime_t     start_time;
+    logic        running;
+  } fe_status_t;
+
+  // ---------------------------------------------------------------------------
+  // Receiver time
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic        meas_enable;
+    logic [15:0] meas_period_ms;
+    logic        pps_enable;
+    rxtime_t     pps_time;
+    logic [2:0]  pps_offset;
+    logic [23:0] pps_width;
+    logic [31:0] pps_period;
+  } tbase_cfg_t;
+
+  typedef struct packed {
+    rxtime_t     timemark_time;
+    logic [2:0]  timemark_phase;
+    logic        timemark_valid;
+    logic        timemark_event;
+    logic [31:0] meas_epoch_count;
+  } tbase_status_t;
+
+  // Latch sample of the next measurement epoch, held until that block is done
+  typedef struct packed {
+    logic                   valid;
+    block_t                 block;
+    logic [BLOCK_POS_W-1:0] position;
+  } latch_t;
+
+  // Per channel block report from an engine (one per channel and block)
+  typedef struct packed {
+    logic              valid;
+    channel_t          channel;
+    block_t            block;
+    logic              restart;
+    logic signed [7:0] wraps;
+    logic              epoch;
+    logic              latch;
+    logic signed [7:0] wraps_after;
+    logic              epoch_after;
+    logic [NCO_W-1:0]  latch_carr_phase;
+    logic [CHIP_W-1:0] latch_chip;
+    logic [NCO_W-1:0]  latch_code_frac;
+    logic [NCO_W-1:0]  latch_carr_freq;
+    logic [GEN_W-1:0]  generation;
+  } block_report_t;
+
+  // Channels scheduled for a block, given at the block start
+  typedef struct packed {
+    logic          valid;
+    block_t        block;
+    channel_mask_t channels;
+  } block_mask_t;
+
+  // ---------------------------------------------------------------------------
+  // Channel programming
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    COMMIT_FULL    = 2'd0,
+    COMMIT_RATE    = 2'd1,
+    COMMIT_DISABLE = 2'd2
+  } commit_kind_e;
+
+  typedef struct packed {
+    logic [CHIP_W-1:0]    g2_init;
+    logic [CHIP_W-1:0]    code_chip;
+    logic [NCO_W-1:0]     code_frac;
+    logic [NCO_W-1:0]     code_rate;
+    logic [NCO_W-1:0]     carr_phase;
+    logic [NCO_W-1:0]     carr_freq;
+    logic [7:0]           early_offset;
+    logic [SPACING_W-1:0] very_early_offset;
+    logic                 host_loop;
+    logic                 sbas;
+  } channel_shadow_t;
+
+  typedef struct packed {
+    logic            valid;
+    channel_t        channel;
+    commit_kind_e    kind;
+    channel_shadow_t shadow;
+  } commit_req_t;
+
+  typedef struct packed {
+    logic          pending;
+    logic          done;
+    logic [31:0]   commit_block;
+    channel_mask_t enabled;
+  } trk_status_t;
+
+  // Correlator dump at a prompt code epoch
+  typedef struct packed {
+    logic                   valid;
+    channel_t               channel;
+    logic [GEN_W-1:0]       generation;
+    block_t                 block;
+    logic [BLOCK_POS_W-1:0] position;
+    logic                   host_loop;
+    acc_t                   ve_i;
+    acc_t                   ve_q;
+    acc_t                   e_i;
+    acc_t                   e_q;
+    acc_t                   p_i;
+    acc_t                   p_q;
+    acc_t                   l_i;
+    acc_t                   l_q;
+    acc_t                   vl_i;
+    acc_t                   vl_q;
+  } dump_t;
+
+  // Loop NCO update, merged at the context fetch for its target block
+  typedef struct packed {
+    logic             valid;
+    channel_t         channel;
+    logic [GEN_W-1:0] generation;
+    block_t           target_block;
+    logic [NCO_W-1:0] carr_freq;
+    logic [NCO_W-1:0] code_rate;
+  } loop_update_t;
+
+  // ---------------------------------------------------------------------------
+  // Acquisition
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    ACQ_MODE_EXHAUSTIVE = 2'd0,
+    ACQ_MODE_TWO_STEP   = 2'd1,
+    ACQ_MODE_FOLD       = 2'd2
+  } acq_mode_e;
+
+  typedef enum logic [2:0] {
+    ACQ_DETECTED     = 3'd0,
+    ACQ_NOT_DETECTED = 3'd1,
+    ACQ_ABORTED      = 3'd2,
+    ACQ_REJECTED     = 3'd3
+  } acq_status_e;
+
+  typedef struct packed {
+    logic [CHIP_W-1:0]    g2_init;
+    logic [JOB_TAG_W-1:0] tag;
+    logic [NCO_W-1:0]     doppler_centre;
+    logic [NCO_W-1:0]     doppler_step;
+    logic [ACQ_BIN_W-1:0] bin_count;
+    logic [ACQ_SEG_W-1:0] segment_length;
+    logic [7:0]           segment_count;
+    logic [7:0]           checkpoint_spacing;
+    logic [3:0]           energy_shift;
+    acq_mode_e            mode;
+    logic                 fresh_capture;
+    logic [15:0]          threshold_coarse;
+    logic [15:0]          threshold_fine;
+  } acq_job_t;
+
+  typedef struct packed {
+    logic    capture_now;
+    logic    capture_at_time;
+    rxtime_t capture_time;
+    logic    retain;
+  } snap_cfg_t;
+
+  typedef struct packed {
+    logic [3:0]           queue_level;
+    logic                 busy;
+    logic                 capturing;
+    logic                 snapshot_valid;
+    logic [SNAP_ID_W-1:0] snapshot_id;
+    rxtime_t              snapshot_time;
+  } acq_status_t;
+
+  // Capture request from mnm_acqctl to mnm_snap
+  typedef struct packed {
+    logic                 valid;
+    logic                 at_time;
+    rxtime_t              capture_time;
+    logic [SNAP_ID_W-1:0] snapshot_id;
+  } capture_req_t;
+
+  typedef struct packed {
+    logic                    capturing;
+    logic                    valid;
+    logic [SNAP_ID_W-1:0]    snapshot_id;
+    rxtime_t                 snapshot_time;
+    logic [SNAP_INDEX_W-1:0] written;
+  } snap_status_t;
+
+  // Replay request from mnm_acqctl to mnm_snap (one per pass)
+  typedef struct packed {
+    logic                    valid;
+    logic [SNAP_INDEX_W-1:0] start;
+    logic [SNAP_INDEX_W-1:0] count;
+  } replay_req_t;
+
+  typedef struct packed {
+    logic    valid;
+    sample_t sample;
+  } replay_sample_t;
+
+  // One pass of 256 lanes: one Doppler bin and one code block
+  typedef struct packed {
+    logic                 valid;
+    logic [NCO_W-1:0]     doppler;
+    logic [2:0]           code_block;
+    logic [CHIP_W-1:0]    g2_init;
+    logic                 new_code;
+    logic [ACQ_SEG_W-1:0] segment_length;
+    logic [7:0]           segment_count;
+    logic [7:0]           checkpoint_spacing;
+    logic [3:0]           energy_shift;
+    logic [1:0]           fold;
+    logic [NCO_W-1:0]     fold_step;
+    logic [3:0]           pass_tag;
+  } acq_pass_t;
+
+  // Drain output: one lane energy per cycle at checkpoints and the dwell end
+  typedef struct packed {
+    logic                    valid;
+    logic [3:0]              pass_tag;
+    logic [7:0]              lane;
+    logic [7:0]              checkpoint;
+    logic                    last;
+    logic [ACQ_ENERGY_W-1:0] energy;
+  } acq_drain_t;
+
+  // ---------------------------------------------------------------------------
+  // Power
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic       gate_enable;
+    logic       acq_keep;
+    logic       cal_enable;
+    logic [3:0] cal_k;
+    logic [2:0] cal_avg_log2;
+    logic       count_clear;
+  } pwr_cfg_t;
+
+  typedef struct packed {
+    logic        acq_req;
+    logic        acq_ack;
+    logic        acq_iso;
+    logic        snap_req;
+    logic        snap_ack;
+    logic        snap_iso;
+    logic [31:0] tick_count;
+    logic        cal_valid;
+    logic [31:0] cal_value;
+    logic [31:0] cycle_count;
+    logic [31:0] eng0_on_count;
+    logic [31:0] eng1_on_count;
+  } pwr_status_t;
+
+endpackage
