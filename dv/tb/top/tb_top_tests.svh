@@ -1,0 +1,17 @@
+// =============================================================================
+// tb_top_tests.svh : test dispatch for tb_top
+// =============================================================================
+
+`include "tests_host.svh"
+`include "tests_sample.svh"
+`include "tests_acq.svh"
+`include "tests_trk.svh"
+
+// Each area task sets known when it owns the name.
+task automatic run_test(input string name, output bit known);
+  known = 1'b0;
+  run_host_test(name, known);
+  if (!known) run_sample_test(name, known);
+  if (!known) run_acq_test(name, known);
+  if (!known) run_trk_test(name, known);
+endtask
