@@ -292,7 +292,10 @@ the latch.
 
 Once every channel scheduled in the latch block has reported it, one
 MEAS_HDR record and then one MEAS record per scheduled channel, in
-ascending channel order, are written to the measurement ring. Records of
+ascending channel order, are written to the measurement ring. A MEAS_HDR
+is written even when no channel is scheduled. The epoch count in the
+records is the number of epochs emitted before this one since MEAS_EN was
+set (0 for the first), and MEAS_COUNT is the number emitted since reset. Records of
 epoch *e* are all written before any record of epoch *e* + 1. The counts of
 a channel are set to 0 when a full commit takes effect (Section 6.5).
 
@@ -443,10 +446,12 @@ cycles.
 -----------------
 
 For every channel and block it processes, an engine reports to
-``mnm_tbase`` the sum of the wraps of the 64 samples, whether one of them
+``mnm_tbase`` the sum of the wraps of all 64 samples, whether one of them
 had an epoch, and whether a full commit took effect at the block. In the
-latch block the report also gives the wraps and epoch of the samples after
-the latch sample separately, and the values captured at the latch sample.
+latch block the report also gives the sum of the wraps and the epoch of
+the samples after the latch sample alone, and the values captured at the
+latch sample, so the part up to and including the latch sample is the
+difference.
 
 7 Discriminators
 ================
@@ -498,7 +503,8 @@ DLL
   |E| and |L| are the CORDIC magnitudes of (E_I, E_Q) and (L_I, L_Q).
   The value is ((|E| - |L|) x 2^15) / (|E| + |L|), with the quotient of
   the magnitudes truncated toward 0 and the sign applied afterwards, or 0
-  when |E| + |L| is 0. It is in units of 2^-15.
+  when |E| + |L| is 0. A result of 2^15 is saturated to 32767. It is in
+  units of 2^-15.
 
 The prompt magnitude |P|, the CORDIC magnitude of (P_I, P_Q), is also
 reported.
