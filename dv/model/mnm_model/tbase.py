@@ -1,0 +1,183 @@
+# ------------------------------------------------------------------------------
+# tbase.py  Measurement epochs, PPS and timemark timing
+# ------------------------------------------------------------------------------
+
+import dataclasses
+import math
+
+from . import records
+from . import trk
+
+SLOTS_PER_MS = 16368
+SLOTS_PER_SAMPLE = 4
+CORE_PER_SLOT = 5
+MEAS_GUARD_SLOTS = 512
+
+
+# ------------------------------------------------------------------------------
+# Measurement epochs
+# ------------------------------------------------------------------------------
+
+def epoch_slots(enable_time, period_ms, last_slot):
+    """Slots of measurement epochs up to last_slot for MEAS_EN written at
+    receiver time enable_time."""
+    period = period_ms * SLOTS_PER_MS
+    earliest = enable_time + MEAS_GUARD_SLOTS
+    first = -(-earliest // period) * period
+    return list(range(first, last_slot + 1, period))
+
+
+def latch_sample(slot):
+    return slot // SLOTS_PER_SAMPLE
+
+
+@dataclasses.dataclass
+class Counts:
+    code_epochs: int = 0
+    carrier_cycles: int = 0
+
+
+def measurements(reports, epochs, epoch_count_base=0):
+    """MEAS_HDR and MEAS records from block reports, as mnm_tbase builds them.
+
+    Counts follow the reports block by block. A restart clears a channel's
+    counts before its block is added, and in a latch block the part up to
+    the latch sample is added before the record is formed.
+    """
+    by_block = {}
+    for report in reports:
+        by_block.setdefault(report.block, []).append(report)
+    latch_blocks = {latch_sample(slot) // trk.BLOCK: slot for slot in epochs}
+    counts = {}
+    out = []
+    epoch_index = {slot: index for index, slot in enumerate(sorted(epochs))}
+
+    for block in sorted(by_block):
+        block_reports = sorted(by_block[block], key=lambda report: report.channel)
+        entries = []
+        for report in block_reports:
+            count = counts.setdefault(report.channel, Counts())
+            if report.restart:
+                count.code_epochs = 0
+                count.carrier_cycles = 0
+            count.code_epochs += int(report.epoch)
+            count.carrier_cycles += report.wraps
+            if report.latch:
+                entries.append((report, count.code_epochs, count.carrier_cycles))
+                count.code_epochs += int(report.epoch_after)
+                count.carrier_cycles += report.wraps_after
+
+        if block not in latch_blocks:
+            continue
+        slot = latch_blocks[block]
+        epoch_count = epoch_index[slot] + epoch_count_base
+        mask = 0
+        for report, _, _ in entries:
+            mask |= 1 << report.channel
+        out.append(records.meas_hdr_record(slot, epoch_count, mask))
+        for report, code_epochs, carrier_cycles in entries:
+            out.append(records.meas_record(
+                channel=report.channel,
+                generation=report.generation,
+                code_epochs=code_epochs,
+                chip=report.latch_chip,
+                code_frac=report.latch_code_frac,
+                carrier_cycles=carrier_cycles,
+                carr_phase=report.latch_carr_phase,
+                carr_freq=report.latch_carr_freq,
+                epoch_count=epoch_count,
+            ))
+    return out
+
+
+def measurements_direct(latch_values, epochs, schedule, epoch_count_base=0):
+    """The same records from the sample-level latch values of trk."""
+    out = []
+    by_sample = {}
+    for value in latch_values:
+        by_sample.setdefault(value.sample, []).append(value)
+    for index, slot in enumerate(sorted(epochs)):
+        sample = latch_sample(slot)
+        values = sorted(by_sample.get(sample, []), key=lambda value: value.channel)
+        scheduled = sorted(schedule.get(sample // trk.BLOCK, []))
+        if [value.channel for value in values] != scheduled:
+            raise ValueError(f"latch values at sample {sample} do not match the schedule")
+        mask = sum(1 << channel for channel in scheduled)
+        epoch_count = index + epoch_count_base
+        out.append(records.meas_hdr_record(slot, epoch_count, mask))
+        for value in values:
+            out.append(records.meas_record(
+                channel=value.channel,
+                generation=value.generation,
+                code_epochs=value.code_epochs,
+                chip=value.chip,
+                code_frac=value.code_frac,
+                carrier_cycles=value.carrier_cycles,
+                carr_phase=value.carr_phase,
+                carr_freq=value.carr_freq,
+                epoch_count=epoch_count,
+            ))
+    return out
+
+
+# ------------------------------------------------------------------------------
+# PPS
+# ------------------------------------------------------------------------------
+
+@dataclasses.dataclass
+class Pulse:
+    rise_slot: int
+    fall_slot: int
+    offset_cycles: int
+
+
+def pps_pulses(pps_time, period, width, offset, enable_time, last_slot):
+    """Pulses due after EN was set at receiver time enable_time.
+
+    A pulse whose slot is at or before enable_time has passed and is skipped.
+    """
+    width = width or 1
+    pulses = []
+    due = pps_time
+    if period:
+        while due <= enable_time:
+            due += period
+    elif due <= enable_time:
+        return pulses
+    while due <= last_slot:
+        pulses.append(Pulse(due, due + width, offset))
+        if not period:
+            break
+        due += period
+    return pulses
+
+
+def pps_level(pulses, core_cycle, slot_zero_cycle):
+    """Expected pps level at a core cycle, the slot strobe of slot t being
+    at cycle slot_zero_cycle + 5t."""
+    for pulse in pulses:
+        rise = slot_zero_cycle + CORE_PER_SLOT * pulse.rise_slot + pulse.offset_cycles
+        fall = slot_zero_cycle + CORE_PER_SLOT * pulse.fall_slot + pulse.offset_cycles
+        if rise <= core_cycle < fall:
+            return 1
+    return 0
+
+
+# ------------------------------------------------------------------------------
+# Timemark
+# ------------------------------------------------------------------------------
+
+def timemark_candidates(edge_time, slot_zero_cycle):
+    """(time, phase) values allowed for an edge at edge_time, in core cycles
+    (fractional for an edge between clock edges).
+
+    The stored cycle lies two to three core cycles after the edge, and the
+    phase counts core cycles since the slot strobe.
+    """
+    out = []
+    first = math.ceil(edge_time + 2)
+    last = math.floor(edge_time + 3)
+    for cycle in range(first, last + 1):
+        offset = cycle - slot_zero_cycle
+        out.append((offset // CORE_PER_SLOT, offset % CORE_PER_SLOT))
+    return out
