@@ -268,7 +268,8 @@ the slot 8m+7 strobe.
 
 Receiver time is a 48-bit count of slots. It is 0 after a core reset and
 advances by one every five ``core_clk`` cycles. The *slot strobe* of slot
-*t* is the core cycle in which receiver time becomes *t*. Reading
+*t* is the core cycle in which receiver time becomes *t*. The strobe of
+slot 0 comes in the first cycle after the core reset is released. Reading
 RXTIME_LO returns bits 31:0 and copies bits 47:32 of the same value into
 RXTIME_HI, so a read of RXTIME_LO followed by RXTIME_HI is atomic.
 
@@ -294,8 +295,12 @@ Once every channel scheduled in the latch block has reported it, one
 MEAS_HDR record and then one MEAS record per scheduled channel, in
 ascending channel order, are written to the measurement ring. A MEAS_HDR
 is written even when no channel is scheduled. The epoch count in the
-records is the number of epochs emitted before this one since MEAS_EN was
-set (0 for the first), and MEAS_COUNT is the number emitted since reset. Records of
+records is the value of MEAS_COUNT before the epoch (0 for the first epoch
+after reset), and MEAS_COUNT advances once the epoch's last record has been
+taken. If a channel has not reported the latch block by the time receiver
+time is three blocks past it (for example because it was disabled), the
+epoch is closed with the channels that did report. Clearing MEAS_EN
+cancels an epoch that is not yet complete. Records of
 epoch *e* are all written before any record of epoch *e* + 1. The counts of
 a channel are set to 0 when a full commit takes effect (Section 6.5).
 

@@ -381,6 +381,7 @@ package mnm_pkg;
     logic        snap_ack;
     logic        snap_iso;
     logic [31:0] tick_count;
+    logic        wake_req;
     logic        cal_valid;
     logic [31:0] cal_value;
     logic [31:0] cycle_count;

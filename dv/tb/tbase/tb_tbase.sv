@@ -1,0 +1,637 @@
+// =============================================================================
+// tb_tbase.sv : unit testbench for mnm_tbase
+// =============================================================================
+
+`timescale 1ps / 1ps
+
+module tb_tbase;
+  import mnm_pkg::*;
+
+  localparam int unsigned CORE_HALF_PS = 6000;
+  localparam longint unsigned SLOTS_PER_MS_L = 16368;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and cycle count
+  // ---------------------------------------------------------------------------
+  logic            core_clk = 1'b0;
+  logic            core_rst_raw_n = 1'b0;
+  logic            core_rst_n;
+  longint unsigned first_edge_ps = 0;
+  bit              started = 1'b0;
+
+  always #(CORE_HALF_PS) core_clk = !core_clk;
+
+  mnm_rst_sync u_core_rst_sync (
+      .clk      (core_clk),
+      .rst_n_in (core_rst_raw_n),
+      .scan_en  (1'b0),
+      .rst_n_out(core_rst_n)
+  );
+
+  // Position 0 is the cycle of the slot 0 strobe, which starts at the first
+  // edge after the synchronized reset is released. Receiver time is then
+  // position / 5 and the slot phase position % 5. Positions come from $time
+  // so that no process races another for a shared counter.
+  always @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      started = 1'b0;
+    end else if (!started) begin
+      started       = 1'b1;
+      first_edge_ps = $time;
+    end
+  end
+
+  // Cycle that starts at the current edge
+  function automatic longint unsigned current_position();
+    return ($time - first_edge_ps) / (2 * CORE_HALF_PS);
+  endfunction
+
+  // Cycle whose values are sampled at the current edge
+  function automatic longint unsigned sampled_position();
+    return current_position() - 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  tbase_cfg_t    cfg;
+  tbase_status_t status;
+  logic          timemark = 1'b0;
+  logic          pps;
+  logic          tbase_slot;
+  rxtime_t       tbase_rxtime;
+  latch_t        latch;
+  block_report_t report          [NUM_ENGINES];
+  block_mask_t   mask;
+  record_req_t   record;
+  logic          record_ready;
+
+  mnm_tbase u_dut (
+      .core_clk               (core_clk),
+      .core_rst_n             (core_rst_n),
+      .timemark               (timemark),
+      .pps                    (pps),
+      .host_tbase_cfg         (cfg),
+      .tbase_host_status      (status),
+      .tbase_slot             (tbase_slot),
+      .tbase_rxtime           (tbase_rxtime),
+      .tbase_trk_latch        (latch),
+      .trk_tbase_report       (report),
+      .trk_tbase_mask         (mask),
+      .tbase_host_record      (record),
+      .host_tbase_record_ready(record_ready)
+  );
+
+  int unsigned errors = 0;
+
+  task automatic wait_cycles(longint unsigned count);
+    repeat (count) @(posedge core_clk);
+  endtask
+
+  task automatic fail(string message);
+    errors++;
+    if (errors <= 20) $display("%0t tb_tbase: %s", $time, message);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Receiver time
+  // ---------------------------------------------------------------------------
+  int unsigned slots_checked = 0;
+
+  always @(posedge core_clk) begin
+    if (core_rst_n && started && $time > first_edge_ps) begin
+      if (tbase_rxtime != sampled_position() / 5) begin
+        fail($sformatf("receiver time %0d at position %0d", tbase_rxtime, sampled_position()));
+      end
+      if (tbase_slot != (sampled_position() % 5 == 0)) begin
+        fail($sformatf("slot strobe %0b at position %0d", tbase_slot, sampled_position()));
+      end
+      if (tbase_slot) slots_checked++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Expected records
+  // ---------------------------------------------------------------------------
+  record_t     expected_records    [$];
+  int unsigned records_checked = 0;
+  int unsigned meas_checked = 0;
+  int unsigned events_checked = 0;
+  int unsigned epochs_expected = 0;
+
+  // Host side of the record port, ready within 48 cycles
+  int unsigned ready_wait = 0;
+  bit          slow_host = 1'b0;
+
+  always @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      record_ready <= 1'b0;
+      ready_wait = 0;
+    end else begin
+      if (record.valid && record_ready) begin
+        record_t expected;
+        records_checked++;
+        if (record.ring != RING_MEAS) fail("record not for the measurement ring");
+        if (expected_records.size() == 0) begin
+          fail($sformatf("unexpected record type %0h", record.record[7:0]));
+        end else begin
+          expected = expected_records.pop_front();
+          for (int word = 0; word < RECORD_WORDS; word++) begin
+            if (record.record[32*word+:32] != expected[32*word+:32]) begin
+              fail($sformatf(
+                   "record type %0h word %0d = %h, expected %h",
+                   expected[7:0],
+                   word,
+                   record.record[32*word+:32],
+                   expected[32*word+:32]
+                   ));
+            end
+          end
+          if (expected[7:0] == REC_MEAS) meas_checked++;
+          if (expected[7:0] == REC_EVENT) events_checked++;
+        end
+      end
+      if (record.valid && !(record_ready && ready_wait == 0)) begin
+        if (ready_wait == 0) ready_wait = slow_host ? 40 : $urandom_range(40);
+        else ready_wait--;
+        record_ready <= ready_wait == 0;
+      end else begin
+        record_ready <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tracking engine model
+  // ---------------------------------------------------------------------------
+  // Every block is processed during the next one. The enabled channels are
+  // dealt alternately to the engines, and each engine reports a channel every
+  // 64 cycles, engine 1 one cycle after engine 0 or in the same cycle.
+  logic            [NUM_CHANNELS-1:0] enabled = '1;
+  int unsigned                        restart_percent = 1;
+  int unsigned                        epoch_percent = 15;
+  int unsigned                        same_cycle = 0;
+
+  longint unsigned                    cycles_count               [NUM_CHANNELS];
+  longint unsigned                    epochs_count               [NUM_CHANNELS];
+  logic            [            31:0] channel_generation         [NUM_CHANNELS];
+
+  bit                                 meas_enabled = 1'b0;
+  longint unsigned                    next_epoch = 0;
+  longint unsigned                    period_slots = 0;
+  longint unsigned                    epoch_index = 0;
+  record_t                            meas_pending               [NUM_CHANNELS];
+  bit                                 latch_seen_at_start = 1'b0;
+  longint unsigned                    latch_valid_since = 0;
+  longint unsigned                    latch_margin_min = '1;
+
+  // Latch timing and value
+  always @(posedge core_clk) begin
+    if (core_rst_n && started) begin
+      if (latch.valid && latch_valid_since == 0) latch_valid_since = sampled_position();
+      if (!latch.valid) latch_valid_since = 0;
+    end
+  end
+
+  int unsigned resets = 0;
+
+  task automatic model_reset();
+    foreach (cycles_count[channel]) begin
+      cycles_count[channel]       = 0;
+      epochs_count[channel]       = 0;
+      channel_generation[channel] = '0;
+    end
+    expected_records.delete();
+    meas_enabled = 1'b0;
+    epoch_index  = 0;
+  endtask
+
+  task automatic process_block(longint unsigned block);
+    int          channels       [$];
+    record_t     header;
+    bit          is_latch_block;
+    int unsigned latch_position;
+
+    int unsigned reset_seen;
+
+    reset_seen     = resets;
+    is_latch_block = meas_enabled && next_epoch / 256 == block;
+    latch_position = (next_epoch / 4) % 64;
+    if (is_latch_block) begin
+      if (!latch.valid || latch.block != 40'(block) || latch.position != 6'(latch_position)) begin
+        fail($sformatf(
+             "latch %0b %0d:%0d at the start of latch block %0d:%0d",
+             latch.valid,
+             latch.block,
+             latch.position,
+             block,
+             latch_position
+             ));
+      end
+      if (latch.valid && current_position() - latch_valid_since < latch_margin_min) begin
+        latch_margin_min = current_position() - latch_valid_since;
+      end
+    end
+
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (enabled[channel]) channels.push_back(channel);
+    end
+
+    @(posedge core_clk);
+    mask.valid    <= 1'b1;
+    mask.block    <= 40'(block);
+    mask.channels <= enabled;
+    @(posedge core_clk);
+    mask.valid <= 1'b0;
+
+    header = '0;
+    if (is_latch_block) begin
+      header[0+:32]  = {24'd0, REC_MEAS_HDR};
+      header[32+:32] = next_epoch[31:0];
+      header[64+:32] = {epoch_index[15:0], next_epoch[47:32]};
+      header[96+:32] = {8'd0, enabled};
+    end
+
+    // Reports, two engines in parallel. Timemarks can be forced just before
+    // the last report and just after it, on either side of the epoch close.
+    for (int turn = 0; turn < (channels.size() + 1) / 2; turn++) begin
+      if (resets != reset_seen) return;
+      if (is_latch_block && marks_at_epochs && turn == (channels.size() + 1) / 2 - 1) begin
+        fork
+          begin
+            wait_cycles(10);
+            pulse_timemark(3000);
+            pulse_timemark(5000);
+            pulse_timemark(7000);
+          end
+        join_none
+      end
+      repeat (62) @(posedge core_clk);
+      send_report(0, channels[2*turn], block, is_latch_block, latch_position);
+      if (!same_cycle[0]) begin
+        @(posedge core_clk);
+        report[0].valid <= 1'b0;
+      end
+      if (2 * turn + 1 < channels.size()) begin
+        send_report(1, channels[2*turn+1], block, is_latch_block, latch_position);
+      end
+      @(posedge core_clk);
+      report[0].valid <= 1'b0;
+      report[1].valid <= 1'b0;
+      same_cycle = $urandom_range(1);
+    end
+
+    // Records are made once the last report is in, after any timemark
+    // event queued in the same cycle
+    #1;
+    if (resets != reset_seen) return;
+    if (is_latch_block) begin
+      expected_records.push_back(header);
+    end
+    if (is_latch_block && marks_at_epochs) begin
+      fork
+        pulse_timemark(100);
+      join_none
+    end
+    if (is_latch_block) begin
+      foreach (channels[index]) expected_records.push_back(meas_pending[channels[index]]);
+      epoch_index++;
+      epochs_expected++;
+      next_epoch += period_slots;
+    end
+  endtask
+
+  task automatic send_report(int engine, int channel, longint unsigned block, bit is_latch_block,
+                             int unsigned latch_position);
+    block_report_t value;
+    int            wraps_before;
+    bit            epoch_before;
+
+    value            = '0;
+    value.valid      = 1'b1;
+    value.channel    = channel_t'(channel);
+    value.block      = 40'(block);
+    value.restart    = $urandom_range(99) < restart_percent;
+    value.wraps      = 8'($signed($urandom_range(6)) - 3);
+    value.epoch      = $urandom_range(99) < epoch_percent;
+    value.generation = channel_generation[channel][7:0];
+    if (value.restart) begin
+      channel_generation[channel] = channel_generation[channel] + 1;
+      value.generation            = channel_generation[channel][7:0];
+    end
+
+    if (is_latch_block) begin
+      value.latch            = 1'b1;
+      value.wraps_after      = 8'($signed($urandom_range(4)) - 2);
+      value.epoch_after      = value.epoch && $urandom_range(1);
+      value.latch_carr_phase = $urandom();
+      value.latch_chip       = 10'($urandom_range(1022));
+      value.latch_code_frac  = $urandom();
+      value.latch_carr_freq  = $urandom();
+    end
+
+    // Counts up to the latch sample, then the rest
+    if (value.restart) begin
+      cycles_count[channel] = 0;
+      epochs_count[channel] = 0;
+    end
+    wraps_before = int'(value.wraps) - int'(value.wraps_after);
+    epoch_before = value.epoch && !value.epoch_after;
+    cycles_count[channel] += longint'(wraps_before);
+    epochs_count[channel] += epoch_before;
+    if (is_latch_block) begin
+      record_t words;
+      words    = '0;
+      words[0+:32] = {8'd0, value.generation, 3'd0, 5'(channel), REC_MEAS};
+      words[32+:32] = epochs_count[channel][31:0];
+      words[64+:32] = {22'd0, value.latch_chip};
+      words[96+:32] = value.latch_code_frac;
+      words[128+:32] = cycles_count[channel][31:0];
+      words[160+:32] = value.latch_carr_phase;
+      words[192+:32] = value.latch_carr_freq;
+      words[224+:32] = {16'd0, epoch_index[15:0]};
+      meas_pending[channel] = words;
+    end
+    cycles_count[channel] += longint'(int'(value.wraps_after));
+    epochs_count[channel] += value.epoch_after;
+
+    report[engine] <= value;
+  endtask
+
+  // Block boundaries: block b is complete once slot 256b + 255 has passed
+  initial begin
+    forever begin
+      @(posedge core_clk);
+      if (core_rst_n && tbase_slot && tbase_rxtime % 256 == 0 && tbase_rxtime != 0) begin
+        repeat (6) @(posedge core_clk);
+        process_block(tbase_rxtime / 256 - 1);
+      end
+    end
+  end
+
+  // First epoch from the receiver time at which MEAS_EN is seen
+  always @(posedge core_clk) begin
+    if (core_rst_n && cfg.meas_enable && !meas_enabled) begin
+      longint unsigned earliest;
+      meas_enabled = 1'b1;
+      period_slots = longint'(cfg.meas_period_ms) * SLOTS_PER_MS_L;
+      earliest     = tbase_rxtime + 512;
+      next_epoch   = (earliest + period_slots - 1) / period_slots * period_slots;
+    end else if (!cfg.meas_enable) begin
+      meas_enabled = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Timemark
+  // ---------------------------------------------------------------------------
+  bit mark_busy = 1'b0;
+  bit marks_at_epochs = 1'b0;
+
+  task automatic pulse_timemark(int unsigned offset_ps);
+    longint unsigned edge_position;
+    longint unsigned slot;
+    int unsigned     phase;
+
+    while (mark_busy) @(posedge core_clk);
+    mark_busy = 1'b1;
+    @(posedge core_clk);
+    #(offset_ps);
+    timemark = 1'b1;
+
+    // The stored value is that of the cycle after the second synchronizer
+    // edge, two to three cycles after the pin
+    @(posedge core_clk);
+    edge_position = current_position() + 1;
+    repeat (8) @(posedge core_clk);
+    timemark = 1'b0;
+    slot = edge_position / 5;
+    phase = edge_position % 5;
+    repeat (4) @(posedge core_clk);
+    mark_busy = 1'b0;
+    if (status.timemark_time != 48'(slot) || status.timemark_phase != 3'(phase) ||
+        !status.timemark_valid) begin
+      fail($sformatf(
+           "timemark %0d.%0d, expected %0d.%0d",
+           status.timemark_time,
+           status.timemark_phase,
+           slot,
+           phase
+           ));
+    end
+    repeat (8) @(posedge core_clk);
+  endtask
+
+  // Expected EVENT record, queued in the order the block makes it
+  always @(posedge core_clk) begin
+    if (core_rst_n && status.timemark_event) begin
+      record_t words;
+      words    = '0;
+      words[0+:32] = {24'd0, REC_EVENT};
+      words[32+:32] = {24'd0, EVENT_TIMEMARK};
+      words[64+:32] = status.timemark_time[31:0];
+      words[96+:32] = {13'd0, status.timemark_phase, status.timemark_time[47:32]};
+      expected_records.push_back(words);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PPS
+  // ---------------------------------------------------------------------------
+  bit              pps_model_on = 1'b0;
+  longint unsigned pps_first = 0;
+  longint unsigned pps_period = 0;
+  longint unsigned pps_width = 1;
+  int unsigned     pps_offset = 0;
+  longint unsigned pps_enabled_at = 0;
+  longint unsigned pps_disabled_at = '1;
+  int unsigned     pps_rises = 0;
+
+  function automatic bit pps_expected(longint unsigned at);
+    longint unsigned start;
+    // The output register clears in the cycle after the enable falls
+    if (!pps_model_on || at > pps_disabled_at) return 1'b0;
+    for (longint unsigned pulse = 0; pulse < 64; pulse++) begin
+      if (pulse > 0 && pps_period == 0) break;
+      start = 5 * (pps_first + pulse * pps_period) + pps_offset;
+      // A pulse whose register load falls before the enable is skipped
+      if (start == 0 || start - 1 < pps_enabled_at) continue;
+      if (at >= start && at < start + 5 * pps_width) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge core_clk) begin
+    if (core_rst_n && started && $time > first_edge_ps) begin
+      if (pps !== pps_expected(sampled_position())) begin
+        fail($sformatf("pps %0b at position %0d", pps, sampled_position()));
+      end
+      if ($rose(pps)) pps_rises++;
+    end
+  end
+
+  task automatic start_pps(longint signed first_from_now, longint unsigned period,
+                           longint unsigned width, int unsigned offset);
+    @(posedge core_clk);
+    cfg.pps_enable <= 1'b0;
+    pps_disabled_at = current_position();
+    repeat (4) @(posedge core_clk);
+    cfg.pps_time   <= 48'(longint'(tbase_rxtime) + first_from_now);
+    cfg.pps_period <= 32'(period);
+    cfg.pps_width  <= 24'(width);
+    cfg.pps_offset <= 3'(offset);
+    pps_model_on = 1'b0;
+    pps_first = longint'(tbase_rxtime) + first_from_now;
+    pps_period = period;
+    pps_width = width == 0 ? 1 : width;
+    pps_offset = offset;
+    repeat (3) @(posedge core_clk);
+    cfg.pps_enable <= 1'b1;
+    pps_model_on    = 1'b0;
+    pps_enabled_at  = current_position();
+    pps_disabled_at = '1;
+    pps_model_on    = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  task automatic wait_for_epochs(int unsigned count, string phase);
+    longint unsigned deadline;
+    deadline = current_position() + 1_000_000;
+    while (epochs_expected < count && current_position() < deadline) @(posedge core_clk);
+    wait_cycles(3000);
+    if (status.meas_epoch_count != 32'(epochs_expected)) begin
+      fail($sformatf(
+           "%s: MEAS_COUNT %0d, expected %0d", phase, status.meas_epoch_count, epochs_expected));
+    end
+    if (expected_records.size() != 0) begin
+      fail($sformatf("%s: %0d records not delivered", phase, expected_records.size()));
+    end
+    $display("tb_tbase: %-24s epochs %0d records %0d meas %0d events %0d pps %0d", phase,
+             epochs_expected, records_checked, meas_checked, events_checked, pps_rises);
+  endtask
+
+  initial begin
+    cfg            = '0;
+    cfg.pps_period = 32'd16368000;
+    cfg.pps_width  = 24'h3FF0;
+    mask           = '0;
+    report[0]      = '0;
+    report[1]      = '0;
+    model_reset();
+
+    wait_cycles(10);
+    core_rst_raw_n = 1'b1;
+    wait_cycles(3000);
+
+    // Measurements every 1 ms over all 24 channels, with timemarks mixed in
+    cfg.meas_period_ms <= 16'd1;
+    cfg.meas_enable    <= 1'b1;
+    fork
+      begin
+        for (int mark = 0; mark < 12; mark++) begin
+          wait_cycles($urandom_range(30000, 3000));
+          pulse_timemark($urandom_range(11000, 500));
+        end
+      end
+    join_none
+    wait_for_epochs(4, "1 ms, 24 channels");
+    marks_at_epochs = 1'b1;
+    slow_host       = 1'b1;
+    wait_for_epochs(6, "1 ms, marks at epochs");
+    marks_at_epochs = 1'b0;
+    slow_host       = 1'b0;
+
+    // Period of 3 ms with a subset of channels
+    cfg.meas_enable <= 1'b0;
+    wait_cycles(20);
+    enabled = 24'h5A_0F31;
+    restart_percent = 10;
+    cfg.meas_period_ms <= 16'd3;
+    cfg.meas_enable    <= 1'b1;
+    wait_for_epochs(10, "3 ms, 12 channels");
+
+    // No channel at all gives headers only
+    cfg.meas_enable <= 1'b0;
+    wait_cycles(20);
+    enabled = '0;
+    cfg.meas_period_ms <= 16'd1;
+    cfg.meas_enable    <= 1'b1;
+    wait_for_epochs(12, "1 ms, no channel");
+    cfg.meas_enable <= 1'b0;
+    enabled = '1;
+    restart_percent = 1;
+
+    // Core reset while an epoch is being written out
+    cfg.meas_enable <= 1'b0;
+    wait_cycles(20);
+    slow_host = 1'b1;
+    cfg.meas_period_ms <= 16'd1;
+    cfg.meas_enable    <= 1'b1;
+    while (!record.valid || record.record[7:0] != REC_MEAS) @(posedge core_clk);
+    wait_cycles(100);
+    core_rst_raw_n = 1'b0;
+    #1;
+    if (record.valid) fail("record valid during core reset");
+    resets++;
+    cfg.meas_enable <= 1'b0;
+    report[0].valid <= 1'b0;
+    report[1].valid <= 1'b0;
+    mask.valid      <= 1'b0;
+    wait_cycles(2);
+    model_reset();
+    epochs_expected = 0;
+    slow_host = 1'b0;
+    wait_cycles(5);
+    core_rst_raw_n = 1'b1;
+    wait_cycles(50);
+    cfg.meas_enable <= 1'b1;
+    wait_for_epochs(2, "after core reset");
+    cfg.meas_enable <= 1'b0;
+
+    // MEAS_EN seen exactly 512 slots before a period boundary, so the first
+    // epoch is the earliest allowed and its latch lead is shortest
+    wait_cycles(20);
+    while (tbase_rxtime % SLOTS_PER_MS_L != SLOTS_PER_MS_L - 512 || !tbase_slot) begin
+      @(posedge core_clk);
+    end
+    cfg.meas_enable <= 1'b1;
+    wait_for_epochs(4, "earliest first epoch");
+    cfg.meas_enable <= 1'b0;
+
+    // PPS: future start, late start with skipped pulses, single pulse
+    start_pps(300, 1000, 3, 2);
+    wait_cycles(5 * 3500);
+    start_pps(-2500, 1000, 0, 0);
+    wait_cycles(5 * 3500);
+    start_pps(200, 0, 7, 4);
+    wait_cycles(5 * 500);
+    start_pps(10, 40, 50, 1);
+    wait_cycles(5 * 500);
+    @(posedge core_clk);
+    cfg.pps_enable <= 1'b0;
+    pps_disabled_at = current_position();
+    wait_cycles(10);
+    $display("tb_tbase: PPS rises %0d", pps_rises);
+
+    if (slots_checked < 100000 || meas_checked < 100 || events_checked < 18 || pps_rises < 8) begin
+      fail($sformatf(
+           "too few checks: slots %0d meas %0d events %0d pps %0d",
+           slots_checked,
+           meas_checked,
+           events_checked,
+           pps_rises
+           ));
+    end
+    $display("tb_tbase: shortest latch lead %0d cycles", latch_margin_min);
+    if (errors == 0) begin
+      $display("tb_tbase: PASS, %0d records (%0d MEAS, %0d EVENT) and %0d PPS pulses checked",
+               records_checked, meas_checked, events_checked, pps_rises);
+    end else begin
+      $display("tb_tbase: FAIL, %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

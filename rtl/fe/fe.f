@@ -1,0 +1,4 @@
+mnm_fe_blank.sv
+mnm_fe_agc.sv
+mnm_fe_decim.sv
+mnm_fe.sv

@@ -1,0 +1,1 @@
+mnm_fe_chk.sv

@@ -1,0 +1,4 @@
+mnm_pwr_domain.sv
+mnm_pwr_aon.sv
+mnm_pwr_cal.sv
+mnm_pwr.sv

@@ -1,0 +1,1 @@
+mnm_pwr_chk.sv

@@ -1,0 +1,164 @@
+// =============================================================================
+// mnm_tbase_chk.sv : assertions for receiver time and measurements
+// =============================================================================
+
+module mnm_tbase_chk
+  import mnm_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    input logic                tbase_slot,
+    input rxtime_t             tbase_rxtime,
+    input logic          [2:0] phase,
+    input latch_t              tbase_trk_latch,
+    input block_report_t       trk_tbase_report       [NUM_ENGINES],
+    input logic                epoch_done,
+    input logic                epoch_pending,
+    input logic                stage_busy             [NUM_ENGINES],
+    input logic                stage_load             [NUM_ENGINES],
+    input logic                capture_rd_en,
+    input logic                capture_busy,
+    input record_req_t         tbase_host_record,
+    input logic                host_tbase_record_ready,
+    input logic                pps,
+    input logic                pps_enable,
+    input logic          [2:0] pps_offset
+);
+
+  // ---------------------------------------------------------------------------
+  // Slot strobe and receiver time
+  // ---------------------------------------------------------------------------
+  a_slot_period :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tbase_slot |=> !tbase_slot [*4] ##1 tbase_slot)
+  else $error("%m: slot strobe period is not five cycles");
+
+  a_slot_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) tbase_slot == (phase == 3'd0))
+  else $error("%m: slot strobe and divider phase disagree");
+
+  a_rxtime_step :
+  assert property (@(posedge clk) disable iff (!rst_n) tbase_slot && $past(
+      tbase_slot, 5
+  ) |-> tbase_rxtime == $past(
+      tbase_rxtime
+  ) + 1'b1)
+  else $error("%m: receiver time did not advance by one at the slot strobe");
+
+  a_rxtime_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !tbase_slot |-> $stable(tbase_rxtime))
+  else $error("%m: receiver time changed between slot strobes");
+
+  // ---------------------------------------------------------------------------
+  // Latch broadcast
+  // ---------------------------------------------------------------------------
+  a_latch_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) tbase_trk_latch.valid && $past(
+      tbase_trk_latch.valid
+  ) |-> $stable(
+      tbase_trk_latch
+  ))
+  else $error("%m: latch changed while valid");
+
+  a_latch_on_sample :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tbase_trk_latch.valid |-> tbase_trk_latch.position[1:0] == 2'd0)
+  else $error("%m: latch sample is not a multiple of four tracking samples");
+
+  // ---------------------------------------------------------------------------
+  // Reports and capture
+  // ---------------------------------------------------------------------------
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
+    a_latch_flag_matches :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trk_tbase_report[engine].valid && trk_tbase_report[engine].latch |->
+        tbase_trk_latch.valid && trk_tbase_report[engine].block == tbase_trk_latch.block)
+    else $error("%m: latch reported for a block that is not the latch block");
+
+    a_report_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trk_tbase_report[engine].valid |=> !trk_tbase_report[engine].valid [*3])
+    else $error("%m: reports closer than the count pipeline allows");
+
+    a_stage_free :
+    assert property (@(posedge clk) disable iff (!rst_n) stage_load[engine] |-> !stage_busy[engine])
+    else $error("%m: a capture overwrote a record still being written");
+  end
+
+  a_same_channel_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_tbase_report[0].valid && trk_tbase_report[1].valid |->
+      trk_tbase_report[0].channel != trk_tbase_report[1].channel)
+  else $error("%m: both engines reported one channel in the same cycle");
+
+  a_read_after_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_rd_en |-> !capture_busy)
+  else $error("%m: capture RAM read while captures are in flight");
+
+  a_epoch_not_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_done |-> !epoch_pending)
+  else $error("%m: an epoch closed before the previous one was written");
+
+  // ---------------------------------------------------------------------------
+  // Record port
+  // ---------------------------------------------------------------------------
+  a_record_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tbase_host_record.valid && !host_tbase_record_ready |=> tbase_host_record.valid &&
+      $stable(
+      tbase_host_record.record
+  ) && $stable(
+      tbase_host_record.ring
+  ))
+  else $error("%m: record changed or dropped before ready");
+
+  a_record_known :
+  assert property (@(posedge clk) disable iff (!rst_n) tbase_host_record.valid |-> !$isunknown(
+      tbase_host_record
+  ))
+  else $error("%m: record holds unknown bits");
+
+  a_record_type :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tbase_host_record.valid |-> tbase_host_record.record[7:0] inside {REC_MEAS_HDR, REC_MEAS, REC_EVENT})
+  else $error("%m: unexpected record type");
+
+  // ---------------------------------------------------------------------------
+  // PPS
+  // ---------------------------------------------------------------------------
+  a_pps_off :
+  assert property (@(posedge clk) disable iff (!rst_n) !pps_enable |=> !pps)
+  else $error("%m: pps high while disabled");
+
+  a_pps_rise_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      pps
+  ) && $past(
+      pps_enable
+  ) |-> phase == pps_offset)
+  else $error("%m: pps rose at phase %0d", phase);
+
+endmodule
+
+`ifndef SYNTHESIS
+bind mnm_tbase mnm_tbase_chk u_tbase_chk (
+    .clk                    (core_clk),
+    .rst_n                  (core_rst_n),
+    .tbase_slot             (tbase_slot),
+    .tbase_rxtime           (tbase_rxtime),
+    .phase                  (phase_q),
+    .tbase_trk_latch        (tbase_trk_latch),
+    .trk_tbase_report       (trk_tbase_report),
+    .epoch_done             (epoch_done),
+    .epoch_pending          (u_record.epoch_pending_q),
+    .stage_busy             (u_count.stage_busy_q),
+    .stage_load             (u_count.stage_load),
+    .capture_rd_en          (capture_rd_en),
+    .capture_busy           (capture_busy),
+    .tbase_host_record      (tbase_host_record),
+    .host_tbase_record_ready(host_tbase_record_ready),
+    .pps                    (pps),
+    .pps_enable             (host_tbase_cfg.pps_enable),
+    .pps_offset             (host_tbase_cfg.pps_offset)
+);
+`endif

@@ -1,0 +1,223 @@
+// =============================================================================
+// mnm_tbase_epoch.sv : measurement epoch schedule and latch broadcast
+// =============================================================================
+
+module mnm_tbase_epoch
+  import mnm_pkg::*;
+(
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  rxtime_t              rxtime,
+    input  logic                 meas_enable,
+    input  logic          [15:0] period_ms,
+    input  block_mask_t          mask,
+    input  block_report_t        report        [NUM_ENGINES],
+    output latch_t               latch,
+    output logic                 epoch_done,
+    output rxtime_t              epoch_time,
+    output channel_mask_t        epoch_channels
+);
+
+  localparam int unsigned LEAD_SLOTS = 512;
+  localparam int unsigned PERIOD_W = 30;
+  localparam int unsigned SKIP_BITS = 13;
+  localparam int unsigned DIV_STEPS = RXTIME_W - SKIP_BITS;
+  localparam int unsigned STEP_W = $clog2(DIV_STEPS + 1);
+  localparam int unsigned BLOCK_SLOTS_LOG2 = 8;
+  localparam int unsigned LATE_BLOCKS = 3;
+
+  typedef enum logic [2:0] {
+    IDLE,
+    SETUP,
+    DIVIDE,
+    FINISH,
+    ROUND,
+    NEXT,
+    ARMED
+  } state_e;
+
+  state_e                        state_q;
+  rxtime_t                       first_slot_q;
+  logic          [ PERIOD_W-1:0] period_slots_q;
+  logic          [ PERIOD_W-1:0] remainder_q;
+  logic          [   PERIOD_W:0] trial;
+  logic          [DIV_STEPS-1:0] dividend_q;
+  logic          [   STEP_W-1:0] steps_left_q;
+  logic                          round_up_q;
+  rxtime_t                       epoch_q;
+  block_t                        late_block_q;
+  logic                          latch_valid_q;
+
+  logic                          mask_seen_q;
+  channel_mask_t                 scheduled_q;
+  channel_mask_t                 reported_q;
+  channel_mask_t                 reported_next;
+  block_t                        latch_block;
+  logic                          mask_hit;
+  logic                          mask_later;
+  logic                          all_in;
+  logic                          late;
+  logic                          complete;
+
+  assign latch_block = epoch_q[RXTIME_W-1:BLOCK_SLOTS_LOG2];
+
+  // ---------------------------------------------------------------------------
+  // First epoch
+  // ---------------------------------------------------------------------------
+  // The first epoch is the smallest multiple of the period at or after
+  // rxtime + 512, found from the remainder of a serial restoring division.
+  // The period is at least 16368 slots, so the top 13 dividend bits never
+  // reach it and the division starts with them as the remainder.
+  assign trial = {remainder_q, dividend_q[DIV_STEPS-1]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= IDLE;
+      steps_left_q <= '0;
+    end else if (!meas_enable) begin
+      state_q <= IDLE;
+    end else begin
+      unique case (state_q)
+        IDLE: begin
+          if (period_ms != '0) begin
+            state_q <= SETUP;
+          end
+        end
+        SETUP: begin
+          state_q      <= DIVIDE;
+          steps_left_q <= STEP_W'(DIV_STEPS);
+        end
+        DIVIDE: begin
+          steps_left_q <= steps_left_q - 1'b1;
+          if (steps_left_q == STEP_W'(1)) begin
+            state_q <= FINISH;
+          end
+        end
+        FINISH:  state_q <= ROUND;
+        ROUND:   state_q <= NEXT;
+        NEXT:    state_q <= ARMED;
+        ARMED: begin
+          if (complete) begin
+            state_q <= NEXT;
+          end
+        end
+        default: state_q <= IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    unique case (state_q)
+      IDLE: begin
+        first_slot_q   <= rxtime + RXTIME_W'(LEAD_SLOTS);
+        period_slots_q <= (PERIOD_W'(period_ms) << 14) - (PERIOD_W'(period_ms) << 4);
+      end
+      SETUP: begin
+        remainder_q <= PERIOD_W'(first_slot_q[RXTIME_W-1:DIV_STEPS]);
+        dividend_q  <= first_slot_q[DIV_STEPS-1:0];
+      end
+      DIVIDE: begin
+        remainder_q <= trial >= {1'b0, period_slots_q} ? PERIOD_W'(trial - {1'b0, period_slots_q}) :
+            PERIOD_W'(trial);
+        dividend_q <= dividend_q << 1;
+      end
+      FINISH: begin
+        round_up_q <= remainder_q != '0;
+      end
+      NEXT: begin
+        late_block_q <= latch_block + BLOCK_W'(LATE_BLOCKS);
+      end
+      default: ;
+    endcase
+  end
+
+  // The epoch drives the latch outputs and is reset to keep them known
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= '0;
+    end else if (state_q == FINISH) begin
+      epoch_q <= first_slot_q - RXTIME_W'(remainder_q);
+    end else if ((state_q == ROUND && round_up_q) || (state_q == ARMED && complete)) begin
+      epoch_q <= epoch_q + RXTIME_W'(period_slots_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Latch block completion
+  // ---------------------------------------------------------------------------
+  // The epoch is complete once every channel of the latch block mask has
+  // reported. A mask of a later block, or receiver time three blocks past
+  // the latch block, also closes it with the channels that did report. A
+  // missing report then cannot stall the measurements.
+  always_comb begin
+    reported_next = reported_q;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (report[engine].valid && report[engine].block == latch_block) begin
+        reported_next[report[engine].channel] = 1'b1;
+      end
+    end
+  end
+
+  assign mask_hit   = mask.valid && mask.block == latch_block;
+  assign mask_later = mask.valid && mask.block > latch_block;
+  assign late       = rxtime[RXTIME_W-1:BLOCK_SLOTS_LOG2] >= late_block_q;
+
+  always_comb begin
+    all_in = 1'b0;
+    if (mask_hit) begin
+      all_in = (reported_next & mask.channels) == mask.channels;
+    end else if (mask_seen_q) begin
+      all_in = (reported_next & scheduled_q) == scheduled_q;
+    end
+  end
+
+  assign complete = state_q == ARMED && (all_in || mask_later || late);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_seen_q <= 1'b0;
+      scheduled_q <= '0;
+      reported_q  <= '0;
+    end else if (state_q != ARMED || complete) begin
+      mask_seen_q <= 1'b0;
+      scheduled_q <= '0;
+      reported_q  <= '0;
+    end else begin
+      reported_q <= reported_next;
+      if (mask_hit) begin
+        mask_seen_q <= 1'b1;
+        scheduled_q <= mask.channels;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      latch_valid_q <= 1'b0;
+    end else begin
+      latch_valid_q <= meas_enable && (state_q == NEXT || (state_q == ARMED && !complete));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_done     <= 1'b0;
+      epoch_time     <= '0;
+      epoch_channels <= '0;
+    end else begin
+      epoch_done <= meas_enable && complete;
+      if (meas_enable && complete) begin
+        epoch_time     <= epoch_q;
+        epoch_channels <= all_in ? (mask_hit ? mask.channels : scheduled_q) : reported_next;
+      end
+    end
+  end
+
+  assign latch.valid    = latch_valid_q;
+  assign latch.block    = latch_block;
+  assign latch.position = epoch_q[BLOCK_SLOTS_LOG2-1:2];
+
+endmodule

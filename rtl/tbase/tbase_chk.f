@@ -1,0 +1,1 @@
+mnm_tbase_chk.sv
