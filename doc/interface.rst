@@ -991,10 +991,11 @@ Case                              Outcome
 ================================= ===========================================
 shadow write or second commit     refused with ``pslverr``, the pending
 while a commit is pending         commit is not changed
-commit to a disabled channel      FULL is written through the context RAM in
-                                  an idle cycle and the channel joins at the
-                                  next block, DISABLE completes at once,
-                                  RATE is refused
+commit to a disabled channel      FULL completes at the next block
+                                  boundary, where the channel joins the
+                                  schedule with every field from the
+                                  commit, DISABLE completes at once, RATE
+                                  is refused
 commit against a dump in flight   the dump keeps its old generation and is
                                   delivered, and its DUMP and DISC records
                                   carry that generation

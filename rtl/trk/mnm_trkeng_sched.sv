@@ -1,0 +1,297 @@
+// =============================================================================
+// mnm_trkeng_sched.sv : block schedule, host commits and loop updates
+// =============================================================================
+
+module mnm_trkeng_sched
+  import mnm_pkg::*;
+  import mnm_trk_pkg::*;
+(
+    input  logic                           core_clk,
+    input  logic                           core_rst_n,
+    input  logic                           fe_trk_valid,
+    input  logic            [RXTIME_W-3:0] fe_trk_index,
+    input  commit_req_t                    host_trk_commit,
+    output trk_status_t                    trk_host_status,
+    input  loop_update_t                   loop_trk_update,
+    output block_mask_t                    trk_tbase_mask,
+    output logic                           sched_ctl_start,
+    output block_t                         sched_ctl_block,
+    output channel_mask_t                  sched_ctl_mask         [NUM_ENGINES],
+    input  logic                           arb_sched_fetch_start,
+    input  logic                           arb_sched_fetch_engine,
+    input  channel_t                       arb_sched_fetch_channel,
+    output logic                           sched_ctl_take         [NUM_ENGINES],
+    output commit_kind_e                   sched_ctl_kind,
+    output channel_shadow_t                sched_ctl_shadow,
+    output fetch_info_t                    sched_ctl_info,
+    output logic                           sched_update_late,
+    output logic                           sched_update_overwrite,
+    output logic                           sched_commit_dropped
+);
+
+  localparam int unsigned ENTRY_W = $bits(update_entry_t);
+
+  // Block boundary
+  logic                                  block_end_q;
+  block_t                                end_block_q;
+  logic                                  start_q;
+  block_t                                block_q;
+  channel_mask_t                         schedule_q;
+  channel_mask_t                         schedule;
+  channel_mask_t                         odd_rank;
+  logic            [               31:0] next_block_q;
+
+  // Commits
+  channel_mask_t                         enabled_q;
+  logic                                  commit_valid_q;
+  logic                                  commit_armed_q;
+  channel_t                              commit_channel_q;
+  commit_kind_e                          commit_kind_q;
+  channel_shadow_t                       commit_shadow_q;
+  logic                                  done_q;
+  logic            [               31:0] commit_block_q;
+  logic            [          GEN_W-1:0] generation_q     [NUM_CHANNELS];
+  logic                                  immediate;
+  logic                                  refused;
+  logic                                  accept;
+  logic                                  arm;
+  logic                                  take;
+
+  // Loop updates
+  channel_mask_t                         update_valid_q;
+  logic                                  bypass;
+  logic                                  info_present_q;
+  logic                                  info_bypass_q;
+  channel_t                              info_channel_q;
+  update_entry_t                         bypass_entry_q;
+  update_entry_t                         write_entry;
+  update_entry_t                         read_entry;
+  logic            [        ENTRY_W-1:0] ram_rd_data;
+  logic            [UPDATE_TARGET_W-1:0] target_distance;
+  logic            [          GEN_W-1:0] info_generation;
+  logic                                  consume;
+
+  // ---------------------------------------------------------------------------
+  // Block boundary
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      block_end_q <= 1'b0;
+    end else begin
+      block_end_q <= fe_trk_valid && fe_trk_index[BLOCK_POS_W-1:0] == LAST_POSITION;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (fe_trk_valid && fe_trk_index[BLOCK_POS_W-1:0] == LAST_POSITION) begin
+      end_block_q <= fe_trk_index[RXTIME_W-3:BLOCK_POS_W];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commits
+  // ---------------------------------------------------------------------------
+  // DISABLE of a disabled channel completes at once, and RATE to a disabled
+  // channel is refused by the host, so neither becomes pending.
+  assign immediate = host_trk_commit.valid && !commit_valid_q &&
+      host_trk_commit.kind == COMMIT_DISABLE && !enabled_q[host_trk_commit.channel];
+  assign refused = host_trk_commit.valid && (commit_valid_q ||
+      (host_trk_commit.kind == COMMIT_RATE && !enabled_q[host_trk_commit.channel]) ||
+      2'(host_trk_commit.kind) == 2'd3);
+  assign accept = host_trk_commit.valid && !immediate && !refused;
+  assign arm = block_end_q && commit_valid_q && !commit_armed_q;
+  assign take = commit_valid_q && commit_armed_q && arb_sched_fetch_start &&
+      arb_sched_fetch_channel == commit_channel_q;
+
+  always_comb begin
+    schedule = enabled_q;
+    if (arm && commit_kind_q == COMMIT_DISABLE) begin
+      schedule[commit_channel_q] = 1'b0;
+    end
+    if (arm && commit_kind_q == COMMIT_FULL) begin
+      schedule[commit_channel_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      commit_valid_q <= 1'b0;
+      commit_armed_q <= 1'b0;
+      done_q         <= 1'b0;
+      commit_block_q <= '0;
+      enabled_q      <= '0;
+      for (int unsigned channel = 0; channel < NUM_CHANNELS; channel++) begin
+        generation_q[channel] <= '0;
+      end
+    end else begin
+      done_q <= immediate || (arm && commit_kind_q == COMMIT_DISABLE) || take;
+
+      if (accept) begin
+        commit_valid_q <= 1'b1;
+        commit_armed_q <= 1'b0;
+      end else if (arm) begin
+        commit_valid_q <= commit_kind_q != COMMIT_DISABLE;
+        commit_armed_q <= commit_kind_q != COMMIT_DISABLE;
+      end else if (take) begin
+        commit_valid_q <= 1'b0;
+        commit_armed_q <= 1'b0;
+      end
+
+      if (block_end_q) begin
+        enabled_q <= schedule;
+      end
+
+      if (immediate) begin
+        commit_block_q <= next_block_q;
+      end else if (arm && commit_kind_q == COMMIT_DISABLE) begin
+        commit_block_q <= end_block_q[31:0];
+      end else if (take) begin
+        commit_block_q <= block_q[31:0];
+      end
+
+      if (take && commit_kind_q == COMMIT_FULL) begin
+        generation_q[commit_channel_q] <= generation_q[commit_channel_q] + GEN_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (accept) begin
+      commit_channel_q <= host_trk_commit.channel;
+      commit_kind_q    <= host_trk_commit.kind;
+      commit_shadow_q  <= host_trk_commit.shadow;
+    end
+  end
+
+  assign trk_host_status.pending      = commit_valid_q;
+  assign trk_host_status.done         = done_q;
+  assign trk_host_status.commit_block = commit_block_q;
+  assign trk_host_status.enabled      = enabled_q;
+  assign sched_commit_dropped         = host_trk_commit.valid && refused;
+
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_take
+    assign sched_ctl_take[engine] = take && arb_sched_fetch_engine == 1'(engine);
+  end
+
+  assign sched_ctl_kind   = commit_kind_q;
+  assign sched_ctl_shadow = commit_shadow_q;
+
+  // ---------------------------------------------------------------------------
+  // Schedule
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      start_q      <= 1'b0;
+      next_block_q <= '0;
+    end else begin
+      start_q <= block_end_q;
+      if (block_end_q) begin
+        next_block_q <= end_block_q[31:0] + 32'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (block_end_q) begin
+      block_q    <= end_block_q;
+      schedule_q <= schedule;
+    end
+  end
+
+  // Enabled channels are dealt in ascending order, so a channel goes to
+  // engine 1 when an odd number of enabled channels lie below it.
+  always_comb begin
+    logic parity;
+    parity = 1'b0;
+    for (int unsigned channel = 0; channel < NUM_CHANNELS; channel++) begin
+      odd_rank[channel] = parity;
+      parity            = parity ^ schedule_q[channel];
+    end
+  end
+
+  assign sched_ctl_start = start_q;
+  assign sched_ctl_block = block_q;
+  assign sched_ctl_mask[0] = schedule_q & ~odd_rank;
+  assign sched_ctl_mask[1] = schedule_q & odd_rank;
+
+  assign trk_tbase_mask.valid = start_q;
+  assign trk_tbase_mask.block = block_q;
+  assign trk_tbase_mask.channels = schedule_q;
+
+  // ---------------------------------------------------------------------------
+  // Loop update store
+  // ---------------------------------------------------------------------------
+  assign write_entry.generation = loop_trk_update.generation;
+  assign write_entry.target = loop_trk_update.target_block[UPDATE_TARGET_W-1:0];
+  assign write_entry.carr_freq = loop_trk_update.carr_freq;
+  assign write_entry.code_rate = loop_trk_update.code_rate;
+
+  // An update arriving in the cycle its channel is fetched is taken from the
+  // input, because the store returns no defined word on that collision.
+  assign bypass = arb_sched_fetch_start && loop_trk_update.valid &&
+      loop_trk_update.channel == arb_sched_fetch_channel;
+
+  mnm_ram_2p #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH(ENTRY_W)
+  ) u_update_ram (
+      .clk    (core_clk),
+      .rd_en  (arb_sched_fetch_start && !bypass),
+      .rd_addr(arb_sched_fetch_channel),
+      .rd_data(ram_rd_data),
+      .wr_en  (loop_trk_update.valid),
+      .wr_addr(loop_trk_update.channel),
+      .wr_data(write_entry)
+  );
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      info_present_q <= 1'b0;
+      info_bypass_q  <= 1'b0;
+    end else begin
+      info_present_q <= arb_sched_fetch_start &&
+          (update_valid_q[arb_sched_fetch_channel] || bypass);
+      info_bypass_q <= bypass;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (arb_sched_fetch_start) begin
+      info_channel_q <= arb_sched_fetch_channel;
+    end
+    if (bypass) begin
+      bypass_entry_q <= write_entry;
+    end
+  end
+
+  // The target is compared in 16 bits, as a signed distance from this block
+  assign read_entry = info_bypass_q ? bypass_entry_q : update_entry_t'(ram_rd_data);
+  assign target_distance = read_entry.target - block_q[UPDATE_TARGET_W-1:0];
+  assign info_generation = generation_q[info_channel_q];
+  assign consume = info_present_q && (target_distance == '0 || target_distance[UPDATE_TARGET_W-1]);
+
+  assign sched_ctl_info.generation = info_generation;
+  assign sched_ctl_info.update_hit  = info_present_q && target_distance == '0 &&
+      read_entry.generation == info_generation;
+  assign sched_ctl_info.update_freq = read_entry.carr_freq;
+  assign sched_ctl_info.update_rate = read_entry.code_rate;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      update_valid_q <= '0;
+    end else begin
+      if (consume) begin
+        update_valid_q[info_channel_q] <= 1'b0;
+      end
+      if (loop_trk_update.valid) begin
+        update_valid_q[loop_trk_update.channel] <= 1'b1;
+      end
+    end
+  end
+
+  assign sched_update_late = info_present_q && target_distance[UPDATE_TARGET_W-1];
+  assign sched_update_overwrite = loop_trk_update.valid &&
+      update_valid_q[loop_trk_update.channel] &&
+      !(consume && info_channel_q == loop_trk_update.channel);
+
+endmodule

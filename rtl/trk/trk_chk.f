@@ -1,0 +1,3 @@
+mnm_codegen_chk.sv
+mnm_trkeng_ctl_chk.sv
+mnm_trkeng_chk.sv
