@@ -86,7 +86,7 @@ def discriminate(dump, previous=None):
     else:
         difference = early - late
         quotient = (abs(difference) << 15) // total
-        dll = -quotient if difference < 0 else quotient
+        dll = -quotient if difference < 0 else min(quotient, 0x7FFF)
     return Disc(pll=pll, fll=fll, fll_valid=fll_valid, dll=dll, prompt_magnitude=prompt_magnitude)
 
 

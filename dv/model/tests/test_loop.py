@@ -79,7 +79,7 @@ def check_discriminators():
     disc = loop.discriminate(dump, make_dump([1000, 0] + [0] * 8, generation=0))
     expect(not disc.fll_valid and disc.fll == 0 and disc.dll == 0, "new generation gives FLL 0 invalid, E + L = 0 gives DLL 0")
     disc = loop.discriminate(make_dump([900, 0, 700, 0, 0, 0, 0, 0, 0, 0]))
-    expect(disc.dll == 32768, "DLL with L = 0 is 2^15", disc.dll)
+    expect(disc.dll == 32767, "DLL with L = 0 saturates to 2^15 - 1", disc.dll)
     disc = loop.discriminate(make_dump([900, 0, 0, 0, 300, 400, 0, 0, 0, 0]))
     expect(disc.dll == -32768, "DLL with E = 0 is -2^15")
 

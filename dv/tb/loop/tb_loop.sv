@@ -1,0 +1,527 @@
+// =============================================================================
+// tb_loop.sv : mnm_loop unit testbench
+// =============================================================================
+
+module tb_loop;
+
+  import mnm_pkg::*;
+  import mnm_loop_model_pkg::*;
+
+  localparam int unsigned RANDOM_BURSTS = 40;
+  localparam int unsigned RESET_BURST = 6;
+  localparam int unsigned DRAIN_LIMIT = 5120;
+  localparam int unsigned HOST_LATENCY = 48;
+
+  // ---------------------------------------------------------------------------
+  // Clocks, power model and DUT
+  // ---------------------------------------------------------------------------
+  logic         core_clk = 1'b0;
+  logic         core_rst_n = 1'b0;
+  logic         gate_enable = 1'b1;
+  logic         test_enable = 1'b0;
+  logic         loop_clk_en;
+  logic         loop_clk;
+  dump_t        dump             [NUM_ENGINES];
+  loop_update_t update;
+  logic         busy;
+  record_req_t  record;
+  logic         ready = 1'b0;
+  bit           slow_host = 1'b0;
+
+  always #5 core_clk = !core_clk;
+
+  // Registered enable, as the power unit gives it
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      loop_clk_en <= 1'b0;
+    end else begin
+      loop_clk_en <= gate_enable ? busy : 1'b1;
+    end
+  end
+
+  mnm_clk_gate u_gate (
+    .clk      (core_clk),
+    .clk_en   (loop_clk_en),
+    .test_en  (test_enable),
+    .clk_gated(loop_clk)
+  );
+
+  mnm_loop u_dut (
+    .core_clk              (core_clk),
+    .loop_clk              (loop_clk),
+    .core_rst_n            (core_rst_n),
+    .trk_loop_dump         (dump),
+    .loop_trk_update       (update),
+    .loop_pwr_busy         (busy),
+    .loop_host_record      (record),
+    .host_loop_record_ready(ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Model state and scoreboard
+  // ---------------------------------------------------------------------------
+  logic   [255:0] expected_q      [NUM_CHANNELS][$];
+  int             dump_order_q    [$];
+  bit             prev_valid      [NUM_CHANNELS];
+  int             prev_gen        [NUM_CHANNELS];
+  longint         prev_i          [NUM_CHANNELS];
+  longint         prev_q          [NUM_CHANNELS];
+  int             channel_gen     [NUM_CHANNELS];
+  bit             channel_host    [NUM_CHANNELS];
+
+  int unsigned    errors = 0;
+  int unsigned    records_checked = 0;
+  int unsigned    dumps_sent = 0;
+  int unsigned    fll_valid_checked = 0;
+  longint         cycle = 0;
+  longint         clock_on_cycles = 0;
+  longint         worst_drain = 0;
+
+  function automatic logic [255:0] pack_words(words_t words);
+    logic [255:0] flat;
+    for (int w = 0; w < 8; w++) begin
+      flat[32*w+:32] = words[w];
+    end
+    return flat;
+  endfunction
+
+  function automatic bit scoreboard_empty();
+    foreach (expected_q[c]) begin
+      if (expected_q[c].size() != 0) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Expected records are formed when the dump is sent, because a channel's
+  // state depends only on its own dumps
+  task automatic expect_dump(int channel, sums_t sums, int generation, bit host_loop,
+                             longint block, int position);
+    disc_t disc;
+    bit    have_previous;
+    have_previous = prev_valid[channel] && prev_gen[channel] == generation;
+    disc = discriminate(sums, have_previous, prev_i[channel], prev_q[channel]);
+    prev_valid[channel] = 1'b1;
+    prev_gen[channel]   = generation;
+    prev_i[channel]     = sums.p_i;
+    prev_q[channel]     = sums.p_q;
+    if (host_loop) begin
+      dump_order_q.push_back(channel);
+      expected_q[channel].push_back(
+          pack_words(dump_words(sums, channel, generation, block, position)));
+      expected_q[channel].push_back(
+          pack_words(disc_words(disc, channel, generation, block, position)));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Record monitor and host
+  // ---------------------------------------------------------------------------
+  int unsigned hold_cycles = 0;
+
+  always @(posedge core_clk) begin
+    cycle <= cycle + 1;
+    if (loop_clk_en || test_enable) begin
+      clock_on_cycles <= clock_on_cycles + 1;
+    end
+    if (core_rst_n && record.valid && ready) begin
+      check_record(record.record);
+    end
+  end
+
+  task automatic check_record(logic [255:0] actual);
+    int channel;
+    logic [255:0] expected;
+    channel = int'(actual[12:8]);
+    if (expected_q[channel].size() == 0) begin
+      $error("unexpected record type %0h for channel %0d", actual[7:0], channel);
+      errors++;
+      return;
+    end
+    expected = expected_q[channel].pop_front();
+    records_checked++;
+
+    // DUMP records leave in arrival order, engine 0 first within a cycle
+    if (actual[7:0] == 8'h01) begin
+      if (dump_order_q.size() == 0 || dump_order_q[0] != channel) begin
+        errors++;
+        $error("DUMP of channel %0d out of arrival order", channel);
+      end
+      if (dump_order_q.size() != 0) begin
+        void'(dump_order_q.pop_front());
+      end
+    end
+
+    if (actual[7:0] == 8'h02 && actual[13]) begin
+      fll_valid_checked++;
+    end
+    if (actual !== expected) begin
+      errors++;
+      for (int w = 0; w < 8; w++) begin
+        $display("  word %0d  got %08h  expected %08h", w, actual[32*w+:32], expected[32*w+:32]);
+      end
+      $error("channel %0d record mismatch", channel);
+    end
+  endtask
+
+  // Ready within the host latency of every record, and random while idle. A
+  // slow host holds records past that latency, so that the DISC record has to
+  // wait for the DUMP.
+  bit taken = 1'b0;
+
+  always @(posedge core_clk) begin
+    taken <= core_rst_n && record.valid && ready;
+  end
+
+  always @(negedge core_clk) begin
+    if (taken) begin
+      if (slow_host) begin
+        hold_cycles = $urandom_range(0, 3 * HOST_LATENCY);
+      end else if ($urandom_range(0, 3) == 0) begin
+        hold_cycles = $urandom_range(0, HOST_LATENCY - 2);
+      end else begin
+        hold_cycles = $urandom_range(0, 2);
+      end
+    end
+    if (!core_rst_n) begin
+      ready <= 1'b0;
+    end else if (record.valid) begin
+      if (hold_cycles == 0) begin
+        ready <= 1'b1;
+      end else begin
+        ready <= 1'b0;
+        hold_cycles--;
+      end
+    end else begin
+      ready <= 1'($urandom_range(0, 1));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus helpers
+  // ---------------------------------------------------------------------------
+  function automatic longint random_sum();
+    int     width;
+    longint value;
+    width = $urandom_range(1, 18);
+    value = longint'($urandom_range(0, (1 << width) - 1)) - (longint'(1) << (width - 1));
+    return value;
+  endfunction
+
+  function automatic sums_t random_sums();
+    sums_t sums;
+    sums.p_i  = random_sum();
+    sums.p_q  = random_sum();
+    sums.e_i  = random_sum();
+    sums.e_q  = random_sum();
+    sums.l_i  = random_sum();
+    sums.l_q  = random_sum();
+    sums.ve_i = random_sum();
+    sums.ve_q = random_sum();
+    sums.vl_i = random_sum();
+    sums.vl_q = random_sum();
+    return sums;
+  endfunction
+
+  function automatic sums_t corner_sums(longint p_i, longint p_q, longint e_i, longint e_q,
+                                        longint l_i, longint l_q);
+    sums_t sums;
+    sums      = random_sums();
+    sums.p_i  = p_i;
+    sums.p_q  = p_q;
+    sums.e_i  = e_i;
+    sums.e_q  = e_q;
+    sums.l_i  = l_i;
+    sums.l_q  = l_q;
+    return sums;
+  endfunction
+
+  function automatic dump_t make_dump(int channel, sums_t sums, int generation, bit host_loop,
+                                      longint block, int position);
+    dump_t value;
+    value            = '0;
+    value.valid      = 1'b1;
+    value.channel    = channel_t'(channel);
+    value.generation = GEN_W'(generation);
+    value.block      = block_t'(block);
+    value.position   = BLOCK_POS_W'(position);
+    value.host_loop  = host_loop;
+    value.p_i        = acc_t'(sums.p_i);
+    value.p_q        = acc_t'(sums.p_q);
+    value.e_i        = acc_t'(sums.e_i);
+    value.e_q        = acc_t'(sums.e_q);
+    value.l_i        = acc_t'(sums.l_i);
+    value.l_q        = acc_t'(sums.l_q);
+    value.ve_i       = acc_t'(sums.ve_i);
+    value.ve_q       = acc_t'(sums.ve_q);
+    value.vl_i       = acc_t'(sums.vl_i);
+    value.vl_q       = acc_t'(sums.vl_q);
+    return value;
+  endfunction
+
+  // Drives one strobe per engine in the coming cycle; a channel below 0 is idle
+  task automatic send(int channel0, sums_t sums0, int channel1, sums_t sums1, longint block);
+    int     channels[NUM_ENGINES];
+    sums_t  sums[NUM_ENGINES];
+    channels = '{channel0, channel1};
+    sums     = '{sums0, sums1};
+    @(negedge core_clk);
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      dump[e] = '0;
+      if (channels[e] >= 0) begin
+        int position;
+        position = $urandom_range(0, 63);
+        dump[e] = make_dump(channels[e], sums[e], channel_gen[channels[e]],
+                            channel_host[channels[e]], block, position);
+        if (core_rst_n) begin
+          expect_dump(channels[e], sums[e], channel_gen[channels[e]], channel_host[channels[e]],
+                      block, position);
+          dumps_sent++;
+        end
+      end
+    end
+    @(negedge core_clk);
+    dump = '{default: '0};
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(negedge core_clk);
+  endtask
+
+  // Quiet for 16 cycles, so a dump still being written to the store is seen
+  task automatic wait_drained(longint start, string label);
+    longint limit;
+    int     quiet;
+    limit = cycle + 20000;
+    quiet = 0;
+    while (quiet < 16) begin
+      @(negedge core_clk);
+      quiet = scoreboard_empty() && !busy && !record.valid ? quiet + 1 : 0;
+      if (cycle > limit) begin
+        $error("%s: records still missing after %0d cycles", label, cycle - start);
+        errors++;
+        break;
+      end
+    end
+  endtask
+
+  task automatic reset_model();
+    foreach (expected_q[c]) begin
+      expected_q[c].delete();
+      prev_valid[c] = 1'b0;
+    end
+    dump_order_q.delete();
+  endtask
+
+  task automatic pulse_reset();
+    @(negedge core_clk);
+    core_rst_n = 1'b0;
+    dump = '{default: '0};
+    reset_model();
+    idle(3);
+    core_rst_n = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed corners
+  // ---------------------------------------------------------------------------
+  localparam longint MAX = 131071;
+  localparam longint MIN = -131072;
+
+  task automatic directed();
+    sums_t corners[$];
+    sums_t none;
+    none = random_sums();
+
+    corners.push_back(corner_sums(0, 0, 0, 0, 0, 0));
+    corners.push_back(corner_sums(0, 0, 0, 0, 0, 0));
+    corners.push_back(corner_sums(MAX, MAX, MAX, MAX, MAX, MAX));
+    corners.push_back(corner_sums(MAX, MAX, MAX, MAX, MAX, MAX));
+    corners.push_back(corner_sums(MIN, MIN, MIN, MIN, MIN, MIN));
+    corners.push_back(corner_sums(MIN, MIN, MIN, MIN, MIN, MIN));
+    corners.push_back(corner_sums(MIN, MAX, MIN, MAX, MAX, MIN));
+    corners.push_back(corner_sums(MAX, MIN, MAX, MIN, MIN, MAX));
+    corners.push_back(corner_sums(MIN, 0, -1, 0, 0, 0));
+    corners.push_back(corner_sums(-1, 0, 0, 0, MIN, MIN));
+    corners.push_back(corner_sums(-1, -1, -7, 3, 5, -9));
+    corners.push_back(corner_sums(-7, 3, 1, 0, 0, 1));
+    corners.push_back(corner_sums(0, 1000, 0, -1, -1, 0));
+    corners.push_back(corner_sums(0, -1000, 1000, 0, 1000, 0));
+    corners.push_back(corner_sums(1000, 0, -1000, 0, 0, -1000));
+    corners.push_back(corner_sums(-1000, 0, 3, 4, -4, -3));
+    corners.push_back(corner_sums(1, 0, 1, 1, 1, 1));
+    corners.push_back(corner_sums(MIN, -1, 0, MIN, MIN, 0));
+    corners.push_back(corner_sums(-512, 0, 2, 2, 2, 2));
+    corners.push_back(corner_sums(1024, 0, 2, 2, 2, 3));
+    corners.push_back(corner_sums(512, 0, 0, 0, 0, 0));
+    corners.push_back(corner_sums(0, -1024, 0, 0, 0, 0));
+    corners.push_back(corner_sums(MIN, MIN, 1, 0, 0, 0));
+    corners.push_back(corner_sums(MAX, MAX, 0, 1, 0, 0));
+
+    // One channel for the chain of prompts, so each dump has a previous one
+    channel_gen[3]  = 7;
+    channel_host[3] = 1'b1;
+    foreach (corners[k]) begin
+      send(3, corners[k], -1, none, 100 + longint'(k));
+      idle(150);
+    end
+
+    // A new generation has no previous prompt
+    channel_gen[3] = 8;
+    send(3, corners[2], -1, none, 200);
+    idle(150);
+
+    // A slot is free again once it has been read, even while its DISC is
+    // still being computed
+    for (int k = 0; k < 4; k++) begin
+      send(3, random_sums(), -1, none, 210 + longint'(k));
+      idle(62);
+    end
+    idle(150);
+
+    // Both engines in one cycle, then a hardware-loop channel
+    channel_gen[4]  = 1;
+    channel_host[4] = 1'b1;
+    channel_gen[5]  = 255;
+    channel_host[5] = 1'b1;
+    channel_gen[6]  = 2;
+    channel_host[6] = 1'b0;
+    send(4, corners[4], 5, corners[3], 300);
+    idle(62);
+    send(6, corners[6], -1, none, 301);
+    idle(300);
+    send(5, corners[5], 4, corners[7], 302);
+    idle(62);
+    send(6, corners[8], -1, none, 303);
+    wait_drained(cycle, "directed");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random bursts of 24 dumps within one block
+  // ---------------------------------------------------------------------------
+  task automatic burst(int index);
+    int     order[NUM_CHANNELS];
+    int     offset;
+    longint start;
+    longint drain;
+    longint reset_cycle;
+    longint block;
+    sums_t  none;
+    none  = random_sums();
+    block = {$urandom_range(0, 255), $urandom()};
+
+    foreach (order[c]) begin
+      order[c] = c;
+      if ($urandom_range(0, 9) == 0) begin
+        channel_gen[c]  = (channel_gen[c] + 1) % 256;
+        channel_host[c] = $urandom_range(0, 4) != 0;
+      end
+    end
+    order.shuffle();
+
+    gate_enable = $urandom_range(0, 3) != 0;
+    test_enable = index == 3;
+    slow_host   = index % 5 == 4;
+    reset_cycle = index == RESET_BURST ? longint'($urandom_range(100, 1500)) : -1;
+
+    // Engine 1 runs either in step with engine 0 or a random part of a
+    // context later
+    offset = $urandom_range(0, 1) == 0 ? 0 : $urandom_range(1, 62);
+    start  = cycle;
+    for (int k = 0; k < NUM_CHANNELS / 2; k++) begin
+      send(order[2*k], random_sums(), offset == 0 ? order[2*k+1] : -1, none, block + longint'(k));
+      if (offset != 0) begin
+        idle(offset - 1);
+        send(-1, none, order[2*k+1], random_sums(), block + longint'(k));
+        idle(62 - offset - 1);
+      end else begin
+        idle(62);
+      end
+      if (reset_cycle >= 0 && cycle >= start + reset_cycle) begin
+        pulse_reset();
+        send(order[0], random_sums(), -1, none, block);
+        idle(62);
+        reset_cycle = -1;
+      end
+    end
+    wait_drained(start, $sformatf("burst %0d", index));
+    drain = cycle - start - 16;
+    if (index == RESET_BURST || slow_host) begin
+      $display("tb_loop: burst %0d drained in %0d cycles (not timed)", index, drain);
+    end else if (drain > worst_drain) begin
+      worst_drain = drain;
+    end
+    if (drain > longint'(DRAIN_LIMIT) && index != RESET_BURST && !slow_host) begin
+      $error("burst %0d took %0d cycles to drain, limit %0d", index, drain, DRAIN_LIMIT);
+      errors++;
+    end
+    slow_host = 1'b0;
+    idle($urandom_range(0, 200));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int unsigned table_spec[14];
+    int unsigned seed;
+    longint      clock_before;
+    int unsigned dumps_before;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 32'h4d4e4d01;
+    end
+    $display("tb_loop: seed %0d", seed);
+    process::self().srandom(seed);
+    dump = '{default: '0};
+    table_spec = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
+    foreach (table_spec[i]) begin
+      if (angle_step(i) != table_spec[i]) begin
+        $error("angle table %0d: %0d from atan, %0d listed", i, angle_step(i), table_spec[i]);
+        errors++;
+      end
+    end
+    foreach (channel_gen[c]) begin
+      channel_gen[c]  = c;
+      channel_host[c] = 1'b1;
+    end
+    reset_model();
+
+    idle(4);
+    core_rst_n = 1'b1;
+
+    // A dump in the first cycle out of reset
+    channel_gen[0] = 9;
+    send(0, random_sums(), -1, random_sums(), 5);
+    wait_drained(cycle, "first");
+
+    clock_before = clock_on_cycles;
+    dumps_before = dumps_sent;
+    directed();
+    $display("tb_loop: directed, %0d loop clock cycles for %0d dumps", clock_on_cycles - clock_before,
+             dumps_sent - dumps_before);
+    for (int b = 0; b < RANDOM_BURSTS; b++) begin
+      burst(b);
+    end
+    test_enable = 1'b0;
+
+    if (update.valid) begin
+      $error("loop update issued");
+      errors++;
+    end
+    $display("tb_loop: %0d dumps, %0d records checked, %0d with FLL_VALID, worst drain %0d cycles",
+             dumps_sent, records_checked, fll_valid_checked, worst_drain);
+    $display("tb_loop: loop clock on for %0d of %0d cycles", clock_on_cycles, cycle);
+    if (errors != 0 || records_checked == 0) begin
+      $fatal(1, "tb_loop: FAIL, %0d errors", errors);
+    end
+    $display("tb_loop: PASS");
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $fatal(1, "tb_loop: FAIL, time-out");
+  end
+
+endmodule
