@@ -1,0 +1,1 @@
+mnm_acqcorr_chk.sv

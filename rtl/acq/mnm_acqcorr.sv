@@ -1,0 +1,422 @@
+// =============================================================================
+// mnm_acqcorr.sv : 256-lane acquisition correlator
+// =============================================================================
+
+module mnm_acqcorr
+  import mnm_pkg::*;
+  import mnm_acqcorr_pkg::*;
+(
+    input  logic                  acq_clk,
+    input  logic                  acq_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The fold fields are not built in this version
+    input  acq_pass_t             acqctl_acqcorr_pass,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                  acqcorr_acqctl_pass_ready,
+    input  logic                  acqctl_acqcorr_abort,
+    input  logic           [15:0] acqctl_acqcorr_abort_mask,
+    input  replay_sample_t        snap_acqcorr_sample,
+    output logic                  acqcorr_snap_ready,
+    output acq_drain_t            acqcorr_acqctl_drain,
+    output logic                  acqcorr_acqctl_idle
+);
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  logic                                        pass_ready_q;
+  logic                                        latest_sel_q;
+  logic                                        held_valid_q;
+  pass_desc_t                                  held_q;
+
+  logic                                        active_valid_q;
+  logic                                        active_started_q;
+  pass_desc_t                                  active_q;
+  logic                                        active_line_q;
+  logic          [      NCO_W-1:0]             theta_q;
+  logic          [  ACQ_SEG_W-1:0]             sample_left_q;
+  logic          [  SEGMENT_W-1:0]             segment_index_q;
+  logic          [  SEGMENT_W-1:0]             checkpoint_left_q;
+  logic                                        segment_first_q;
+
+  logic          [      LINES-1:0][ TAG_W-1:0] line_tag_q;
+  logic          [      LINES-1:0][TAIL_W-1:0] tail_q;
+
+  logic                                        in_valid_q;
+  entry_data_t                                 in_data_q;
+  logic                                        shift_q;
+  segment_meta_t                               segment_meta_q;
+
+  // One copy of the shift enable per lane group, kept apart in synthesis to
+  // bound its fan-out
+  (* keep *)
+  logic          [LANE_GROUPS-1:0]             group_shift_q;
+
+  // ---------------------------------------------------------------------------
+  // Abort
+  // ---------------------------------------------------------------------------
+  logic                                        held_kill;
+  logic                                        active_kill;
+  logic                                        transfer_kill;
+  logic          [      LINES-1:0]             line_kill;
+
+  assign held_kill = acqctl_acqcorr_abort && acqctl_acqcorr_abort_mask[held_q.tag];
+  assign active_kill = acqctl_acqcorr_abort && acqctl_acqcorr_abort_mask[active_q.tag];
+  assign transfer_kill = acqctl_acqcorr_abort
+      && acqctl_acqcorr_abort_mask[acqctl_acqcorr_pass.pass_tag];
+
+  for (genvar line = 0; line < LINES; line++) begin : g_line_kill
+    assign line_kill[line] = acqctl_acqcorr_abort && acqctl_acqcorr_abort_mask[line_tag_q[line]];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Code store
+  // ---------------------------------------------------------------------------
+  logic                               fill_start;
+  logic                               fill_cancel;
+  logic                               fill_busy;
+  logic                               fill_sel;
+  logic [     CHIP_W-1:0]             fill_g2;
+  logic [  CODE_REGS-1:0]             code_full;
+  logic [  CODE_REGS-1:0][CHIP_W-1:0] code_g2;
+  logic [      LINES-1:0]             line_load;
+  logic [      LINES-1:0]             line_code_sel;
+  logic [LANE_GROUPS-1:0][ LINES-1:0] group_chip;
+
+  logic                               active_ready;
+  logic                               held_ready;
+  logic                               active_filling;
+  logic                               held_filling;
+  logic                               active_wants;
+  logic                               held_wants;
+  logic                               request_sel;
+  logic [     CHIP_W-1:0]             request_g2;
+  logic [  CODE_REGS-1:0]             code_in_use;
+  logic [      LINES-1:0]             line_busy;
+  logic                               midpass;
+  logic                               fill_keep;
+
+  assign midpass = active_valid_q && active_started_q;
+
+  for (genvar line = 0; line < LINES; line++) begin : g_line_busy
+    assign line_busy[line] = (midpass && active_line_q == line) || tail_q[line] > TAIL_W'(1);
+  end
+
+  for (genvar code_reg = 0; code_reg < CODE_REGS; code_reg++) begin : g_in_use
+    assign code_in_use[code_reg] = (line_busy[0] && line_code_sel[0] == code_reg)
+        || (line_busy[1] && line_code_sel[1] == code_reg);
+  end
+
+  // A pass is ready when its register holds its own code
+  assign active_ready = code_full[active_q.code_sel]
+      && code_g2[active_q.code_sel] == active_q.g2_init;
+  assign held_ready = code_full[held_q.code_sel] && code_g2[held_q.code_sel] == held_q.g2_init;
+  assign active_filling = fill_busy && fill_sel == active_q.code_sel && fill_g2 == active_q.g2_init;
+  assign held_filling = fill_busy && fill_sel == held_q.code_sel && fill_g2 == held_q.g2_init;
+
+  assign active_wants = active_valid_q && !active_started_q && !active_ready && !active_filling;
+  assign held_wants = held_valid_q && !held_ready && !held_filling;
+  assign request_sel = active_wants ? active_q.code_sel : held_q.code_sel;
+  assign request_g2 = active_wants ? active_q.g2_init : held_q.g2_init;
+
+  // The held pass may not overwrite the code of a waiting active pass
+  assign fill_start = (active_wants || held_wants) && !fill_busy && !acqctl_acqcorr_abort
+      && !code_in_use[request_sel]
+      && !(!active_wants && active_valid_q && active_ready && active_q.code_sel == request_sel);
+
+  assign fill_keep = (active_valid_q && !active_kill && active_filling)
+      || (held_valid_q && !held_kill && held_filling);
+  assign fill_cancel = acqctl_acqcorr_abort && fill_busy && !fill_keep;
+
+  mnm_acqcorr_code u_code (
+      .acq_clk        (acq_clk),
+      .acq_rst_n      (acq_rst_n),
+      .fill_start     (fill_start),
+      .fill_start_sel (request_sel),
+      .fill_start_g2  (request_g2),
+      .fill_cancel    (fill_cancel),
+      .fill_busy      (fill_busy),
+      .fill_sel       (fill_sel),
+      .fill_g2        (fill_g2),
+      .code_full      (code_full),
+      .code_g2        (code_g2),
+      .line_load      (line_load),
+      .line_load_sel  (active_q.code_sel),
+      .line_load_block(active_q.code_block),
+      .line_shift     (shift_q),
+      .line_code_sel  (line_code_sel),
+      .group_shift    (group_shift_q),
+      .group_chip     (group_chip)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Descriptors
+  // ---------------------------------------------------------------------------
+  logic transfer;
+  logic transfer_keep;
+  logic transfer_sel;
+  logic promote;
+  logic held_valid_next;
+  logic finish;
+
+  assign transfer = acqctl_acqcorr_pass.valid && pass_ready_q;
+  assign transfer_keep = transfer && !transfer_kill;
+  assign transfer_sel = acqctl_acqcorr_pass.new_code ? !latest_sel_q : latest_sel_q;
+  assign promote = held_valid_q && !held_kill && (!active_valid_q || active_kill || finish);
+  assign held_valid_next = transfer_keep || (held_valid_q && !promote && !held_kill);
+
+  always_ff @(posedge acq_clk or negedge acq_rst_n) begin
+    if (!acq_rst_n) begin
+      pass_ready_q <= 1'b0;
+      held_valid_q <= 1'b0;
+      latest_sel_q <= 1'b0;
+    end else begin
+      pass_ready_q <= !held_valid_next;
+      held_valid_q <= held_valid_next;
+      if (transfer_keep) begin
+        latest_sel_q <= transfer_sel;
+      end
+    end
+  end
+
+  always_ff @(posedge acq_clk) begin
+    if (transfer_keep) begin
+      held_q <= '{
+          tag: acqctl_acqcorr_pass.pass_tag,
+          doppler: acqctl_acqcorr_pass.doppler,
+          code_block: acqctl_acqcorr_pass.code_block,
+          g2_init: acqctl_acqcorr_pass.g2_init,
+          code_sel: transfer_sel,
+          segment_length: acqctl_acqcorr_pass.segment_length,
+          segment_count: acqctl_acqcorr_pass.segment_count,
+          checkpoint_spacing: acqctl_acqcorr_pass.checkpoint_spacing,
+          energy_shift: acqctl_acqcorr_pass.energy_shift
+      };
+    end
+  end
+
+  assign acqcorr_acqctl_pass_ready = pass_ready_q;
+
+  // ---------------------------------------------------------------------------
+  // Sample intake
+  // ---------------------------------------------------------------------------
+  logic             start_ok;
+  logic             sample_ready;
+  logic             accept;
+  logic             start;
+  logic             start_line;
+  logic             sample_line;
+  logic             segment_end;
+  logic             last_segment;
+  logic             pass_end;
+  logic             checkpoint;
+  logic             flush;
+  logic             shift;
+  logic [LINES-1:0] line_free;
+
+  // A line can be reloaded while its last sample still waits in lane 255,
+  // because the chip for that lane is already registered
+  for (genvar line = 0; line < LINES; line++) begin : g_line_free
+    assign line_free[line] = !(midpass && active_line_q == line) && tail_q[line] <= TAIL_W'(1);
+  end
+
+  assign start_ok = active_ready && line_free != '0;
+  assign sample_ready = active_valid_q && (active_started_q || start_ok) && !acqctl_acqcorr_abort;
+  assign accept = sample_ready && snap_acqcorr_sample.valid;
+  assign start = accept && !active_started_q;
+  assign start_line = !line_free[0];
+  assign sample_line = active_started_q ? active_line_q : start_line;
+  assign segment_end = sample_left_q == '0;
+  assign last_segment = segment_index_q == active_q.segment_count - 1'b1;
+  assign pass_end = segment_end && last_segment;
+  assign finish = accept && pass_end;
+  assign checkpoint = pass_end || (active_q.checkpoint_spacing != '0 && checkpoint_left_q == '0);
+
+  // Bubbles may enter only between passes, where they cannot split a pass
+  assign flush = !midpass && tail_q != '0 && !acqctl_acqcorr_abort;
+  assign shift = accept || flush;
+
+  assign acqcorr_snap_ready = sample_ready;
+
+  always_ff @(posedge acq_clk or negedge acq_rst_n) begin
+    if (!acq_rst_n) begin
+      active_valid_q    <= 1'b0;
+      active_started_q  <= 1'b0;
+      active_line_q     <= 1'b0;
+      theta_q           <= '0;
+      sample_left_q     <= '0;
+      segment_index_q   <= '0;
+      checkpoint_left_q <= '0;
+      segment_first_q   <= 1'b0;
+    end else if (promote) begin
+      active_valid_q    <= 1'b1;
+      active_started_q  <= 1'b0;
+      theta_q           <= '0;
+      sample_left_q     <= held_q.segment_length - 1'b1;
+      segment_index_q   <= '0;
+      checkpoint_left_q <= held_q.checkpoint_spacing - 1'b1;
+      segment_first_q   <= 1'b1;
+    end else if (finish || active_kill) begin
+      active_valid_q   <= 1'b0;
+      active_started_q <= 1'b0;
+    end else if (accept) begin
+      active_started_q <= 1'b1;
+      active_line_q    <= sample_line;
+      theta_q          <= theta_q + active_q.doppler;
+      segment_first_q  <= segment_end;
+      if (segment_end) begin
+        sample_left_q <= active_q.segment_length - 1'b1;
+        segment_index_q <= segment_index_q + 1'b1;
+        checkpoint_left_q <= checkpoint_left_q == '0 ? active_q.checkpoint_spacing - 1'b1
+                             : checkpoint_left_q - 1'b1;
+      end else begin
+        sample_left_q <= sample_left_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge acq_clk) begin
+    if (promote) begin
+      active_q <= held_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Wipeoff
+  // ---------------------------------------------------------------------------
+  logic   [3:0] phase;
+  wiped_t       sample_i;
+  wiped_t       sample_q;
+  wiped_t       cos_value;
+  wiped_t       sin_value;
+  wiped_t       wiped_i;
+  wiped_t       wiped_q;
+
+  assign phase = theta_q[NCO_W-1:NCO_W-4];
+  assign cos_value = wiped_t'(wipe_cos(phase));
+  assign sin_value = wiped_t'(wipe_sin(phase));
+
+  always_comb begin
+    sample_i = snap_acqcorr_sample.sample.i_mag ? 7'sd3 : 7'sd1;
+    sample_q = snap_acqcorr_sample.sample.q_mag ? 7'sd3 : 7'sd1;
+    if (snap_acqcorr_sample.sample.i_sign) begin
+      sample_i = -sample_i;
+    end
+    if (snap_acqcorr_sample.sample.q_sign) begin
+      sample_q = -sample_q;
+    end
+    wiped_i = sample_i * cos_value + sample_q * sin_value;
+    wiped_q = sample_q * cos_value - sample_i * sin_value;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Input stage and shift enables
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge acq_clk or negedge acq_rst_n) begin
+    if (!acq_rst_n) begin
+      in_valid_q    <= 1'b0;
+      shift_q       <= 1'b0;
+      group_shift_q <= '0;
+    end else begin
+      in_valid_q    <= accept;
+      shift_q       <= shift;
+      group_shift_q <= {LANE_GROUPS{shift}};
+    end
+  end
+
+  always_ff @(posedge acq_clk) begin
+    if (accept) begin
+      in_data_q <= '{
+          line: sample_line,
+          seg_start: segment_first_q,
+          seg_end: segment_end,
+          wiped_i: wiped_i,
+          wiped_q: wiped_q
+      };
+    end
+  end
+
+  always_ff @(posedge acq_clk) begin
+    if (accept && segment_end) begin
+      segment_meta_q <= '{
+          tag: active_q.tag,
+          segment: segment_index_q,
+          first: segment_index_q == '0,
+          checkpoint: checkpoint,
+          last: last_segment,
+          energy_shift: active_q.energy_shift,
+          top_block: active_q.code_block == CODE_BLOCK_W'(ACQ_BLOCKS - 1)
+      };
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Line bookkeeping
+  // ---------------------------------------------------------------------------
+  for (genvar line = 0; line < LINES; line++) begin : g_line
+    assign line_load[line] = start && start_line == line;
+
+    always_ff @(posedge acq_clk or negedge acq_rst_n) begin
+      if (!acq_rst_n) begin
+        line_tag_q[line] <= '0;
+        tail_q[line]     <= '0;
+      end else begin
+        if (line_load[line]) begin
+          line_tag_q[line] <= active_q.tag;
+        end
+
+        if (finish && sample_line == line) begin
+          tail_q[line] <= TAIL_W'(TAIL_START);
+        end else if (line_kill[line]) begin
+          tail_q[line] <= '0;
+        end else if (shift_q && tail_q[line] != '0) begin
+          tail_q[line] <= tail_q[line] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lanes
+  // ---------------------------------------------------------------------------
+  entry_t                    chain     [ACQ_LANES+1];
+  logic      [ACQ_LANES-1:0] lane_done;
+  lane_sum_t                 lane_sum  [  ACQ_LANES];
+
+  assign chain[0] = '{valid: in_valid_q, data: in_data_q};
+
+  for (genvar lane = 0; lane < ACQ_LANES; lane++) begin : g_lane
+    mnm_acqcorr_lane u_lane (
+        .acq_clk  (acq_clk),
+        .acq_rst_n(acq_rst_n),
+        .shift_en (group_shift_q[lane/GROUP_LANES]),
+        .line_kill(line_kill),
+        .line_chip(group_chip[lane/GROUP_LANES]),
+        .entry_in (chain[lane]),
+        .entry_out(chain[lane+1]),
+        .lane_done(lane_done[lane]),
+        .lane_sum (lane_sum[lane])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drain
+  // ---------------------------------------------------------------------------
+  logic drain_busy;
+
+  mnm_acqcorr_drain u_drain (
+      .acq_clk                  (acq_clk),
+      .acq_rst_n                (acq_rst_n),
+      .lane_done                (lane_done),
+      .lane_sum                 (lane_sum),
+      .segment_meta             (segment_meta_q),
+      .acqctl_acqcorr_abort     (acqctl_acqcorr_abort),
+      .acqctl_acqcorr_abort_mask(acqctl_acqcorr_abort_mask),
+      .acqcorr_acqctl_drain     (acqcorr_acqctl_drain),
+      .drain_busy               (drain_busy)
+  );
+
+  assign acqcorr_acqctl_idle = !held_valid_q && !active_valid_q && !in_valid_q && tail_q == '0
+      && !drain_busy && !fill_busy;
+
+endmodule
