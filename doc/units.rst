@@ -77,7 +77,11 @@ Signal                           Rule
 ``acqctl_acqcorr_pass``,         valid/ready, one descriptor per pass,
 ``acqcorr_acqctl_pass_ready``    accepted before the previous pass ends
 ``acqctl_acqcorr_abort``,        strobe, flush lanes whose pass tag bit is
-``acqctl_acqcorr_abort_mask``    set in the mask
+``acqctl_acqcorr_abort_mask``    set in the mask; the mask names every pass
+                                 in flight and the descriptor being offered,
+                                 valid may stay high in the abort cycle and
+                                 ready is ignored then, and no sample is
+                                 transferred in that cycle
 ``acqcorr_acqctl_drain``         strobe, one lane energy per cycle, with
                                  the pass tag, the lane, the segment index
                                  of the checkpoint and ``last`` for the
@@ -85,7 +89,9 @@ Signal                           Rule
 ``acqcorr_acqctl_idle``          no pass in flight
 ``*_host_record``,               valid/ready; the host takes a record from
 ``host_*_record_ready``          every source within 48 cycles, and drops
-                                 it itself when its ring cannot take it
+                                 it itself when its ring cannot take it;
+                                 word w of a record is bits 32w+31 to 32w
+                                 of ``record``
 ================================ ===========================================
 
 3 Isolation

@@ -1,0 +1,1014 @@
+// =============================================================================
+// tb_acqctl.sv : queue, pass, peak list, abort and flush tests
+// =============================================================================
+
+module tb_acqctl;
+
+  import mnm_pkg::*;
+
+  localparam int unsigned TIMEOUT_CYCLES = 6_000_000;
+  localparam int unsigned DRAIN_LATENCY = 5;
+  localparam int unsigned CODE_FILL = 1023;
+  localparam int unsigned CAPTURE_START_DELAY = 300;
+  localparam int unsigned WRITE_PERIOD = 2;
+
+  logic            clk = 1'b0;
+  logic            rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  int unsigned     errors = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > TIMEOUT_CYCLES) begin
+      $display("TEST FAILED tb_acqctl: time-out");
+      $fatal(1, "time-out");
+    end
+  end
+
+  function automatic void fail(input string message);
+    errors++;
+    $display("[%0d] ERROR %s", cycle, message);
+    if (errors > 20) begin
+      $display("TEST FAILED tb_acqctl: too many errors");
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cell energies
+  // ---------------------------------------------------------------------------
+  // The correlator model gives each cell an energy that depends only on the
+  // code, the Doppler word and the code phase. ENERGY_SHIFT picks one of four
+  // kinds of surface so that ties, large values and real peaks all occur.
+  function automatic logic [31:0] mix32(input logic [31:0] value);
+    logic [31:0] x;
+    x = value;
+    x = x ^ (x >> 16);
+    x = x * 32'h7FEB_352D;
+    x = x ^ (x >> 15);
+    x = x * 32'h846C_A68B;
+    x = x ^ (x >> 16);
+    return x;
+  endfunction
+
+  function automatic logic [31:0] signal_doppler(input logic [9:0] g2);
+    return mix32({22'h2A5, g2}) & 32'hFFFF_FF00;
+  endfunction
+
+  function automatic int signal_phase(input logic [9:0] g2);
+    // Some codes put the peak across the 2045-to-0 wrap
+    return g2[0] ? 2044 + int'(g2[1]) : int'(mix32({22'h1C3, g2}) % 2046);
+  endfunction
+
+  function automatic int phase_distance(input int a, input int b);
+    int d;
+    d = a > b ? a - b : b - a;
+    return d < 2046 - d ? d : 2046 - d;
+  endfunction
+
+  function automatic logic [31:0] cell_energy(input logic [9:0] g2, input logic [31:0] doppler,
+                                              input int phase, input logic [3:0] style);
+    logic [31:0] noise;
+    int          distance;
+    noise = mix32(doppler ^ (32'(phase) * 32'h9E37_79B1) ^ (32'(g2) * 32'h85EB_CA6B));
+    unique case (style[1:0])
+      2'd0: return {16'h0000, noise[15:0]};
+      2'd1: return {24'h000000, noise[1:0], 6'h00};
+      2'd2: return noise | 32'hFF00_0000;
+      default: begin
+        distance = phase_distance(phase, signal_phase(g2));
+        if (doppler == signal_doppler(g2) && distance <= 3) begin
+          return {20'h00000, noise[11:0]} + (32'h0010_0000 >> distance);
+        end
+        if ((doppler == signal_doppler(
+                g2
+            ) + 32'h100 || doppler == signal_doppler(
+                g2
+            ) - 32'h100) && distance <= 1) begin
+          return {20'h00000, noise[11:0]} + 32'h0004_0000;
+        end
+        return {20'h00000, noise[11:0]};
+      end
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference search
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int          phase;
+    int          bin;
+    logic [31:0] energy;
+  } peak_t;
+
+  function automatic logic [31:0] bin_doppler(input acq_job_t job, input int bin);
+    return job.doppler_centre + 32'(bin - int'(job.bin_count) / 2) * job.doppler_step;
+  endfunction
+
+  // One cell into the list, as the peak-list rules state them
+  function automatic void peak_insert(ref peak_t list[$], input peak_t entry);
+    int hit;
+    int position;
+    hit = -1;
+    for (int rank = 0; rank < list.size(); rank++) begin
+      if (phase_distance(
+              entry.phase, list[rank].phase
+          ) <= 2 && entry.bin - list[rank].bin <= 1 && list[rank].bin - entry.bin <= 1) begin
+        hit = rank;
+        break;
+      end
+    end
+    if (hit >= 0) begin
+      if (entry.energy <= list[hit].energy) begin
+        return;
+      end
+      list.delete(hit);
+    end else if (list.size() == 5 && entry.energy <= list[4].energy) begin
+      return;
+    end
+    position = 0;
+    while (position < list.size() && list[position].energy >= entry.energy) begin
+      position++;
+    end
+    list.insert(position, entry);
+    if (list.size() > 5) begin
+      list.delete(5);
+    end
+  endfunction
+
+  function automatic record_t expected_record(input acq_job_t job, input logic [7:0] snapshot,
+                                              input int status);
+    record_t        record;
+    peak_t          list   [$];
+    logic    [63:0] left;
+    logic    [63:0] right;
+    record = '0;
+    record[7:0] = REC_ACQ;
+    record[23:16] = job.tag;
+    record[71:64] = snapshot;
+    if (status == ACQ_DETECTED) begin
+      for (int bin = 0; bin < int'(job.bin_count); bin++) begin
+        for (int phase = 0; phase < 2046; phase++) begin
+          peak_t entry;
+          entry.phase  = phase;
+          entry.bin    = bin;
+          entry.energy = cell_energy(job.g2_init, bin_doppler(job, bin), phase, job.energy_shift);
+          peak_insert(list, entry);
+        end
+      end
+      left = 64'(list[0].energy) * 256;
+      right = list.size() == 5 ? 64'(job.threshold_coarse) * 64'(list[4].energy) : 0;
+      record[15:13] = left >= right ? ACQ_DETECTED : ACQ_NOT_DETECTED;
+      record[42:32] = 11'(list[0].phase);
+      record[50:43] = 8'(list[0].bin);
+      record[58:51] = job.segment_count;
+      for (int rank = 0; rank < list.size(); rank++) begin
+        record[96+32*rank+:32] = list[rank].energy;
+      end
+    end else begin
+      record[15:13] = 3'(status);
+    end
+    return record;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Unit under test
+  // ---------------------------------------------------------------------------
+  acq_job_t            host_job;
+  logic                host_push;
+  logic                host_full;
+  logic                host_abort;
+  logic                host_flush;
+  logic                host_capture;
+  snap_cfg_t           snap_cfg;
+  logic                capture_refuse;
+  acq_status_t         status;
+  acq_pass_t           pass;
+  logic                pass_ready;
+  logic                abort;
+  logic         [15:0] abort_mask;
+  acq_drain_t          drain;
+  logic                corr_idle;
+  capture_req_t        capture_req;
+  snap_status_t        snap_status;
+  replay_req_t         replay_req;
+  logic                replay_ready;
+  logic                snap_flush;
+  logic                snap_hold;
+  logic                acq_want;
+  logic                acq_ready;
+  record_req_t         record;
+  logic                record_ready;
+
+  mnm_acqctl u_dut (
+      .core_clk                 (clk),
+      .core_rst_n               (rst_n),
+      .host_acq_job             (host_job),
+      .host_acq_push            (host_push),
+      .acq_host_full            (host_full),
+      .host_acq_abort           (host_abort),
+      .host_acq_flush           (host_flush),
+      .host_acq_capture         (host_capture),
+      .host_snap_cfg            (snap_cfg),
+      .acq_host_capture_refuse  (capture_refuse),
+      .acq_host_status          (status),
+      .acqctl_acqcorr_pass      (pass),
+      .acqcorr_acqctl_pass_ready(pass_ready),
+      .acqctl_acqcorr_abort     (abort),
+      .acqctl_acqcorr_abort_mask(abort_mask),
+      .acqcorr_acqctl_drain     (drain),
+      .acqcorr_acqctl_idle      (corr_idle),
+      .acqctl_snap_capture      (capture_req),
+      .snap_acqctl_status       (snap_status),
+      .acqctl_snap_replay       (replay_req),
+      .snap_acqctl_replay_ready (replay_ready),
+      .acqctl_snap_flush        (snap_flush),
+      .acqctl_snap_hold         (snap_hold),
+      .acqctl_pwr_acq_want      (acq_want),
+      .pwr_acq_ready            (acq_ready),
+      .acq_host_record          (record),
+      .host_acq_record_ready    (record_ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // ACQ power controller
+  // ---------------------------------------------------------------------------
+  int unsigned power_delay;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_ready   <= 1'b0;
+      power_delay <= 0;
+    end else if (acq_want != acq_ready) begin
+      if (power_delay == 0) begin
+        power_delay <= 2 + $urandom_range(20, 0);
+      end else if (power_delay == 1) begin
+        acq_ready   <= acq_want;
+        power_delay <= 0;
+      end else begin
+        power_delay <= power_delay - 1;
+      end
+    end else begin
+      power_delay <= 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Snapshot model
+  // ---------------------------------------------------------------------------
+  int unsigned       replay_ready_percent = 100;
+  int unsigned       sample_stall_percent = 0;
+  replay_req_t       requests                   [$];
+  int unsigned       capture_countdown;
+  int unsigned       write_countdown;
+  logic        [7:0] expected_capture_id;
+  logic              expected_capture_at_time;
+  int unsigned       captures_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_status       <= '0;
+      replay_ready      <= 1'b0;
+      capture_countdown <= 0;
+      write_countdown   <= 0;
+      captures_seen     <= 0;
+      requests.delete();
+    end else begin
+      // Like the snapshot, the model ignores ready in a flush cycle
+      if (snap_flush) begin
+        requests.delete();
+      end else if (replay_req.valid && replay_ready) begin
+        if (requests.size() >= 2) begin
+          fail("replay request beyond the queue depth");
+        end
+        requests.push_back(replay_req);
+      end
+      replay_ready <= $urandom_range(99, 0) < replay_ready_percent && requests.size() < 2;
+
+      // Capture
+      if (capture_req.valid) begin
+        captures_seen <= captures_seen + 1;
+        if (capture_req.snapshot_id != expected_capture_id || capture_req.at_time != expected_capture_at_time) begin
+          fail($sformatf(
+               "capture request for snapshot %0d at time %0b, expected %0d at time %0b",
+               capture_req.snapshot_id,
+               capture_req.at_time,
+               expected_capture_id,
+               expected_capture_at_time
+               ));
+        end
+        snap_status.capturing <= 1'b1;
+        snap_status.valid     <= 1'b0;
+        snap_status.written   <= '0;
+        capture_countdown     <= CAPTURE_START_DELAY;
+        expected_capture_id   <= capture_req.snapshot_id;
+      end else if (capture_countdown == 1) begin
+        snap_status.valid         <= 1'b1;
+        snap_status.snapshot_id   <= expected_capture_id;
+        snap_status.snapshot_time <= rxtime_t'(cycle * 8);
+        capture_countdown         <= 0;
+      end else if (capture_countdown > 1) begin
+        capture_countdown <= capture_countdown - 1;
+      end else if (snap_status.capturing && snap_status.valid) begin
+        if (write_countdown == 0) begin
+          write_countdown <= WRITE_PERIOD - 1;
+          if (snap_status.written == 16'(SNAP_SAMPLES - 8)) begin
+            snap_status.capturing <= 1'b0;
+          end
+          snap_status.written <= snap_status.written + 16'd8;
+        end else begin
+          write_countdown <= write_countdown - 1;
+        end
+      end else if (snap_status.valid && !snap_status.capturing && !snap_hold && !snap_cfg.retain) begin
+        snap_status.valid <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Correlator model
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint unsigned due;
+    logic [3:0]      tag;
+    logic [7:0]      lane;
+    logic [7:0]      checkpoint;
+    logic            last;
+    logic [31:0]     energy;
+  } drain_entry_t;
+
+  logic                  held_valid;
+  acq_pass_t             held;
+  longint unsigned       held_fill_done;
+  logic                  run_valid;
+  acq_pass_t             running;
+  int unsigned           run_consumed;
+  int unsigned           run_total;
+  drain_entry_t          drains              [ $];
+  logic                  code_loaded;
+  logic            [9:0] code_g2;
+  longint unsigned       last_drained        [16];
+  longint unsigned       passes_started;
+  longint unsigned       passes_ended;
+  longint unsigned       busy_cycles;
+  longint unsigned       gap_cycles;
+  logic                  measure_gaps = 1'b0;
+  logic                  stream_open;
+
+  function automatic void schedule_checkpoint(input acq_pass_t this_pass, input int segment,
+                                              input logic last);
+    int lanes;
+    lanes = this_pass.code_block == 3'd7 ? 254 : 256;
+    for (int lane = 0; lane < lanes; lane++) begin
+      drain_entry_t entry;
+      entry.due = cycle + DRAIN_LATENCY + lane;
+      entry.tag = this_pass.pass_tag;
+      entry.lane = 8'(lane);
+      entry.checkpoint = 8'(segment);
+      entry.last = last;
+      if (last) begin
+        entry.energy = cell_energy(
+            this_pass.g2_init,
+            this_pass.doppler,
+            256 * this_pass.code_block + lane,
+            this_pass.energy_shift
+        );
+      end else begin
+        entry.energy = mix32(32'(lane) ^ 32'hDEAD_0000);
+      end
+      drains.push_back(entry);
+    end
+  endfunction
+
+  function automatic logic tag_in_flight(input logic [3:0] tag);
+    if (held_valid && held.pass_tag == tag) begin
+      return 1'b1;
+    end
+    if (run_valid && running.pass_tag == tag) begin
+      return 1'b1;
+    end
+    foreach (drains[index]) begin
+      if (drains[index].tag == tag && drains[index].last) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n || !acq_ready) begin
+      held_valid  = 1'b0;
+      run_valid   = 1'b0;
+      code_loaded = 1'b0;
+      stream_open = 1'b0;
+      drains.delete();
+      pass_ready <= 1'b0;
+      drain      <= '0;
+      corr_idle  <= 1'b1;
+      if (!rst_n) begin
+        passes_started = 0;
+        passes_ended   = 0;
+        busy_cycles    = 0;
+        gap_cycles     = 0;
+      end
+    end else begin
+      logic consumed;
+      consumed = 1'b0;
+
+      if (abort) begin
+        // Every pass in flight must be named in the mask
+        // A pass whose last lane has just left the drain may still be named
+        for (int tag = 0; tag < 16; tag++) begin
+          if (tag_in_flight(4'(tag)) && !abort_mask[tag]) begin
+            fail($sformatf("abort mask misses pass %0d in flight", tag));
+          end
+          if (!tag_in_flight(
+                  4'(tag)
+              ) && abort_mask[tag] && cycle > last_drained[tag] + 4 &&
+                  !(pass.valid && pass.pass_tag == 4'(tag))) begin
+            fail($sformatf("abort mask names pass %0d, which is not in flight", tag));
+          end
+        end
+        if (held_valid && abort_mask[held.pass_tag]) begin
+          held_valid = 1'b0;
+        end
+        // A descriptor taken in the abort cycle is kept unless the mask names it
+        if (pass.valid && pass_ready && !abort_mask[pass.pass_tag]) begin
+          held = pass;
+          held_valid = 1'b1;
+          held_fill_done = cycle + CODE_FILL;
+        end
+        if (run_valid && abort_mask[running.pass_tag]) begin
+          run_valid = 1'b0;
+        end
+        for (int index = drains.size() - 1; index >= 0; index--) begin
+          if (abort_mask[drains[index].tag]) begin
+            drains.delete(index);
+          end
+        end
+        code_loaded = 1'b0;
+        stream_open = 1'b0;
+      end else begin
+        // Descriptor handshake
+        if (pass.valid && pass_ready) begin
+          if (pass.fold != '0 || pass.fold_step != '0) begin
+            fail("fold set in an exhaustive pass");
+          end
+          held = pass;
+          held_valid = 1'b1;
+          held_fill_done = pass.new_code ? cycle + CODE_FILL : cycle;
+        end
+
+        // Start the held pass as soon as the previous one has its samples
+        if (!run_valid && held_valid && cycle >= held_fill_done && requests.size() != 0) begin
+          replay_req_t request;
+          request = requests.pop_front();
+          if (request.start != 0 || 32'(request.count) != 32'(held.segment_length) * 32'(held.segment_count)) begin
+            fail($sformatf(
+                 "replay of %0d from %0d for a pass of %0d x %0d",
+                 request.count,
+                 request.start,
+                 held.segment_length,
+                 held.segment_count
+                 ));
+          end
+          if (!held.new_code && (!code_loaded || code_g2 != held.g2_init)) begin
+            fail("pass without a new code after a change of code");
+          end
+          code_loaded = 1'b1;
+          code_g2 = held.g2_init;
+          running = held;
+          run_valid = 1'b1;
+          run_consumed = 0;
+          run_total = int'(held.segment_length) * int'(held.segment_count);
+          held_valid = 1'b0;
+          passes_started++;
+        end
+
+        // One sample per cycle, when the snapshot has it
+        if (run_valid && run_consumed < int'(snap_status.written) && $urandom_range(
+                99, 0
+            ) >= sample_stall_percent) begin
+          run_consumed++;
+          consumed = 1'b1;
+          if (run_consumed % int'(running.segment_length) == 0) begin
+            int segment;
+            segment = run_consumed / int'(running.segment_length) - 1;
+            if (run_consumed == run_total) begin
+              schedule_checkpoint(running, segment, 1'b1);
+              run_valid = 1'b0;
+              passes_ended++;
+            end else if (running.checkpoint_spacing != 0 && (segment + 1) % int'(running.checkpoint_spacing) == 0)
+            begin
+              schedule_checkpoint(running, segment, 1'b0);
+            end
+          end
+        end
+
+        // Gaps between passes while work is ready
+        if (measure_gaps) begin
+          if (consumed) begin
+            stream_open = 1'b1;
+            busy_cycles++;
+          end else if (stream_open && (run_valid || held_valid)) begin
+            gap_cycles++;
+          end
+        end
+      end
+
+      // Drain output
+      if (drains.size() != 0 && drains[0].due <= cycle) begin
+        if (drains[0].due < cycle) begin
+          fail("correlator model drain overrun");
+        end
+        drain <= '{
+            valid: 1'b1,
+            pass_tag: drains[0].tag,
+            lane: drains[0].lane,
+            checkpoint: drains[0].checkpoint,
+            last: drains[0].last,
+            energy: drains[0].energy
+        };
+        if (drains[0].last) begin
+          last_drained[drains[0].tag] = cycle;
+        end
+        void'(drains.pop_front());
+      end else begin
+        drain <= '0;
+      end
+
+      pass_ready <= !held_valid;
+      corr_idle  <= !held_valid && !run_valid && drains.size() == 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Records
+  // ---------------------------------------------------------------------------
+  record_t         expected         [int];
+  logic            check_body       [int];
+  longint unsigned pushed_at        [int];
+  longint unsigned minimum_cycles   [int];
+  int unsigned     record_order     [$];
+  int unsigned     records_seen = 0;
+  int unsigned     record_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_ready <= 1'b0;
+      record_wait  <= 0;
+    end else begin
+      record_ready <= record.valid && !record_ready && $urandom_range(7, 0) == 0;
+      record_wait  <= record.valid && !record_ready ? record_wait + 1 : 0;
+      if (record_wait > 48) begin
+        fail("record held more than 48 cycles");
+      end
+      if (record.valid && record_ready) begin
+        int tag;
+        tag = int'(record.record[23:16]);
+        records_seen <= records_seen + 1;
+        record_order.push_back(tag);
+        if (record.ring != RING_MEAS || record.record[7:0] != REC_ACQ) begin
+          fail("record type or ring");
+        end
+        if (!expected.exists(tag)) begin
+          fail($sformatf("record for job %0d, which is not outstanding", tag));
+        end else begin
+          record_t want;
+          record_t got;
+          longint unsigned used;
+          want = expected[tag];
+          got = record.record;
+          used = longint'(got[95:72]);
+          got[95:72] = '0;
+          if (!check_body[tag]) begin
+            // Aborted: status, tag and snapshot only
+            got[63:32]  = '0;
+            got[255:96] = '0;
+          end
+          if (got != want) begin
+            fail($sformatf("job %0d record\n   got  %h\n   want %h", tag, got, want));
+          end
+          if (check_body[tag] && want[15:13] <= 3'd1
+              && (used < minimum_cycles[tag] || used > cycle - pushed_at[tag])) begin
+            fail($sformatf(
+                 "job %0d used %0d cycles, expected %0d to %0d",
+                 tag,
+                 used,
+                 minimum_cycles[tag],
+                 cycle - pushed_at[tag]
+                 ));
+          end
+          expected.delete(tag);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Host
+  // ---------------------------------------------------------------------------
+  logic [7:0] newest_snapshot = 8'd0;
+  logic [7:0] captured_snapshot = 8'd0;
+  int unsigned next_tag = 1;
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  int unsigned jobs_made = 0;
+
+  // Codes differ from job to job, so a job can be found by its code
+  function automatic acq_job_t random_job(input logic [3:0] style);
+    acq_job_t job;
+    job = '0;
+    jobs_made++;
+    job.g2_init = 10'(1 + (jobs_made * 389) % 1023);
+    job.doppler_step = 32'h100;
+    job.bin_count = 8'($urandom_range(5, 1));
+    job.doppler_centre = signal_doppler(job.g2_init) + 32'($urandom_range(4, 0)) * 32'h100 -
+        32'h200;
+    job.segment_length = 15'($urandom_range(700, 256));
+    job.segment_count = 8'($urandom_range(3, 1));
+    job.checkpoint_spacing = 8'($urandom_range(2, 0));
+    job.energy_shift = style;
+    job.threshold_coarse = 16'($urandom_range(65535, 1));
+    return job;
+  endfunction
+
+  // Push with the spacing of APB writes, waiting while the queue is full
+  task automatic push_job(input acq_job_t job_in, input int status);
+    acq_job_t job;
+    logic [7:0] snapshot;
+    job = job_in;
+    job.tag = 8'(next_tag);
+    next_tag = next_tag == 255 ? 1 : next_tag + 1;
+    @(posedge clk);
+    while (host_full) begin
+      @(posedge clk);
+    end
+    if (job.fresh_capture) begin
+      newest_snapshot = newest_snapshot + 1'b1;
+    end
+    snapshot = newest_snapshot;
+    expected[job.tag] = expected_record(job, snapshot, status);
+    check_body[job.tag] = status != ACQ_ABORTED;
+    pushed_at[job.tag] = cycle;
+    minimum_cycles[job.tag] = longint'(job.bin_count) * 8 * longint'(job.segment_length) * job.segment_count;
+    host_job  <= job;
+    host_push <= 1'b1;
+    @(posedge clk);
+    host_push <= 1'b0;
+  endtask
+
+  // Mark an outstanding job as one that must end aborted
+  function automatic void expect_aborted(input int tag);
+    expected[tag][15:13] = ACQ_ABORTED;
+    expected[tag][63:32] = '0;
+    expected[tag][255:96] = '0;
+    check_body[tag] = 1'b0;
+  endfunction
+
+  task automatic host_capture_now();
+    @(posedge clk);
+    if (capture_refuse) begin
+      fail("host capture refused with nothing queued");
+    end
+    newest_snapshot = newest_snapshot + 1'b1;
+    expected_capture_id = newest_snapshot;
+    expected_capture_at_time = 1'b0;
+    host_capture <= 1'b1;
+    @(posedge clk);
+    host_capture <= 1'b0;
+    wait (snap_status.valid);
+    captured_snapshot = newest_snapshot;
+  endtask
+
+  task automatic strobe_abort(input logic with_abort, input logic with_flush);
+    @(posedge clk);
+    host_abort <= with_abort;
+    host_flush <= with_flush;
+    @(posedge clk);
+    host_abort <= 1'b0;
+    host_flush <= 1'b0;
+  endtask
+
+  task automatic wait_all_records();
+    wait (expected.size() == 0);
+    wait_cycles(20);
+  endtask
+
+  // First pass of a job, found by its code, taken by the correlator
+  logic [1023:0] first_pass_taken = '0;
+
+  always @(posedge clk) begin
+    if (pass.valid && pass_ready && pass.new_code) begin
+      first_pass_taken[pass.g2_init] <= 1'b1;
+    end
+  end
+
+  task automatic wait_first_pass(input logic [9:0] g2);
+    wait (first_pass_taken[g2]);
+    @(posedge clk);
+  endtask
+
+  function automatic int tag_of_last_push();
+    return next_tag == 1 ? 255 : next_tag - 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    acq_job_t job;
+    int       first_tag;
+    host_job = '0;
+    host_push = 1'b0;
+    host_abort = 1'b0;
+    host_flush = 1'b0;
+    host_capture = 1'b0;
+    snap_cfg = '0;
+    expected_capture_id = '0;
+    expected_capture_at_time = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    wait_cycles(10);
+
+    // 1. No snapshot yet
+    $display("[%0d] job without a snapshot", cycle);
+    push_job(random_job(4'd0), ACQ_REJECTED);
+    wait_all_records();
+
+    // 2. Parameter checks among valid jobs. The snapshot is retained from here
+    // on, because it is released whenever the queue runs empty.
+    $display("[%0d] parameter checks", cycle);
+    snap_cfg.retain <= 1'b1;
+    host_capture_now();
+    job = random_job(4'd0);
+    job.segment_length = 15'd255;
+    push_job(job, ACQ_REJECTED);
+    job = random_job(4'd1);
+    push_job(job, ACQ_DETECTED);
+    job = random_job(4'd0);
+    job.segment_length = 15'd20461;
+    job.segment_count = 8'd1;
+    push_job(job, ACQ_REJECTED);
+    job = random_job(4'd0);
+    job.segment_count = 8'd0;
+    push_job(job, ACQ_REJECTED);
+    job = random_job(4'd0);
+    job.bin_count = 8'd0;
+    push_job(job, ACQ_REJECTED);
+    job = random_job(4'd0);
+    job.segment_length = 15'd10231;
+    job.segment_count = 8'd4;
+    push_job(job, ACQ_REJECTED);
+    job = random_job(4'd0);
+    job.g2_init = 10'd0;
+    push_job(job, ACQ_REJECTED);
+    job = random_job(4'd0);
+    job.mode = ACQ_MODE_TWO_STEP;
+    push_job(job, ACQ_REJECTED);
+    job = random_job(4'd0);
+    job.mode = ACQ_MODE_FOLD;
+    push_job(job, ACQ_REJECTED);
+    job = random_job(4'd2);
+    push_job(job, ACQ_DETECTED);
+    wait_all_records();
+    for (int index = 1; index < record_order.size(); index++) begin
+      if (record_order[index] != record_order[index-1] + 1) begin
+        fail("records out of push order");
+      end
+    end
+
+    // 3. Searches of every surface kind, with stalls on the snapshot side
+    $display("[%0d] searches", cycle);
+    replay_ready_percent = 60;
+    sample_stall_percent = 10;
+    for (int count = 0; count < 14; count++) begin
+      push_job(random_job(4'(count % 4)), ACQ_DETECTED);
+    end
+    // Four energy levels make E1 x 256 equal to COARSE x E5 at these thresholds
+    job = random_job(4'd1);
+    job.bin_count = 8'd5;
+    job.threshold_coarse = 16'd256;
+    push_job(job, ACQ_DETECTED);
+    job = random_job(4'd1);
+    job.bin_count = 8'd5;
+    job.threshold_coarse = 16'd257;
+    push_job(job, ACQ_DETECTED);
+    job = random_job(4'd3);
+    job.bin_count = 8'd1;
+    job.segment_length = 15'd20460;
+    job.segment_count = 8'd2;
+    push_job(job, ACQ_DETECTED);
+    wait_all_records();
+
+    // 4. Passes stream across blocks, bins and jobs without a gap
+    $display("[%0d] pass streaming", cycle);
+    replay_ready_percent = 100;
+    sample_stall_percent = 0;
+    measure_gaps = 1'b1;
+    for (int count = 0; count < 4; count++) begin
+      job = random_job(4'd3);
+      job.segment_length = 15'd2046;
+      job.segment_count = 8'd1;
+      job.bin_count = 8'd2;
+      push_job(job, ACQ_DETECTED);
+    end
+    wait_all_records();
+    measure_gaps = 1'b0;
+    $display("   %0d busy cycles, %0d gap cycles", busy_cycles, gap_cycles);
+    if (gap_cycles != 0) begin
+      fail($sformatf("%0d idle cycles between passes", gap_cycles));
+    end
+
+    // 5. Fresh capture behind jobs of the current snapshot
+    $display("[%0d] fresh capture", cycle);
+    replay_ready_percent = 80;
+    push_job(random_job(4'd0), ACQ_DETECTED);
+    push_job(random_job(4'd1), ACQ_DETECTED);
+    job = random_job(4'd3);
+    job.fresh_capture = 1'b1;
+    expected_capture_id = newest_snapshot + 1'b1;
+    push_job(job, ACQ_DETECTED);
+    push_job(random_job(4'd3), ACQ_DETECTED);
+    wait_all_records();
+    captured_snapshot = newest_snapshot;
+
+    // 6. Abort in the middle of a job
+    $display("[%0d] abort", cycle);
+    job = random_job(4'd0);
+    job.bin_count = 8'd4;
+    push_job(job, ACQ_DETECTED);
+    first_tag = tag_of_last_push();
+    push_job(random_job(4'd3), ACQ_DETECTED);
+    push_job(random_job(4'd1), ACQ_DETECTED);
+    wait_first_pass(job.g2_init);
+    wait_cycles(3000);
+    expect_aborted(first_tag);
+    strobe_abort(1'b1, 1'b0);
+    wait_all_records();
+
+    // 7. Abort once the next job has started its passes
+    $display("[%0d] abort with the next job started", cycle);
+    job = random_job(4'd2);
+    push_job(job, ACQ_DETECTED);
+    first_tag = tag_of_last_push();
+    job = random_job(4'd3);
+    push_job(job, ACQ_DETECTED);
+    wait_first_pass(job.g2_init);
+    if (!expected.exists(first_tag)) begin
+      fail("first job ended before the next one started");
+    end
+    expect_aborted(first_tag);
+    strobe_abort(1'b1, 1'b0);
+    wait_all_records();
+
+    // 8. Abort with nothing running
+    $display("[%0d] abort while idle", cycle);
+    strobe_abort(1'b1, 1'b0);
+    wait_cycles(200);
+    if (records_seen != record_order.size() || record.valid) begin
+      fail("record after an idle abort");
+    end
+
+    // 9. Flush behind a running job
+    $display("[%0d] flush", cycle);
+    job = random_job(4'd1);
+    job.bin_count = 8'd3;
+    push_job(job, ACQ_DETECTED);
+    first_tag = tag_of_last_push();
+    for (int count = 0; count < 4; count++) begin
+      push_job(random_job(4'd0), ACQ_DETECTED);
+    end
+    wait_first_pass(job.g2_init);
+    wait_cycles(1000);
+    for (int tag = first_tag + 1; tag <= first_tag + 4; tag++) begin
+      expect_aborted(tag);
+    end
+    record_order.delete();
+    strobe_abort(1'b0, 1'b1);
+    push_job(random_job(4'd3), ACQ_DETECTED);
+    wait_all_records();
+    for (int index = 0; index < 4; index++) begin
+      if (record_order[index] != first_tag + 1 + index) begin
+        fail("flushed jobs not ended first and in queue order");
+      end
+    end
+
+    // 10. Flush once the next job has started its passes
+    $display("[%0d] flush with the next job started", cycle);
+    push_job(random_job(4'd0), ACQ_DETECTED);
+    first_tag = tag_of_last_push();
+    job = random_job(4'd1);
+    push_job(job, ACQ_DETECTED);
+    push_job(random_job(4'd2), ACQ_DETECTED);
+    wait_first_pass(job.g2_init);
+    expect_aborted(first_tag + 1);
+    expect_aborted(first_tag + 2);
+    record_order.delete();
+    strobe_abort(1'b0, 1'b1);
+    wait_all_records();
+    if (record_order.size() != 3 || record_order[0] != first_tag || record_order[1] != first_tag + 1
+        || record_order[2] != first_tag + 2) begin
+      fail("records after a flush with the next job started are out of order");
+    end
+
+    // 11. Abort and flush together
+    $display("[%0d] abort and flush", cycle);
+    job = random_job(4'd0);
+    push_job(job, ACQ_DETECTED);
+    first_tag = tag_of_last_push();
+    for (int count = 0; count < 3; count++) begin
+      push_job(random_job(4'd0), ACQ_DETECTED);
+    end
+    wait_first_pass(job.g2_init);
+    wait_cycles(500);
+    for (int tag = first_tag; tag <= first_tag + 3; tag++) begin
+      expect_aborted(tag);
+    end
+    record_order.delete();
+    strobe_abort(1'b1, 1'b1);
+    wait_all_records();
+    for (int index = 0; index < 4; index++) begin
+      if (record_order[index] != first_tag + index) begin
+        fail("abort and flush records out of order");
+      end
+    end
+
+    // 12. Full queue
+    $display("[%0d] full queue", cycle);
+    job = random_job(4'd0);
+    job.bin_count = 8'd5;
+    job.segment_length = 15'd2000;
+    push_job(job, ACQ_DETECTED);
+    for (int count = 0; count < 9; count++) begin
+      push_job(random_job(4'd1), ACQ_DETECTED);
+    end
+    wait_cycles(4);
+    if (!host_full || status.queue_level != 4'd8 || !status.busy) begin
+      fail($sformatf(
+           "full %0b level %0d busy %0b with nine jobs queued behind a running one",
+           host_full,
+           status.queue_level,
+           status.busy
+           ));
+    end
+    if (!capture_refuse) begin
+      fail("host capture not refused with jobs queued");
+    end
+    wait_all_records();
+
+    // 13. Released snapshot
+    $display("[%0d] released snapshot", cycle);
+    snap_cfg.retain <= 1'b0;
+    wait_cycles(20);
+    if (snap_status.valid || capture_refuse || status.busy || status.queue_level != 0) begin
+      fail("snapshot held or unit busy with no jobs");
+    end
+    push_job(random_job(4'd0), ACQ_REJECTED);
+    wait_all_records();
+    snap_cfg.retain <= 1'b1;
+    host_capture_now();
+    wait (!snap_status.capturing);
+    wait_cycles(100);
+    push_job(random_job(4'd3), ACQ_DETECTED);
+    wait_all_records();
+    if (!snap_status.valid) begin
+      fail("retained snapshot released");
+    end
+
+    // 14. Core reset in the middle of a search
+    $display("[%0d] reset in mid-search", cycle);
+    job = random_job(4'd0);
+    push_job(job, ACQ_DETECTED);
+    wait_first_pass(job.g2_init);
+    wait_cycles(700);
+    rst_n <= 1'b0;
+    wait_cycles(2);
+    expected.delete();
+    if (record.valid || pass.valid || replay_req.valid || capture_req.valid || acq_want || status.busy) begin
+      fail("outputs active in reset");
+    end
+    rst_n <= 1'b1;
+    newest_snapshot = 8'd0;
+    push_job(random_job(4'd0), ACQ_REJECTED);
+    wait_all_records();
+    host_capture_now();
+    push_job(random_job(4'd3), ACQ_DETECTED);
+    wait_all_records();
+
+    $display("passes started %0d, records %0d, captures %0d", passes_started, records_seen,
+             captures_seen);
+    if (errors == 0) begin
+      $display("TEST PASSED tb_acqctl");
+    end else begin
+      $display("TEST FAILED tb_acqctl: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+mnm_acqctl_pkg.sv
+mnm_acqctl_peak.sv
+mnm_acqctl_pass.sv
+mnm_acqctl.sv

@@ -1,0 +1,1 @@
+mnm_acqctl_chk.sv

@@ -1,0 +1,576 @@
+// =============================================================================
+// mnm_acqctl.sv : acquisition job queue, dispatch, decision and results
+// =============================================================================
+
+module mnm_acqctl
+  import mnm_pkg::*;
+  import mnm_acqctl_pkg::*;
+(
+    input  logic                core_clk,
+    input  logic                core_rst_n,
+    input  acq_job_t            host_acq_job,
+    input  logic                host_acq_push,
+    output logic                acq_host_full,
+    input  logic                host_acq_abort,
+    input  logic                host_acq_flush,
+    input  logic                host_acq_capture,
+    input  snap_cfg_t           host_snap_cfg,
+    output logic                acq_host_capture_refuse,
+    output acq_status_t         acq_host_status,
+    output acq_pass_t           acqctl_acqcorr_pass,
+    input  logic                acqcorr_acqctl_pass_ready,
+    output logic                acqctl_acqcorr_abort,
+    output logic         [15:0] acqctl_acqcorr_abort_mask,
+    input  acq_drain_t          acqcorr_acqctl_drain,
+    input  logic                acqcorr_acqctl_idle,
+    output capture_req_t        acqctl_snap_capture,
+    input  snap_status_t        snap_acqctl_status,
+    output replay_req_t         acqctl_snap_replay,
+    input  logic                snap_acqctl_replay_ready,
+    output logic                acqctl_snap_flush,
+    output logic                acqctl_snap_hold,
+    output logic                acqctl_pwr_acq_want,
+    input  logic                pwr_acq_ready,
+    output record_req_t         acq_host_record,
+    input  logic                host_acq_record_ready
+);
+
+  localparam int unsigned PRODUCT_W = 16 + ACQ_ENERGY_W;
+  localparam int unsigned RECORD_LEVEL_W = $clog2(RECORD_DEPTH + 1);
+  localparam int unsigned HALF_BINS_W = ACQ_BIN_W - 1;
+
+  // Host requests
+  logic                               abort_pending_q;
+  logic                               abort_exec;
+  logic                               abort_clear;
+  logic                               flush_strobe_q;
+  logic                               host_capture_q;
+
+  // Snapshots
+  snapshot_id_t                       newest_id_q;
+  snapshot_id_t                       current_id_q;
+  logic                               current_exists_q;
+  logic                               capture_sent_q;
+  capture_req_t                       capture_q;
+  logic                               job_capture;
+
+  // Queue
+  logic                               queue_push;
+  queued_job_t                        queue_in;
+  logic                               queue_ready;
+  logic                               queue_valid;
+  logic                               queue_pop;
+  queued_job_t                        queue_head;
+  logic         [  QUEUE_LEVEL_W-1:0] queue_level;
+  logic         [  QUEUE_LEVEL_W-1:0] jobs_waiting;
+  logic         [  QUEUE_LEVEL_W-1:0] flush_remaining_q;
+
+  // Head of queue
+  logic         [DWELL_PRODUCT_W-1:0] head_product;
+  logic         [    HALF_BINS_W-1:0] head_half_bins;
+  logic                               head_eval_valid_q;
+  logic                               head_static_ok_q;
+  logic         [          NCO_W-1:0] head_doppler_first_q;
+  logic         [        DWELL_W-1:0] head_dwell_q;
+  logic                               head_captured_q;
+  logic                               head_snapshot_ok;
+  context_t                           head_context;
+
+  // Running and next job
+  context_t                           context_q            [SLOTS];
+  cycles_t                            cycles_q             [SLOTS];
+  logic                               run_valid_q;
+  logic                               run_slot_q;
+  logic                               next_valid_q;
+  logic                               next_cancel_q;
+  logic                               next_cancel;
+  context_t                           next_context;
+  logic                               run_ending;
+  logic                               run_end;
+  logic                               promote;
+
+  // Dispatch
+  logic                               queue_blocked;
+  logic                               dispatch_free;
+  logic                               head_ready;
+  logic                               dispatch_accept;
+  logic                               dispatch_reject;
+  logic                               prefetch;
+  logic                               cancel_exec;
+  logic                               drop_exec;
+
+  // Passes
+  logic                               pass_load;
+  context_t                           pass_load_context;
+  pass_job_t                          pass_load_job;
+  logic                               pass_stop;
+  logic                               flush_pulse;
+  logic                               pass_busy;
+  logic                               pass_pending;
+  tag_mask_t                          pass_live;
+  logic                               cell_valid;
+  logic                               cell_take;
+  cell_t                              cell_data;
+  logic                               cell_final;
+
+  // Peaks and decision
+  peak_list_t                         peaks;
+  logic                               peak_clear;
+  logic                               final_q;
+  logic                               decide_q;
+  peak_list_t                         final_peaks_q;
+  logic         [      PRODUCT_W-1:0] threshold_product_q;
+  logic         [      PRODUCT_W-1:0] e1_scaled_q;
+
+  // Records
+  logic                               record_push;
+  result_t                            push_result;
+  logic                               record_free;
+  logic                               record_valid;
+  record_t                            record_head;
+  logic         [ RECORD_LEVEL_W-1:0] record_level;
+  logic                               unused_record_ready;
+  logic                               unused_snap_written;
+
+  // ---------------------------------------------------------------------------
+  // Host requests
+  // ---------------------------------------------------------------------------
+  // A host capture is acted on one cycle after its strobe, so the SNAP_CTRL
+  // fields are read after the write has updated them.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      flush_strobe_q <= 1'b0;
+      host_capture_q <= 1'b0;
+    end else begin
+      flush_strobe_q <= host_acq_flush;
+      host_capture_q <= host_acq_capture;
+    end
+  end
+
+  // An abort waits while the record queue is busy, and is dropped if the
+  // running job ends first or no job is running.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      abort_pending_q <= 1'b0;
+    end else if (host_acq_abort) begin
+      abort_pending_q <= 1'b1;
+    end else if (abort_clear) begin
+      abort_pending_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Snapshot numbers
+  // ---------------------------------------------------------------------------
+  // A job is tagged at push with the snapshot it searches. A flush drops every
+  // queued job, so captures asked for by queued jobs are forgotten.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      newest_id_q      <= '0;
+      current_id_q     <= '0;
+      current_exists_q <= 1'b0;
+    end else begin
+      if (host_capture_q) begin
+        newest_id_q <= newest_id_q + 1'b1;
+      end else if (flush_strobe_q) begin
+        newest_id_q <= current_id_q;
+      end else if (queue_push && host_acq_job.fresh_capture) begin
+        newest_id_q <= newest_id_q + 1'b1;
+      end
+
+      if (host_capture_q) begin
+        current_id_q     <= newest_id_q + 1'b1;
+        current_exists_q <= 1'b1;
+      end else if (job_capture) begin
+        current_id_q     <= queue_head.snapshot_id;
+        current_exists_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      capture_q      <= '0;
+      capture_sent_q <= 1'b0;
+    end else begin
+      if (host_capture_q) begin
+        capture_q <= '{
+            valid: 1'b1,
+            at_time: host_snap_cfg.capture_at_time,
+            capture_time: host_snap_cfg.capture_time,
+            snapshot_id: newest_id_q + 1'b1
+        };
+      end else if (job_capture) begin
+        capture_q <= '{
+            valid: 1'b1,
+            at_time: 1'b0,
+            capture_time: '0,
+            snapshot_id: queue_head.snapshot_id
+        };
+      end else begin
+        capture_q.valid <= 1'b0;
+      end
+
+      if (host_capture_q || job_capture) begin
+        capture_sent_q <= 1'b1;
+      end else if (!capture_q.valid && snap_acqctl_status.capturing) begin
+        capture_sent_q <= 1'b0;
+      end
+    end
+  end
+
+  assign acqctl_snap_capture = capture_q;
+
+  // ---------------------------------------------------------------------------
+  // Job queue
+  // ---------------------------------------------------------------------------
+  assign queue_push = host_acq_push;
+  assign queue_in = '{
+          job: host_acq_job,
+          snapshot_id: host_acq_job.fresh_capture ? newest_id_q + 1'b1 : newest_id_q
+      };
+
+  mnm_sync_fifo #(
+      .WIDTH($bits(queued_job_t)),
+      .DEPTH(ACQ_QUEUE_DEPTH)
+  ) u_queue (
+      .clk     (core_clk),
+      .rst_n   (core_rst_n),
+      .wr_valid(queue_push),
+      .wr_ready(queue_ready),
+      .wr_data (queue_in),
+      .rd_valid(queue_valid),
+      .rd_ready(queue_pop),
+      .rd_data (queue_head),
+      .level   (queue_level)
+  );
+
+  // The next job counts as waiting until the running one ends. The queue is
+  // also full in reset and in the cycle after it.
+  assign jobs_waiting   = queue_level + QUEUE_LEVEL_W'(next_valid_q);
+  assign acq_host_full  = jobs_waiting >= QUEUE_LEVEL_W'(ACQ_QUEUE_DEPTH) || !queue_ready;
+
+  // ---------------------------------------------------------------------------
+  // Head of queue
+  // ---------------------------------------------------------------------------
+  // The checks and derived values of the head are registered. They are
+  // valid from the second cycle after the head changes.
+  assign head_product   = queue_head.job.segment_length * queue_head.job.segment_count;
+  assign head_half_bins = queue_head.job.bin_count[ACQ_BIN_W-1:1];
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      head_eval_valid_q <= 1'b0;
+    end else begin
+      head_eval_valid_q <= queue_valid && !queue_pop;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    head_static_ok_q <= queue_head.job.segment_length >= SEGMENT_MIN && queue_head.job.segment_length <= SEGMENT_MAX
+        && queue_head.job.segment_count != '0 && queue_head.job.bin_count != '0 && head_product <= DWELL_MAX
+        && queue_head.job.g2_init != '0 && queue_head.job.mode == ACQ_MODE_EXHAUSTIVE;
+    head_doppler_first_q <= queue_head.job.doppler_centre - NCO_W'(head_half_bins * queue_head.job.doppler_step);
+    head_dwell_q <= DWELL_W'(head_product);
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      head_captured_q <= 1'b0;
+    end else if (queue_pop) begin
+      head_captured_q <= 1'b0;
+    end else if (job_capture) begin
+      head_captured_q <= 1'b1;
+    end
+  end
+
+  // The snapshot a job names is still valid if it is the current one and is
+  // requested, being captured, or captured and not yet released.
+  assign head_snapshot_ok = current_exists_q && queue_head.snapshot_id == current_id_q
+      && (capture_sent_q || snap_acqctl_status.capturing || snap_acqctl_status.valid);
+
+  assign head_context = '{
+          entry: queue_head,
+          doppler_first: head_doppler_first_q,
+          dwell: head_dwell_q
+      };
+
+  // ---------------------------------------------------------------------------
+  // Dispatch
+  // ---------------------------------------------------------------------------
+  assign next_context = context_q[!run_slot_q];
+  assign run_ending = (cell_valid && cell_final) || final_q || decide_q;
+  assign record_free = record_level == '0 && !decide_q;
+  assign next_cancel = next_valid_q && (next_cancel_q || flush_strobe_q);
+  assign queue_blocked = flush_strobe_q || flush_remaining_q != '0 || next_cancel;
+
+  assign abort_exec = abort_pending_q && run_valid_q && !run_ending && record_free;
+  assign abort_clear = abort_pending_q && (!run_valid_q || run_ending || abort_exec);
+  assign run_end = decide_q || abort_exec;
+  assign promote = run_end && next_valid_q && !next_cancel;
+
+  // Records of flushed jobs follow the running job's own record when it is
+  // already ending or has an abort waiting, to keep them in order.
+  assign cancel_exec = next_cancel && !run_valid_q && record_free;
+  assign drop_exec = flush_remaining_q != '0 && queue_valid && !next_cancel && !run_ending
+      && !(abort_pending_q && run_valid_q) && record_free;
+
+  // A job that asks for a fresh capture reaches the head only when every
+  // job of the current snapshot has ended, and its capture starts there.
+  assign dispatch_free = !run_valid_q && !next_valid_q && !queue_blocked && head_eval_valid_q && !host_capture_q
+      && !capture_q.valid;
+  assign job_capture = dispatch_free && queue_head.job.fresh_capture && !head_captured_q;
+  assign head_ready = dispatch_free && (!queue_head.job.fresh_capture || head_captured_q);
+  assign dispatch_accept = head_ready && head_static_ok_q && head_snapshot_ok;
+  assign dispatch_reject = head_ready && !(head_static_ok_q && head_snapshot_ok) && record_free;
+
+  // The next job is taken while the running one drains so that passes
+  // continue without a gap. It must search the same snapshot.
+  assign prefetch = run_valid_q && !next_valid_q && !pass_busy && !queue_blocked && head_eval_valid_q
+      && !queue_head.job.fresh_capture && head_static_ok_q && queue_head.snapshot_id == context_q[run_slot_q].entry.snapshot_id
+      && !run_ending && !abort_pending_q;
+
+  assign queue_pop = dispatch_accept || dispatch_reject || prefetch || drop_exec;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      run_valid_q   <= 1'b0;
+      run_slot_q    <= 1'b0;
+      next_valid_q  <= 1'b0;
+      next_cancel_q <= 1'b0;
+    end else begin
+      if (dispatch_accept) begin
+        run_valid_q <= 1'b1;
+      end else if (run_end && !promote) begin
+        run_valid_q <= 1'b0;
+      end
+
+      if (promote) begin
+        run_slot_q <= !run_slot_q;
+      end
+
+      if (prefetch) begin
+        next_valid_q <= 1'b1;
+      end else if (promote || cancel_exec) begin
+        next_valid_q <= 1'b0;
+      end
+
+      if (prefetch || cancel_exec) begin
+        next_cancel_q <= 1'b0;
+      end else if (next_cancel) begin
+        next_cancel_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      flush_remaining_q <= '0;
+    end else if (flush_strobe_q) begin
+      flush_remaining_q <= queue_level - QUEUE_LEVEL_W'(drop_exec);
+    end else if (drop_exec) begin
+      flush_remaining_q <= flush_remaining_q - 1'b1;
+    end
+  end
+
+  // Job contexts and cycles used
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    logic load;
+    logic held;
+
+    assign load = (dispatch_accept && run_slot_q == 1'(slot)) || (prefetch && run_slot_q != 1'(slot));
+    assign held = (run_valid_q && run_slot_q == 1'(slot)) || (next_valid_q && run_slot_q != 1'(slot));
+
+    always_ff @(posedge core_clk) begin
+      if (load) begin
+        context_q[slot] <= head_context;
+      end
+    end
+
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        cycles_q[slot] <= '0;
+      end else if (load) begin
+        cycles_q[slot] <= '0;
+      end else if (held && cycles_q[slot] != '1) begin
+        cycles_q[slot] <= cycles_q[slot] + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Passes
+  // ---------------------------------------------------------------------------
+  // An abort flushes every pass in flight. If the next job had started its
+  // passes, it starts them again from the first.
+  assign flush_pulse = abort_exec || (decide_q && next_cancel);
+  assign pass_load = dispatch_accept || prefetch || (abort_exec && promote);
+  assign pass_load_context = (dispatch_accept || prefetch) ? head_context : next_context;
+  assign pass_load_job = '{
+          g2_init: pass_load_context.entry.job.g2_init,
+          doppler_step: pass_load_context.entry.job.doppler_step,
+          bin_count: pass_load_context.entry.job.bin_count,
+          segment_length: pass_load_context.entry.job.segment_length,
+          segment_count: pass_load_context.entry.job.segment_count,
+          checkpoint_spacing: pass_load_context.entry.job.checkpoint_spacing,
+          energy_shift: pass_load_context.entry.job.energy_shift,
+          dwell: pass_load_context.dwell
+      };
+  assign pass_stop = flush_strobe_q && next_valid_q;
+
+  mnm_acqctl_pass u_pass (
+      .clk                      (core_clk),
+      .rst_n                    (core_rst_n),
+      .pass_load                (pass_load),
+      .pass_load_job            (pass_load_job),
+      .pass_load_doppler        (pass_load_context.doppler_first),
+      .pass_stop                (pass_stop),
+      .pass_flush               (flush_pulse),
+      .pwr_acq_ready            (pwr_acq_ready),
+      .pass_busy                (pass_busy),
+      .pass_pending             (pass_pending),
+      .pass_live                (pass_live),
+      .acqctl_acqcorr_pass      (acqctl_acqcorr_pass),
+      .acqcorr_acqctl_pass_ready(acqcorr_acqctl_pass_ready),
+      .acqctl_snap_replay       (acqctl_snap_replay),
+      .snap_acqctl_replay_ready (snap_acqctl_replay_ready),
+      .acqcorr_acqctl_drain     (acqcorr_acqctl_drain),
+      .cell_valid               (cell_valid),
+      .cell_data                (cell_data),
+      .cell_final               (cell_final)
+  );
+
+  assign acqctl_acqcorr_abort = flush_pulse;
+  assign acqctl_acqcorr_abort_mask = pass_live
+      | (acqctl_acqcorr_pass.valid ? tag_mask_t'(1) << acqctl_acqcorr_pass.pass_tag : '0);
+  assign acqctl_snap_flush = flush_pulse;
+
+  // ---------------------------------------------------------------------------
+  // Peak list and decision
+  // ---------------------------------------------------------------------------
+  // Cells still in the drain pipeline when passes are flushed are dropped
+  assign cell_take = cell_valid && !flush_pulse;
+  assign peak_clear = final_q || abort_exec;
+
+  mnm_acqctl_peak u_peak (
+      .clk       (core_clk),
+      .rst_n     (core_rst_n),
+      .peak_clear(peak_clear),
+      .cell_valid(cell_take),
+      .cell_data (cell_data),
+      .peaks     (peaks)
+  );
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      final_q  <= 1'b0;
+      decide_q <= 1'b0;
+    end else begin
+      final_q  <= cell_take && cell_final;
+      decide_q <= final_q;
+    end
+  end
+
+  // E1 x 256 >= COARSE x E5, with an empty entry counting as 0
+  always_ff @(posedge core_clk) begin
+    if (final_q) begin
+      final_peaks_q <= peaks;
+      threshold_product_q <= context_q[run_slot_q].entry.job.threshold_coarse
+          * PRODUCT_W'(peaks[ACQ_PEAKS-1].valid ? peaks[ACQ_PEAKS-1].energy : '0);
+      e1_scaled_q <= PRODUCT_W'({(peaks[0].valid ? peaks[0].energy : '0), 8'h00});
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Records
+  // ---------------------------------------------------------------------------
+  // At most one job ends per cycle. Only the end of the running search cannot
+  // wait, so every other record is made only into an empty queue.
+  always_comb begin
+    push_result = '0;
+    if (decide_q) begin
+      push_result.status = e1_scaled_q >= threshold_product_q ? ACQ_DETECTED : ACQ_NOT_DETECTED;
+      push_result.tag = context_q[run_slot_q].entry.job.tag;
+      push_result.snapshot_id = context_q[run_slot_q].entry.snapshot_id;
+      push_result.cycles = cycles_q[run_slot_q];
+      push_result.segments = context_q[run_slot_q].entry.job.segment_count;
+      push_result.peaks = final_peaks_q;
+    end else if (abort_exec) begin
+      push_result.status      = ACQ_ABORTED;
+      push_result.tag         = context_q[run_slot_q].entry.job.tag;
+      push_result.snapshot_id = context_q[run_slot_q].entry.snapshot_id;
+      push_result.cycles      = cycles_q[run_slot_q];
+      push_result.peaks       = peaks;
+    end else if (cancel_exec) begin
+      push_result.status      = ACQ_ABORTED;
+      push_result.tag         = next_context.entry.job.tag;
+      push_result.snapshot_id = next_context.entry.snapshot_id;
+      push_result.cycles      = cycles_q[!run_slot_q];
+    end else if (drop_exec) begin
+      push_result.status      = ACQ_ABORTED;
+      push_result.tag         = queue_head.job.tag;
+      push_result.snapshot_id = queue_head.snapshot_id;
+    end else begin
+      push_result.status      = ACQ_REJECTED;
+      push_result.tag         = queue_head.job.tag;
+      push_result.snapshot_id = queue_head.snapshot_id;
+    end
+  end
+
+  assign record_push = decide_q || abort_exec || cancel_exec || drop_exec || dispatch_reject;
+
+  mnm_sync_fifo #(
+      .WIDTH(RECORD_W),
+      .DEPTH(RECORD_DEPTH)
+  ) u_records (
+      .clk     (core_clk),
+      .rst_n   (core_rst_n),
+      .wr_valid(record_push),
+      .wr_ready(unused_record_ready),
+      .wr_data (acq_record(push_result)),
+      .rd_valid(record_valid),
+      .rd_ready(host_acq_record_ready),
+      .rd_data (record_head),
+      .level   (record_level)
+  );
+
+  assign acq_host_record = '{valid: record_valid, ring: RING_MEAS, record: record_head};
+
+  // ---------------------------------------------------------------------------
+  // Status, snapshot hold and power
+  // ---------------------------------------------------------------------------
+  // Job snapshot numbers never decrease in queue order, so the oldest job
+  // tells whether any job still uses the current snapshot.
+  always_comb begin
+    logic         oldest_valid;
+    snapshot_id_t oldest_id;
+    oldest_valid = run_valid_q || next_valid_q || queue_valid;
+    if (run_valid_q) begin
+      oldest_id = context_q[run_slot_q].entry.snapshot_id;
+    end else if (next_valid_q) begin
+      oldest_id = next_context.entry.snapshot_id;
+    end else begin
+      oldest_id = queue_head.snapshot_id;
+    end
+    acqctl_snap_hold = (oldest_valid && current_exists_q && oldest_id == current_id_q) || pass_live != '0
+        || pass_pending;
+  end
+
+  assign acqctl_pwr_acq_want = run_valid_q || next_valid_q || queue_valid || pass_live != '0 || pass_pending
+      || !acqcorr_acqctl_idle;
+
+  assign acq_host_capture_refuse = queue_valid || run_valid_q || next_valid_q || host_acq_push || host_capture_q
+      || capture_sent_q || snap_acqctl_status.capturing;
+
+  assign acq_host_status = '{
+          queue_level: jobs_waiting,
+          busy: run_valid_q,
+          capturing: snap_acqctl_status.capturing || capture_sent_q || host_capture_q,
+          snapshot_valid: snap_acqctl_status.valid,
+          snapshot_id: snap_acqctl_status.snapshot_id,
+          snapshot_time: snap_acqctl_status.snapshot_time
+      };
+
+  assign unused_snap_written = ^{snap_acqctl_status.written, host_snap_cfg.capture_now, host_snap_cfg.retain};
+
+endmodule

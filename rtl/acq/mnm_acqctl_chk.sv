@@ -1,0 +1,209 @@
+// =============================================================================
+// mnm_acqctl_chk.sv : acquisition control queue, pass and result assertions
+// =============================================================================
+
+`ifndef SYNTHESIS
+
+module mnm_acqctl_chk
+  import mnm_pkg::*;
+  import mnm_acqctl_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           host_acq_push,
+    input logic                           acq_host_full,
+    input logic        [             3:0] queue_level,
+    input acq_pass_t                      acqctl_acqcorr_pass,
+    input logic                           acqcorr_acqctl_pass_ready,
+    input logic                           acqctl_acqcorr_abort,
+    input logic        [            15:0] acqctl_acqcorr_abort_mask,
+    input logic                           capture_request,
+    input replay_req_t                    acqctl_snap_replay,
+    input logic                           snap_acqctl_replay_ready,
+    input logic                           acqctl_snap_flush,
+    input logic                           pwr_acq_ready,
+    input record_req_t                    acq_host_record,
+    input logic                           host_acq_record_ready,
+    input logic                           run_valid,
+    input logic                           next_valid,
+    input logic                           final_stage,
+    input logic                           decide_stage,
+    input logic                           record_push,
+    input logic        [             4:0] record_sources,
+    input logic        [             1:0] record_level,
+    input logic                           cell_take,
+    input logic                           present,
+    input pass_tag_t                      next_tag,
+    input tag_mask_t                      live,
+    input logic                           drain_take,
+    input logic        [CODE_BLOCK_W-1:0] drain_block,
+    input logic        [      LANE_W-1:0] drain_lane,
+    input peak_list_t                     peaks
+);
+
+  // Jobs pushed and jobs ended, for the one-record-per-job count
+  logic [31:0] pushes_q;
+  logic [31:0] ends_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pushes_q <= '0;
+      ends_q   <= '0;
+    end else begin
+      pushes_q <= pushes_q + 32'(host_acq_push);
+      ends_q   <= ends_q + 32'(record_push);
+    end
+  end
+
+  function automatic logic peaks_sorted(input peak_list_t list);
+    logic sorted;
+    sorted = 1'b1;
+    for (int unsigned rank = 1; rank < ACQ_PEAKS; rank++) begin
+      if (list[rank].valid && (!list[rank-1].valid || list[rank].energy > list[rank-1].energy)) begin
+        sorted = 1'b0;
+      end
+    end
+    return sorted;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Queue and results
+  // ---------------------------------------------------------------------------
+  a_push_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) host_acq_push |-> !acq_host_full)
+  else $error("%m: job pushed into a full queue");
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_level <= 4'(ACQ_QUEUE_DEPTH))
+  else $error("%m: queue level %0d above the queue depth", queue_level);
+
+  a_one_record_per_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pushes_q == ends_q + 32'(queue_level) + 32'(run_valid))
+  else
+    $error(
+        "%m: %0d jobs pushed, %0d ended, %0d waiting, %0d running",
+        pushes_q,
+        ends_q,
+        queue_level,
+        run_valid
+    );
+
+  a_one_end_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(record_sources))
+  else $error("%m: two jobs ended in one cycle");
+
+  a_record_space :
+  assert property (@(posedge clk) disable iff (!rst_n) record_push |-> record_level < 2'(RECORD_DEPTH))
+  else $error("%m: record made into a full record queue");
+
+  mnm_chk_handshake #(
+      .WIDTH($bits(record_t) + 1)
+  ) u_record_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(acq_host_record.valid),
+      .ready(host_acq_record_ready),
+      .data ({acq_host_record.ring, acq_host_record.record})
+  );
+
+  // ---------------------------------------------------------------------------
+  // Passes
+  // ---------------------------------------------------------------------------
+  a_pass_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acqctl_acqcorr_pass.valid && !acqcorr_acqctl_pass_ready && !acqctl_acqcorr_abort
+      |=> acqctl_acqcorr_abort || (acqctl_acqcorr_pass.valid && $stable(
+      acqctl_acqcorr_pass
+  )))
+  else $error("%m: pass descriptor dropped or changed before ready");
+
+  a_replay_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acqctl_snap_replay.valid && !snap_acqctl_replay_ready && !acqctl_snap_flush
+      |=> acqctl_snap_flush || (acqctl_snap_replay.valid && $stable(
+      acqctl_snap_replay
+  )))
+  else $error("%m: replay request dropped or changed before ready");
+
+  a_pass_powered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acqctl_acqcorr_pass.valid && acqcorr_acqctl_pass_ready |-> pwr_acq_ready)
+  else $error("%m: pass issued while the ACQ domain is not ready");
+
+  a_abort_with_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) acqctl_acqcorr_abort == acqctl_snap_flush)
+  else $error("%m: correlator abort and snapshot flush apart");
+
+  a_abort_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acqctl_acqcorr_abort |=> !acqctl_acqcorr_pass.valid && !acqctl_snap_replay.valid)
+  else $error("%m: pass still offered after an abort");
+
+  a_abort_mask_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acqctl_acqcorr_abort |-> acqctl_acqcorr_abort_mask
+      == (live | (acqctl_acqcorr_pass.valid ? 16'(1) << acqctl_acqcorr_pass.pass_tag : 16'h0000)))
+  else $error("%m: abort mask differs from the passes in flight and on offer");
+
+  a_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n) present |-> !live[next_tag])
+  else $error("%m: pass tag %0d reused while in flight", next_tag);
+
+  a_drain_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_take && drain_block == LAST_BLOCK |-> drain_lane <= LAST_LANE_OF_LAST_BLOCK)
+  else $error("%m: drain entry for a masked lane");
+
+  a_cell_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) cell_take |-> run_valid && !final_stage && !decide_stage)
+  else $error("%m: cell with no search to take it");
+
+  a_peaks_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n) peaks_sorted(peaks))
+  else $error("%m: peak list out of order");
+
+  // ---------------------------------------------------------------------------
+  // Snapshot
+  // ---------------------------------------------------------------------------
+  a_capture_no_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_request |-> !run_valid && !next_valid)
+  else $error("%m: capture started while a job is running");
+
+endmodule
+
+bind mnm_acqctl mnm_acqctl_chk u_acqctl_chk (
+    .clk                      (core_clk),
+    .rst_n                    (core_rst_n),
+    .host_acq_push            (host_acq_push),
+    .acq_host_full            (acq_host_full),
+    .queue_level              (acq_host_status.queue_level),
+    .acqctl_acqcorr_pass      (acqctl_acqcorr_pass),
+    .acqcorr_acqctl_pass_ready(acqcorr_acqctl_pass_ready),
+    .acqctl_acqcorr_abort     (acqctl_acqcorr_abort),
+    .acqctl_acqcorr_abort_mask(acqctl_acqcorr_abort_mask),
+    .capture_request          (acqctl_snap_capture.valid),
+    .acqctl_snap_replay       (acqctl_snap_replay),
+    .snap_acqctl_replay_ready (snap_acqctl_replay_ready),
+    .acqctl_snap_flush        (acqctl_snap_flush),
+    .pwr_acq_ready            (pwr_acq_ready),
+    .acq_host_record          (acq_host_record),
+    .host_acq_record_ready    (host_acq_record_ready),
+    .run_valid                (run_valid_q),
+    .next_valid               (next_valid_q),
+    .final_stage              (final_q),
+    .decide_stage             (decide_q),
+    .record_push              (record_push),
+    .record_sources           ({decide_q, abort_exec, cancel_exec, drop_exec, dispatch_reject}),
+    .record_level             (record_level),
+    .cell_take                (cell_take),
+    .present                  (u_pass.present),
+    .next_tag                 (u_pass.next_tag_q),
+    .live                     (u_pass.live_q),
+    .drain_take               (u_pass.drain_take),
+    .drain_block              (u_pass.drain_entry.block),
+    .drain_lane               (u_pass.drain_lane_q),
+    .peaks                    (peaks)
+);
+
+`endif

@@ -1,0 +1,1 @@
+mnm_snap_chk.sv
