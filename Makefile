@@ -1,0 +1,67 @@
+# =============================================================================
+# Makefile : lint, elaboration, tests, mutants and the layout flow
+# =============================================================================
+
+TOP        ?= mnm_top
+TOP_F      ?= rtl/mnm_top.f
+CHK_F      ?= rtl/mnm_top_chk.f
+BUILD      ?= build
+PYTHON     ?= python3
+PDK_ROOT   ?= /opt/pdk
+FLOW_HOME  ?= /opt/orfs/flow
+TESTS      ?=
+TEST_LISTS ?= $(sort $(wildcard dv/tests/*.list))
+JOBS       ?=
+
+export PDK_ROOT
+
+# -----------------------------------------------------------------------------
+# Lint and elaboration
+# -----------------------------------------------------------------------------
+VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl/lint/*.vlt)
+SLANG_LINT     = slang --quiet --top $(TOP) -Wunassigned-variable -Wundriven-port -Werror \
+                 -f rtl/lint/slang.f
+
+.PHONY: all lint elab test ci mutants synth pnr clean
+
+all: ci
+
+# Both the synthesized build and the simulation build with its checkers
+lint: $(TOP_F) $(CHK_F)
+	$(VERILATOR_LINT) -F $(TOP_F)
+	$(SLANG_LINT) -F $(TOP_F)
+	$(VERILATOR_LINT) -F $(CHK_F)
+	$(SLANG_LINT) -F $(CHK_F)
+
+elab: $(TOP_F)
+	@mkdir -p $(BUILD)/elab
+	TOP=$(TOP) FILE_LIST=$(TOP_F) BUILD_DIR=$(BUILD)/elab \
+	  yosys -q -l $(BUILD)/elab/yosys.log -c rtl/lint/elab.tcl \
+	  || { grep -A12 -E "error:|^ERROR|Warning:" $(BUILD)/elab/yosys.log | head -60; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+test:
+	$(PYTHON) dv/run_tests.py $(addprefix --list ,$(TEST_LISTS)) $(if $(TESTS),--tests $(TESTS)) \
+	  $(if $(JOBS),--jobs $(JOBS))
+
+ci: lint elab test
+
+mutants:
+	bash dv/mutants/run.sh dv/mutants/table.tsv
+
+# -----------------------------------------------------------------------------
+# Layout flow, outside CI
+# -----------------------------------------------------------------------------
+FLOW_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/flow \
+            MNM_ROOT=$(CURDIR) TOP=$(TOP) TOP_F=$(CURDIR)/$(TOP_F)
+
+synth: $(TOP_F)
+	$(MAKE) -C $(FLOW_HOME) $(FLOW_ARGS) synth
+
+pnr: $(TOP_F)
+	$(MAKE) -C $(FLOW_HOME) $(FLOW_ARGS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,253 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py : build Verilator testbenches and run the test list
+# =============================================================================
+"""Build each testbench once, run the listed tests in parallel and report.
+
+Benches are defined in dv/tests/benches and tests in dv/tests/tests.list.
+A test passes when the simulation exits with status 0, prints exactly one
+line "TEST PASSED <name>" and reports no error or failed assertion.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+import zlib
+from pathlib import Path
+
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "-j", "2",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "--timescale", "1ns/1ps",
+    "-MAKEFLAGS", "OPT_FAST=-O2",
+]
+FAILURE_PATTERN = re.compile(r"%Error|%Fatal|Assertion failed|\bERROR\b|TEST FAILED")
+DEFAULT_TIMEOUT_S = 600
+
+
+# -----------------------------------------------------------------------------
+# Lists
+# -----------------------------------------------------------------------------
+def read_lines(path):
+    """Yield (line number, fields) for each non-blank line, comments removed."""
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        fields = shlex.split(line.split("#", 1)[0])
+        if fields:
+            yield number, fields
+
+
+def read_benches(path):
+    benches = {}
+    for number, fields in read_lines(path):
+        if len(fields) < 3:
+            sys.exit(f"{path}:{number}: expected: name top file-list [verilator flags]")
+        name, top, file_list, *flags = fields
+        benches[name] = {"top": top, "file_list": file_list, "flags": flags}
+    return benches
+
+
+def read_tests(path, benches, tests):
+    """Append the tests of one list to those already read."""
+    tests = list(tests)
+    for number, fields in read_lines(path):
+        if len(fields) < 3:
+            sys.exit(f"{path}:{number}: expected: name bench [+plusargs] cycles [known]")
+        name, bench, *rest = fields
+        test = {"name": name, "bench": bench, "plusargs": [], "cycles": None, "known": False}
+        for field in rest:
+            if field.startswith("+"):
+                test["plusargs"].append(field)
+            elif field.isdigit():
+                test["cycles"] = int(field)
+            elif field == "known":
+                test["known"] = True
+            else:
+                sys.exit(f"{path}:{number}: unexpected field {field!r}")
+        if test["cycles"] is None:
+            sys.exit(f"{path}:{number}: test {name} has no cycle budget")
+        if bench not in benches:
+            sys.exit(f"{path}:{number}: unknown bench {bench}")
+        if any(other["name"] == name for other in tests):
+            sys.exit(f"{path}:{number}: duplicate test {name}")
+        tests.append(test)
+    return tests
+
+
+# -----------------------------------------------------------------------------
+# Build
+# -----------------------------------------------------------------------------
+def build_bench(root, build_dir, name, bench):
+    """Verilate and compile one bench. Returns (binary or None, message)."""
+    out_dir = build_dir / name
+    out_dir.mkdir(parents=True, exist_ok=True)
+    binary = out_dir / f"V{bench['top']}"
+    log_path = out_dir / "build.log"
+    command = ["verilator", *VERILATOR_FLAGS, *bench["flags"],
+               "--top-module", bench["top"], "--Mdir", str(out_dir),
+               "-o", binary.name, "-F", str(root / bench["file_list"])]
+
+    # Skip the build when the command and every source are unchanged
+    stamp = out_dir / "command.txt"
+    depend = out_dir / f"V{bench['top']}__ver.d"
+    if binary.exists() and stamp.exists() and depend.exists():
+        if stamp.read_text() == " ".join(command):
+            sources = depend.read_text().replace("\\\n", " ").split(":", 1)[-1].split()
+            newest = max((os.path.getmtime(source) for source in sources if os.path.exists(source)),
+                         default=0)
+            if all(os.path.exists(source) for source in sources) and newest < binary.stat().st_mtime:
+                return binary, "up to date"
+
+    started = time.monotonic()
+    with open(log_path, "w") as log:
+        log.write(" ".join(command) + "\n")
+        log.flush()
+        result = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT)
+    if result.returncode != 0 or not binary.exists():
+        tail = log_path.read_text().splitlines()[-15:]
+        return None, "build failed, see " + str(log_path) + "\n    " + "\n    ".join(tail)
+    stamp.write_text(" ".join(command))
+    return binary, f"built in {time.monotonic() - started:.0f} s"
+
+
+# -----------------------------------------------------------------------------
+# Run
+# -----------------------------------------------------------------------------
+def default_seed(name):
+    return zlib.crc32(name.encode()) % 1000000 + 1
+
+
+def run_test(root, log_dir, binary, test, timeout_s):
+    """Run one test. Returns (status, detail) with status pass, fail or timeout."""
+    plusargs = list(test["plusargs"])
+    if not any(arg.startswith("+verilator+seed+") for arg in plusargs):
+        plusargs.append(f"+verilator+seed+{default_seed(test['name'])}")
+    command = [str(binary), f"+test={test['name']}", f"+max_cycles={test['cycles']}",
+               "+verilator+rand+reset+2", *plusargs]
+    log_path = log_dir / f"{test['name']}.log"
+    started = time.monotonic()
+    with open(log_path, "w") as log:
+        log.write(" ".join(command) + "\n")
+        log.flush()
+        try:
+            result = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=timeout_s)
+            returncode = result.returncode
+        except subprocess.TimeoutExpired:
+            returncode = None
+    elapsed = time.monotonic() - started
+    output = log_path.read_text(errors="replace").splitlines()[1:]
+    seed = next(arg for arg in plusargs if arg.startswith("+verilator+seed+")).rsplit("+", 1)[1]
+    detail = f"{elapsed:.1f} s, seed {seed}"
+
+    if returncode is None:
+        return "timeout", f"wall-clock limit of {timeout_s} s ({detail}), log {log_path}"
+    passed_lines = [line for line in output if line.strip().startswith("TEST PASSED")]
+    failures = [line.strip() for line in output if FAILURE_PATTERN.search(line)]
+    if failures:
+        return "fail", f"{failures[0]} ({detail}), log {log_path}"
+    if returncode != 0:
+        return "fail", f"exit status {returncode} ({detail}), log {log_path}"
+    if passed_lines != [f"TEST PASSED {test['name']}"]:
+        return "fail", f"{len(passed_lines)} pass lines for this name ({detail}), log {log_path}"
+    return "pass", detail
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--root", type=Path, default=Path(__file__).resolve().parent.parent,
+                        help="repository root")
+    parser.add_argument("--list", type=Path, action="append",
+                        help="test list, may be repeated (default dv/tests/tests.list)")
+    parser.add_argument("--benches", type=Path, help="bench list (default dv/tests/benches)")
+    parser.add_argument("--build-dir", type=Path, help="build folder (default build/tests)")
+    parser.add_argument("--tests", default="", help="comma-separated subset of test names")
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "0")),
+                        help="parallel simulations (default nproc, at most 8)")
+    parser.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT_S,
+                        help="wall-clock limit per test in seconds")
+    parser.add_argument("--results", type=Path, help="write name and status per test to this file")
+    args = parser.parse_args()
+
+    root = args.root.resolve()
+    list_paths = [path if path.is_absolute() else Path.cwd() / path
+                  for path in args.list or [root / "dv/tests/tests.list"]]
+    benches_path = args.benches or root / "dv/tests/benches"
+    build_dir = (args.build_dir or root / "build/tests").resolve()
+    log_dir = build_dir / "logs"
+    log_dir.mkdir(parents=True, exist_ok=True)
+    jobs = args.jobs if args.jobs > 0 else min(8, os.cpu_count() or 1)
+
+    benches = read_benches(benches_path)
+    tests = []
+    for list_path in list_paths:
+        tests = read_tests(list_path, benches, tests)
+    if args.tests:
+        wanted = [name.strip() for name in args.tests.split(",") if name.strip()]
+        unknown = [name for name in wanted if name not in {test["name"] for test in tests}]
+        if unknown:
+            sys.exit("unknown tests: " + ", ".join(unknown))
+        tests = [test for test in tests if test["name"] in wanted]
+    if not tests:
+        print("0 passed, 0 failed")
+        sys.exit("no tests selected")
+
+    # Builds, two compiler jobs each
+    needed = sorted({test["bench"] for test in tests})
+    binaries = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
+        futures = {pool.submit(build_bench, root, build_dir, name, benches[name]): name
+                   for name in needed}
+        for future in concurrent.futures.as_completed(futures):
+            name = futures[future]
+            binaries[name], message = future.result()
+            print(f"bench {name}: {message}", flush=True)
+
+    # Simulations
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {}
+        for test in tests:
+            binary = binaries[test["bench"]]
+            if binary is None:
+                results[test["name"]] = ("build_error", f"bench {test['bench']} did not build")
+                print(f"FAIL {test['name']}: bench {test['bench']} did not build", flush=True)
+                continue
+            futures[pool.submit(run_test, root, log_dir, binary, test, args.timeout)] = test
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            results[test["name"]] = future.result()
+            status, detail = results[test["name"]]
+            label = "PASS" if status == "pass" else "FAIL"
+            print(f"{label} {test['name']} ({detail})" if status == "pass"
+                  else f"{label} {test['name']}: {detail}", flush=True)
+
+    # Summary
+    passed = failed = 0
+    for test in tests:
+        status, _ = results[test["name"]]
+        if status == "pass":
+            passed += 1
+            if test["known"]:
+                print(f"known issue now passes: {test['name']}")
+        elif test["known"]:
+            print(f"known issue: {test['name']}")
+        else:
+            failed += 1
+    if args.results:
+        args.results.write_text("".join(f"{test['name']}\t{results[test['name']][0]}\n"
+                                        for test in tests))
+    print(f"{passed} passed, {failed} failed")
+    build_failed = any(binaries[name] is None for name in needed)
+    sys.exit(1 if failed or build_failed else 0)
+
+
+if __name__ == "__main__":
+    main()

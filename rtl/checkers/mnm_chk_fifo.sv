@@ -1,0 +1,134 @@
+// =============================================================================
+// mnm_chk_fifo.sv : FIFO scoreboard, level and handshake checks
+// =============================================================================
+
+module mnm_chk_fifo #(
+    parameter int unsigned WIDTH       = 8,
+    parameter int unsigned DEPTH       = 4,
+    parameter int unsigned LEVEL_WIDTH = 3,
+    parameter bit          SAME_CLOCK  = 1'b1
+) (
+    input logic                   wr_clk,
+    input logic                   wr_rst_n,
+    input logic                   wr_valid,
+    input logic                   wr_ready,
+    input logic [      WIDTH-1:0] wr_data,
+    input logic                   rd_clk,
+    input logic                   rd_rst_n,
+    input logic                   rd_valid,
+    input logic                   rd_ready,
+    input logic [      WIDTH-1:0] rd_data,
+    input logic [LEVEL_WIDTH-1:0] level
+);
+
+  // Entries accepted and not yet read, oldest first
+  logic [WIDTH-1:0] expected[$];
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard
+  // ---------------------------------------------------------------------------
+  function automatic void check_push();
+    if (wr_valid && wr_ready) begin
+      expected.push_back(wr_data);
+      if (expected.size() > DEPTH) begin
+        $error("%m: overflow, %0d entries in a FIFO of %0d", expected.size(), DEPTH);
+      end
+    end
+  endfunction
+
+  // Level is the value before this edge, so it is compared before the pop
+  function automatic void check_pop();
+    logic [WIDTH-1:0] oldest;
+    if (int'(level) > int'(DEPTH)) begin
+      $error("%m: level %0d above depth %0d", level, DEPTH);
+    end
+    if (SAME_CLOCK && int'(level) != expected.size()) begin
+      $error("%m: level %0d, scoreboard holds %0d", level, expected.size());
+    end
+    if (!SAME_CLOCK && int'(level) > expected.size()) begin
+      $error("%m: read side sees %0d entries, scoreboard holds %0d", level, expected.size());
+    end
+    if (rd_valid != (level != '0)) begin
+      $error("%m: rd_valid %0b with level %0d", rd_valid, level);
+    end
+    if (rd_valid && rd_ready) begin
+      if (expected.size() == 0) begin
+        $error("%m: underflow, read from an empty FIFO");
+      end else begin
+        oldest = expected.pop_front();
+        if (rd_data !== oldest) begin
+          $error("%m: read 0x%0h, expected 0x%0h", rd_data, oldest);
+        end
+      end
+    end
+  endfunction
+
+  if (SAME_CLOCK) begin : g_same_clock
+    // Ready may stay low for the first cycle after reset
+    logic first_cycle;
+
+    always @(posedge wr_clk or negedge wr_rst_n) begin
+      if (!wr_rst_n) begin
+        expected.delete();
+        first_cycle <= 1'b1;
+      end else begin
+        check_pop();
+        check_push();
+        if (!first_cycle && wr_ready != (level != LEVEL_WIDTH'(DEPTH))) begin
+          $error("%m: wr_ready %0b with level %0d", wr_ready, level);
+        end
+        first_cycle <= 1'b0;
+      end
+    end
+  end else begin : g_two_clocks
+    // Either reset flushes both sides, and both side resets assert together
+    always @(posedge wr_clk or negedge wr_rst_n) begin
+      if (!wr_rst_n) begin
+        expected.delete();
+      end else begin
+        check_push();
+      end
+    end
+
+    always @(posedge rd_clk or negedge rd_rst_n) begin
+      if (rd_rst_n) begin
+        check_pop();
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reset and handshake
+  // ---------------------------------------------------------------------------
+  // The reset checks start at the second edge in reset, because flops that
+  // start from random values in simulation see no reset edge at time zero
+  // and keep those values until the first clock edge.
+  logic wr_in_reset;
+  logic rd_in_reset;
+
+  assign wr_in_reset = !wr_rst_n;
+  assign rd_in_reset = !rd_rst_n;
+
+  a_wr_ready_in_reset :
+  assert property (@(posedge wr_clk) wr_in_reset ##1 wr_in_reset |-> !wr_ready)
+  else $error("%m: wr_ready high in reset");
+
+  a_rd_valid_in_reset :
+  assert property (@(posedge rd_clk) rd_in_reset ##1 rd_in_reset |-> !rd_valid)
+  else $error("%m: rd_valid high in reset");
+
+  a_flags_known :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) !$isunknown({wr_ready, wr_valid}))
+  else $error("%m: unknown write handshake");
+
+  a_rd_valid_held :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_valid && !rd_ready |=> rd_valid)
+  else $error("%m: rd_valid dropped without a read");
+
+  a_rd_data_stable :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_valid && !rd_ready |=> $stable(
+      rd_data
+  ))
+  else $error("%m: rd_data changed while waiting");
+
+endmodule

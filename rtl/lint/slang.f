@@ -1,0 +1,1 @@
+// Waivers for slang, one option per line, each with its reason above it

@@ -1,0 +1,53 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings for Menominee-GNSS on IHP SG13G2
+# =============================================================================
+#
+# Run through the top Makefile (make synth, make pnr), which sets MNM_ROOT,
+# TOP and TOP_F.
+
+MNM_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+TOP      ?= mnm_top
+TOP_F    ?= $(MNM_ROOT)/rtl/mnm_top.f
+
+export DESIGN_NAME     = $(TOP)
+export DESIGN_NICKNAME = menominee
+export PLATFORM        = ihp-sg13g2
+
+# -----------------------------------------------------------------------------
+# Sources
+# -----------------------------------------------------------------------------
+# Every file that the synthesis view of the top needs, in dependency order
+export VERILOG_FILES = $(addprefix $(MNM_ROOT)/,$(shell cd $(MNM_ROOT) && \
+  slang -q -D SYNTHESIS --top $(TOP) -F $(TOP_F) --parse-only --Mmodule /dev/stdout --depfile-trim \
+  2>/dev/null | grep '\.sv$$'))
+export SDC_FILE = $(MNM_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export SYNTH_SLANG_ARGS   = --unroll-limit 1000000
+
+# -----------------------------------------------------------------------------
+# SRAM macros
+# -----------------------------------------------------------------------------
+SRAM_DIR    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS = RM_IHPSG13_1P_1024x32_c2_bm_bist RM_IHPSG13_1P_512x32_c2_bm_bist \
+              RM_IHPSG13_2P_256x32_c2_bm_bist RM_IHPSG13_2P_512x32_c2_bm_bist \
+              RM_IHPSG13_2P_1024x32_c2_bm_bist \
+              RM_IHPSG13_2P_1024x32_c2_bm_bist
+
+export ADDITIONAL_LEFS       = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_GDS        = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(macro).gds)
+export ADDITIONAL_SLOW_LIBS  = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS   = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS  = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
+export PDN_TCL               = $(MNM_ROOT)/syn/pdn.tcl
+
+# -----------------------------------------------------------------------------
+# Floorplan and timing
+# -----------------------------------------------------------------------------
+export CORNERS           = slow fast
+export CORE_UTILIZATION  = 35
+export PLACE_DENSITY     = 0.55
+export MACRO_PLACE_HALO  = 20 20
+export HOLD_SLACK_MARGIN = 0.2
+export TNS_END_PERCENT   = 100

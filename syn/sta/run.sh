@@ -1,0 +1,61 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : synthesize one unit and time it at the slow corner
+# =============================================================================
+
+set -euo pipefail
+
+unit=${1:?usage: run.sh UNIT}
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=${BUILD:-$root/build/sta}
+out=$build/$unit
+
+export PDK_ROOT=${PDK_ROOT:-/opt/pdk}
+export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
+export TMPDIR=/tmp
+
+# -----------------------------------------------------------------------------
+# Unit file lists
+# -----------------------------------------------------------------------------
+case $unit in
+  mnm_fe)                   list=fe/fe.f ;;
+  mnm_tbase)                list=tbase/tbase.f ;;
+  mnm_pwr)                  list=pwr/pwr.f ;;
+  mnm_snap)                 list=snap/snap.f ;;
+  mnm_acqcorr)              list=acq/acqcorr.f ;;
+  mnm_acqctl)               list=acq/acqctl.f ;;
+  mnm_trkeng | mnm_codegen) list=trk/trk.f ;;
+  mnm_loop)                 list=loop/loop.f ;;
+  mnm_host)                 list=host/host.f ;;
+  mnm_top)                  list=mnm_top.f ;;
+  *) echo "run.sh: unknown unit $unit" >&2; exit 1 ;;
+esac
+
+mkdir -p "$out"
+if [[ $unit == mnm_top ]]; then
+  printf -- '-F %s\n' "$root/rtl/$list" > "$out/files.f"
+  sdc=$root/syn/constraint.sdc
+else
+  printf -- '%s\n-F %s\n-F %s\n' "$root/rtl/mnm_pkg.sv" "$root/rtl/common/common.f" \
+    "$root/rtl/$list" > "$out/files.f"
+  sdc=$root/syn/sta/unit.sdc
+fi
+
+# -----------------------------------------------------------------------------
+# Synthesis and timing
+# -----------------------------------------------------------------------------
+export TOP=$unit OUT_DIR=$out FILE_LIST=$out/files.f SDC_FILE=$sdc CLOCK_PS=12219
+
+yosys -q -l "$out/yosys.log" -c "$root/syn/sta/unit_syn.tcl" > /dev/null \
+  || { grep -E -A8 "error|ERROR" "$out/yosys.log" | head -40; exit 1; }
+sta -no_init -no_splash -threads "${STA_THREADS:-2}" -exit "$root/syn/sta/unit_sta.tcl" \
+  > "$out/sta.log" 2>&1 || { tail -20 "$out/sta.log"; exit 1; }
+
+cat "$out/$unit.sta.txt"
+
+# Negative setup slack fails the run
+worst=$(sed -n 's/^worst slack max //p' "$out/sta.log")
+if [[ -z $worst ]] || awk -v slack="$worst" 'BEGIN { exit !(slack < 0) }'; then
+  echo "run.sh: $unit worst setup slack ${worst:-unknown} ns" >&2
+  exit 2
+fi

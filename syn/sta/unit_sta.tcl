@@ -1,0 +1,130 @@
+# =============================================================================
+# unit_sta.tcl : OpenSTA setup report of one synthesized unit
+# =============================================================================
+
+foreach name {TOP OUT_DIR PDK_ROOT SDC_FILE} {
+  if {![info exists ::env($name)] || $::env($name) eq ""} {
+    puts "unit_sta: $name is not set"
+    exit 1
+  }
+}
+
+set top     $::env(TOP)
+set out_dir $::env(OUT_DIR)
+set libs    $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+read_liberty $libs/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+foreach lib [glob $libs/sg13g2_sram/lib/*_slow_1p08V_125C.lib] {
+  read_liberty $lib
+}
+read_verilog $out_dir/$top.v
+link_design $top
+read_sdc $::env(SDC_FILE)
+
+# -----------------------------------------------------------------------------
+# Path summaries
+# -----------------------------------------------------------------------------
+# Depth counts the cells that a path passes through, launch flop excluded
+proc path_depth {path} {
+  set cells {}
+  foreach point [lrange [get_property $path points] 1 end] {
+    set name [get_full_name [get_property $point pin]]
+    set slash [string last / $name]
+    if {$slash > 0} {
+      set cell [string range $name 0 [expr {$slash - 1}]]
+      if {[lsearch -exact $cells $cell] < 0} {
+        lappend cells $cell
+      }
+    }
+  }
+  return [expr {max([llength $cells] - 1, 0)}]
+}
+
+proc path_line {path} {
+  set start [get_full_name [get_property $path startpoint]]
+  set end   [get_full_name [get_property $path endpoint]]
+  set clock [get_property $path endpoint_clock]
+  set clock_name [expr {[llength $clock] == 0 ? "-" : [get_name $clock]}]
+  return [format "%9.3f  %5d  %-10s  %s  ->  %s" \
+    [get_property $path slack] [path_depth $path] $clock_name $start $end]
+}
+
+set summary [open $out_dir/$top.sta.txt w]
+puts $summary "$top: slow corner 1.08 V 125 C, ideal clocks, Liberty default wire load, pre-layout"
+puts $summary ""
+
+set cells [get_cells *]
+set flops 0
+set macros 0
+foreach cell $cells {
+  set ref [get_property $cell ref_name]
+  if {[string match sg13g2_*df* $ref]} {
+    incr flops
+  } elseif {[string match RM_IHPSG13_* $ref]} {
+    incr macros
+  }
+}
+puts $summary [format "cells  %d" [llength $cells]]
+puts $summary [format "flops  %d" $flops]
+puts $summary [format "srams  %d" $macros]
+puts $summary ""
+
+# Worst setup slack per capture clock, with recovery and clock gating checks
+# in groups of their own
+puts $summary "worst setup slack per path group: slack (ns), depth, clock, start -> end"
+set groups {}
+foreach clock [all_clocks] {
+  lappend groups [get_name $clock]
+}
+lappend groups asynchronous {gated clock}
+foreach group $groups {
+  set paths [find_timing_paths -path_delay max -group_path_count 1 -path_group [list $group]]
+  if {[llength $paths] == 0} {
+    puts $summary [format "  %-14s  no endpoint" $group]
+  } else {
+    puts $summary [format "  %-14s  %s" $group [path_line [lindex $paths 0]]]
+  }
+}
+puts $summary ""
+
+# Ports carry an assumed budget, so internal paths are listed apart
+puts $summary "worst setup slack per path class: slack (ns), depth, clock, start -> end"
+set launch  [all_registers -clock_pins]
+set capture [all_registers -data_pins]
+foreach {class from to} [list \
+    "register to register" $launch $capture \
+    "input to register" [all_inputs] $capture \
+    "register to output" $launch [all_outputs] \
+    "input to output" [all_inputs] [all_outputs]] {
+  set paths {}
+  if {[llength $from] != 0 && [llength $to] != 0} {
+    set paths [find_timing_paths -path_delay max -from $from -to $to]
+  }
+  if {[llength $paths] == 0} {
+    puts $summary [format "  %-20s  no path" $class]
+  } else {
+    puts $summary [format "  %-20s  %s" $class [path_line [lindex $paths 0]]]
+  }
+}
+puts $summary ""
+
+puts $summary "ten worst setup paths: slack (ns), depth, clock, start -> end"
+set paths [find_timing_paths -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+  -sort_by_slack]
+foreach path [lrange $paths 0 9] {
+  puts $summary "  [path_line $path]"
+}
+close $summary
+
+# -----------------------------------------------------------------------------
+# Full reports
+# -----------------------------------------------------------------------------
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 3 > $out_dir/$top.paths.txt
+check_setup -verbose > $out_dir/$top.check.txt
+report_worst_slack -max -digits 3
+report_tns -digits 3
+report_check_types -max_slew -max_capacitance -violators > $out_dir/$top.drv.txt

@@ -1,0 +1,71 @@
+# =============================================================================
+# unit_syn.tcl : Yosys mapping of one unit to SG13G2 cells
+# =============================================================================
+
+foreach name {TOP FILE_LIST OUT_DIR PDK_ROOT FLOW_HOME CLOCK_PS} {
+  if {![info exists ::env($name)] || $::env($name) eq ""} {
+    puts "unit_syn: $name is not set"
+    exit 1
+  }
+}
+
+set top      $::env(TOP)
+set out_dir  $::env(OUT_DIR)
+set libs     $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
+set stdcell  $libs/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+set srams    [glob -nocomplain $libs/sg13g2_sram/lib/*_slow_1p08V_125C.lib]
+set scripts  $::env(FLOW_HOME)/scripts
+set dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
+
+set dont_use_args {}
+foreach cell $dont_use {
+  lappend dont_use_args -dont_use $cell
+}
+
+# -----------------------------------------------------------------------------
+# Read
+# -----------------------------------------------------------------------------
+# The clock gate cell and the SRAM macros stay black boxes from Liberty
+yosys read_liberty -overwrite -setattr liberty_cell -lib $stdcell {*}$srams
+yosys read_slang -D SYNTHESIS --ignore-assertions --compat=vcs --unroll-limit 1000000 \
+  -f $::env(FILE_LIST) --top $top
+yosys setattr -unset init
+yosys hierarchy -check -top $top
+
+# -----------------------------------------------------------------------------
+# Generic synthesis
+# -----------------------------------------------------------------------------
+yosys synth -flatten -top $top -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
+yosys chformal -remove
+yosys delete t:\$print
+yosys opt -purge
+
+# -----------------------------------------------------------------------------
+# Technology mapping
+# -----------------------------------------------------------------------------
+yosys dfflibmap -liberty $stdcell {*}$dont_use_args
+yosys opt
+yosys setundef -zero
+
+# Same driver and load as the flow gives ABC
+set constraints $out_dir/abc.constr
+set handle [open $constraints w]
+puts $handle "set_driving_cell sg13g2_buf_4"
+puts $handle "set_load 6.0"
+close $handle
+yosys abc -script $scripts/abc_speed.script -liberty $stdcell {*}$dont_use_args \
+  -constr $constraints -D $::env(CLOCK_PS)
+
+yosys splitnets
+yosys opt_clean -purge
+yosys hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
+
+# Flops take the name of the register they hold, for readable path reports
+yosys rename -wire -suffix _reg t:sg13g2_*df*
+
+# -----------------------------------------------------------------------------
+# Results
+# -----------------------------------------------------------------------------
+yosys tee -o $out_dir/$top.stat.txt stat -liberty $stdcell
+yosys check -assert -mapped
+yosys write_verilog -noattr -nohex -nodec $out_dir/$top.v
