@@ -9,7 +9,14 @@ module tb_acq_path;
   localparam int unsigned TIMEOUT_CYCLES = 2_000_000;
 
   logic            clk = 1'b0;
-  logic            rst_n = 1'b0;
+  logic            rst_n = 1'b1;
+
+  // The raw resets fall just after time 0, so that flops starting from
+  // random values see a reset edge
+  initial begin
+    #1;
+    rst_n = 1'b0;
+  end
   longint unsigned cycle = 0;
   int unsigned     errors = 0;
 

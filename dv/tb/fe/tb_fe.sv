@@ -16,8 +16,16 @@ module tb_fe;
   logic        core_clk = 1'b0;
   logic        fe_clk = 1'b0;
   int unsigned fe_half_ps = FE_NOMINAL_HALF_PS;
-  logic        core_rst_raw_n = 1'b0;
-  logic        fe_rst_raw_n = 1'b0;
+  logic        core_rst_raw_n = 1'b1;
+  logic        fe_rst_raw_n = 1'b1;
+
+  // The raw resets fall just after time 0, so that flops starting from
+  // random values see a reset edge
+  initial begin
+    #1;
+    core_rst_raw_n = 1'b0;
+    fe_rst_raw_n   = 1'b0;
+  end
   logic        core_rst_n;
   logic        fe_rst_n;
 
@@ -633,7 +641,8 @@ module tb_fe;
       fail($sformatf("too few checks: %0d %0d %0d", trk_checked, snap_checked, agc_checked));
     end
     if (errors == 0) begin
-      $display("tb_fe: PASS, %0d tracking, %0d snapshot and %0d AGC results checked", trk_checked,
+      $display("TEST PASSED tb_fe");
+      $display("tb_fe: %0d tracking, %0d snapshot and %0d AGC results checked", trk_checked,
                snap_checked, agc_checked);
     end else begin
       $display("tb_fe: FAIL, %0d errors", errors);

@@ -515,7 +515,7 @@ module tb_loop;
     if (errors != 0 || records_checked == 0) begin
       $fatal(1, "tb_loop: FAIL, %0d errors", errors);
     end
-    $display("tb_loop: PASS");
+    $display("TEST PASSED tb_loop");
     $finish;
   end
 

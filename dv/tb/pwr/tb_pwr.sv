@@ -15,8 +15,16 @@ module tb_pwr;
   // ---------------------------------------------------------------------------
   logic core_clk = 1'b0;
   logic aon_clk = 1'b0;
-  logic core_rst_raw_n = 1'b0;
-  logic aon_rst_raw_n = 1'b0;
+  logic core_rst_raw_n = 1'b1;
+  logic aon_rst_raw_n = 1'b1;
+
+  // The raw resets fall just after time 0, so that flops starting from
+  // random values see a reset edge
+  initial begin
+    #1;
+    core_rst_raw_n = 1'b0;
+    aon_rst_raw_n  = 1'b0;
+  end
   logic core_rst_n;
   logic aon_rst_n;
 
@@ -144,7 +152,7 @@ module tb_pwr;
 
   always @(posedge acq_clk) begin
     if (!acq_rst_n) reset_edges++;
-    if (!acq_pwr_ack) fail("ACQ clock runs without acknowledge");
+    if (core_rst_n && !acq_pwr_ack) fail("ACQ clock runs without acknowledge");
   end
 
   always @(posedge acq_clk_en) reset_edges = 0;
@@ -424,7 +432,7 @@ module tb_pwr;
 
     $display("tb_pwr: %0d tick count checks", tick_checks);
     if (tick_checks < 20 || cal_checks < 8) fail("too few tick count or calibration checks");
-    if (errors == 0) $display("tb_pwr: PASS");
+    if (errors == 0) $display("TEST PASSED tb_pwr");
     else $display("tb_pwr: FAIL, %0d errors", errors);
     $finish;
   end

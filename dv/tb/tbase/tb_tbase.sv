@@ -626,7 +626,8 @@ module tb_tbase;
     end
     $display("tb_tbase: shortest latch lead %0d cycles", latch_margin_min);
     if (errors == 0) begin
-      $display("tb_tbase: PASS, %0d records (%0d MEAS, %0d EVENT) and %0d PPS pulses checked",
+      $display("TEST PASSED tb_tbase");
+      $display("tb_tbase: %0d records (%0d MEAS, %0d EVENT) and %0d PPS pulses checked",
                records_checked, meas_checked, events_checked, pps_rises);
     end else begin
       $display("tb_tbase: FAIL, %0d errors", errors);
