@@ -1,0 +1,6 @@
+mnm_trkeng_store.sv
+mnm_trkeng_ctxarb.sv
+mnm_trkeng_sched.sv
+mnm_trkeng_dp.sv
+mnm_trkeng_ctl.sv
+mnm_trkeng.sv
