@@ -10,7 +10,7 @@ PYTHON     ?= python3
 PDK_ROOT   ?= /opt/pdk
 FLOW_HOME  ?= /opt/orfs/flow
 TESTS      ?=
-TEST_LISTS ?= $(sort $(wildcard dv/tests/*.list))
+TEST_LISTS ?=
 JOBS       ?=
 
 export PDK_ROOT

@@ -165,7 +165,7 @@ def main():
     parser.add_argument("--root", type=Path, default=Path(__file__).resolve().parent.parent,
                         help="repository root")
     parser.add_argument("--list", type=Path, action="append",
-                        help="test list, may be repeated (default dv/tests/tests.list)")
+                        help="test list, may be repeated (default every dv/tests/*.list)")
     parser.add_argument("--benches", type=Path, help="bench list (default dv/tests/benches)")
     parser.add_argument("--build-dir", type=Path, help="build folder (default build/tests)")
     parser.add_argument("--tests", default="", help="comma-separated subset of test names")
@@ -178,7 +178,7 @@ def main():
 
     root = args.root.resolve()
     list_paths = [path if path.is_absolute() else Path.cwd() / path
-                  for path in args.list or [root / "dv/tests/tests.list"]]
+                  for path in args.list or sorted((root / "dv/tests").glob("*.list"))]
     benches_path = args.benches or root / "dv/tests/benches"
     build_dir = (args.build_dir or root / "build/tests").resolve()
     log_dir = build_dir / "logs"

@@ -18,29 +18,33 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=${1:-$root/dv/mutants/table.tsv}
 work=$root/build/mutants
-jobs=${JOBS:-2}
 
 if [[ ! -f $table ]]; then
   echo "run.sh: no table $table" >&2
   exit 1
 fi
 
-killed=0
-survived=0
-waived=0
-broken=0
-row=0
+rows=()
+while IFS= read -r entry; do
+  [[ -z $entry || $entry == \#* ]] && continue
+  rows+=("$entry")
+done <"$table"
 
-while IFS=$'\t' read -r file line old new test note; do
-  [[ -z $file || $file == \#* ]] && continue
-  row=$((row + 1))
+# Each row builds its own copy, so rows run side by side, one build job each
+parallel=${MUTANT_JOBS:-$(($(nproc) / 2))}
+((parallel < 1)) && parallel=1
+
+run_row() {
+  local row=$1 entry=$2
+  local file line old new test note copy status
+  IFS=$'\t' read -r file line old new test note <<<"$entry"
   copy=$work/$row
   rm -rf "$copy"
   mkdir -p "$copy"
   rsync -a --exclude __pycache__ "$root/rtl" "$root/dv" "$copy/"
 
   # Apply at the recorded line, or at the one line that still holds the text
-  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'EOF'; then
+  if ! python3 - "$copy/$file" "$line" "$old" "$new" >"$copy/apply.log" 2>&1 <<'EOF2'; then
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
@@ -54,38 +58,53 @@ if index is None:
 indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
 lines[index] = indent + new
 open(path, "w").write("\n".join(lines))
-EOF
-    echo "row $row: $file:$line cannot be applied"
-    broken=$((broken + 1))
-    continue
+EOF2
+    printf 'broken\trow %d: %s:%s cannot be applied\n' "$row" "$file" "$line" >"$copy/verdict"
+    return
   fi
 
   python3 "$copy/dv/run_tests.py" --root "$copy" --build-dir "$copy/build" --tests "$test" \
-    --jobs "$jobs" --results "$copy/results.tsv" </dev/null >"$copy/run.log" 2>&1
+    --jobs 1 --results "$copy/results.tsv" </dev/null >"$copy/run.log" 2>&1
   status=$(cut -f2 "$copy/results.tsv" 2>/dev/null || echo "no result")
 
   case $status in
     fail)
-      echo "row $row: $file:$line killed by $test"
-      killed=$((killed + 1))
-      ;;
+      printf 'killed\trow %d: %s:%s killed by %s\n' "$row" "$file" "$line" "$test" >"$copy/verdict" ;;
     pass)
       if [[ $note =~ ^waived:\ *[^\ ] ]]; then
-        echo "row $row: $file:$line survived, $note"
-        waived=$((waived + 1))
+        printf 'waived\trow %d: %s:%s survived, %s\n' "$row" "$file" "$line" "$note" >"$copy/verdict"
       else
-        echo "row $row: $file:$line SURVIVED $test"
-        survived=$((survived + 1))
-      fi
-      ;;
+        printf 'survived\trow %d: %s:%s SURVIVED %s\n' "$row" "$file" "$line" "$test" >"$copy/verdict"
+      fi ;;
     *)
-      echo "row $row: $file:$line not run ($status), see $copy/run.log"
-      broken=$((broken + 1))
-      ;;
+      printf 'broken\trow %d: %s:%s not run (%s), see %s/run.log\n' "$row" "$file" "$line" "$status" \
+        "$copy" >"$copy/verdict" ;;
   esac
-done <"$table"
+}
 
-echo "mutants: $row rows, $killed killed, $survived survived, $waived waived, $broken not run"
-if [[ $row -eq 0 || $survived -ne 0 || $broken -ne 0 ]]; then
+for index in "${!rows[@]}"; do
+  while (($(jobs -rp | wc -l) >= parallel)); do
+    wait -n
+  done
+  run_row "$((index + 1))" "${rows[$index]}" &
+done
+wait
+
+declare -A count=([killed]=0 [survived]=0 [waived]=0 [broken]=0)
+for index in "${!rows[@]}"; do
+  verdict_file=$work/$((index + 1))/verdict
+  if [[ -f $verdict_file ]]; then
+    IFS=$'\t' read -r verdict message <"$verdict_file"
+  else
+    verdict=broken
+    message="row $((index + 1)): no verdict"
+  fi
+  echo "$message"
+  count[$verdict]=$((count[$verdict] + 1))
+done
+
+echo "mutants: ${#rows[@]} rows, ${count[killed]} killed, ${count[survived]} survived," \
+  "${count[waived]} waived, ${count[broken]} not run"
+if [[ ${#rows[@]} -eq 0 || ${count[survived]} -ne 0 || ${count[broken]} -ne 0 ]]; then
   exit 1
 fi
