@@ -1,0 +1,1353 @@
+// =============================================================================
+// tb_mnm_host.sv : unit testbench of the host interface
+// =============================================================================
+
+module tb_mnm_host;
+  import mnm_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Register map, as given by the interface specification
+  // ---------------------------------------------------------------------------
+  localparam logic [11:0] ID = 12'h000;
+  localparam logic [11:0] STATUS = 12'h008;
+  localparam logic [11:0] IRQ_STATUS = 12'h00C;
+  localparam logic [11:0] IRQ_ENABLE = 12'h010;
+  localparam logic [11:0] IRQ_COAL = 12'h014;
+  localparam logic [11:0] AGC_WINDOW = 12'h048;
+  localparam logic [11:0] FE_GAPS = 12'h05C;
+  localparam logic [11:0] FE_START_HI = 12'h06C;
+  localparam logic [11:0] RXTIME_LO = 12'h080;
+  localparam logic [11:0] RXTIME_HI = 12'h084;
+  localparam logic [11:0] MEAS_CTRL = 12'h088;
+  localparam logic [11:0] PPS_CTRL = 12'h09C;
+  localparam logic [11:0] TMARK_LO = 12'h0A0;
+  localparam logic [11:0] TMARK_HI = 12'h0A4;
+  localparam logic [11:0] PWR_STATUS = 12'h0C4;
+  localparam logic [11:0] COUNT_CLEAR = 12'h0DC;
+  localparam logic [11:0] JOB_PRN = 12'h100;
+  localparam logic [11:0] JOB_DOPPLER = 12'h104;
+  localparam logic [11:0] JOB_PUSH = 12'h11C;
+  localparam logic [11:0] ACQ_STATUS = 12'h120;
+  localparam logic [11:0] ACQ_ABORT = 12'h124;
+  localparam logic [11:0] SNAP_CTRL = 12'h128;
+  localparam logic [11:0] SNAP_T0_HI = 12'h138;
+  localparam logic [11:0] CH_PRN = 12'h200;
+  localparam logic [11:0] CH_CODE_CHIP = 12'h204;
+  localparam logic [11:0] CH_CARR_FREQ = 12'h214;
+  localparam logic [11:0] CH_MODE = 12'h21C;
+  localparam logic [11:0] CH_COMMIT = 12'h220;
+  localparam logic [11:0] CH_STATUS = 12'h224;
+  localparam logic [11:0] CH_ENABLED = 12'h228;
+
+  // Ring registers, measurement ring at 0x300 and bit ring at 0x320
+  localparam logic [11:0] RING_BASE = 12'h300;
+  localparam logic [11:0] RING_SIZE = 12'h304;
+  localparam logic [11:0] RING_RPTR = 12'h308;
+  localparam logic [11:0] RING_WPTR = 12'h30C;
+  localparam logic [11:0] RING_CTRL = 12'h310;
+  localparam logic [11:0] RING_STATUS = 12'h314;
+  localparam logic [11:0] RING_DROPS = 12'h318;
+
+  localparam int MEAS = 0;
+  localparam int BITS = 1;
+  localparam int SOURCES = 4;
+  localparam int FIFO_RECORDS[2] = '{128, 16};
+
+  // Reset values of every mapped register
+  typedef struct {
+    logic [11:0] offset;
+    logic [31:0] value;
+  } reg_value_t;
+
+  reg_value_t reset_table[] = '{
+      '{12'h000, 32'h4D4E4D01},
+      '{12'h004, 0},
+      '{12'h008, 0},
+      '{12'h00C, 0},
+      '{12'h010, 0},
+      '{12'h014, 32'h00000001},
+      '{12'h040, 32'h000A0601},
+      '{12'h044, 0},
+      '{12'h048, 0},
+      '{12'h04C, 0},
+      '{12'h050, 0},
+      '{12'h054, 0},
+      '{12'h058, 0},
+      '{12'h05C, 0},
+      '{12'h060, 0},
+      '{12'h064, 0},
+      '{12'h068, 0},
+      '{12'h06C, 0},
+      '{12'h080, 0},
+      '{12'h084, 0},
+      '{12'h088, 32'h00010000},
+      '{12'h08C, 0},
+      '{12'h090, 0},
+      '{12'h094, 0},
+      '{12'h098, 32'h00F9C180},
+      '{12'h09C, 32'h003FF000},
+      '{12'h0A0, 0},
+      '{12'h0A4, 0},
+      '{12'h0C0, 32'h0000B001},
+      '{12'h0C4, 0},
+      '{12'h0C8, 0},
+      '{12'h0CC, 0},
+      '{12'h0D0, 0},
+      '{12'h0D4, 0},
+      '{12'h0D8, 0},
+      '{12'h0DC, 0},
+      '{12'h100, 0},
+      '{12'h104, 0},
+      '{12'h108, 0},
+      '{12'h10C, 32'h00000029},
+      '{12'h110, 32'h000107FE},
+      '{12'h114, 0},
+      '{12'h118, 32'h02000200},
+      '{12'h11C, 0},
+      '{12'h120, 0},
+      '{12'h124, 0},
+      '{12'h128, 0},
+      '{12'h12C, 0},
+      '{12'h130, 0},
+      '{12'h134, 0},
+      '{12'h138, 0},
+      '{12'h200, 0},
+      '{12'h204, 0},
+      '{12'h208, 0},
+      '{12'h20C, 32'h40000000},
+      '{12'h210, 0},
+      '{12'h214, 0},
+      '{12'h218, 32'h01000080},
+      '{12'h21C, 32'h00000001},
+      '{12'h220, 0},
+      '{12'h224, 0},
+      '{12'h228, 0},
+      '{12'h22C, 0},
+      '{12'h300, 0},
+      '{12'h304, 0},
+      '{12'h308, 0},
+      '{12'h30C, 0},
+      '{12'h310, 0},
+      '{12'h314, 0},
+      '{12'h318, 0},
+      '{12'h320, 0},
+      '{12'h324, 0},
+      '{12'h328, 0},
+      '{12'h32C, 0},
+      '{12'h330, 0},
+      '{12'h334, 0},
+      '{12'h338, 0}
+  };
+
+  logic [11:0] unmapped[] = '{
+      12'h018,
+      12'h03C,
+      12'h0E0,
+      12'h13C,
+      12'h230,
+      12'h31C,
+      12'h33C,
+      12'h340,
+      12'hFFC
+  };
+
+  // Writable fields of the plain read-write registers
+  reg_value_t rw_masks[] = '{
+      '{12'h004, 32'h00000001},
+      '{12'h010, 32'h000003FF},
+      '{12'h014, 32'hFFFF00FF},
+      '{12'h040, 32'h001F0F0F},
+      '{12'h044, 32'hFFFF3F1F},
+      '{12'h048, 32'h00FFFFFF},
+      '{12'h090, 32'hFFFFFFFF},
+      '{12'h094, 32'h0000FFFF},
+      '{12'h098, 32'hFFFFFFFF},
+      '{12'h0C0, 32'h0007F103},
+      '{12'h100, 32'h00FF03FF},
+      '{12'h104, 32'hFFFFFFFF},
+      '{12'h108, 32'hFFFFFFFF},
+      '{12'h10C, 32'h000000FF},
+      '{12'h110, 32'h00FF7FFF},
+      '{12'h114, 32'h00FF0F07},
+      '{12'h118, 32'hFFFFFFFF},
+      '{12'h12C, 32'hFFFFFFFF},
+      '{12'h130, 32'h0000FFFF},
+      '{12'h200, 32'h000003FF},
+      '{12'h208, 32'hFFFFFFFF},
+      '{12'h20C, 32'hFFFFFFFF},
+      '{12'h210, 32'hFFFFFFFF},
+      '{12'h214, 32'hFFFFFFFF},
+      '{12'h218, 32'h01FF00FF},
+      '{12'h21C, 32'h00000003},
+      '{12'h300, 32'hFFFFFFE0},
+      '{12'h320, 32'hFFFFFFE0}
+  };
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = !clk;
+
+  // A falling edge resets the flops whatever their initial state
+  initial #1 rst_n = 1'b0;
+
+  logic                           psel = 1'b0;
+  logic                           penable = 1'b0;
+  logic                           pwrite = 1'b0;
+  logic          [APB_ADDR_W-1:0] paddr = '0;
+  logic          [          31:0] pwdata = '0;
+  logic          [          31:0] prdata;
+  logic                           pready;
+  logic                           pslverr;
+
+  logic          [  AXI_ID_W-1:0] awid;
+  logic          [AXI_ADDR_W-1:0] awaddr;
+  logic          [           7:0] awlen;
+  logic          [           2:0] awsize;
+  logic          [           1:0] awburst;
+  logic                           awlock;
+  logic          [           3:0] awcache;
+  logic          [           2:0] awprot;
+  logic                           awvalid;
+  logic                           awready = 1'b0;
+  logic          [AXI_DATA_W-1:0] wdata;
+  logic          [           3:0] wstrb;
+  logic                           wlast;
+  logic                           wvalid;
+  logic                           wready = 1'b0;
+  logic          [           1:0] bresp = '0;
+  logic                           bvalid = 1'b0;
+  logic                           bready;
+  logic                           irq;
+
+  fe_cfg_t                        host_fe_cfg;
+  fe_status_t                     fe_host_status = '0;
+  tbase_cfg_t                     host_tbase_cfg;
+  tbase_status_t                  tbase_host_status = '0;
+  rxtime_t                        tbase_rxtime = '0;
+  pwr_cfg_t                       host_pwr_cfg;
+  pwr_status_t                    pwr_host_status = '0;
+  acq_job_t                       host_acq_job;
+  logic                           host_acq_push;
+  logic                           acq_host_full = 1'b0;
+  logic                           host_acq_abort;
+  logic                           host_acq_flush;
+  logic                           host_acq_capture;
+  snap_cfg_t                      host_snap_cfg;
+  logic                           acq_host_capture_refuse = 1'b0;
+  acq_status_t                    acq_host_status = '0;
+  commit_req_t                    host_trk_commit;
+  trk_status_t                    trk_host_status = '0;
+
+  record_req_t                    source_record                  [SOURCES];
+  logic                           source_ready                   [SOURCES];
+
+  mnm_host u_dut (
+      .core_clk               (clk),
+      .core_rst_n             (rst_n),
+      .psel                   (psel),
+      .penable                (penable),
+      .pwrite                 (pwrite),
+      .paddr                  (paddr),
+      .pwdata                 (pwdata),
+      .prdata                 (prdata),
+      .pready                 (pready),
+      .pslverr                (pslverr),
+      .awid                   (awid),
+      .awaddr                 (awaddr),
+      .awlen                  (awlen),
+      .awsize                 (awsize),
+      .awburst                (awburst),
+      .awlock                 (awlock),
+      .awcache                (awcache),
+      .awprot                 (awprot),
+      .awvalid                (awvalid),
+      .awready                (awready),
+      .wdata                  (wdata),
+      .wstrb                  (wstrb),
+      .wlast                  (wlast),
+      .wvalid                 (wvalid),
+      .wready                 (wready),
+      .bid                    ('0),
+      .bresp                  (bresp),
+      .bvalid                 (bvalid),
+      .bready                 (bready),
+      .irq                    (irq),
+      .host_fe_cfg            (host_fe_cfg),
+      .fe_host_status         (fe_host_status),
+      .host_tbase_cfg         (host_tbase_cfg),
+      .tbase_host_status      (tbase_host_status),
+      .tbase_rxtime           (tbase_rxtime),
+      .host_pwr_cfg           (host_pwr_cfg),
+      .pwr_host_status        (pwr_host_status),
+      .host_acq_job           (host_acq_job),
+      .host_acq_push          (host_acq_push),
+      .acq_host_full          (acq_host_full),
+      .host_acq_abort         (host_acq_abort),
+      .host_acq_flush         (host_acq_flush),
+      .host_acq_capture       (host_acq_capture),
+      .host_snap_cfg          (host_snap_cfg),
+      .acq_host_capture_refuse(acq_host_capture_refuse),
+      .acq_host_status        (acq_host_status),
+      .host_trk_commit        (host_trk_commit),
+      .trk_host_status        (trk_host_status),
+      .loop_host_record       (source_record[0]),
+      .host_loop_record_ready (source_ready[0]),
+      .tbase_host_record      (source_record[1]),
+      .host_tbase_record_ready(source_ready[1]),
+      .acq_host_record        (source_record[2]),
+      .host_acq_record_ready  (source_ready[2]),
+      .snap_host_record       (source_record[3]),
+      .host_snap_record_ready (source_ready[3])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bookkeeping
+  // ---------------------------------------------------------------------------
+  int    failures = 0;
+  int    checks = 0;
+  string test_name = "";
+  longint cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic expect_eq(input string what, input logic [31:0] actual,
+                           input logic [31:0] expected);
+    checks++;
+    if (actual !== expected) begin
+      failures++;
+      $display("[%0d] ERROR %s: %s is 0x%08h, expected 0x%08h", cycle, test_name, what, actual,
+               expected);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // APB driver
+  // ---------------------------------------------------------------------------
+  // Requests change on the falling edge and the response is sampled before
+  // the rising edge that ends the access
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                     output logic [31:0] rdata, output logic error);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    @(negedge clk);
+    penable = 1'b1;
+    #2;
+    while (!pready) begin
+      @(negedge clk);
+      #2;
+    end
+    rdata = prdata;
+    error = pslverr;
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
+                           input logic expect_error = 1'b0);
+    logic [31:0] rdata;
+    logic        error;
+    apb(1'b1, addr, data, rdata, error);
+    expect_eq($sformatf("pslverr of write 0x%03h", addr), 32'(error), 32'(expect_error));
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data,
+                          input logic expect_error = 1'b0);
+    logic error;
+    apb(1'b0, addr, '0, data, error);
+    expect_eq($sformatf("pslverr of read 0x%03h", addr), 32'(error), 32'(expect_error));
+  endtask
+
+  task automatic reg_check(input logic [11:0] addr, input logic [31:0] expected);
+    logic [31:0] data;
+    reg_read(addr, data);
+    expect_eq($sformatf("register 0x%03h", addr), data, expected);
+  endtask
+
+  function automatic logic [11:0] ring_reg(input int ring, input logic [11:0] offset);
+    return offset + 12'(ring * 32);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Unit models
+  // ---------------------------------------------------------------------------
+  // Strobe counters
+  int push_count = 0;
+  int abort_count = 0;
+  int flush_count = 0;
+  int capture_count = 0;
+  int agc_restart_count = 0;
+  int count_clear_count = 0;
+  int commit_count = 0;
+  acq_job_t    last_job;
+  commit_req_t last_commit;
+
+  always @(posedge clk) begin
+    if (host_acq_push) begin
+      push_count++;
+      last_job = host_acq_job;
+    end
+    if (host_acq_abort) abort_count++;
+    if (host_acq_flush) flush_count++;
+    if (host_acq_capture) capture_count++;
+    if (host_fe_cfg.agc_restart) agc_restart_count++;
+    if (host_pwr_cfg.count_clear) count_clear_count++;
+    if (host_trk_commit.valid) begin
+      commit_count++;
+      last_commit = host_trk_commit;
+    end
+  end
+
+  // Tracking engines: a commit stays pending for a while, then takes effect
+  int pending_cycles = 0;
+  int commit_delay = 40;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_cycles = 0;
+      trk_host_status <= '0;
+    end else if (host_trk_commit.valid) begin
+      pending_cycles = commit_delay;
+      trk_host_status.pending <= 1'b1;
+    end else if (pending_cycles > 0) begin
+      pending_cycles--;
+      if (pending_cycles == 0) begin
+        trk_host_status.pending <= 1'b0;
+        if (last_commit.kind == COMMIT_FULL) begin
+          trk_host_status.enabled[last_commit.channel] <= 1'b1;
+        end else if (last_commit.kind == COMMIT_DISABLE) begin
+          trk_host_status.enabled[last_commit.channel] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // AXI memory
+  // ---------------------------------------------------------------------------
+  int          aw_ready_percent = 100;
+  int          w_ready_percent = 100;
+  int          b_delay_max = 0;
+  bit          stall_aw = 1'b0;
+  bit          stall_w = 1'b0;
+  int          error_bursts           [$];
+  int          burst_count = 0;
+
+  logic [31:0] memory                 [logic [31:0]];
+  logic [31:0] aw_queue               [$];
+  logic [31:0] aw_log                 [$];
+  logic [31:0] w_beats                [$];
+  logic [31:0] w_bursts               [$]            [$];
+  int          aw_total = 0;
+  int          b_total = 0;
+
+  typedef struct {
+    logic [1:0] resp;
+    longint     due;
+  } response_t;
+  response_t responses[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      bvalid  <= 1'b0;
+      aw_queue.delete();
+      w_beats.delete();
+      w_bursts.delete();
+      responses.delete();
+      aw_total = 0;
+      b_total  = 0;
+    end else begin
+      awready <= !stall_aw && $urandom_range(99) < aw_ready_percent;
+      wready  <= !stall_w && $urandom_range(99) < w_ready_percent;
+
+      if (awvalid && awready) begin
+        aw_queue.push_back(awaddr);
+        aw_log.push_back(awaddr);
+        aw_total++;
+      end
+      if (wvalid && wready) begin
+        w_beats.push_back(wdata);
+        if (wlast) begin
+          w_bursts.push_back(w_beats);
+          w_beats.delete();
+        end
+      end
+
+      // A burst completes once its address and all its data have arrived
+      while (aw_queue.size() != 0 && w_bursts.size() != 0) begin
+        logic [31:0] address;
+        logic [31:0] beats[$];
+        response_t response;
+        address = aw_queue.pop_front();
+        beats = w_bursts.pop_front();
+        response.resp = 2'b00;
+        foreach (error_bursts[index]) begin
+          if (error_bursts[index] == burst_count) begin
+            response.resp = 2'b10;
+          end
+        end
+        if (response.resp == 2'b00) begin
+          foreach (beats[beat]) begin
+            memory[address+32'(4*beat)] = beats[beat];
+          end
+        end
+        response.due = cycle + longint'($urandom_range(b_delay_max));
+        responses.push_back(response);
+        burst_count++;
+      end
+
+      if (bvalid && bready) begin
+        void'(responses.pop_front());
+        b_total++;
+      end
+      if (responses.size() != 0 && !(bvalid && !bready)) begin
+        // The head moves on after a handshake, so look one entry further
+        int next;
+        next = bvalid && bready ? 1 : 0;
+        if (responses.size() > next && responses[next].due <= cycle) begin
+          bvalid <= 1'b1;
+          bresp  <= responses[next].resp;
+        end else begin
+          bvalid <= 1'b0;
+        end
+      end else if (responses.size() == 0) begin
+        bvalid <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record sources
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int      ring;
+    record_t record;
+  } send_t;
+
+  typedef struct {
+    int      source;
+    int      ring;
+    record_t record;
+    longint  cycle;
+  } accepted_t;
+
+  send_t     send_queue         [SOURCES]                 [$];
+  accepted_t accepted           [      $];
+  int        serial = 0;
+  int        source_gap_max = 0;
+  int        gap_left           [SOURCES] = '{default: 0};
+
+  initial begin
+    foreach (source_record[source]) source_record[source] = '0;
+  end
+
+  always @(posedge clk) begin
+    for (int source = 0; source < SOURCES; source++) begin
+      if (!rst_n) begin
+        source_record[source] <= '0;
+        send_queue[source].delete();
+      end else begin
+        if (source_record[source].valid && source_ready[source]) begin
+          accepted.push_back('{source, int'(source_record[source].ring),
+                             source_record[source].record, cycle});
+          void'(send_queue[source].pop_front());
+          gap_left[source] = $urandom_range(source_gap_max);
+        end
+        if (source_record[source].valid && !source_ready[source]) begin
+          // Held until ready
+        end else if (send_queue[source].size() != 0 && gap_left[source] == 0) begin
+          source_record[source].valid  <= 1'b1;
+          source_record[source].ring   <= ring_e'(send_queue[source][0].ring);
+          source_record[source].record <= send_queue[source][0].record;
+        end else begin
+          source_record[source].valid <= 1'b0;
+          if (gap_left[source] > 0) gap_left[source]--;
+        end
+      end
+    end
+  end
+
+  // Word 0 carries junk in the SEQ field, which the host must overwrite
+  function automatic record_t make_record(input int source, input int type_code, input int id);
+    record_t record;
+    record[31:0]  = {8'hA5, 8'(id), 3'd0, 5'(source), 8'(type_code)};
+    record[63:32] = {8'(source), 24'(id)};
+    for (int word = 2; word < RECORD_WORDS; word++) begin
+      record[word*32+:32] = $urandom();
+    end
+    return record;
+  endfunction
+
+  task automatic send(input int source, input int ring, input int type_code = 1);
+    send_queue[source].push_back('{ring, make_record(source, type_code, serial)});
+    serial++;
+  endtask
+
+  // Idle means every record handed over and every burst answered
+  task automatic wait_idle(input int quiet = 40);
+    int calm;
+    calm = 0;
+    while (calm < quiet) begin
+      @(posedge clk);
+      if (send_queue[0].size() + send_queue[1].size() + send_queue[2].size()
+          + send_queue[3].size() == 0 && !awvalid && !wvalid && responses.size() == 0
+          && aw_total == b_total) begin
+        calm++;
+      end else begin
+        calm = 0;
+      end
+    end
+  endtask
+
+  function automatic record_t memory_record(input logic [31:0] address);
+    record_t record;
+    for (int word = 0; word < RECORD_WORDS; word++) begin
+      record[word*32+:32] = memory.exists(address + 32'(4 * word)) ? memory[address+32'(4*word)] :
+          32'hDEAD_BEEF;
+    end
+    return record;
+  endfunction
+
+  function automatic record_t stamp(input record_t record, input int seq);
+    record[31:24] = 8'(seq);
+    return record;
+  endfunction
+
+  task automatic expect_record(input string what, input logic [31:0] address,
+                               input record_t expected);
+    record_t actual;
+    actual = memory_record(address);
+    for (int word = 0; word < RECORD_WORDS; word++) begin
+      expect_eq($sformatf("%s word %0d at 0x%08h", what, word, address), actual[word*32+:32],
+                expected[word*32+:32]);
+    end
+  endtask
+
+  // Ring setup from a disabled state
+  task automatic ring_setup(input int ring, input logic [31:0] base, input int size,
+                            input int rptr = 0);
+    reg_write(ring_reg(ring, RING_CTRL), 0);
+    reg_write(ring_reg(ring, RING_BASE), base);
+    reg_write(ring_reg(ring, RING_SIZE), size);
+    reg_write(ring_reg(ring, RING_RPTR), rptr);
+    reg_write(ring_reg(ring, RING_STATUS), 32'h1E);
+    reg_write(ring_reg(ring, RING_CTRL), 1);
+  endtask
+
+  task automatic reset_dut();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    accepted.delete();
+    memory.delete();
+    error_bursts.delete();
+    burst_count = 0;
+    @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  task automatic test_reset_values();
+    logic [31:0] data;
+    test_name = "reset values";
+    foreach (reset_table[index]) begin
+      reg_check(reset_table[index].offset, reset_table[index].value);
+    end
+    // The byte lanes of the address are ignored
+    reg_check(ID | 12'h003, 32'h4D4E4D01);
+    reg_read(12'h018, data, 1'b1);
+    expect_eq("unmapped read data", data, 0);
+  endtask
+
+  task automatic test_read_write();
+    logic [31:0] value;
+    test_name = "read and write";
+    foreach (rw_masks[index]) begin
+      repeat (2) begin
+        value = $urandom();
+        reg_write(rw_masks[index].offset, value);
+        reg_check(rw_masks[index].offset, value & rw_masks[index].value);
+      end
+      reg_write(rw_masks[index].offset, '1);
+      reg_check(rw_masks[index].offset, rw_masks[index].value);
+    end
+    reg_write(MEAS_CTRL, 32'h1234_0000);
+    reg_check(MEAS_CTRL, 32'h1234_0000);
+    reg_write(PPS_CTRL, 32'hABCD_EF41);
+    reg_check(PPS_CTRL, 32'hABCD_EF41);
+    reg_write(CH_CODE_CHIP, 32'hFFFF_F3FE);
+    reg_check(CH_CODE_CHIP, 32'h0000_03FE);
+    reg_write(SNAP_CTRL, 32'h6);
+    reg_check(SNAP_CTRL, 32'h6);
+    for (int ring = 0; ring < 2; ring++) begin
+      reg_write(ring_reg(ring, RING_SIZE), 32'hFFFF_0123);
+      reg_check(ring_reg(ring, RING_SIZE), 32'h0123);
+      reg_write(ring_reg(ring, RING_RPTR), 32'h0122);
+      reg_check(ring_reg(ring, RING_RPTR), 32'h0122);
+      reg_write(ring_reg(ring, RING_CTRL), 32'hFFFF_FFFF);
+      reg_check(ring_reg(ring, RING_CTRL), 32'h1);
+      reg_write(ring_reg(ring, RING_CTRL), 0);
+    end
+  endtask
+
+  task automatic test_status_mapping();
+    test_name = "status mapping";
+    fe_host_status.gap_count <= 32'h1357_9BDF;
+    fe_host_status.start_time <= 48'hBEEF_0000_0001;
+    fe_host_status.running <= 1'b1;
+    pwr_host_status.snap_ack <= 1'b1;
+    pwr_host_status.cal_valid <= 1'b1;
+    pwr_host_status.wake_req <= 1'b1;
+    acq_host_status <= '{
+        queue_level: 4'd5,
+        busy: 1'b1,
+        capturing: 1'b0,
+        snapshot_valid: 1'b1,
+        snapshot_id: 8'h9C,
+        snapshot_time: 48'h1234_0000_0000
+    };
+    @(posedge clk);
+    reg_check(FE_GAPS, 32'h1357_9BDF);
+    reg_check(FE_START_HI, 32'h0000_BEEF);
+    reg_check(PWR_STATUS, 32'h0000_0310);
+    reg_check(ACQ_STATUS, 32'h0000_9C55);
+    reg_check(SNAP_T0_HI, 32'h9C00_1234);
+    reg_check(STATUS, 32'h0000_0007);
+    fe_host_status  <= '0;
+    pwr_host_status <= '0;
+    acq_host_status <= '0;
+    @(posedge clk);
+  endtask
+
+  task automatic test_refusals();
+    logic [31:0] data;
+    test_name = "refusals";
+    // Read-only registers
+    reg_write(ID, 0, 1'b1);
+    reg_write(RXTIME_LO, 0, 1'b1);
+    reg_write(ring_reg(MEAS, RING_WPTR), 0, 1'b1);
+    reg_write(ring_reg(BITS, RING_DROPS), 0, 1'b1);
+    // Unmapped offsets
+    foreach (unmapped[index]) begin
+      reg_write(unmapped[index], 32'h1, 1'b1);
+      reg_read(unmapped[index], data, 1'b1);
+      expect_eq("unmapped read data", data, 0);
+    end
+    // Field checks
+    reg_write(MEAS_CTRL, 32'h0000_0001, 1'b1);
+    reg_write(MEAS_CTRL, 32'h0005_0001);
+    reg_write(MEAS_CTRL, 32'h0006_0001, 1'b1);
+    reg_check(MEAS_CTRL, 32'h0005_0001);
+    reg_write(MEAS_CTRL, 32'h0006_0000);
+    reg_check(MEAS_CTRL, 32'h0006_0000);
+    reg_write(PPS_CTRL, 32'h0000_0051, 1'b1);
+    reg_check(PPS_CTRL, 32'hABCD_EF41);
+    reg_write(CH_CODE_CHIP, 32'h3FF, 1'b1);
+    reg_check(CH_CODE_CHIP, 32'h3FE);
+    for (int ring = 0; ring < 2; ring++) begin
+      reg_write(ring_reg(ring, RING_SIZE), 1, 1'b1);
+      reg_write(ring_reg(ring, RING_SIZE), 8);
+      reg_write(ring_reg(ring, RING_RPTR), 8, 1'b1);
+      reg_write(ring_reg(ring, RING_RPTR), 7);
+      reg_write(ring_reg(ring, RING_CTRL), 1);
+      reg_write(ring_reg(ring, RING_BASE), 32'h100, 1'b1);
+      reg_write(ring_reg(ring, RING_SIZE), 16, 1'b1);
+      reg_check(ring_reg(ring, RING_SIZE), 8);
+      reg_write(ring_reg(ring, RING_CTRL), 0);
+    end
+  endtask
+
+  // Strobes are registered, so their effect is seen two edges after the access
+  task automatic settle();
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic test_strobes();
+    int pushes;
+    int aborts;
+    int flushes;
+    int captures;
+    int restarts;
+    int clears;
+    test_name = "strobes";
+    pushes = push_count;
+    aborts = abort_count;
+    flushes = flush_count;
+    captures = capture_count;
+    restarts = agc_restart_count;
+    clears = count_clear_count;
+    reg_write(JOB_PRN, 32'h0042_0155);
+    reg_write(JOB_DOPPLER, 32'hFFFF_F000);
+    reg_write(JOB_PUSH, 0);
+    settle();
+    expect_eq("job pushes", push_count - pushes, 1);
+    expect_eq("job G2_INIT", 32'(last_job.g2_init), 32'h155);
+    expect_eq("job tag", 32'(last_job.tag), 32'h42);
+    expect_eq("job Doppler", last_job.doppler_centre, 32'hFFFF_F000);
+    acq_host_full <= 1'b1;
+    reg_write(JOB_PUSH, 0, 1'b1);
+    acq_host_full <= 1'b0;
+    settle();
+    expect_eq("job pushes after a full queue", push_count - pushes, 1);
+
+    reg_write(ACQ_ABORT, 32'h1);
+    reg_write(ACQ_ABORT, 32'h3);
+    reg_write(ACQ_ABORT, 32'h0);
+    reg_check(ACQ_ABORT, 0);
+    settle();
+    expect_eq("aborts", abort_count - aborts, 2);
+    expect_eq("flushes", flush_count - flushes, 1);
+
+    acq_host_capture_refuse <= 1'b1;
+    reg_write(SNAP_CTRL, 32'h5, 1'b1);
+    reg_write(SNAP_CTRL, 32'h4);
+    acq_host_capture_refuse <= 1'b0;
+    reg_write(SNAP_CTRL, 32'h1);
+    settle();
+    expect_eq("captures", capture_count - captures, 1);
+    expect_eq("capture now", 32'(host_snap_cfg.capture_now), 1);
+
+    reg_write(AGC_WINDOW, 32'd1000);
+    reg_write(COUNT_CLEAR, 32'd0);
+    settle();
+    expect_eq("AGC restarts", agc_restart_count - restarts, 1);
+    expect_eq("count clears", count_clear_count - clears, 1);
+    expect_eq("AGC window", 32'(host_fe_cfg.agc_window), 32'd1000);
+  endtask
+
+  // The engines raise pending two edges after the access and drop it later
+  task automatic wait_commit();
+    repeat (3) @(posedge clk);
+    while (trk_host_status.pending) @(posedge clk);
+  endtask
+
+  task automatic test_commits();
+    test_name = "commits";
+    commit_count = 0;
+    reg_write(CH_PRN, 32'h2AB);
+    reg_write(CH_CARR_FREQ, 32'h1234_5678);
+    reg_write(CH_MODE, 32'h2);
+    reg_write(CH_COMMIT, 32'h0000_0105, 1'b1);
+    reg_write(CH_COMMIT, 32'h0000_0018, 1'b1);
+    reg_write(CH_COMMIT, 32'h0000_0305, 1'b1);
+    reg_write(CH_COMMIT, 32'h0000_0005);
+    settle();
+    expect_eq("commit strobes", commit_count, 1);
+    expect_eq("commit channel", 32'(last_commit.channel), 5);
+    expect_eq("commit kind", 32'(last_commit.kind), 32'(COMMIT_FULL));
+    expect_eq("commit G2_INIT", 32'(last_commit.shadow.g2_init), 32'h2AB);
+    expect_eq("commit frequency", last_commit.shadow.carr_freq, 32'h1234_5678);
+    expect_eq("commit SBAS", 32'(last_commit.shadow.sbas), 1);
+    reg_check(CH_STATUS, 32'h0000_0501);
+    reg_check(STATUS, 32'h0000_0010);
+
+    // Pending refuses shadow writes and a second commit
+    reg_write(CH_PRN, 32'h111, 1'b1);
+    reg_write(CH_COMMIT, 32'h0000_0006, 1'b1);
+    reg_check(CH_PRN, 32'h2AB);
+    wait_commit();
+    reg_check(CH_STATUS, 32'h0000_0500);
+    reg_check(CH_ENABLED, 32'h0000_0020);
+    reg_write(CH_COMMIT, 32'h0000_0105);
+    wait_commit();
+    reg_write(CH_COMMIT, 32'h0000_0205);
+    wait_commit();
+    reg_check(CH_ENABLED, 0);
+    reg_write(CH_COMMIT, 32'h0000_0105, 1'b1);
+    settle();
+    expect_eq("commit strobes", commit_count, 3);
+    expect_eq("last commit kind", 32'(last_commit.kind), 32'(COMMIT_DISABLE));
+  endtask
+
+  task automatic test_time_registers();
+    logic [31:0] data;
+    test_name = "time registers";
+    tbase_rxtime <= 48'h0001_FFFF_FFFE;
+    @(posedge clk);
+    reg_read(RXTIME_LO, data);
+    expect_eq("RXTIME_LO", data, 32'hFFFF_FFFE);
+    tbase_rxtime <= 48'h0002_0000_0005;
+    reg_check(RXTIME_HI, 32'h0001);
+    reg_read(RXTIME_LO, data);
+    reg_check(RXTIME_HI, 32'h0002);
+
+    tbase_host_status.timemark_time  <= 48'h0003_1234_5678;
+    tbase_host_status.timemark_phase <= 3'd3;
+    @(posedge clk);
+    tbase_host_status.timemark_event <= 1'b1;
+    @(posedge clk);
+    tbase_host_status.timemark_event <= 1'b0;
+    reg_check(TMARK_LO, 32'h1234_5678);
+    reg_check(TMARK_HI, 32'h8003_0003);
+    reg_check(TMARK_HI, 32'h0003_0003);
+    reg_read(IRQ_STATUS, data);
+    expect_eq("timemark cause", data & 32'h200, 32'h200);
+    reg_write(IRQ_STATUS, 32'h200);
+    reg_check(IRQ_STATUS, 0);
+  endtask
+
+  // Records written in handshake order, one ring, no drops
+  task automatic test_ring_basic();
+    logic [31:0] base;
+    int          first;
+    int          seq   [2];
+    test_name = "ring basic";
+    base = 32'h8000_0000;
+    ring_setup(MEAS, base, 64);
+    ring_setup(BITS, base + 32'h4000, 32);
+    aw_ready_percent = 60;
+    w_ready_percent = 70;
+    b_delay_max = 6;
+    source_gap_max = 10;
+    first = accepted.size();
+    for (int index = 0; index < 40; index++) begin
+      send($urandom_range(SOURCES - 1), $urandom_range(1));
+    end
+    wait_idle();
+    seq = '{0, 0};
+    begin
+      for (int index = first; index < accepted.size(); index++) begin
+        int          ring;
+        logic [31:0] ring_base;
+        ring = accepted[index].ring;
+        ring_base = ring == MEAS ? base : base + 32'h4000;
+        expect_record($sformatf("record %0d", index), ring_base + 32'(32 * seq[ring]), stamp(
+                      accepted[index].record, seq[ring]));
+        seq[ring]++;
+      end
+      reg_check(ring_reg(MEAS, RING_WPTR), seq[MEAS]);
+      reg_check(ring_reg(BITS, RING_WPTR), seq[BITS]);
+      reg_check(ring_reg(MEAS, RING_DROPS), 0);
+      reg_check(ring_reg(BITS, RING_DROPS), 0);
+      reg_check(STATUS, 32'h0000_0060);
+    end
+
+    // A BASE write needs EN = 0 and restarts WPTR
+    reg_write(ring_reg(MEAS, RING_CTRL), 0);
+    reg_check(STATUS, 32'h0000_0040);
+    reg_write(ring_reg(MEAS, RING_BASE), base + 32'h0001_0000);
+    reg_check(ring_reg(MEAS, RING_WPTR), 0);
+    reg_check(ring_reg(MEAS, RING_BASE), base + 32'h0001_0000);
+    reg_write(ring_reg(MEAS, RING_CTRL), 1);
+    first = accepted.size();
+    send(3, MEAS);
+    wait_idle();
+    expect_record("record after BASE write", base + 32'h0001_0000, stamp(
+                  accepted[first].record, seq[MEAS]));
+  endtask
+
+  // Software consumes batches of at most SIZE - 1 records, so the ring wraps
+  // several times without ever being full
+  task automatic test_ring_wrap();
+    logic [31:0] base;
+    logic [31:0] wptr;
+    int          rptr;
+    int          seq;
+    int          total;
+    test_name = "ring wrap";
+    reset_dut();
+    base = 32'h0010_0FE0;
+    ring_setup(BITS, base, 5);
+    aw_ready_percent = 50;
+    w_ready_percent = 50;
+    b_delay_max = 10;
+    source_gap_max = 4;
+    rptr = 0;
+    seq = 0;
+    total = 0;
+    for (int round = 0; round < 7; round++) begin
+      for (int index = 0; index <= round % 4; index++) begin
+        send($urandom_range(SOURCES - 1), BITS);
+        total++;
+      end
+      wait_idle();
+      reg_read(ring_reg(BITS, RING_WPTR), wptr);
+      expect_eq("WPTR", wptr, 32'(total % 5));
+      while (rptr != int'(wptr)) begin
+        expect_record($sformatf("record %0d", seq), base + 32'(32 * rptr), stamp(
+                      accepted[seq].record, seq));
+        seq++;
+        rptr = (rptr + 1) % 5;
+      end
+      reg_write(ring_reg(BITS, RING_RPTR), rptr);
+    end
+    reg_check(ring_reg(BITS, RING_DROPS), 0);
+    expect_eq("records", seq, total);
+    expect_eq("bursts", aw_total, total);
+  endtask
+
+  task automatic test_full_drop();
+    logic [31:0] base;
+    test_name = "full drop";
+    reset_dut();
+    base = 32'h2000_0000;
+    ring_setup(MEAS, base, 4);
+    aw_ready_percent = 100;
+    w_ready_percent = 100;
+    b_delay_max = 0;
+    source_gap_max = 0;
+    reg_write(IRQ_ENABLE, 32'h10);
+    for (int index = 0; index < 5; index++) begin
+      send(1, MEAS);
+      wait_idle();
+    end
+    reg_check(ring_reg(MEAS, RING_WPTR), 3);
+    reg_check(ring_reg(MEAS, RING_DROPS), 2);
+    reg_check(ring_reg(MEAS, RING_STATUS), 32'h5);
+    reg_check(IRQ_STATUS, 32'h11);
+    expect_eq("irq on drop", 32'(irq), 1);
+    for (int index = 0; index < 3; index++) begin
+      expect_record($sformatf("record %0d", index), base + 32'(32 * index), stamp(
+                    accepted[index].record, index));
+    end
+    reg_write(ring_reg(MEAS, RING_STATUS), 32'h4);
+    reg_check(ring_reg(MEAS, RING_STATUS), 32'h1);
+    reg_write(IRQ_STATUS, 32'h10);
+    // Dropped records took SEQ 3 and 4 in the FIFO
+    reg_write(ring_reg(MEAS, RING_RPTR), 2);
+    send(2, MEAS);
+    wait_idle();
+    reg_check(ring_reg(MEAS, RING_WPTR), 0);
+    expect_record("record after drops", base + 32'd96, stamp(accepted[5].record, 5));
+    @(posedge clk);
+    expect_eq("irq after clear", 32'(irq), 0);
+  endtask
+
+  task automatic test_error_stop();
+    logic [31:0] base;
+    int          seq_base;
+    test_name = "error stop";
+    reset_dut();
+    base = 32'h3000_0100;
+    ring_setup(BITS, base, 8);
+    aw_ready_percent = 100;
+    w_ready_percent = 100;
+    b_delay_max = 0;
+    reg_write(IRQ_ENABLE, 32'h08);
+    error_bursts.push_back(2);
+    for (int index = 0; index < 4; index++) begin
+      send(0, BITS);
+      wait_idle();
+    end
+    reg_check(ring_reg(BITS, RING_WPTR), 2);
+    reg_check(ring_reg(BITS, RING_STATUS), 32'h0A);
+    reg_check(ring_reg(BITS, RING_DROPS), 1);
+    reg_check(ring_reg(BITS, RING_CTRL), 1);
+    reg_check(IRQ_STATUS, 32'h2A);
+    expect_eq("irq on error", 32'(irq), 1);
+    expect_eq("bursts", burst_count, 3);
+
+    // Resume writes over the failed slot
+    reg_write(ring_reg(BITS, RING_CTRL), 1);
+    reg_check(ring_reg(BITS, RING_STATUS), 32'h0B);
+    send(3, BITS);
+    wait_idle();
+    reg_check(ring_reg(BITS, RING_WPTR), 3);
+    expect_record("record after resume", base + 32'd64, stamp(accepted[4].record, 3));
+
+    // Each sticky flag clears on its own bit
+    reg_write(ring_reg(BITS, RING_STATUS), 32'h3);
+    reg_check(ring_reg(BITS, RING_STATUS), 32'h09);
+    reg_write(ring_reg(BITS, RING_STATUS), 32'h8);
+    reg_check(ring_reg(BITS, RING_STATUS), 32'h01);
+    reg_write(IRQ_STATUS, 32'h08);
+    reg_check(IRQ_STATUS, 32'h22);
+
+    // An error with later bursts in flight discards their responses
+    test_name = "error with bursts in flight";
+    reg_write(ring_reg(BITS, RING_STATUS), 32'h1E);
+    b_delay_max = 0;
+    stall_w = 1'b1;
+    error_bursts.push_back(burst_count);
+    seq_base = accepted.size();
+    for (int index = 0; index < 4; index++) begin
+      send(index, BITS);
+    end
+    repeat (80) @(posedge clk);
+    stall_w = 1'b0;
+    wait_idle();
+    reg_check(ring_reg(BITS, RING_WPTR), 3);
+    reg_check(ring_reg(BITS, RING_STATUS), 32'h02);
+    reg_write(ring_reg(BITS, RING_CTRL), 1);
+    send(1, BITS);
+    wait_idle();
+    reg_check(ring_reg(BITS, RING_WPTR), 4);
+    expect_record("record after second resume", base + 32'd96, stamp(accepted[seq_base+4].record, 8
+                  ));
+  endtask
+
+  // The AXI side is stalled, so the FIFO keeps every record it accepts
+  task automatic test_fifo_drop(input int ring, input logic [31:0] base);
+    int extra;
+    int slots;
+    test_name = ring == MEAS ? "FIFO drop, measurement ring" : "FIFO drop, bit ring";
+    reset_dut();
+    slots = FIFO_RECORDS[ring];
+    extra = 4;
+    ring_setup(ring, base, 256);
+    aw_ready_percent = 100;
+    w_ready_percent = 100;
+    b_delay_max = 0;
+    source_gap_max = 0;
+    stall_aw = 1'b1;
+    stall_w = 1'b1;
+    for (int index = 0; index < slots + extra; index++) begin
+      send(index % SOURCES, ring);
+    end
+    repeat (10 * (slots + extra) + 100) @(posedge clk);
+    expect_eq("records handed over while stalled", accepted.size(), slots + extra);
+    reg_check(ring_reg(ring, RING_DROPS), extra);
+    reg_check(ring_reg(ring, RING_STATUS), 32'h11);
+    stall_aw = 1'b0;
+    stall_w  = 1'b0;
+    wait_idle();
+    reg_check(ring_reg(ring, RING_WPTR), slots);
+    for (int index = 0; index < slots; index++) begin
+      expect_record($sformatf("record %0d", index), base + 32'(32 * index), stamp(
+                    accepted[index].record, index));
+    end
+  endtask
+
+  task automatic test_stop_drop();
+    test_name = "stop drop";
+    reset_dut();
+    send(0, MEAS);
+    send(1, BITS);
+    wait_idle();
+    reg_check(ring_reg(MEAS, RING_DROPS), 1);
+    reg_check(ring_reg(BITS, RING_DROPS), 1);
+    reg_check(ring_reg(MEAS, RING_STATUS), 32'h08);
+    reg_check(IRQ_STATUS, 32'h30);
+    expect_eq("bursts", aw_total, 0);
+  endtask
+
+  // Every source kept busy: grants rotate and no source waits past 48 cycles
+  task automatic test_round_robin();
+    test_name = "round robin";
+    reset_dut();
+    ring_setup(MEAS, 32'h5000_0000, 200);
+    ring_setup(BITS, 32'h6000_0000, 100);
+    aw_ready_percent = 80;
+    w_ready_percent = 70;
+    b_delay_max = 20;
+    source_gap_max = 0;
+    for (int index = 0; index < 12; index++) begin
+      for (int source = 0; source < SOURCES; source++) begin
+        send(source, (index + source) % 2);
+      end
+    end
+    wait_idle();
+    expect_eq("records", accepted.size(), 48);
+    for (int index = SOURCES; index < accepted.size(); index++) begin
+      expect_eq($sformatf("grant %0d repeats grant %0d", index, index - SOURCES),
+                32'(accepted[index].source), 32'(accepted[index-SOURCES].source));
+      for (int other = 1; other < SOURCES; other++) begin
+        if (accepted[index].source == accepted[index-other].source) begin
+          failures++;
+          $display("[%0d] ERROR %s: source %0d granted twice within %0d grants", cycle, test_name,
+                   accepted[index].source, SOURCES);
+        end
+      end
+    end
+    reg_check(ring_reg(MEAS, RING_DROPS), 0);
+    reg_check(ring_reg(BITS, RING_DROPS), 0);
+  endtask
+
+  // With both rings backed up, bursts alternate between them
+  task automatic test_ring_alternation();
+    int ring_of_burst[$];
+    test_name = "ring alternation";
+    reset_dut();
+    ring_setup(MEAS, 32'hA000_0000, 64);
+    ring_setup(BITS, 32'hB000_0000, 64);
+    aw_ready_percent = 100;
+    w_ready_percent = 100;
+    b_delay_max = 0;
+    source_gap_max = 0;
+    stall_aw = 1'b1;
+    stall_w = 1'b1;
+    aw_log.delete();
+    for (int index = 0; index < 6; index++) begin
+      send(index % SOURCES, MEAS);
+      send((index + 1) % SOURCES, BITS);
+    end
+    repeat (200) @(posedge clk);
+    stall_aw = 1'b0;
+    stall_w  = 1'b0;
+    wait_idle();
+    expect_eq("bursts", aw_log.size(), 12);
+    foreach (aw_log[index]) begin
+      ring_of_burst.push_back(aw_log[index][28] ? BITS : MEAS);
+    end
+    for (int index = 1; index < ring_of_burst.size(); index++) begin
+      expect_eq($sformatf("ring of burst %0d", index), 32'(ring_of_burst[index]),
+                32'(1 - ring_of_burst[index-1]));
+    end
+  endtask
+
+  task automatic test_coalescing();
+    longint response_cycle;
+    logic [31:0] data;
+    test_name = "coalescing";
+    reset_dut();
+    ring_setup(MEAS, 32'h7000_0000, 32);
+    aw_ready_percent = 100;
+    w_ready_percent = 100;
+    b_delay_max = 0;
+    reg_write(IRQ_ENABLE, 32'h41);
+    reg_write(IRQ_COAL, 32'h0000_0003);
+    for (int index = 0; index < 2; index++) begin
+      send(0, MEAS);
+      wait_idle();
+    end
+    reg_check(IRQ_STATUS, 0);
+    expect_eq("irq below count", 32'(irq), 0);
+    send(0, MEAS);
+    wait_idle();
+    reg_check(IRQ_STATUS, 32'h1);
+    expect_eq("irq at count", 32'(irq), 1);
+    reg_write(IRQ_STATUS, 32'h1);
+    send(0, MEAS);
+    wait_idle();
+    reg_check(IRQ_STATUS, 0);
+
+    // COUNT 0 is taken as 1
+    reg_write(IRQ_COAL, 32'h0000_0000);
+    send(0, MEAS);
+    wait_idle();
+    reg_check(IRQ_STATUS, 32'h1);
+    reg_write(IRQ_STATUS, 32'h1);
+
+    // Timeout of 2 x 1024 cycles from the first counted record
+    reg_write(IRQ_COAL, 32'h0002_0064);
+    send(0, MEAS);
+    while (!(bvalid && bready)) @(posedge clk);
+    response_cycle = cycle;
+    while (cycle < response_cycle + 2048 - 40) @(posedge clk);
+    reg_read(IRQ_STATUS, data);
+    expect_eq("cause before timeout", data, 0);
+    while (cycle < response_cycle + 2048 + 8) @(posedge clk);
+    reg_read(IRQ_STATUS, data);
+    expect_eq("cause after timeout", data, 32'h1);
+    reg_write(IRQ_STATUS, 32'h1);
+
+    // ACQ_DONE follows the OKAY of an ACQ record only
+    test_name = "ACQ done";
+    reg_write(IRQ_COAL, 32'h0000_00FF);
+    send(2, MEAS, 5);
+    wait_idle();
+    reg_check(IRQ_STATUS, 32'h40);
+    reg_write(IRQ_STATUS, 32'h40);
+    error_bursts.push_back(burst_count);
+    send(2, MEAS, 5);
+    wait_idle();
+    reg_check(IRQ_STATUS, 32'h04);
+  endtask
+
+  task automatic test_reset_in_traffic();
+    test_name = "reset in traffic";
+    reset_dut();
+    ring_setup(MEAS, 32'h9000_0000, 64);
+    aw_ready_percent = 50;
+    w_ready_percent = 50;
+    b_delay_max = 8;
+    for (int index = 0; index < 30; index++) begin
+      send(index % SOURCES, MEAS);
+    end
+    repeat (60) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    expect_eq("pready in reset", 32'(pready), 0);
+    expect_eq("awvalid in reset", 32'(awvalid), 0);
+    expect_eq("wvalid in reset", 32'(wvalid), 0);
+    rst_n <= 1'b1;
+    accepted.delete();
+    memory.delete();
+    burst_count = 0;
+    // An access in the first cycle after reset
+    reg_check(ring_reg(MEAS, RING_CTRL), 0);
+    reg_check(ring_reg(MEAS, RING_WPTR), 0);
+    reg_check(IRQ_COAL, 32'h1);
+    ring_setup(MEAS, 32'h9000_0000, 64);
+    for (int index = 0; index < 8; index++) begin
+      send(index % SOURCES, MEAS);
+    end
+    wait_idle();
+    reg_check(ring_reg(MEAS, RING_WPTR), 8);
+    for (int index = 0; index < 8; index++) begin
+      expect_record($sformatf("record %0d", index), 32'h9000_0000 + 32'(32 * index), stamp(
+                    accepted[index].record, index));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  // The runner names the test and gives its cycle budget
+  string  run_name = "tb_host";
+  longint max_cycles = 400_000;
+
+  initial begin
+    void'($value$plusargs("test=%s", run_name));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    test_reset_values();
+    test_read_write();
+    test_status_mapping();
+    test_refusals();
+    test_strobes();
+    test_commits();
+    test_time_registers();
+    test_ring_basic();
+    test_ring_wrap();
+    test_full_drop();
+    test_error_stop();
+    test_fifo_drop(BITS, 32'h4000_0000);
+    test_fifo_drop(MEAS, 32'h4800_0000);
+    test_stop_drop();
+    test_round_robin();
+    test_ring_alternation();
+    test_coalescing();
+    test_reset_in_traffic();
+
+    $display("%s: %0d checks, %0d failures in %0d cycles", run_name, checks, failures, cycle);
+    if (failures != 0) begin
+      $display("TEST FAILED %s: %0d failures", run_name, failures);
+      $fatal(1, "%s failed", run_name);
+    end
+    $display("TEST PASSED %s", run_name);
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    if (cycle == max_cycles) begin
+      $display("TEST FAILED %s: time-out in test '%s'", run_name, test_name);
+      $fatal(1, "time-out");
+    end
+  end
+
+  // Progress
+  string last_test = "";
+  always @(posedge clk) begin
+    if (test_name != last_test) begin
+      $display("[%0d] %s", cycle, test_name);
+      last_test = test_name;
+    end
+  end
+
+endmodule

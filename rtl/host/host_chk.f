@@ -1,0 +1,1 @@
+mnm_host_chk.sv
