@@ -866,7 +866,12 @@ record, the responses of bursts issued after it are discarded, ERROR is
 set, the ring's error cause is raised, and records for the ring are then
 dropped (STOP_DROP) until software writes CTRL.EN = 1 again, which
 resumes writing at WPTR. Writing CTRL.EN = 0 stops the ring once its
-outstanding bursts have their responses.
+outstanding bursts have their responses. Records already in the FIFO when
+a ring stops are kept and written after it resumes. EXOKAY is treated as
+an error, because the master never issues exclusive accesses, and ``bid``
+is not checked. A record dropped as FULL_DROP has already taken its SEQ
+number, and one dropped as FIFO_DROP or STOP_DROP has not. A ring whose
+SIZE is below 2 counts as full.
 
 10.4 Interrupt coalescing
 -------------------------
