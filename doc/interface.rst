@@ -170,7 +170,9 @@ Port                         Dir Width   Clock      Function
 
 The power handshakes are four-phase: a request rises, the acknowledge
 rises, the request falls, the acknowledge falls. A request never changes
-while it differs from its acknowledge. ``core_clk_req`` stays high in this
+while it differs from its acknowledge, except that a core reset lowers
+the ACQ and SNAP requests at once, so the SoC power controller must accept
+a request that falls before its acknowledge has risen. ``core_clk_req`` stays high in this
 version because sleep is not yet built (Section 9.4). ``aon_wake_req`` is
 synchronized and readable, and has no other effect in this version.
 
@@ -278,7 +280,7 @@ RXTIME_HI, so a read of RXTIME_LO followed by RXTIME_HI is atomic.
 
 With MEAS_CTRL.MEAS_EN = 1, a measurement epoch occurs at every slot *t*
 that is a multiple of PERIOD_MS x 16368 and lies at least 512 slots after
-the write that set MEAS_EN. Its *latch sample* is tracking sample L = t / 4, in block
+the receiver time of the cycle that follows the write setting MEAS_EN. Its *latch sample* is tracking sample L = t / 4, in block
 L / 64 at position L mod 64.
 
 Each engine captures, for every channel it processes in the latch block,
@@ -333,7 +335,9 @@ detected in the next cycle. The receiver time of that cycle and its phase
 TMARK_HI, TMARK_HI.VALID is set, the timemark interrupt cause is set, and
 an EVENT record (code TIMEMARK) is written to the measurement ring. The
 stored value lies two to three core cycles after the edge at the pin. The
-input must stay high and then low for at least four core cycles each.
+input must stay high and then low for at least four core cycles each. Up
+to four EVENT records can wait while measurement records are being
+written, so timemarks should be at least 1,200 core cycles apart.
 
 6 Tracking
 ==========
@@ -439,9 +443,10 @@ DISABLE (2)  Removes the channel from the schedule. A dump already made is
 ============ ================================================================
 
 A commit is *pending* from the CH_COMMIT write until it takes effect. For
-an enabled channel it takes effect at the next block whose context fetch
-for that channel starts after the write, which is the next or the second
-next block. For a disabled channel a FULL commit takes effect at the next
+an enabled channel it takes effect at the first block whose processing
+starts after the write, which is the block being filled at the time of the
+write, or the one after it if the write falls in the cycle in which
+processing of a block starts. For a disabled channel a FULL commit takes effect at the next
 block boundary, a DISABLE commit completes at once, and a RATE commit is
 refused. CH_COMMIT_BLOCK gives the low 32 bits of the block at which the
 last commit took effect. A pending commit completes within 2 x 1280 core
@@ -620,7 +625,7 @@ detected* otherwise. The ACQ record gives the status, the phase and bin of
 the first peak, the five energies, the snapshot number, the step (0 for an
 exhaustive job), the number of segments searched, and the core cycles from
 the job's start to its result. An abort (ACQ_ABORT) ends the running job,
-with the status aborted, at once. Its in-flight lanes are flushed by pass
+with the status aborted, within 64 cycles, unless the job ends first. Its in-flight lanes are flushed by pass
 tag, and the next job starts in the following cycle. With FLUSH, every
 queued job also ends aborted, in queue order.
 
