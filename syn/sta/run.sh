@@ -48,7 +48,7 @@ export TOP=$unit OUT_DIR=$out FILE_LIST=$out/files.f SDC_FILE=$sdc CLOCK_PS=1221
 
 yosys -q -l "$out/yosys.log" -c "$root/syn/sta/unit_syn.tcl" > /dev/null \
   || { grep -E -A8 "error|ERROR" "$out/yosys.log" | head -40; exit 1; }
-sta -no_init -no_splash -threads "${STA_THREADS:-2}" -exit "$root/syn/sta/unit_sta.tcl" \
+openroad -no_init -threads "${STA_THREADS:-2}" -exit "$root/syn/sta/unit_sta.tcl" \
   > "$out/sta.log" 2>&1 || { tail -20 "$out/sta.log"; exit 1; }
 
 cat "$out/$unit.sta.txt"

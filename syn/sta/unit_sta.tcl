@@ -1,5 +1,5 @@
 # =============================================================================
-# unit_sta.tcl : OpenSTA setup report of one synthesized unit
+# unit_sta.tcl : pre-placement buffering and setup report of one unit
 # =============================================================================
 
 foreach name {TOP OUT_DIR PDK_ROOT SDC_FILE} {
@@ -16,6 +16,11 @@ set libs    $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
 # -----------------------------------------------------------------------------
 # Design
 # -----------------------------------------------------------------------------
+read_lef $libs/sg13g2_stdcell/lef/sg13g2_tech.lef
+read_lef $libs/sg13g2_stdcell/lef/sg13g2_stdcell.lef
+foreach lef [glob $libs/sg13g2_sram/lef/*.lef] {
+  read_lef $lef
+}
 read_liberty $libs/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 foreach lib [glob $libs/sg13g2_sram/lib/*_slow_1p08V_125C.lib] {
   read_liberty $lib
@@ -23,6 +28,7 @@ foreach lib [glob $libs/sg13g2_sram/lib/*_slow_1p08V_125C.lib] {
 read_verilog $out_dir/$top.v
 link_design $top
 read_sdc $::env(SDC_FILE)
+set_dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
 
 # -----------------------------------------------------------------------------
 # Path summaries
@@ -48,28 +54,51 @@ proc path_line {path} {
   set end   [get_full_name [get_property $path endpoint]]
   set clock [get_property $path endpoint_clock]
   set clock_name [expr {[llength $clock] == 0 ? "-" : [get_name $clock]}]
-  return [format "%9.3f  %5d  %-10s  %s  ->  %s" \
+  return [format "%9.3f  %5d  %-9s  %s  ->  %s" \
     [get_property $path slack] [path_depth $path] $clock_name $start $end]
 }
+
+proc count_cells {} {
+  set counts [dict create cells 0 flops 0 srams 0 buffers 0]
+  foreach cell [get_cells *] {
+    set ref [get_property $cell ref_name]
+    dict incr counts cells
+    if {[string match sg13g2_*df* $ref]} {
+      dict incr counts flops
+    } elseif {[string match RM_IHPSG13_* $ref]} {
+      dict incr counts srams
+    } elseif {[string match sg13g2_buf_* $ref]} {
+      dict incr counts buffers
+    }
+  }
+  return $counts
+}
+
+# -----------------------------------------------------------------------------
+# Synthesized netlist
+# -----------------------------------------------------------------------------
+set raw_counts [count_cells]
+set raw_slack  [worst_slack -max]
+report_check_types -max_fanout -violators > $out_dir/$top.fanout.txt
+
+# -----------------------------------------------------------------------------
+# Buffered netlist
+# -----------------------------------------------------------------------------
+# Nets over the Liberty fanout, slew and capacitance limits get buffer trees,
+# as placement would give them. No cell is resized for timing.
+repair_design -pre_placement
+set counts [count_cells]
 
 set summary [open $out_dir/$top.sta.txt w]
 puts $summary "$top: slow corner 1.08 V 125 C, ideal clocks, Liberty default wire load, pre-layout"
 puts $summary ""
-
-set cells [get_cells *]
-set flops 0
-set macros 0
-foreach cell $cells {
-  set ref [get_property $cell ref_name]
-  if {[string match sg13g2_*df* $ref]} {
-    incr flops
-  } elseif {[string match RM_IHPSG13_* $ref]} {
-    incr macros
-  }
-}
-puts $summary [format "cells  %d" [llength $cells]]
-puts $summary [format "flops  %d" $flops]
-puts $summary [format "srams  %d" $macros]
+puts $summary [format "cells            %d" [dict get $raw_counts cells]]
+puts $summary [format "flops            %d" [dict get $raw_counts flops]]
+puts $summary [format "srams            %d" [dict get $raw_counts srams]]
+puts $summary [format "buffers added    %d" \
+  [expr {[dict get $counts buffers] - [dict get $raw_counts buffers]}]]
+puts $summary [format "unbuffered slack %.3f" $raw_slack]
+puts $summary [format "buffered slack   %.3f" [worst_slack -max]]
 puts $summary ""
 
 # Worst setup slack per capture clock, with recovery and clock gating checks
@@ -83,9 +112,9 @@ lappend groups asynchronous {gated clock}
 foreach group $groups {
   set paths [find_timing_paths -path_delay max -group_path_count 1 -path_group [list $group]]
   if {[llength $paths] == 0} {
-    puts $summary [format "  %-14s  no endpoint" $group]
+    puts $summary [format "  %-20s  no endpoint" $group]
   } else {
-    puts $summary [format "  %-14s  %s" $group [path_line [lindex $paths 0]]]
+    puts $summary [format "  %-20s  %s" $group [path_line [lindex $paths 0]]]
   }
 }
 puts $summary ""
@@ -101,7 +130,7 @@ foreach {class from to} [list \
     "input to output" [all_inputs] [all_outputs]] {
   set paths {}
   if {[llength $from] != 0 && [llength $to] != 0} {
-    set paths [find_timing_paths -path_delay max -from $from -to $to]
+    set paths [find_timing_paths -path_delay max -from $from -to $to -sort_by_slack]
   }
   if {[llength $paths] == 0} {
     puts $summary [format "  %-20s  no path" $class]
@@ -111,7 +140,7 @@ foreach {class from to} [list \
 }
 puts $summary ""
 
-puts $summary "ten worst setup paths: slack (ns), depth, clock, start -> end"
+puts $summary "ten worst setup endpoints: slack (ns), depth, clock, start -> end"
 set paths [find_timing_paths -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -sort_by_slack]
 foreach path [lrange $paths 0 9] {
@@ -124,7 +153,6 @@ close $summary
 # -----------------------------------------------------------------------------
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 3 > $out_dir/$top.paths.txt
+report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/$top.drv.txt
 check_setup -verbose > $out_dir/$top.check.txt
-report_worst_slack -max -digits 3
-report_tns -digits 3
-report_check_types -max_slew -max_capacitance -violators > $out_dir/$top.drv.txt
+puts "worst slack max [format %.3f [worst_slack -max]]"

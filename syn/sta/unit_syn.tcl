@@ -35,7 +35,7 @@ yosys hierarchy -check -top $top
 # -----------------------------------------------------------------------------
 # Generic synthesis
 # -----------------------------------------------------------------------------
-yosys synth -flatten -top $top -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
+yosys synth -flatten -noabc -top $top -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 yosys chformal -remove
 yosys delete t:\$print
 yosys opt -purge

@@ -4,7 +4,6 @@
 
 import argparse
 import dataclasses
-import json
 import os
 import sys
 
@@ -27,13 +26,13 @@ SEGMENT_MAX = 20460
 ENERGY_MAX = (1 << 32) - 1
 MASK32 = (1 << 32) - 1
 PEAKS = 5
-CYCLES_MAX = (1 << 24) - 1
+PLACE_SEARCH = 256
+PLACE_HEAD = 256
 
 MODE_EXHAUSTIVE = 0
 
 DETECTED = records.ACQ_DETECTED
 NOT_DETECTED = records.ACQ_NOT_DETECTED
-ABORTED = records.ACQ_ABORTED
 REJECTED = records.ACQ_REJECTED
 
 COS = np.array([4, 3, 2, 1, -1, -2, -3, -4, -4, -3, -2, -1, 1, 2, 3, 4], dtype=np.int64)
@@ -52,10 +51,6 @@ def doppler_word(hz):
 def signed32(word):
     word &= MASK32
     return word - (1 << 32) if word >> 31 else word
-
-
-def word_hz(word):
-    return signed32(word) * SNAPSHOT_RATE_HZ / 2.0**32
 
 
 def nibble_values(nibbles):
@@ -321,10 +316,6 @@ class Job:
                 or self.g2_init == 0 or self.mode != MODE_EXHAUSTIVE or not snapshot_valid)
 
     @property
-    def passes(self):
-        return self.bins * BLOCKS
-
-    @property
     def pass_samples(self):
         return self.segment_length * self.segment_count
 
@@ -587,7 +578,9 @@ def command_top(args):
 
 
 def read_observation(path):
-    """Lines written by the testbench: fe_gaps, snapshot, job."""
+    """Lines written by the testbench: fe_gaps, snapshot, and job with the
+    job index, the snapshot it names, whether that snapshot is valid and
+    whether the job is aborted."""
     seen = {"fe_gaps": None, "snapshots": {}, "jobs": []}
     with open(path) as handle:
         for line in handle:
@@ -599,23 +592,35 @@ def read_observation(path):
             elif words[0] == "snapshot":
                 seen["snapshots"][int(words[1])] = int(words[2])
             elif words[0] == "job":
-                seen["jobs"].append((int(words[1]), int(words[2]), int(words[3])))
+                aborted = len(words) > 4 and int(words[4]) != 0
+                seen["jobs"].append((int(words[1]), int(words[2]), int(words[3]), aborted))
     return seen
+
+
+def window_stream(file_slots, config, time_start, first, count):
+    """Snapshot samples first .. first + count - 1 alone."""
+    placed = fe.place(file_slots, [fe.Segment(time_start, 0, file_slots.size)], count * SLOTS_PER_SAMPLE,
+                      first * SLOTS_PER_SAMPLE)
+    return fe.run(placed, config, first * SLOTS_PER_SAMPLE).snapshot
 
 
 def place_file(file_slots, config, fe_gaps, t0, probe):
     """Receiver time of file slot 0, from FE_GAPS, confirmed on the decimator.
 
     Every slot before the file is a gap, so FE_GAPS read while the file plays
-    is its start time, give or take slot 0. Each candidate is checked against
-    the snapshot samples seen at the sample path output.
+    is about its start time. Start times near it are tried, nearest first,
+    against the snapshot samples seen at the sample path output.
     """
     first = t0 // SLOTS_PER_SAMPLE
-    for time_start in (fe_gaps, fe_gaps + 1, fe_gaps - 1):
-        if time_start < 0:
+    if probe is None or probe.size == 0:
+        return fe_gaps, snapshot_stream(file_slots, config, fe_gaps, first + SNAPSHOT_SAMPLES)[first:]
+    head = probe[:PLACE_HEAD]
+    for offset in sorted(range(-PLACE_SEARCH, PLACE_SEARCH + 1), key=abs):
+        time_start = fe_gaps + offset
+        if time_start < 0 or not np.array_equal(window_stream(file_slots, config, time_start, first, head.size), head):
             continue
         stream = snapshot_stream(file_slots, config, time_start, first + SNAPSHOT_SAMPLES)[first:]
-        if probe is None or np.array_equal(stream[:probe.size], probe):
+        if np.array_equal(stream[:probe.size], probe):
             return time_start, stream
     return None, None
 
@@ -641,8 +646,10 @@ def command_expect(args):
         cache[number] = stream
         lines.append(f"placement {number} {time_start if time_start is not None else -1}")
 
-    for job_index, snapshot, valid in seen["jobs"]:
+    for job_index, snapshot, valid, aborted in seen["jobs"]:
         job = case.jobs[job_index]
+        if aborted:
+            continue
         nibbles = cache.get(snapshot)
         if nibbles is None and not job.rejected(bool(valid)):
             print(f"job {job_index}: snapshot {snapshot} was not observed")

@@ -33,6 +33,7 @@ module mnm_tb_axi_mem (
   int unsigned error_burst      = 0;   // 1-based burst number to answer with SLVERR, 0 none
   logic [31:0] error_addr_lo    = '1;  // bursts starting in [lo, hi] get SLVERR
   logic [31:0] error_addr_hi    = '0;
+  logic [1:0]  error_resp       = 2'b10;  // SLVERR, or EXOKAY as 2'b01
 
   // ---------------------------------------------------------------------------
   // State
@@ -49,12 +50,17 @@ module mnm_tb_axi_mem (
     logic        error;
   } burst_t;
 
+  typedef struct {
+    logic [31:0] data;
+    logic [3:0]  strb;
+    logic        last;
+  } beat_t;
+
   burst_t aw_queue[$];
   burst_t b_queue[$];
+  beat_t  w_queue[$];
   int unsigned b_wait;
   int unsigned w_beat;
-  burst_t w_burst;
-  logic w_active;
 
   function automatic logic [31:0] read_word(logic [31:0] addr);
     if (mem.exists(addr)) return mem[addr];
@@ -77,9 +83,9 @@ module mnm_tb_axi_mem (
       bresp   <= '0;
       aw_queue.delete();
       b_queue.delete();
-      w_active <= 1'b0;
-      w_beat   <= 0;
-      b_wait   <= 0;
+      w_queue.delete();
+      w_beat = 0;
+      b_wait <= 0;
     end else begin
       if (stall_cycles != 0) stall_cycles <= stall_cycles - 1;
 
@@ -97,39 +103,26 @@ module mnm_tb_axi_mem (
       end
       awready <= (stall_cycles == 0) && ($urandom_range(99) < aw_ready_percent);
 
-      // data
-      if (wvalid && wready) begin
+      // data, which may be accepted before its address
+      if (wvalid && wready) w_queue.push_back('{data: wdata, strb: wstrb, last: wlast});
+      while (aw_queue.size() != 0 && w_queue.size() != 0) begin
         burst_t current;
-        if (!w_active) begin
-          if (aw_queue.size() == 0) begin
-            $display("[%0t] axi_mem: W beat without an address", $time);
-            protocol_errors++;
-            current = '{addr: 32'h0, len: 8'd0, id: 4'd0, error: 1'b1};
-          end else begin
-            current = aw_queue.pop_front();
-          end
-          w_burst  <= current;
-          w_active <= 1'b1;
-          w_beat   <= 0;
-        end else begin
-          current = w_burst;
+        beat_t  beat;
+        current = aw_queue[0];
+        beat    = w_queue.pop_front();
+        if (!current.error) mem[current.addr + 4 * w_beat] = beat.data;
+        if (beat.strb != 4'hF) protocol_errors++;
+        if (beat.last != (w_beat == current.len)) begin
+          $display("[%0t] axi_mem: wlast on beat %0d of %0d", $time, w_beat, current.len + 1);
+          protocol_errors++;
         end
-        begin
-          int unsigned beat;
-          beat = w_active ? w_beat : 0;
-          if (!current.error) mem[current.addr + 4 * beat] = wdata;
-          if (wstrb != 4'hF) protocol_errors++;
-          if (wlast != (beat == current.len)) begin
-            $display("[%0t] axi_mem: wlast on beat %0d of %0d", $time, beat, current.len + 1);
-            protocol_errors++;
-          end
-          beat_count++;
-          if (beat == current.len) begin
-            w_active <= 1'b0;
-            b_queue.push_back(current);
-          end else begin
-            w_beat <= beat + 1;
-          end
+        beat_count++;
+        if (w_beat == current.len) begin
+          void'(aw_queue.pop_front());
+          b_queue.push_back(current);
+          w_beat = 0;
+        end else begin
+          w_beat++;
         end
       end
       wready <= (stall_cycles == 0) && ($urandom_range(99) < w_ready_percent);
@@ -142,7 +135,7 @@ module mnm_tb_axi_mem (
           done   = b_queue.pop_front();
           bvalid <= 1'b1;
           bid    <= done.id;
-          bresp  <= done.error ? 2'b10 : 2'b00;
+          bresp  <= done.error ? error_resp : 2'b00;
           b_wait <= (b_delay_max == 0) ? 0 : $urandom_range(b_delay_max);
         end else begin
           b_wait <= b_wait - 1;

@@ -17,9 +17,9 @@ module tb_top;
   logic core_clk = 1'b0;
   logic fe_clk = 1'b0;
   logic aon_clk = 1'b0;
-  logic core_rst_n = 1'b0;
-  logic fe_rst_n = 1'b0;
-  logic aon_rst_n = 1'b0;
+  logic core_rst_n = 1'b1;
+  logic fe_rst_n = 1'b1;
+  logic aon_rst_n = 1'b1;
   logic core_clk_running = 1'b1;
   int unsigned fe_phase_ps = 0;
 
@@ -128,7 +128,7 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Models
   // ---------------------------------------------------------------------------
-  logic tb_rst_n = 1'b0;
+  logic tb_rst_n = 1'b1;
 
   mnm_tb_fe_player fe_player (
     .fe_clk   (fe_clk),
@@ -217,7 +217,22 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Resets
   // ---------------------------------------------------------------------------
+  // The resets start high and fall after one time unit, because a reset that
+  // is low from time 0 gives no edge and random state would reach the first
+  // clock edge. For the same reason the internal reset nets are held high for
+  // that time unit at power-on, so that each falls if its driver starts low.
   task automatic reset_all();
+    if ($time == 0) begin
+      force dut.core_rst_sync_n = 1'b1;
+      force dut.fe_rst_sync_n   = 1'b1;
+      force dut.aon_rst_sync_n  = 1'b1;
+      force dut.pwr_acq_rst_n   = 1'b1;
+    end
+    #1;
+    release dut.core_rst_sync_n;
+    release dut.fe_rst_sync_n;
+    release dut.aon_rst_sync_n;
+    release dut.pwr_acq_rst_n;
     core_rst_n = 1'b0;
     fe_rst_n   = 1'b0;
     aon_rst_n  = 1'b0;
@@ -239,20 +254,26 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // APB
   // ---------------------------------------------------------------------------
+  // Signals change one time unit after the clock edge, by blocking
+  // assignment. Verilator 5.052 drops the second of two same-time
+  // nonblocking assignments to psel when back-to-back accesses are made
+  // from a loop.
   task automatic apb_access(input bit write, input logic [11:0] address, input logic [31:0] data,
                             output logic [31:0] read_data, output bit error);
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= write;
-    paddr   <= address;
-    pwdata  <= data;
+    #1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = address;
+    pwdata  = data;
     @(posedge core_clk);
-    penable <= 1'b1;
+    #1 penable = 1'b1;
     do @(posedge core_clk); while (pready !== 1'b1);
     read_data = prdata;
     error     = pslverr;
-    psel    <= 1'b0;
-    penable <= 1'b0;
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
   endtask
 
   task automatic apb_write(input logic [11:0] address, input logic [31:0] data, output bit error);
@@ -316,8 +337,8 @@ module tb_top;
 
   initial begin
     bit known;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "none";
-    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 2_000_000;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "none";
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
     reset_all();
     known = 1'b0;
     run_test(test_name, known);

@@ -1,0 +1,229 @@
+# ------------------------------------------------------------------------------
+# test_acq.py  Self-checks of the acquisition model
+# ------------------------------------------------------------------------------
+
+import numpy as np
+
+from check import expect, finish, run
+
+from mnm_model import acq, fe, fft, gold, records, sky
+
+MS = sky.SLOTS_PER_MS
+
+
+# ------------------------------------------------------------------------------
+# Shared sky
+# ------------------------------------------------------------------------------
+
+SATELLITES = [
+    sky.Satellite(prn=5, code_phase=300.25, doppler=1500.0, cn0=52.0, nav="none"),
+    sky.Satellite(prn=12, code_phase=1022.6, doppler=-2250.0, cn0=52.0, nav="none"),
+    sky.Satellite(prn=23, code_phase=80.4, doppler=750.0, cn0=50.0, nav="gps", symbol_offset=17, symbols=[0, 1, 1]),
+]
+_SNAPSHOT = {}
+
+
+def snapshot():
+    if "nibbles" not in _SNAPSHOT:
+        made = sky.Sky(seed="test_acq", slots=22 * MS, satellites=SATELLITES)
+        slots = sky.all_slots(made)
+        _SNAPSHOT["nibbles"] = acq.snapshot_stream(slots, fe.FeConfig(), 0, acq.SNAPSHOT_SAMPLES)
+    return _SNAPSHOT["nibbles"]
+
+
+def expected_phase(sat):
+    """Half-chip phase of snapshot sample 0, at the centre of its eight slots."""
+    return (2.0 * (sat.code_phase + 3.5 / 16.0)) % acq.PHASES
+
+
+def phase_error(phase, sat):
+    distance = abs(phase - expected_phase(sat)) % acq.PHASES
+    return min(distance, acq.PHASES - distance)
+
+
+# ------------------------------------------------------------------------------
+# Words, tables and records
+# ------------------------------------------------------------------------------
+
+def check_words():
+    expect(acq.doppler_word(500.0) == 1049601, "500 Hz step word", acq.doppler_word(500.0))
+    expect(acq.doppler_word(-500.0) == (1 << 32) - 1049601, "negative Doppler word")
+    job = acq.Job(g2_init=1, doppler_centre=acq.doppler_word(1000.0), bins=5)
+    words = job.bin_words()
+    expect(words[2] == acq.doppler_word(1000.0) and words[0] == (words[2] - 2 * 1049601) & acq.MASK32,
+           "bin words around the centre", words)
+    expect(len(acq.Job(g2_init=1, bins=4).bin_words()) == 4 and acq.Job(g2_init=1, bins=4).bin_words()[2] == 0,
+           "even bin count puts the centre at floor(B / 2)")
+    expect(np.array_equal(fft.COS, acq.COS) and np.array_equal(fft.SIN, acq.SIN), "wipeoff tables from definition")
+
+
+def check_checkpoints():
+    expect(acq.checkpoints(8, 3) == [2, 5, 7], "checkpoints every three segments and at the end")
+    expect(acq.checkpoints(4, 0) == [3], "no spacing, last segment only")
+    expect(acq.checkpoints(4, 1) == [0, 1, 2, 3], "spacing one")
+    expect(acq.checkpoints(1, 5) == [0], "one segment")
+
+
+def check_energy():
+    big = np.array([[[300000, 1000]]], dtype=np.int64)
+    energy = acq.running_energy(big, big, 0)
+    expect(energy[0, 0, 0] == acq.ENERGY_MAX, "segment energy saturates")
+    expect(energy[0, 0, 1] == 2 * 1000 * 1000, "small energy unchanged")
+    two = np.array([[[40000], [40000]]], dtype=np.int64)
+    running = acq.running_energy(two, two, 0)
+    expect(running[0, 0, 0] == 3200000000 and running[0, 1, 0] == acq.ENERGY_MAX, "noncoherent sum saturates")
+    expect(acq.running_energy(np.array([[[7]]]), np.array([[[1]]]), 3)[0, 0, 0] == 50 >> 3, "energy shift")
+
+
+def check_rejections():
+    base = dict(g2_init=gold.g2_init(1))
+    expect(acq.Job(segment_length=255, **base).rejected(), "segment below 256 rejected")
+    expect(not acq.Job(segment_length=256, **base).rejected(), "segment of 256 accepted")
+    expect(acq.Job(segment_length=20461, **base).rejected(), "segment above 20460 rejected")
+    expect(acq.Job(segment_count=0, **base).rejected(), "zero segments rejected")
+    expect(acq.Job(bins=0, **base).rejected(), "zero bins rejected")
+    expect(acq.Job(segment_length=20460, segment_count=2, **base).rejected() is False, "whole snapshot accepted")
+    expect(acq.Job(segment_length=10231, segment_count=4, **base).rejected(), "dwell beyond the snapshot rejected")
+    expect(acq.Job(g2_init=0).rejected(), "zero G2_INIT rejected")
+    expect(acq.Job(mode=1, **base).rejected(), "two-step mode rejected in this version")
+    expect(acq.Job(**base).rejected(snapshot_valid=False), "invalid snapshot rejected")
+    result = acq.run_job(acq.Job(g2_init=0, tag=9), snapshot(), 4)
+    fields = records.decode_acq(result.record())
+    expect(fields["status"] == acq.REJECTED and fields["tag"] == 9 and fields["snapshot"] == 4, "rejected record")
+
+
+def check_record_layout():
+    result = acq.Result(acq.DETECTED, 0x5A, 7, phase=2045, bin_index=40, segments=20,
+                        energies=[9, 8, 7, 6, 5])
+    record = result.record(cycles=1 << 30)
+    fields = records.decode_acq(record)
+    expect(record.type == records.ACQ and fields["code_phase"] == 2045 and fields["bin"] == 40
+           and fields["segments"] == 20 and fields["step"] == 0 and fields["snapshot"] == 7
+           and fields["cycles"] == (1 << 24) - 1 and fields["energies"] == [9, 8, 7, 6, 5], "ACQ record fields", fields)
+
+
+# ------------------------------------------------------------------------------
+# Peak list
+# ------------------------------------------------------------------------------
+
+def reference_peaks(cells):
+    """Plain sequential list over every cell, without the prefilter."""
+    peak_list = acq.PeakList()
+    flat = np.asarray(cells).reshape(-1)
+    for index, energy in enumerate(flat):
+        peak_list.offer(index % acq.PHASES, index // acq.PHASES, int(energy))
+    return peak_list.peaks
+
+
+def check_peak_rules():
+    peaks = acq.PeakList()
+    for phase, energy in ((100, 50), (101, 60), (102, 55)):
+        peaks.offer(phase, 3, energy)
+    expect(peaks.peaks == [(101, 3, 60)], "neighbour replaces a smaller peak and smaller neighbours drop",
+           peaks.peaks)
+
+    peaks = acq.PeakList()
+    peaks.offer(2045, 0, 10)
+    peaks.offer(1, 0, 20)
+    peaks.offer(2, 1, 15)
+    expect(peaks.peaks == [(1, 0, 20)], "neighbours across the 2045-to-0 wrap", peaks.peaks)
+
+    peaks = acq.PeakList()
+    peaks.offer(10, 0, 30)
+    peaks.offer(10, 2, 30)
+    peaks.offer(500, 5, 30)
+    expect(peaks.peaks == [(10, 0, 30), (10, 2, 30), (500, 5, 30)], "ties keep the earlier cell higher", peaks.peaks)
+
+    peaks = acq.PeakList()
+    for index, energy in enumerate((10, 20, 30, 40, 50, 5, 60)):
+        peaks.offer(100 * index, 0, energy)
+    expect([peak[2] for peak in peaks.peaks] == [60, 50, 40, 30, 20], "sixth peak falls out", peaks.peaks)
+    peaks.offer(100 * 6 + 2, 1, 45)
+    expect([peak[2] for peak in peaks.peaks] == [60, 50, 40, 30, 20], "neighbour below its peak dropped")
+    peaks.offer(100 * 4 + 1, 1, 70)
+    expect(peaks.peaks[0] == (401, 1, 70) and [peak[2] for peak in peaks.peaks] == [70, 60, 40, 30, 20],
+           "replaced peak moves up past smaller peaks", peaks.peaks)
+    peaks.offer(300, 0, 20)
+    expect([peak[2] for peak in peaks.peaks] == [70, 60, 40, 30, 20], "equal to the fifth is not inserted")
+
+    peaks = acq.PeakList()
+    peaks.offer(100, 0, 50)
+    peaks.offer(104, 0, 40)
+    peaks.offer(102, 0, 60)
+    expect(peaks.peaks == [(102, 0, 60), (104, 0, 40)], "cell near two peaks updates the higher-ranked one",
+           peaks.peaks)
+
+
+def check_peak_prefilter():
+    rng = np.random.default_rng(7)
+    for trial in range(4):
+        cells = rng.integers(0, 1000 if trial < 2 else 20, size=(5, acq.PHASES))
+        if trial == 3:
+            cells[2, 2045] = cells[2, 0] = 5000
+        fast = acq.PeakList()
+        fast.feed(cells)
+        expect(fast.peaks == reference_peaks(cells), f"prefiltered list equals the plain list, trial {trial}")
+
+
+# ------------------------------------------------------------------------------
+# Sums against the FFT check and the sky truth
+# ------------------------------------------------------------------------------
+
+def check_fft():
+    nibbles = snapshot()
+    jobs = [
+        acq.Job(g2_init=SATELLITES[0].g2_init, bins=41),
+        acq.Job(g2_init=SATELLITES[1].g2_init, bins=3, doppler_centre=acq.doppler_word(-2250.0),
+                segment_length=1023, segment_count=20),
+        acq.Job(g2_init=SATELLITES[2].g2_init, bins=2, doppler_centre=acq.doppler_word(750.0),
+                segment_length=20460, segment_count=2, energy_shift=8),
+        acq.Job(g2_init=SATELLITES[2].g2_init, bins=3, segment_length=341, segment_count=6),
+        acq.Job(g2_init=gold.g2_init(30), bins=2, segment_length=256, segment_count=150),
+    ]
+    for job in jobs:
+        compared, mismatched, worst = fft.check_job(job, nibbles)
+        expect(compared > 0 and mismatched == 0 and worst < 1e-3,
+               f"FFT sums equal the lane sums, S {job.segment_length} N {job.segment_count} B {job.bins}",
+               f"{mismatched} of {compared} differ, rounding {worst:.2e}")
+
+
+def check_pass_drain():
+    nibbles = snapshot()
+    job = acq.Job(g2_init=SATELLITES[1].g2_init, bins=1, doppler_centre=acq.doppler_word(-2000.0),
+                  segment_length=1023, segment_count=4, checkpoint=2, energy_shift=2)
+    i_sums, q_sums = acq.coherent_sums(nibbles, job.bin_words(), job.g2_init, 1023, 4)
+    running = acq.running_energy(i_sums, q_sums, 2)[0]
+    entries = acq.pass_drain(acq.Pass(job.bin_words()[0], 7, job.g2_init, 1023, 4, 2, 2), nibbles)
+    expect(len(entries) == 2 * 254, "block 7 drains 254 lanes per checkpoint", len(entries))
+    expect(all(entry.lane < 254 for entry in entries), "masked lanes give no entry")
+    expect([entry.checkpoint for entry in entries[::254]] == [1, 3] and entries[-1].last and not entries[0].last,
+           "checkpoint indices and last flag")
+    expect(all(entry.energy == running[entry.checkpoint, 1792 + entry.lane] for entry in entries),
+           "drain energies are the running energies of the lanes")
+
+
+def check_truth():
+    nibbles = snapshot()
+    for sat in SATELLITES[:2]:
+        job = acq.Job(g2_init=sat.g2_init, bins=41)
+        result = acq.run_job(job, nibbles)
+        true_bin = 20 + sat.doppler / 500.0
+        expect(result.status == acq.DETECTED and phase_error(result.phase, sat) <= 1.0
+               and abs(result.bin_index - true_bin) <= 0.5,
+               f"PRN {sat.prn} found at its phase and bin", (result.status, result.phase, result.bin_index))
+    absent = acq.run_job(acq.Job(g2_init=gold.g2_init(17), bins=41), nibbles)
+    expect(absent.status == acq.NOT_DETECTED, "absent PRN not detected", absent.energies)
+
+    # Bit edge at 3 ms inside a 10 ms segment
+    sat = SATELLITES[2]
+    coherent = acq.Job(g2_init=sat.g2_init, bins=1, doppler_centre=acq.doppler_word(750.0),
+                       segment_length=20460, segment_count=1, energy_shift=8)
+    result = acq.run_job(coherent, nibbles)
+    expect(result.status == acq.DETECTED and phase_error(result.phase, sat) <= 1.0,
+           "10 ms dwell across a bit edge still finds the peak", (result.phase, result.energies))
+
+
+if __name__ == "__main__":
+    run([check_words, check_checkpoints, check_energy, check_rejections, check_record_layout, check_peak_rules,
+         check_peak_prefilter, check_fft, check_pass_drain, check_truth])
+    raise SystemExit(finish())
