@@ -42,11 +42,13 @@ elab: $(TOP_F)
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
+# The four-satellite tracking run covers 300 ms of signal and needs the
+# longer wall-clock limit
 test:
 	$(PYTHON) dv/run_tests.py $(addprefix --list ,$(TEST_LISTS)) $(if $(TESTS),--tests $(TESTS)) \
-	  $(if $(JOBS),--jobs $(JOBS))
+	  $(if $(JOBS),--jobs $(JOBS)) --timeout 3000
 
-ci: lint elab test
+ci: lint elab test mutants
 
 mutants:
 	bash dv/mutants/run.sh dv/mutants/table.tsv
