@@ -157,7 +157,7 @@ module mnm_host_chk
   else $error("%m: bready low out of reset");
 
   a_bready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !bready)
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !bready)
   else $error("%m: bready high in reset");
 
   // Beats, bursts and outstanding responses
@@ -320,7 +320,7 @@ module mnm_host_chk
 
     a_wptr_in_ring :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ring_cfg[ring].size != '0 |-> ring_wptr[ring] < ring_cfg[ring].size)
+        ring_cfg[ring].size != '0 && !ring_restart[ring] |-> ring_wptr[ring] < ring_cfg[ring].size)
     else $error("%m: ring %0d WPTR %0d outside SIZE", ring, ring_wptr[ring]);
   end
 

@@ -19,6 +19,7 @@ module mnm_tbase_tmark
   logic          timemark_sync;
   logic          timemark_prev_q;
   logic          rising;
+  logic          rising_q;
   rxtime_t       mark_time_q;
   logic    [2:0] mark_phase_q;
   logic          mark_seen_q;
@@ -37,8 +38,10 @@ module mnm_tbase_tmark
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timemark_prev_q <= 1'b0;
+      rising_q        <= 1'b0;
     end else begin
       timemark_prev_q <= timemark_sync;
+      rising_q        <= rising;
     end
   end
 
@@ -47,6 +50,8 @@ module mnm_tbase_tmark
   // ---------------------------------------------------------------------------
   // Stored value
   // ---------------------------------------------------------------------------
+  // The edge is taken in the cycle after the synchronizer shows it, so the
+  // stored cycle starts two to three cycles after the pin edge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mark_time_q  <= '0;
@@ -54,8 +59,8 @@ module mnm_tbase_tmark
       mark_seen_q  <= 1'b0;
       mark_event_q <= 1'b0;
     end else begin
-      mark_event_q <= rising;
-      if (rising) begin
+      mark_event_q <= rising_q;
+      if (rising_q) begin
         mark_time_q  <= rxtime;
         mark_phase_q <= phase;
         mark_seen_q  <= 1'b1;

@@ -402,7 +402,7 @@ module tb_tbase;
     // The stored value is that of the cycle after the second synchronizer
     // edge, two to three cycles after the pin
     @(posedge core_clk);
-    edge_position = current_position() + 1;
+    edge_position = current_position() + 2;
     repeat (8) @(posedge core_clk);
     timemark = 1'b0;
     slot = edge_position / 5;
