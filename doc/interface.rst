@@ -332,7 +332,8 @@ period later.
 A rising edge on ``timemark`` is synchronized by two ``core_clk`` flops and
 detected in the next cycle. The receiver time of that cycle and its phase
 (core cycles since the slot strobe, 0 to 4) are stored in TMARK_LO and
-TMARK_HI, TMARK_HI.VALID is set, the timemark interrupt cause is set, and
+TMARK_HI, TMARK_HI.VALID is set (a read of TMARK_HI clears it), the
+timemark interrupt cause is set, and
 an EVENT record (code TIMEMARK) is written to the measurement ring. The
 stored value lies two to three core cycles after the edge at the pin. The
 input must stay high and then low for at least four core cycles each. Up
@@ -540,7 +541,8 @@ Replay reads samples from the snapshot at one per cycle. A pass may start
 before the capture has written its samples and then waits for them. The
 snapshot is *valid* once its capture has started and until its SNAP power
 is released. Power is released when no queued or running job uses the
-snapshot and SNAP_CTRL.RETAIN is 0.
+snapshot, no capture is running and SNAP_CTRL.RETAIN is 0, so a capture
+that no job needs any more still runs to its end.
 
 8.2 Jobs
 --------

@@ -306,7 +306,10 @@ module tb_top;
 
   typedef logic [31:0] record_words_t[8];
 
+  // The host area's AXI monitor checks every burst against the rings it knows.
   task automatic ring_setup(input logic [11:0] ring, input logic [31:0] base, input int unsigned size);
+    tb_top.host_ring_base_addr[ring == RING_BITS] = base;
+    tb_top.host_ring_size[ring == RING_BITS]      = size;
     reg_write(ring + 12'h10, 32'h0);
     reg_write(ring + 12'h00, base);
     reg_write(ring + 12'h04, size);

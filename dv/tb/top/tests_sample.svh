@@ -119,12 +119,14 @@ function automatic int unsigned sample_phase_now();
   return int'(cycle - sample_zero_cycle - 5 * longint'(dut.tbase_rxtime));
 endfunction
 
-// Receiver time and phase of the access phase of the last APB transfer
+// Cycle, receiver time and phase of the access phase of the last APB transfer
+longint unsigned sample_access_cycle = 0;
 longint unsigned sample_access_time  = 0;
 int unsigned     sample_access_phase = 0;
 
 always @(posedge core_clk) begin
   if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1) begin
+    sample_access_cycle = cycle;
     sample_access_time  = sample_time_now();
     sample_access_phase = sample_phase_now();
   end
@@ -556,6 +558,7 @@ task automatic test_top_rxtime();
   logic [31:0] low, high;
   longint unsigned expected, first, last;
   longint unsigned first_cycle, last_cycle;
+  logic [4:0] phases = '0;
 
   check(sample_zero_errors == 0, $sformatf("slot 0 strobe in the first cycle after core reset (%0d errors, first: %s)",
                                            sample_zero_errors, sample_zero_message));
@@ -567,20 +570,23 @@ task automatic test_top_rxtime();
     core_cycles($urandom_range(0, 11));
     reg_read(SAMPLE_RXTIME_LO, low);
     expected = sample_access_time;
+    phases[sample_access_phase] = 1'b1;
     check_eq(low, expected[31:0], $sformatf("RXTIME_LO read at phase %0d", sample_access_phase));
     core_cycles($urandom_range(0, 3));
     reg_read(SAMPLE_RXTIME_HI, high);
     check_eq(high, expected[47:32], "RXTIME_HI holds bits 47:32 of the value read with RXTIME_LO");
   end
 
+  check_eq(phases, 5'b11111, "RXTIME_LO read at every phase of the slot");
+
   // One slot every five cycles over a long stretch
   reg_read(SAMPLE_RXTIME_LO, low);
   first       = low;
-  first_cycle = cycle;
+  first_cycle = sample_access_cycle;
   core_cycles(50000 + $urandom_range(0, 4));
   reg_read(SAMPLE_RXTIME_LO, low);
   last       = low;
-  last_cycle = cycle;
+  last_cycle = sample_access_cycle;
   check_eq(first + (last_cycle - sample_zero_cycle) / 5 - (first_cycle - sample_zero_cycle) / 5, last,
            "receiver time against the core cycle count");
   sample_check_time_monitor();
@@ -754,7 +760,7 @@ task automatic test_top_timemark();
     marks_time.push_back({high[15:0], low});
     marks_phase.push_back(high[18:16]);
     reg_read(SAMPLE_TMARK_HI, value);
-    check(value[31], $sformatf("timemark %0d: TMARK_HI.VALID stays set after a read of TMARK_HI", mark));
+    check(!value[31], $sformatf("timemark %0d: TMARK_HI.VALID cleared by the read of TMARK_HI", mark));
 
     check(irq === 1'b1, $sformatf("timemark %0d: irq", mark));
     reg_read(SAMPLE_IRQ_STATUS, status);
@@ -762,7 +768,7 @@ task automatic test_top_timemark();
     reg_write(SAMPLE_IRQ_STATUS, 32'h1 << SAMPLE_IRQ_TIMEMARK);
     sample_check_irq_low($sformatf("timemark %0d", mark));
     reg_read(SAMPLE_TMARK_HI, value);
-    check(value[31], $sformatf("timemark %0d: TMARK_HI.VALID stays set after the cause is cleared", mark));
+    check(!value[31], $sformatf("timemark %0d: TMARK_HI.VALID stays clear after the cause is cleared", mark));
   end
 
   // EVENT records, one per timemark, in order
