@@ -1769,14 +1769,14 @@ class host_tests;
     longint rise;
     host_irq_rise(int'(from + latest - host_cycle_now()) + 200, rise);
     check(rise >= from + earliest && rise <= from + latest,
-          $sformatf("%s: irq rose %0d cycles after the reference, expected %0d to %0d", what, rise - from,
+          $sformatf("%s: irq rose %0d cycles after the origin, expected %0d to %0d", what, rise - from,
                     earliest, latest));
   endtask
 
   task test_top_irq_coal(input bit backpressure);
     int unsigned     count;
     logic [31:0]     value;
-    longint          reference;
+    longint          origin;
     longint          rise;
     longint unsigned responses;
 
@@ -1817,12 +1817,12 @@ class host_tests;
       responses = host_b_count;
       host_timemark();
       while (host_b_count == responses) @(posedge core_clk);
-      reference = host_b_cycle;
+      origin = host_b_cycle;
       if (records == 2) begin
         core_cycles(1000);
         host_timemark();
       end
-      host_irq_window($sformatf("ring cause by timeout after %0d records", records), reference, 3 * 1024 - 1,
+      host_irq_window($sformatf("ring cause by timeout after %0d records", records), origin, 3 * 1024 - 1,
                       3 * 1024 + 8);
       host_drain(0, count);
       host_write(HOST_IRQ_STATUS, 1 << HOST_IRQ_MRING);
@@ -1842,8 +1842,8 @@ class host_tests;
       host_timemark();
     join_none
     @(negedge core_clk);
-    reference = host_cycle_now();
-    host_irq_window("TIMEMARK cause", reference, 3, 6);
+    origin = host_cycle_now();
+    host_irq_window("TIMEMARK cause", origin, 3, 6);
     wait fork;
     host_wait_unread(0, 1, 4000);
     host_drain(0, count);
@@ -1862,8 +1862,8 @@ class host_tests;
 
     host_write(HOST_IRQ_ENABLE, 1 << HOST_IRQ_AGC);
     host_write(HOST_AGC_WINDOW, 32'd200);
-    reference = host_access_cycle;
-    host_irq_window("AGC cause at the end of a window", reference, 5 * 200, 5 * 200 + 40);
+    origin = host_access_cycle;
+    host_irq_window("AGC cause at the end of a window", origin, 5 * 200, 5 * 200 + 40);
     host_write(HOST_AGC_WINDOW, 32'd0);
     host_write(HOST_IRQ_STATUS, 32'h3FF);
 
@@ -1881,8 +1881,8 @@ class host_tests;
       host_timemark(1'b0);
     join_none
     @(negedge core_clk);
-    reference = host_cycle_now();
-    host_irq_window("MRING_DROP cause on a stopped ring", reference, 3, 3 + 64);
+    origin = host_cycle_now();
+    host_irq_window("MRING_DROP cause on a stopped ring", origin, 3, 3 + 64);
     wait fork;
     host_write(HOST_IRQ_STATUS, 32'h3FF);
     host_read(HOST_IRQ_STATUS, value);
@@ -2109,29 +2109,18 @@ class host_tests;
     host_end();
   endtask
 
-  task host_fe_file(input string name);
-    string path;
-    int    fd;
-    int    loaded;
-    if (!$value$plusargs("work=%s", path)) path = {"build/tests/host/", name};
-    void'($system({"mkdir -p ", path}));
-    path = {path, "/samples.bin"};
-    fd = $fopen(path, "wb");
-    check(fd != 0, {"sample file ", path, " written"});
-    if (fd == 0) return;
-    for (int slot = 0; slot < 8192; slot++) $fwrite(fd, "%c", 8'h10 | 8'($urandom_range(0, 15)));
-    $fclose(fd);
-    loaded = fe_player.load(path);
-    check_eq(loaded, 8192, "sample file loaded");
+  // Valid random samples, played in a loop, so that every gap is the reset's.
+  task host_fe_samples();
+    fe_player.samples = new[8192];
+    foreach (fe_player.samples[slot]) fe_player.samples[slot] = 8'h10 | 8'($urandom_range(0, 15));
     fe_player.start(1'b1);
   endtask
+
 
   task test_top_reset_fe();
     logic [31:0]     gaps_before;
     logic [31:0]     gaps_after;
-    logic [31:0]     start_before;
     logic [31:0]     start_after;
-    logic [31:0]     value;
     longint          assert_cycle;
     longint          release_cycle;
     longint          held_slots;
@@ -2141,12 +2130,11 @@ class host_tests;
     host_backpressure(1'b1);
     host_ring_setup(0, HOST_MEAS_BASE, 64);
     host_program();
-    host_fe_file("top_reset_fe");
+    host_fe_samples();
     core_cycles(200);
     host_read(HOST_FE_GAPS, gaps_before);
     core_cycles(2000);
-    host_expect(HOST_FE_GAPS, gaps_before, "no gaps while the file plays");
-    host_read(HOST_FE_START_LO, start_before);
+    host_expect(HOST_FE_GAPS, gaps_before, "no gaps while samples play");
     host_meas_start(1);
     host_traffic_start();
     core_cycles(HOST_CYCLES_PER_MS / 2);
