@@ -751,7 +751,7 @@ Offset  Name              Type Reset       Fields
 0x0C0   PWR_CTRL          RW   0x0000B001  [0] GATE_EN [1] ACQ_KEEP
                                            [8] CAL_EN [15:12] CAL_K
                                            [18:16] CAL_AVG
-0x0C4   PWR_STATUS        RO   0x00000000  [0] ACQ_REQ [1] ACQ_ACK
+0x0C4   PWR_STATUS        RO   0x00000024  [0] ACQ_REQ [1] ACQ_ACK
                                            [2] ACQ_ISO [3] SNAP_REQ
                                            [4] SNAP_ACK [5] SNAP_ISO
                                            [8] CAL_VALID [9] WAKE_REQ
