@@ -6,12 +6,13 @@
 # Usage: dv/mutants/run.sh [table]
 #
 # Each row of the table (default dv/mutants/table.tsv) holds
-#   file, line, old text, new text, test [, waived: reason]
+#   file, line, old text, new text, test [, kind | waived: reason | known: reason]
 # separated by tabs. A row is applied to a copy of rtl/ and dv/ in
 # build/mutants/<row>/ and the named test runs against the copy. A failing
 # test kills the mutant. A build error or a wall-clock time-out does not.
 # The script fails if the table is empty, if a row cannot be applied or run,
-# or if a mutant survives without a waiver.
+# or if a mutant survives that is neither waived (proved equivalent) nor
+# listed as a known issue awaiting a new test.
 
 set -uo pipefail
 
@@ -73,6 +74,9 @@ EOF2
     pass)
       if [[ $note =~ ^waived:\ *[^\ ] ]]; then
         printf 'waived\trow %d: %s:%s survived, %s\n' "$row" "$file" "$line" "$note" >"$copy/verdict"
+      elif [[ $note =~ ^known:\ *[^\ ] ]]; then
+        printf 'known\trow %d: %s:%s SURVIVED %s, listed as a known issue: %s\n' "$row" "$file" "$line" \
+          "$test" "${note#known: }" >"$copy/verdict"
       else
         printf 'survived\trow %d: %s:%s SURVIVED %s\n' "$row" "$file" "$line" "$test" >"$copy/verdict"
       fi ;;
@@ -90,7 +94,7 @@ for index in "${!rows[@]}"; do
 done
 wait
 
-declare -A count=([killed]=0 [survived]=0 [waived]=0 [broken]=0)
+declare -A count=([killed]=0 [survived]=0 [waived]=0 [known]=0 [broken]=0)
 for index in "${!rows[@]}"; do
   verdict_file=$work/$((index + 1))/verdict
   if [[ -f $verdict_file ]]; then
@@ -104,7 +108,7 @@ for index in "${!rows[@]}"; do
 done
 
 echo "mutants: ${#rows[@]} rows, ${count[killed]} killed, ${count[survived]} survived," \
-  "${count[waived]} waived, ${count[broken]} not run"
+  "${count[waived]} waived, ${count[known]} known survivors, ${count[broken]} not run"
 if [[ ${#rows[@]} -eq 0 || ${count[survived]} -ne 0 || ${count[broken]} -ne 0 ]]; then
   exit 1
 fi

@@ -30,6 +30,20 @@ module tb_loop;
 
   always #5 core_clk = !core_clk;
 
+  // Cycle budget from +max_cycles
+  longint unsigned watchdog_cycles = 0;
+  longint unsigned watchdog_limit = 0;
+
+  initial void'($value$plusargs("max_cycles=%d", watchdog_limit));
+
+  always @(posedge core_clk) begin
+    watchdog_cycles++;
+    if (watchdog_limit != 0 && watchdog_cycles > watchdog_limit) begin
+      $display("TEST FAILED: cycle watchdog at %0d cycles", watchdog_limit);
+      $finish;
+    end
+  end
+
   // Registered enable, as the power unit gives it
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin

@@ -30,6 +30,20 @@ module tb_pwr;
 
   always #(CORE_PERIOD_PS / 2) core_clk = !core_clk;
 
+  // Cycle budget from +max_cycles
+  longint unsigned watchdog_cycles = 0;
+  longint unsigned watchdog_limit = 0;
+
+  initial void'($value$plusargs("max_cycles=%d", watchdog_limit));
+
+  always @(posedge core_clk) begin
+    watchdog_cycles++;
+    if (watchdog_limit != 0 && watchdog_cycles > watchdog_limit) begin
+      $display("TEST FAILED: cycle watchdog at %0d cycles", watchdog_limit);
+      $finish;
+    end
+  end
+
   initial begin
     #3333;
     forever #(AON_PERIOD_PS / 2) aon_clk = !aon_clk;

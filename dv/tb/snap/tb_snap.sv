@@ -17,6 +17,20 @@ module tb_snap;
 
   always #5 clk = ~clk;
 
+  // Cycle budget from +max_cycles
+  longint unsigned watchdog_cycles = 0;
+  longint unsigned watchdog_limit = 0;
+
+  initial void'($value$plusargs("max_cycles=%d", watchdog_limit));
+
+  always @(posedge clk) begin
+    watchdog_cycles++;
+    if (watchdog_limit != 0 && watchdog_cycles > watchdog_limit) begin
+      $display("TEST FAILED: cycle watchdog at %0d cycles", watchdog_limit);
+      $finish;
+    end
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > TIMEOUT_CYCLES) begin

@@ -21,6 +21,20 @@ module tb_tbase;
 
   always #(CORE_HALF_PS) core_clk = !core_clk;
 
+  // Cycle budget from +max_cycles
+  longint unsigned watchdog_cycles = 0;
+  longint unsigned watchdog_limit = 0;
+
+  initial void'($value$plusargs("max_cycles=%d", watchdog_limit));
+
+  always @(posedge core_clk) begin
+    watchdog_cycles++;
+    if (watchdog_limit != 0 && watchdog_cycles > watchdog_limit) begin
+      $display("TEST FAILED: cycle watchdog at %0d cycles", watchdog_limit);
+      $finish;
+    end
+  end
+
   mnm_rst_sync u_core_rst_sync (
       .clk      (core_clk),
       .rst_n_in (core_rst_raw_n),
