@@ -22,7 +22,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl/
 SLANG_LINT     = slang --quiet --top $(TOP) -Wunassigned-variable -Wundriven-port -Werror \
                  -f rtl/lint/slang.f
 
-.PHONY: all lint elab test ci mutants synth pnr clean
+.PHONY: all lint elab test test-long ci mutants synth pnr clean
 
 all: ci
 
@@ -42,11 +42,14 @@ elab: $(TOP_F)
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-# The four-satellite tracking run covers 300 ms of signal and needs the
-# longer wall-clock limit
+# The longest top-level tests need more than the default wall-clock limit
 test:
 	$(PYTHON) dv/run_tests.py $(addprefix --list ,$(TEST_LISTS)) $(if $(TESTS),--tests $(TESTS)) \
-	  $(if $(JOBS),--jobs $(JOBS)) --timeout 3000
+	  $(if $(JOBS),--jobs $(JOBS)) --timeout 1200
+
+# The cold-search budget and the 300 ms tracking proof, outside CI
+test-long:
+	$(PYTHON) dv/run_tests.py --list dv/tests/long/long.list $(if $(JOBS),--jobs $(JOBS)) --timeout 7200
 
 ci: lint elab test mutants
 
@@ -67,3 +70,15 @@ pnr: $(TOP_F)
 
 clean:
 	rm -rf $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Unit synthesis and timing, outside CI
+# -----------------------------------------------------------------------------
+STA_UNITS ?= mnm_fe mnm_tbase mnm_pwr mnm_snap mnm_acqcorr mnm_acqctl mnm_trkeng mnm_codegen \
+             mnm_loop mnm_host
+
+.PHONY: sta
+sta:
+	@status=0; for unit in $(STA_UNITS); do \
+	  BUILD=$(CURDIR)/$(BUILD)/sta FLOW_HOME=$(FLOW_HOME) bash syn/sta/run.sh $$unit || status=1; \
+	done; exit $$status

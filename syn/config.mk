@@ -24,6 +24,9 @@ export SDC_FILE = $(MNM_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+# The platform reads the period from the SDC by pattern, which finds a
+# variable there, so the ABC period is given directly
+export ABC_CLOCK_PERIOD_IN_PS = 12219
 export SYNTH_SLANG_ARGS   = --unroll-limit 1000000
 
 # -----------------------------------------------------------------------------

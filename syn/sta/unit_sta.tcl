@@ -84,8 +84,11 @@ report_check_types -max_fanout -violators > $out_dir/$top.fanout.txt
 # -----------------------------------------------------------------------------
 # Buffered netlist
 # -----------------------------------------------------------------------------
-# Nets over the Liberty fanout, slew and capacitance limits get buffer trees,
-# as placement would give them. No cell is resized for timing.
+# The synthesis buffers are dropped, and every net over the Liberty fanout,
+# slew and capacitance limits gets a new buffer tree, as the flow does around
+# placement. ABC builds long buffer chains on wide selects in a flat netlist,
+# and they would otherwise dominate the paths. No cell is resized for timing.
+remove_buffers
 repair_design -pre_placement
 set counts [count_cells]
 
@@ -95,10 +98,10 @@ puts $summary ""
 puts $summary [format "cells            %d" [dict get $raw_counts cells]]
 puts $summary [format "flops            %d" [dict get $raw_counts flops]]
 puts $summary [format "srams            %d" [dict get $raw_counts srams]]
-puts $summary [format "buffers added    %d" \
-  [expr {[dict get $counts buffers] - [dict get $raw_counts buffers]}]]
-puts $summary [format "unbuffered slack %.3f" $raw_slack]
-puts $summary [format "buffered slack   %.3f" [worst_slack -max]]
+puts $summary [format "buffers          %d synthesized, %d after repair" \
+  [dict get $raw_counts buffers] [dict get $counts buffers]]
+puts $summary [format "slack            %.3f synthesized, %.3f after repair" \
+  $raw_slack [worst_slack -max]]
 puts $summary ""
 
 # Worst setup slack per capture clock, with recovery and clock gating checks

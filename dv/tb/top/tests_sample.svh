@@ -935,7 +935,7 @@ task automatic test_top_pwr_job();
   reg_read(SAMPLE_ACQ_STATUS, value);
   check(value[6], "ACQ_STATUS.SNAP_VALID while retained");
   reg_write(SAMPLE_SNAP_CTRL, 32'h0);
-  sample_wait_snap(1'b0, 5000, "RETAIN cleared");
+  sample_wait_snap(1'b0, snap_limit, "RETAIN cleared");
   reg_write(SAMPLE_PWR_CTRL, SAMPLE_PWR_CTRL_BASE);
   sample_wait_acq(1'b0, 1000, "ACQ_KEEP cleared");
   core_cycles(10);

@@ -1,0 +1,179 @@
+# Menominee-GNSS
+
+Menominee-GNSS is a GPS L1 C/A and SBAS baseband subsystem for low-power
+trackers, written in SystemVerilog for IHP SG13G2. It takes 1- or 2-bit I/Q
+samples at 16.368 Msps, searches a 20 ms snapshot with a 256-lane
+time-domain correlator, tracks up to 24 channels on two time-shared engines,
+and writes dumps, discriminators, measurements and acquisition results as
+32-byte records into rings in system memory over AXI4. Software programs it
+over APB.
+
+```
+ fe pins --> mnm_fe --4.092 Msps--> mnm_trkeng <--> mnm_codegen (x2)
+               |                      |   |  ^
+               |                   dumps  |  +--- NCO updates --- mnm_loop
+               |                      v   +-- block reports --> mnm_tbase --> pps
+               +--2.046 Msps--> mnm_snap --> mnm_acqcorr --> mnm_acqctl   <-- timemark
+                                (SRAM)       (256 lanes)       |
+   APB <----------------------- mnm_host <-- records ----------+-- loop, tbase, snap
+   AXI4 write <---------------- mnm_host
+   SoC power controller <-----> mnm_pwr <-- 32.768 kHz
+```
+
+## Features
+
+The features below are built and tested at the level stated in
+[Verification](#verification).
+
+| Unit          | Function                                                                 |
+|---------------|--------------------------------------------------------------------------|
+| `mnm_fe`      | fe_clk to core_clk sample FIFO with refill and gap samples, fs/4 mix, pulse blanking, AGC statistics, boxcar decimation by 4 and 8 locked to receiver time |
+| `mnm_tbase`   | 48-bit receiver time, measurement epochs with an atomic latch across channels, PPS, timemark |
+| `mnm_pwr`     | engine, acquisition and loop clock-gate enables, ACQ and SNAP power handshakes with an ACQ domain reset, 32.768 kHz tick counter, clock calibration |
+| `mnm_snap`    | 20 ms snapshot in five 1024 x 32 SRAM banks, capture at a receiver time or at once, replay at one sample per cycle behind the capture |
+| `mnm_acqcorr` | 256-lane systolic correlator with shared wipeoff, two code lines, pipelined drain into a 256 x 32 noncoherent SRAM |
+| `mnm_acqctl`  | eight-job queue with snapshot tagging, exhaustive search, top-five peak list with neighbour merging, abort and flush, result records |
+| `mnm_codegen` | C/A Gold generator from a software G2 state, code NCO, five replicas with programmable spacing, jump by stored LFSR matrix powers |
+| `mnm_trkeng`  | two engines at one sample per cycle, shared context RAM, alternating schedule, FULL, RATE and DISABLE commits, latch split, block reports |
+| `mnm_loop`    | dump store with a channel queue in epoch order, microcoded CORDIC, divider and MAC computing the PLL, FLL and DLL discriminators |
+| `mnm_host`    | APB registers with shadow-and-commit channel programming, two record rings over AXI4 with drop counting and error stop, coalesced interrupts |
+
+The specification is [doc/interface.rst](doc/interface.rst). The unit
+interfaces are in [doc/units.rst](doc/units.rst) and the review of the plan
+in [doc/design_review.rst](doc/design_review.rst). The register header for
+software is [sw/include/mnm_regs.h](sw/include/mnm_regs.h).
+
+Not yet built: the hardware-closed carrier and code loops, lock detectors,
+C/N0, bit synchronization and the bit ring's records, the two-step
+early-decision search and the frequency fold (jobs of modes 1 and 2 are
+rejected), duty-cycled sleep with wake propagation.
+
+## Layout
+
+| Folder       | Contents                                                         |
+|--------------|------------------------------------------------------------------|
+| `rtl/`       | the design, one folder per unit, wrappers in `rtl/common/`, file lists `rtl/mnm_top.f` (synthesis) and `rtl/mnm_top_chk.f` (with bound checkers) |
+| `dv/model/`  | Python reference model (NumPy): sky generation with truth, sample path, tracking, discriminators, acquisition, records |
+| `dv/tb/`     | testbenches: `top/` for the whole block, one folder per unit testbench |
+| `dv/tests/`  | test lists, bench definitions and small case files               |
+| `dv/mutants/`| the mutant table and the scripts that draw and run it            |
+| `doc/`       | specification and review                                         |
+| `syn/`       | OpenROAD flow configuration and per-unit timing scripts          |
+| `sw/`        | C register header                                                |
+
+## Running
+
+`.ci/run` installs the Python packages it needs into `build/venv` and runs
+the checks. The same checks run directly with
+
+```
+make ci        # lint, elab, test
+make mutants   # the mutant table
+make test TESTS=top_regs,tb_fe
+```
+
+`make lint` runs Verilator `-Wall` and slang on the synthesized build and on
+the build with checkers. `make elab` reads the design into Yosys with
+`read_slang` and fails on a latch outside the clock gate, a combinational
+loop, or an undriven or multiply driven net. `make test` builds each
+testbench with Verilator and runs every list in `dv/tests/` with fixed seeds,
+random initial state and assertions on.
+
+## Measured results
+
+Each figure below names the make target that measured it and was obtained
+in this repository's own runs. None of them comes from a layout.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Exhaustive cold search, 32 PRNs, 41 bins, one 2046-sample segment, SNAP_CTRL write to last ACQ record in memory | at most 24,000,000 cycles | 21,555,033 cycles | `make test-long` (`top_acq_budget`, run once) |
+| Engine clock-enable fraction, eight satellites on channels 0, 2, ..., 14 | at most 25 % per engine | 20.2 % on each engine | `make test TESTS=top_trk_enable8` |
+| Engine clock-enable fraction, 24 channels | none | 60.2 % on each engine | `make test TESTS=top_trk_enable24` |
+| Four satellites tracked from the rings with the loops closed by the firmware model | lock for 300 ms | locked for 350 ms, worst code error 0.111 chip, worst frequency error 15.4 Hz, DUMP and DISC records equal to the model | `make test-long` (`top_trk_track4`, run once, on a build before the last timemark and reset changes) |
+
+Post-synthesis setup slack per unit at 12.219 ns (81.84 MHz), IHP SG13G2
+slow corner (1.08 V, 125 C), ideal clocks, default wire load, pre-layout,
+after buffering to the Liberty limits, from `make sta`:
+
+| Unit | Cells | Flops | Worst slack (ns) |
+|---|---|---|---|
+| `mnm_fe` | 4,229 | 756 | 4.888 |
+| `mnm_tbase` | 22,137 | 3,812 | 4.587 |
+| `mnm_pwr` | 2,032 | 415 | 7.054 |
+| `mnm_snap` | 3,085 | 651 | 4.055 |
+| `mnm_acqcorr` | 404,883 | 19,283 | 4.225 |
+| `mnm_acqctl` | 21,366 | 3,299 | 4.103 |
+| `mnm_codegen` | 2,169 | 197 | 5.073 |
+| `mnm_trkeng` | 38,429 | 7,043 | 4.629 |
+| `mnm_loop` | 11,410 | 1,292 | 5.240 |
+| `mnm_host` | 32,967 | 5,873 | 2.968 |
+| `mnm_top` | 577,237 | 36,204 | 0.974 |
+
+The `mnm_top` figure comes from a netlist of an earlier tree, before the
+last changes to `mnm_pwr` and the timemark capture, which were timed again
+as units only.
+
+`make synth` and `make pnr` (the OpenROAD flow on the whole block) were not
+run to completion, so there is no routed result, no hold figure and no
+gate-level test yet.
+
+## Verification
+
+The reference model in `dv/model/` is written from the specification alone
+and generates every input and expected value. The tests compare:
+
+- the decimated streams bit for bit with the model, on 1- and 2-bit skies,
+  with mixing, blanking, a sample gap and a front-end reset (`top_fe_*`);
+- every drain entry of the correlator bit for bit with the model, for 1 ms
+  and 10 ms segments, noncoherent sums, back-to-back passes and jobs,
+  the 2045-to-0 wrap, a bin border, a bit transition and abort
+  (`acqcorr_*`), and every ACQ record of a four-satellite snapshot
+  (`top_acq_search`), with an FFT correlation checking each surface;
+- every dump and block report of the engines bit for bit with the model for
+  1, 8 and 24 channels, commits of each kind, the latch split and loop
+  updates (`trkeng_*`), and every DUMP, DISC, MEAS_HDR and MEAS record of a
+  24-channel sky (`top_trk_meas24`);
+- registers, every refusal, ring wrap, full and error handling, AXI stalls,
+  interrupt coalescing and each reset alone in mid-traffic (`top_ring_*`,
+  `top_axi_*`, `top_irq_*`, `top_reset_*`), all with and without random AXI
+  backpressure;
+- PPS, timemark, power handshakes under random acknowledge delays and
+  calibration (`top_pps`, `top_timemark`, `top_pwr_*`).
+
+Each unit also has its own testbench (`tb_fe`, `tb_tbase`, `tb_pwr`,
+`tb_snap`, `tb_acqctl`, `tb_acq_path`, `acqcorr_smoke`, `trk_smoke`,
+`tb_loop`, `tb_host`). Every run uses a fixed seed, random initial state and
+the bound checkers. The mutant table `dv/mutants/table.tsv` holds 30
+deliberate one-line faults, three per unit, each run against its test by
+`make mutants`. Coverage and formal proofs are not set up yet.
+
+## Known issues
+
+The items below are open. Tests marked `known` in the lists run in CI and
+are reported without failing it.
+
+- `trkeng_update_disable` and `trkeng_random` fail: a loop update still
+  pending when its channel is disabled and later re-enabled trips the
+  update-deadline assertion, where the specification has the stale update
+  dropped silently.
+- `top_acq_budget` and `top_trk_track4` take about 30 and 70 minutes under
+  Verilator and run only in `make test-long`, not in CI. Each was run once
+  in this repository, the tracking proof on a build before the last
+  timemark and reset changes. The tracking proof takes the initial code
+  phase and Doppler from the sky's truth with an offset, not from the ACQ
+  records, so acquisition and tracking are not yet chained in one run.
+- A timemark that arrives while four EVENT records are already waiting is
+  lost without a count (the specification asks for 1,200 cycles between
+  timemarks).
+- Mutants: two rows are waived as equivalent with their reasons. Three
+  rows survive their tests and are listed as known in the table
+  (`mnm_fe_agc.sv:48`, `mnm_pwr_cal.sv:62`, `mnm_host_cfg.sv:379`). Each
+  changes a reset value that the design overwrites or ignores before any
+  port can observe it, but none is proved equivalent, so each still needs
+  a new test or a proof. The
+  table holds 23 rows in control logic and 7 in datapath.
+- Not yet built: hardware-closed loops, lock detection, C/N0, bit
+  synchronization and bit records, two-step search and fold, sleep and wake,
+  coverage and formal targets.
+- The layout flow has not been run, so routability, hold timing and the
+  gate-level test from X are open.
