@@ -34,7 +34,7 @@ and the test or run that covers it.
      - high
      - A FULL commit to a disabled channel is written through the context
        RAM in an idle cycle, and the channel joins at the next block.
-     - not yet covered
+     - ``trk_smoke``, ``trkeng_commits`` (FULL commit to a disabled channel, channel joins at the next block)
    * - DR2
      - The latch falls at position 32 of a block and a channel's epoch at
        position 40. The epoch is counted before the record is built, so
@@ -43,7 +43,7 @@ and the test or run that covers it.
      - high
      - The latch-block report gives wraps and epoch after the latch sample
        apart, and the time unit builds the record between the two parts.
-     - not yet covered
+     - ``trkeng_one`` to ``trkeng_random`` (latch split checked in every block report), ``tb_tbase``, ``top_trk_meas24`` (epoch and wrap after the latch sample)
    * - DR3
      - A channel at +1500 Hz sleeps 310 ms. Its 465 carrier cycles and 310
        code epochs are never reported, so transmit time, accumulated
@@ -51,14 +51,14 @@ and the test or run that covers it.
      - high
      - Wake propagation sends the whole cycles and epochs as one wide
        report and advances the bit phase and count. Not yet built.
-     - not yet covered
+     - not yet covered (sleep not built)
    * - DR4
      - A measurement epoch or PPS falls inside sleep. Its block is never
        processed, so the time unit waits for it forever.
      - high
      - After wake the next epoch and PPS move past the resume block, and
        the skipped ones are counted in an EVENT record. Not yet built.
-     - not yet covered
+     - not yet covered (sleep not built)
    * - DR5
      - 24 dumps leave the engines within one block while the loop takes 60
        to 200 cycles per dump, and the loop waits on a stalled ring, so
@@ -67,7 +67,7 @@ and the test or run that covers it.
      - One dump slot per channel with a queue in epoch order. The loop
        never waits on a ring, and the host drops and counts what a ring
        cannot take.
-     - not yet covered
+     - ``tb_loop`` (bursts of 24 dumps in one block with a slow host), ``top_axi_stall`` (1 ms AXI stall, nothing lost)
    * - DR6
      - The core reset is pulsed while the core clock is stopped. Nothing
        requests the clock, so the reset never ends and the first APB
@@ -83,7 +83,7 @@ and the test or run that covers it.
      - medium
      - Each loop update carries its target block and is merged only at the
        fetch for that block.
-     - not yet covered
+     - ``trkeng_updates``, ``trkeng_delay1`` (updates merged only at their target block); ``trkeng_update_disable`` and ``trkeng_random`` fail, see the README
    * - DR8
      - A strong signal on a fine-bin border fills four list entries with
        one peak, so the ratio of largest to third largest is 1 and the job
@@ -91,13 +91,13 @@ and the test or run that covers it.
      - medium
      - The list holds peaks. A cell within two half chips and one bin of a
        listed peak replaces it if larger and is dropped otherwise.
-     - not yet covered
+     - ``tb_acqctl`` (neighbour merging, ties), ``top_acq_search``
    * - DR9
      - A checkpoint spacing in samples makes a checkpoint and a segment end
        meet in the drain in one cycle, and one energy is lost.
      - medium
      - Checkpoints fall on segment ends and are counted in segments.
-     - not yet covered
+     - ``acqcorr_*`` with the drain assertion of one lane per cycle; the two-step job is not built
    * - DR10
      - One C/N0 point of the detection target is about 600 million cycles
        at the top level, far beyond the CI budget.
@@ -105,28 +105,28 @@ and the test or run that covers it.
      - Statistical targets are measured on the acquisition units with the
        snapshot loaded by backdoor, and tracking accuracy on the engines
        fed with the model's streams.
-     - not yet covered
+     - not yet covered (statistical targets not measured)
    * - DR11
      - Stepping the Gold generators one chip at a time after wake takes up
        to 1022 steps per channel, nearly ten blocks for twelve channels.
      - high
      - The generators jump by stored powers of the LFSR matrices, at most
        ten steps per register.
-     - not yet covered
+     - ``trk_smoke``, ``trkeng_commits`` (FULL commits at arbitrary chip indices through the jump)
    * - DR12
      - A cold search with a serial 20 ms capture takes 25,630,656 cycles,
        over the 24,000,000 target.
      - medium
      - Replay of a pass starts as soon as its samples are written, so only
        the first 1 ms of capture precedes the search.
-     - not yet covered
+     - ``top_acq_budget`` in ``make test-long``: 21,555,033 cycles
    * - DR13
      - With channel c fixed to engine c mod 2, eight satellites on even
        channels load engine 0 alone, whose enable reaches 43 percent.
      - medium
      - The scheduler deals the enabled channels alternately to the engines
        at each block.
-     - not yet covered
+     - ``trkeng_eight``, ``top_trk_enable8``: 20.2 percent per engine
    * - R1
      - The ACQ domain is powered up with no reset. Pass tags, valid bits
        and segment flags hold random values, so the first search after
@@ -135,7 +135,7 @@ and the test or run that covers it.
      - ``mnm_pwr`` drives an ACQ reset that is asserted while the domain
        is off and released after the acknowledge, with the clock running,
        before isolation opens.
-     - not yet covered
+     - ``tb_pwr`` (four gated edges with the ACQ reset held), ``top_pwr_job`` and ``top_pwr_keep``
    * - R2
      - A fresh-capture job from the loop sits in the queue ahead of host
        jobs for the current snapshot. Its capture waits for them and they
@@ -145,7 +145,7 @@ and the test or run that covers it.
      - Each job is tagged at push with the snapshot it searches. Jobs of
        the current snapshot overtake a job waiting for a capture, and each
        result gives its snapshot number.
-     - not yet covered
+     - ``top_acq_queue``, ``tb_acqctl``; from APB alone a fresh-capture job is never overtaken, so the overtaking path waits for the loop's reacquisition jobs
    * - R3
      - Sleep entry stops the core clock while an AXI response is
        outstanding or a W beat is valid, so the ring hangs after wake or a
@@ -161,7 +161,7 @@ and the test or run that covers it.
      - high
      - The first epoch after a FULL commit restarts the accumulators
        without a dump, so every dump covers a whole code period.
-     - not yet covered
+     - ``trkeng_commits``, ``trk_smoke`` (FULL commit just before a code epoch gives no dump)
    * - R5
      - Calibration by slots over 2^11 ticks extrapolated across 900 ms of
        sleep gives up to 14 slots of error, close to a chip, beyond the
@@ -170,11 +170,11 @@ and the test or run that covers it.
      - Calibration counts core cycles, five times finer, over 2^CAL_AVG
        windows. The code error after wake is to be checked against the
        true sky once sleep is built.
-     - not yet covered
+     - ``tb_pwr``, ``top_pwr_cal`` (calibration in core cycles); the code error after wake needs sleep
    * - R6
      - In host-loop mode every carrier update is a commit that restarts the
        accumulators, so each dump is cut short by the firmware latency.
      - medium
      - A RATE commit sets only the NCO rates and keeps phases,
        accumulators and generation.
-     - not yet covered
+     - ``trkeng_commits`` (RATE commits cut no dump)
