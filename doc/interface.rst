@@ -511,13 +511,13 @@ FLL
   generation it is 0 and the record flag FLL_VALID is 0.
 
 DLL
-  |E| and |L| are the CORDIC magnitudes of (E_I, E_Q) and (L_I, L_Q).
-  The value is ((|E| - |L|) x 2^15) / (|E| + |L|), with the quotient of
+  M_E and M_L are the CORDIC magnitudes of (E_I, E_Q) and (L_I, L_Q).
+  The value is ((M_E - M_L) x 2^15) / (M_E + M_L), with the quotient of
   the magnitudes truncated toward 0 and the sign applied afterwards, or 0
-  when |E| + |L| is 0. A result of 2^15 is saturated to 32767. It is in
+  when M_E + M_L is 0. A result of 2^15 is saturated to 32767. It is in
   units of 2^-15.
 
-The prompt magnitude |P|, the CORDIC magnitude of (P_I, P_Q), is also
+The prompt magnitude, the CORDIC magnitude of (P_I, P_Q), is also
 reported.
 
 8 Acquisition
