@@ -67,8 +67,8 @@ rejected), duty-cycled sleep with wake propagation.
 the checks. The same checks run directly with
 
 ```
-make ci        # lint, elab, test
-make mutants   # the mutant table
+make ci        # lint, elab, test, mutants (what .ci/run calls)
+make test-long # the cold-search budget and the 300 ms tracking proof
 make test TESTS=top_regs,tb_fe
 ```
 
