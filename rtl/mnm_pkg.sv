@@ -260,6 +260,50 @@ package mnm_pkg;
   } loop_update_t;
 
   // ---------------------------------------------------------------------------
+  // Hardware loops
+  // ---------------------------------------------------------------------------
+  localparam int unsigned CN0_W = 16;
+  localparam int unsigned BIT_PHASE_W = 5;
+
+  typedef logic [CN0_W-1:0] cn0_t;
+
+  // Result of one dump on the loop datapath, to the bit and lock-loss logic.
+  // C/N0 is in units of 2^-8 dB-Hz, and carr_freq is the carrier frequency in
+  // force once this dump's update is applied.
+  typedef struct packed {
+    logic                   valid;
+    channel_t               channel;
+    logic [GEN_W-1:0]       generation;
+    logic                   first;
+    logic                   host_loop;
+    logic                   sbas;
+    logic                   reacq_enable;
+    block_t                 block;
+    logic [BLOCK_POS_W-1:0] position;
+    acc_t                   p_i;
+    acc_t                   p_q;
+    logic                   phase_lock;
+    logic                   code_lock;
+    logic                   cn0_valid;
+    cn0_t                   cn0;
+    logic [NCO_W-1:0]       carr_freq;
+  } loop_result_t;
+
+  // Bit synchronization state per channel, back to the loop datapath. Phase
+  // is the code period index within the bit of the channel's next dump.
+  typedef struct packed {
+    channel_mask_t                            synced;
+    logic [NUM_CHANNELS-1:0][BIT_PHASE_W-1:0] phase;
+  } bit_state_t;
+
+  // Lock flags and C/N0 of every channel, to the time base and the host
+  typedef struct packed {
+    channel_mask_t                      phase_lock;
+    channel_mask_t                      code_lock;
+    logic [NUM_CHANNELS-1:0][CN0_W-1:0] cn0;
+  } loop_status_t;
+
+  // ---------------------------------------------------------------------------
   // Acquisition
   // ---------------------------------------------------------------------------
   typedef enum logic [1:0] {
@@ -290,6 +334,12 @@ package mnm_pkg;
     logic [15:0]          threshold_coarse;
     logic [15:0]          threshold_fine;
   } acq_job_t;
+
+  // Job from a second source into the queue (valid/ready)
+  typedef struct packed {
+    logic     valid;
+    acq_job_t job;
+  } acq_job_req_t;
 
   typedef struct packed {
     logic    capture_now;
