@@ -37,7 +37,7 @@ Unit            Function
 ``mnm_acqctl``  job queue, pass sequencing, peak list, results
 ``mnm_codegen`` code NCO, Gold generator and replicas, one per engine
 ``mnm_trkeng``  two tracking engines, context RAM, scheduler, commits
-``mnm_loop``    dump store and discriminator datapath
+``mnm_loop``    dump store, discriminators, loop filters, lock, C/N0
 ``mnm_host``    APB registers, record FIFOs, AXI4 write master, interrupts
 =============== ============================================================
 
@@ -437,8 +437,9 @@ FULL (0)     Sets every channel field from the shadow registers, enables the
              increments the generation modulo 256, and sets the channel's
              measurement counts to 0. Sample 64b is processed with the
              shadow values, without an epoch or a wrap.
-RATE (1)     Sets F and V only. Phases, accumulators, Gold state and
-             generation continue, so no dump is cut short.
+RATE (1)     Sets F and V only and increments the generation modulo 256.
+             Phases, accumulators and Gold state continue, so no dump is
+             cut short.
 DISABLE (2)  Removes the channel from the schedule. A dump already made is
              still delivered.
 ============ ================================================================
@@ -464,8 +465,8 @@ the samples after the latch sample alone, and the values captured at the
 latch sample, so the part up to and including the latch sample is the
 difference.
 
-7 Discriminators
-================
+7 Loops
+=======
 
 For each dump, ``mnm_loop`` computes three discriminators with the
 fixed-point operations below, and writes them in a DISC record when the
@@ -519,6 +520,279 @@ DLL
 
 The prompt magnitude, the CORDIC magnitude of (P_I, P_Q), is also
 reported.
+
+7.3 Hardware loops
+------------------
+
+A channel with CH_MODE.HOST_LOOP = 0 is in *hardware-loop* mode. Its
+carrier frequency F and code rate V are set by ``mnm_loop`` through loop
+updates, and no DUMP or DISC record is written for it. A channel in
+host-loop mode gets its DUMP and DISC records, and its NCO rates are left
+to the host, so it never receives a loop update. The lock detectors and
+the C/N0 estimator (Sections 7.6 and 7.7) run for every channel in both
+modes. A channel moves between the two modes only by a FULL commit.
+
+The loop keeps a state for each channel. A dump is the *first* of its
+generation when the channel has had no dump since the core reset, or when
+its generation differs from that of the channel's previous dump. The
+first dump initializes the state from the rates F_d and V_d that the dump
+carries (the carrier frequency and code rate in force at its epoch
+sample), and is then processed like any other dump:
+
+========================== ================================================
+State                      Value at the first dump of a generation
+========================== ================================================
+A, C                       0
+B                          F_d x 2^16 (F_d taken as signed)
+F0, V0                     F_d, V_d
+previous prompt            none, so FLL_VALID is 0
+lock filters               set from this dump (Section 7.6)
+PHASE_LOCK, CODE_LOCK      0
+C/N0 window, C/N0          empty, 0
+bit sums                   none
+========================== ================================================
+
+A FULL or a RATE commit starts a new generation (Section 6.5), so the loop
+restarts from the rates that the host wrote, and an update still in
+flight for the old generation is dropped by the engines.
+
+7.3.1 Update interval
+^^^^^^^^^^^^^^^^^^^^^
+
+The loop filters are stepped once per *interval* of N code periods. The
+interval is normally one code period (N = 1), and its inputs are the ten
+sums of the dump itself. With LOOP_CTRL.BIT_UPDATE = 1, a hardware-loop
+channel whose bit sync has been found (Section 7.8) uses the bit as its
+interval: N = 20 with a shift s = 7 for GPS, and N = 2 with s = 4 for
+SBAS (CH_MODE.SBAS = 1). Bit sync supplies the index ph of the dump
+within its bit (0 to N - 1). The loop counts the dumps summed so far in
+the current bit as *k*, which is 0 at the first dump of a generation.
+Each bit-mode dump is handled by the first rule below that matches.
+
+=========================== ================================================
+Condition                   Action
+=========================== ================================================
+ph = 0                      bit sums = r(dump), k = 1
+k = ph and k is not 0       bit sums = bit sums + r(dump), k = k + 1
+otherwise                   the dump is an interval of its own (N = 1), and
+                            k = 0
+=========================== ================================================
+
+Here r(x) = (x + 2^(s-1)) >>> s is applied to each of the six prompt,
+early and late sums of the dump, and the bit sums are kept in 16 bits,
+which they never exceed. When k reaches N the bit is complete, k is set
+to 0, and the interval closes with the six bit sums, sign-extended, as
+its prompt, early and late inputs. A dump that leaves k between 1 and
+N - 1 closes no interval. It steps no filter and sends no update.
+
+The discriminators of an interval are those of Section 7.2 applied to its
+inputs. For the FLL, the previous prompt is the prompt input of the
+channel's previous interval. FLL_VALID is 1 only when that interval
+belongs to the same generation and has the same N, so the first bit
+interval after one-period intervals has e_f = 0. A host-loop channel
+always has N = 1, which gives exactly the DISC values of Section 7.2.
+
+7.3.2 Update timing
+^^^^^^^^^^^^^^^^^^^
+
+Every interval of a hardware-loop channel ends with one update carrying
+the channel, its generation, the new carrier frequency F_new and code
+rate V_new, and a target block k_e + D, where k_e is the block of the
+epoch sample of the dump that closes the interval and
+
+    D = 10 blocks.
+
+The engines apply F_new and V_new from the first sample of the target
+block (tracking sample 64 (k_e + D)) and drop the update if the channel's
+generation has changed or the channel is disabled. Updates are never
+applied early. The loop takes at most 320 core cycles per dump, and a
+host-loop dump adds at most two record handshakes of 48 cycles. With all
+24 epochs in one block the last update is ready 24 x (320 + 96) = 9,984
+cycles after the first dump arrives, inside the 12,800 cycles of D blocks.
+Because a channel's dumps are at least 63 blocks apart, every update is in
+force before the channel's next epoch, so the next dump carries F_new and
+V_new.
+
+7.4 Carrier loop
+----------------
+
+The carrier loop is a third-order PLL assisted by a second-order FLL. Its
+gains are coefficients that software computes. A coefficient register
+holds a mantissa M ([15:0], unsigned) and a shift S ([20:16]), and the
+term of coefficient K on a signed integer x is
+
+    K(x) = (M x x) >>> S,
+
+formed exactly and rounded toward minus infinity by the shift. The state
+of a channel is A, the frequency step per code period (32 bits, signed),
+and B, the filter frequency (48 bits, signed), both in units of 2^-16
+carrier LSB (Section 1.2). With e_p the PLL value, e_f the FLL value (0
+when FLL_VALID is 0) and N the interval length, an interval steps the
+loop as follows:
+
+1. u = N x e_p.
+2. The FLL assists when LOOP_CTRL.FLL_EN = 1 and PHASE_LOCK of the
+   channel was 0 before this dump. Set g = 1 then, g = 0 otherwise.
+3. A = A + PLL_K1(u) + g x FLL_K1(e_f), modulo 2^32.
+4. B = B + N x A + PLL_K2(u) + g x FLL_K2(e_f), modulo 2^48, using the
+   new A sign-extended.
+5. F_new = bits [47:16] of (B + PLL_K3(e_p)) modulo 2^48.
+
+The FLL thus hands over to the PLL when the phase lock detector declares
+lock, and takes part again when it declares loss of lock, with the
+hysteresis of Section 7.6. For a noise bandwidth B_p of the PLL and B_f
+of the FLL, the coefficients are the following, with S_F = 2^32 /
+4.092 MHz (carrier LSB per Hz), T = 1 ms, w_p = B_p / 0.7845 and
+w_f = B_f / 0.53 (rad/s):
+
+========= ==================================== ======== ================
+Register  Value                                Reset    Reset meaning
+========= ==================================== ======== ================
+PLL_K1    w_p^3 x T^2 x S_F                    7.337    B_p = 15 Hz
+PLL_K2    1.1 x w_p^2 x T x S_F                422.1    B_p = 15 Hz
+PLL_K3    2.4 x w_p x S_F                      48165    B_p = 15 Hz
+FLL_K1    w_f^2 x T x S_F                      373.7    B_f = 10 Hz
+FLL_K2    1.414 x w_f x S_F                    28007    B_f = 10 Hz
+========= ==================================== ======== ================
+
+Because u and N x A scale with the interval, the bandwidths hold in hertz
+when the interval becomes the bit. B_p x N x T should then stay under
+about 0.1, so PLL_K1 to PLL_K3 are normally lowered before BIT_UPDATE is
+set.
+
+7.5 Code loop
+-------------
+
+The code loop is a first- or second-order DLL on the normalized
+early-minus-late value e_d of Section 7.2, aided by the carrier. Its
+state is C (32 bits, signed, units of 2^-16 code-rate LSB). After the
+carrier step of the same interval:
+
+1. v = N x e_d.
+2. If LOOP_CTRL.DLL_ORDER2 = 1, C = C + DLL_K2(v), modulo 2^32.
+3. d = F_new - F0 as a signed 32-bit value (modulo 2^32), clamped to
+   -2^25 to 2^25 - 1.
+4. X = V0 x 2^16 + C + DLL_K1(e_d) + CODE_AID(d), modulo 2^48, with V0
+   unsigned and the other terms signed.
+5. V_new = bits [47:16] of X.
+
+CODE_AID is 2^16 / 1540, the ratio of the code rate to the L1 carrier in
+these units. For an early-late spacing of one chip (CH_SPACING.EARLY =
+0x80), e_d / 2^16 is the code error in chips near lock. For a noise
+bandwidth B_d and S_V = 2^32 / 4.092 MHz (code-rate LSB per chip/s), the
+coefficients are as follows, with w_d = B_d / 0.53:
+
+========= ============================================= ======== ==========
+Register  Value                                         Reset    Meaning
+========= ============================================= ======== ==========
+DLL_K1    4 x B_d x S_V (first order),                  4198.4   B_d = 1 Hz,
+          1.414 x w_d x S_V (second order)                       first order
+DLL_K2    w_d^2 x T x S_V                               3.737    B_d = 1 Hz
+CODE_AID  2^16 / 1540                                   42.556
+========= ============================================= ======== ==========
+
+7.6 Lock detectors
+------------------
+
+Both detectors use the dump's own prompt and very early and very late
+sums, in both modes and whatever the interval. For every dump:
+
+* p = (P_I^2 + P_Q^2) >>> 12, the prompt power.
+* q = (P_I^2 - P_Q^2) >>> 12, its in-phase excess.
+* n = (VE_I^2 + VE_Q^2 + VL_I^2 + VL_Q^2) >>> 13, the noise power.
+
+The very early and very late correlators serve as the noise reference, so
+CH_SPACING.VERY_EARLY must place them at least one chip from the prompt
+(the reset value 0x100 does). The filters P_f, Q_f and N_f have eight
+fraction bits. At the first dump of a generation they are set to
+p x 2^8, q x 2^8 and n x 2^8. At every later dump, with h =
+LOOP_CTRL.LOCK_SHIFT,
+
+    P_f = P_f + ((p x 2^8 - P_f) >>> h),
+
+and likewise Q_f from q and N_f from n, in exact signed arithmetic. Then
+the flags change as follows, each against the channel's flag before the
+dump:
+
+============ ======================================= =======================
+Flag         Set when it is 0 and                    Cleared when it is 1 and
+============ ======================================= =======================
+PHASE_LOCK   Q_f >= (P_f >>> 8) x PLOCK_THR.ON       Q_f < (P_f >>> 8) x
+                                                     PLOCK_THR.OFF
+CODE_LOCK    P_f >= (N_f >>> 8) x CLOCK_THR.ON       P_f < (N_f >>> 8) x
+                                                     CLOCK_THR.OFF
+============ ======================================= =======================
+
+PLOCK_THR.ON and OFF are the normalized estimate (I^2 - Q^2) / (I^2 + Q^2)
+in units of 2^-8, which is cos 2(phase error) less the noise share.
+CLOCK_THR.ON and OFF are the ratio of prompt to noise power in units of
+2^-8. The reset values lock the phase at 0.5 and release it at 0.3, and
+lock the code at a power ratio of 3.0 (about 33 dB-Hz) and release it at
+1.6 (about 28 dB-Hz).
+
+7.7 C/N0
+--------
+
+The estimator sums p and n of Section 7.6 over a window of W =
+2^LOOP_CTRL.CN0_LOG dumps into S_p and S_n. The window starts empty at
+the first dump of a generation, which is its first member, and starts
+empty again after each estimate. At the
+dump that completes a window, with S = S_p - S_n,
+
+    cn0 = min(65535, max(0, (((L(S) - L(S_n)) x 771) >>> 8) + 7680)),
+
+or cn0 = 0 if S <= 0 or S_n = 0. The result is in units of 2^-8 dB-Hz,
+771 is 256 x 10 log10(2) rounded and 7680 adds the 30 dB of the 1 ms
+period. L(x), for x >= 1, is 256 x e + TL[f], where e is the position of
+the leading one of x and f is the five bits below it (bits e - 1 to
+e - 5, with bits below bit 0 taken as 0). The table TL[f] =
+round(256 x log2(1 + (f + 0.5) / 32)) is:
+
+===== === === === === === === === === === === === === === === === ===
+f     0   1   2   3   4   5   6   7   8   9   10  11  12  13  14  15
+TL    6   17  28  38  49  59  68  78  87  96  105 113 122 130 138 146
+f     16  17  18  19  20  21  22  23  24  25  26  27  28  29  30  31
+TL    154 161 169 176 183 190 197 203 210 216 223 229 235 241 247 253
+===== === === === === === === === === === === === === === === === ===
+
+The dump that completes a window reports the new value with cn0_valid.
+The channel's C/N0 keeps the last value, and is 0 until the first window
+of a generation completes.
+
+7.7.1 Status and results
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+PHASE_LOCK, CODE_LOCK and C/N0 of each channel are given to the receiver
+time unit and the host as the loop status. The values that a dump with
+its epoch in block k_e produces are taken into the status at the start of
+processing of block k_e + D, the moment its update takes effect, and are
+kept until the channel's next dump replaces them. A core reset clears
+them. Each processed dump also yields one result for bit sync and loss of
+lock, with the dump's channel, generation, first-dump flag, mode bits,
+block, position and raw prompt sums, the lock flags and C/N0 after the
+dump, cn0_valid, and the carrier frequency in force once the dump has been
+handled (F_new if it closed an interval of a hardware-loop channel, the
+dump's own F_d otherwise).
+
+7.7.2 Loop registers
+^^^^^^^^^^^^^^^^^^^^
+
+The registers LOOP_CTRL to CLOCK_THR (Section 10.2) are common to all
+channels. A write applies to every dump whose epoch lies in the block
+being filled at the time of the write or later. A dump from up to D
+blocks earlier may be handled with either value, so software changes
+these registers while no channel is enabled or accepts one such dump per
+channel. The fields of LOOP_CTRL are listed below.
+
+========== ====== ====== ==================================================
+Field      Bits   Reset  Meaning
+========== ====== ====== ==================================================
+FLL_EN     0      1      FLL assists the PLL while phase lock is absent
+DLL_ORDER2 1      0      second-order DLL (first order when 0)
+BIT_UPDATE 2      0      bit-period intervals once bit sync is found
+LOCK_SHIFT 11:8   5      lock filter shift h
+CN0_LOG    19:16  6      C/N0 window of 2^CN0_LOG dumps, 0 to 8
+========== ====== ====== ==================================================
 
 8 Acquisition
 =============
@@ -810,6 +1084,19 @@ Offset  Name              Type Reset       Fields
 0x330   BRING_CTRL        RW   0x00000000  as MRING_CTRL
 0x334   BRING_STATUS      W1C  0x00000000  as MRING_STATUS
 0x338   BRING_DROPS       RO   0x00000000  as MRING_DROPS
+0x400   LOOP_CTRL         RW   0x00060501  [0] FLL_EN [1] DLL_ORDER2
+                                           [2] BIT_UPDATE [11:8] LOCK_SHIFT
+                                           [19:16] CN0_LOG
+0x404   PLL_K1            RW   0x000DEAC9  [15:0] M [20:16] S (Section 7.4)
+0x408   PLL_K2            RW   0x0007D30D  as PLL_K1
+0x40C   PLL_K3            RW   0x0000BC25  as PLL_K1
+0x410   FLL_K1            RW   0x0007BAD4  as PLL_K1
+0x414   FLL_K2            RW   0x0001DACE  as PLL_K1
+0x418   DLL_K1            RW   0x00038333  as PLL_K1 (Section 7.5)
+0x41C   DLL_K2            RW   0x000EEF24  as PLL_K1
+0x420   CODE_AID          RW   0x000AAA39  as PLL_K1
+0x424   PLOCK_THR         RW   0x004D0080  [7:0] ON [23:16] OFF (Section 7.6)
+0x428   CLOCK_THR         RW   0x019A0300  [11:0] ON [27:16] OFF
 ======= ================= ==== =========== ===================================
 
 The interrupt causes in IRQ_STATUS and IRQ_ENABLE are listed below.
@@ -844,6 +1131,8 @@ The refusals, each answered with ``pslverr`` and no effect, are:
 * PPS_CTRL with OFFSET above 4;
 * xRING_BASE or xRING_SIZE while that ring's EN is 1, xRING_SIZE below 2,
   and xRING_RPTR at or above xRING_SIZE.
+* LOOP_CTRL with CN0_LOG above 8;
+* PLOCK_THR or CLOCK_THR with OFF above ON.
 
 10.3 Rings
 ----------

@@ -303,6 +303,33 @@ package mnm_pkg;
     logic [NUM_CHANNELS-1:0][CN0_W-1:0] cn0;
   } loop_status_t;
 
+  // Loop filter gain, applied as (mantissa x value) >>> shift
+  typedef struct packed {
+    logic [4:0]  shift;
+    logic [15:0] mantissa;
+  } loop_coef_t;
+
+  // Loop registers 0x400 to 0x428, common to every channel
+  typedef struct packed {
+    logic        fll_enable;
+    logic        dll_order2;
+    logic        bit_update;
+    logic [3:0]  lock_shift;
+    logic [3:0]  cn0_log;
+    loop_coef_t  pll_k1;
+    loop_coef_t  pll_k2;
+    loop_coef_t  pll_k3;
+    loop_coef_t  fll_k1;
+    loop_coef_t  fll_k2;
+    loop_coef_t  dll_k1;
+    loop_coef_t  dll_k2;
+    loop_coef_t  code_aid;
+    logic [7:0]  phase_lock_on;
+    logic [7:0]  phase_lock_off;
+    logic [11:0] code_lock_on;
+    logic [11:0] code_lock_off;
+  } loop_cfg_t;
+
   // ---------------------------------------------------------------------------
   // Acquisition
   // ---------------------------------------------------------------------------
