@@ -437,9 +437,8 @@ FULL (0)     Sets every channel field from the shadow registers, enables the
              increments the generation modulo 256, and sets the channel's
              measurement counts to 0. Sample 64b is processed with the
              shadow values, without an epoch or a wrap.
-RATE (1)     Sets F and V only and increments the generation modulo 256.
-             Phases, accumulators and Gold state continue, so no dump is
-             cut short.
+RATE (1)     Sets F and V only. Phases, accumulators, Gold state and
+             generation continue, so no dump is cut short.
 DISABLE (2)  Removes the channel from the schedule. A dump already made is
              still delivered.
 ============ ================================================================
@@ -552,9 +551,14 @@ C/N0 window, C/N0          empty, 0
 bit sums                   none
 ========================== ================================================
 
-A FULL or a RATE commit starts a new generation (Section 6.5), so the loop
-restarts from the rates that the host wrote, and an update still in
-flight for the old generation is dropped by the engines.
+A FULL commit starts a new generation (Section 6.5), so the loop restarts
+from the rates that the host wrote, and an update still in flight for the
+old generation is dropped by the engines. A RATE commit keeps the
+generation, because a host-loop channel makes one every code period and
+its FLL, lock filters and C/N0 window must continue across it. The loop
+takes no account of the rates of a RATE commit to a hardware-loop channel,
+so its next update overrides them. Software restarts a hardware loop with
+a FULL commit.
 
 7.3.1 Update interval
 ^^^^^^^^^^^^^^^^^^^^^
