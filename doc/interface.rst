@@ -790,6 +790,7 @@ Offset  Name              Type Reset       Fields
 0x214   CH_CARR_FREQ      RW   0x00000000  carrier frequency (signed)
 0x218   CH_SPACING        RW   0x01000080  [7:0] EARLY [24:16] VERY_EARLY
 0x21C   CH_MODE           RW   0x00000001  [0] HOST_LOOP [1] SBAS
+                                           [2] REACQ_EN
 0x220   CH_COMMIT         WO   -           [4:0] CHANNEL [9:8] KIND
 0x224   CH_STATUS         RO   0x00000000  [0] PENDING [12:8] CHANNEL
 0x228   CH_ENABLED        RO   0x00000000  [23:0] enabled channels

@@ -213,6 +213,7 @@ package mnm_pkg;
     logic [SPACING_W-1:0] very_early_offset;
     logic                 host_loop;
     logic                 sbas;
+    logic                 reacq_enable;
   } channel_shadow_t;
 
   typedef struct packed {
@@ -237,6 +238,10 @@ package mnm_pkg;
     block_t                 block;
     logic [BLOCK_POS_W-1:0] position;
     logic                   host_loop;
+    logic                   sbas;
+    logic                   reacq_enable;
+    logic [NCO_W-1:0]       carr_freq;
+    logic [NCO_W-1:0]       code_rate;
     acc_t                   ve_i;
     acc_t                   ve_q;
     acc_t                   e_i;

@@ -88,6 +88,7 @@ module mnm_host_cfg
   logic         [SPACING_W-1:0] ch_very_early_q;
   logic                         ch_host_loop_q;
   logic                         ch_sbas_q;
+  logic                         ch_reacq_enable_q;
   logic                         commit_valid_q;
   channel_t                     commit_channel_q;
   commit_kind_e                 commit_kind_q;
@@ -304,16 +305,17 @@ module mnm_host_cfg
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ch_g2_init_q    <= '0;
-      ch_code_chip_q  <= '0;
-      ch_code_frac_q  <= '0;
-      ch_code_rate_q  <= 32'h4000_0000;
-      ch_carr_phase_q <= '0;
-      ch_carr_freq_q  <= '0;
-      ch_early_q      <= 8'h80;
-      ch_very_early_q <= 9'h100;
-      ch_host_loop_q  <= 1'b1;
-      ch_sbas_q       <= 1'b0;
+      ch_g2_init_q      <= '0;
+      ch_code_chip_q    <= '0;
+      ch_code_frac_q    <= '0;
+      ch_code_rate_q    <= 32'h4000_0000;
+      ch_carr_phase_q   <= '0;
+      ch_carr_freq_q    <= '0;
+      ch_early_q        <= 8'h80;
+      ch_very_early_q   <= 9'h100;
+      ch_host_loop_q    <= 1'b1;
+      ch_sbas_q         <= 1'b0;
+      ch_reacq_enable_q <= 1'b0;
     end else if (reg_write) begin
       if (reg_addr == REG_CH_PRN) begin
         ch_g2_init_q <= pwdata[CHIP_W-1:0];
@@ -338,8 +340,9 @@ module mnm_host_cfg
         ch_very_early_q <= pwdata[24:16];
       end
       if (reg_addr == REG_CH_MODE) begin
-        ch_host_loop_q <= pwdata[0];
-        ch_sbas_q      <= pwdata[1];
+        ch_host_loop_q    <= pwdata[0];
+        ch_sbas_q         <= pwdata[1];
+        ch_reacq_enable_q <= pwdata[2];
       end
     end
   end
@@ -367,6 +370,7 @@ module mnm_host_cfg
   assign host_trk_commit.shadow.very_early_offset = ch_very_early_q;
   assign host_trk_commit.shadow.host_loop         = ch_host_loop_q;
   assign host_trk_commit.shadow.sbas              = ch_sbas_q;
+  assign host_trk_commit.shadow.reacq_enable      = ch_reacq_enable_q;
 
   // ---------------------------------------------------------------------------
   // Strobes

@@ -296,7 +296,7 @@ module mnm_host_regs
         REG_CH_CARR_PHASE: read_value = shadow.carr_phase;
         REG_CH_CARR_FREQ: read_value = shadow.carr_freq;
         REG_CH_SPACING: read_value = {7'd0, shadow.very_early_offset, 8'd0, shadow.early_offset};
-        REG_CH_MODE: read_value = {30'd0, shadow.sbas, shadow.host_loop};
+        REG_CH_MODE: read_value = {29'd0, shadow.reacq_enable, shadow.sbas, shadow.host_loop};
         REG_CH_COMMIT: read_value = '0;
         REG_CH_STATUS: read_value = {19'd0, host_trk_commit.channel, 7'd0, commit_busy};
         REG_CH_ENABLED: read_value = 32'(trk_host_status.enabled);

@@ -63,6 +63,10 @@ module mnm_loop_capture
     logic unused_block_bits;
     assign unused_block_bits = ^dump.block[BLOCK_W-1:16];
 
+    // Rates and mode bits are not stored yet
+    logic unused_loop_fields;
+    assign unused_loop_fields = ^{dump.sbas, dump.reacq_enable, dump.carr_freq, dump.code_rate};
+
     always_ff @(posedge core_clk) begin
       if (dump.valid) begin
         hold_q[e] <= image;

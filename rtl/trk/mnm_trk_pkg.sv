@@ -59,7 +59,8 @@ package mnm_trk_pkg;
   } ctx_code_state_t;
 
   typedef struct packed {
-    logic [2:0]           reserved;
+    logic [1:0]           reserved;
+    logic                 reacq_enable;
     logic                 sbas;
     logic                 host_loop;
     logic [SPACING_W-1:0] very_early;

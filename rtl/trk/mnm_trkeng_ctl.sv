@@ -193,6 +193,7 @@ module mnm_trkeng_ctl
     config_word                = '0;
     config_word.sbas           = sched_ctl_shadow.sbas;
     config_word.host_loop      = sched_ctl_shadow.host_loop;
+    config_word.reacq_enable   = sched_ctl_shadow.reacq_enable;
     config_word.very_early     = sched_ctl_shadow.very_early_offset;
     config_word.early          = sched_ctl_shadow.early_offset;
     config_word.g2_init        = sched_ctl_shadow.g2_init;
@@ -466,10 +467,14 @@ module mnm_trkeng_ctl
       dump_q.valid   <= s1_valid_q && s1_last_q && dump_pending_next;
       report_q.valid <= s1_valid_q && s1_last_q;
       if (s1_valid_q && s1_last_q) begin
-        dump_q.channel    <= slot_channel_q;
-        dump_q.generation <= slot_generation_q;
-        dump_q.block      <= block_q;
-        dump_q.host_loop  <= slot_config_q.host_loop;
+        dump_q.channel      <= slot_channel_q;
+        dump_q.generation   <= slot_generation_q;
+        dump_q.block        <= block_q;
+        dump_q.host_loop    <= slot_config_q.host_loop;
+        dump_q.sbas         <= slot_config_q.sbas;
+        dump_q.reacq_enable <= slot_config_q.reacq_enable;
+        dump_q.carr_freq    <= writeback_q[CTX_CARR_FREQ];
+        dump_q.code_rate    <= writeback_q[CTX_CODE_RATE];
         if (dump_now) begin
           dump_q.position <= s1_position_q;
           {dump_q.vl_q, dump_q.vl_i, dump_q.ve_q, dump_q.ve_i, dump_q.l_q, dump_q.l_i,

@@ -315,6 +315,8 @@
 #define MNM_CH_MODE_HOST_LOOP_MASK           0x00000001u
 #define MNM_CH_MODE_SBAS_SHIFT               1u
 #define MNM_CH_MODE_SBAS_MASK                0x00000002u
+#define MNM_CH_MODE_REACQ_EN_SHIFT           2u
+#define MNM_CH_MODE_REACQ_EN_MASK            0x00000004u
 
 #define MNM_CH_COMMIT_CHANNEL_SHIFT          0u
 #define MNM_CH_COMMIT_CHANNEL_MASK           0x0000001Fu
