@@ -178,7 +178,7 @@ module tb_mnm_host;
       '{12'h210, 32'hFFFFFFFF},
       '{12'h214, 32'hFFFFFFFF},
       '{12'h218, 32'h01FF00FF},
-      '{12'h21C, 32'h00000003},
+      '{12'h21C, 32'h00000007},
       '{12'h300, 32'hFFFFFFE0},
       '{12'h320, 32'hFFFFFFE0}
   };

@@ -865,7 +865,7 @@ class host_tests;
     host_reg(12'h210, "CH_CARR_PHASE",   HOST_RW,  32'h0000_0000, 32'hFFFF_FFFF);
     host_reg(12'h214, "CH_CARR_FREQ",    HOST_RW,  32'h0000_0000, 32'hFFFF_FFFF);
     host_reg(12'h218, "CH_SPACING",      HOST_RW,  32'h0100_0080, 32'h01FF_00FF);
-    host_reg(12'h21C, "CH_MODE",         HOST_RW,  32'h0000_0001, 32'h0000_0003);
+    host_reg(12'h21C, "CH_MODE",         HOST_RW,  32'h0000_0001, 32'h0000_0007);
     host_reg(12'h220, "CH_COMMIT",       HOST_WO,  32'h0000_0000, 32'h0000_0000);
     host_reg(12'h224, "CH_STATUS",       HOST_RO,  32'h0000_0000, 32'h0000_0000);
     host_reg(12'h228, "CH_ENABLED",      HOST_RO,  32'h0000_0000, 32'h0000_0000);
