@@ -335,6 +335,27 @@ package mnm_pkg;
     logic [11:0] code_lock_off;
   } loop_cfg_t;
 
+  // Register reset values: FLL 10 Hz, PLL 15 Hz, first-order DLL 1 Hz
+  localparam loop_cfg_t LOOP_CFG_RESET = '{
+      fll_enable: 1'b1,
+      dll_order2: 1'b0,
+      bit_update: 1'b0,
+      lock_shift: 4'd5,
+      cn0_log: 4'd6,
+      pll_k1: '{shift: 5'd13, mantissa: 16'd60105},
+      pll_k2: '{shift: 5'd7, mantissa: 16'd54029},
+      pll_k3: '{shift: 5'd0, mantissa: 16'd48165},
+      fll_k1: '{shift: 5'd7, mantissa: 16'd47828},
+      fll_k2: '{shift: 5'd1, mantissa: 16'd56014},
+      dll_k1: '{shift: 5'd3, mantissa: 16'd33587},
+      dll_k2: '{shift: 5'd14, mantissa: 16'd61220},
+      code_aid: '{shift: 5'd10, mantissa: 16'd43577},
+      phase_lock_on: 8'd128,
+      phase_lock_off: 8'd77,
+      code_lock_on: 12'd768,
+      code_lock_off: 12'd410
+  };
+
   // ---------------------------------------------------------------------------
   // Acquisition
   // ---------------------------------------------------------------------------

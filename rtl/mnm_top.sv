@@ -169,6 +169,10 @@ module mnm_top
   trk_status_t               trk_host_status;
   dump_t                     trk_loop_dump     [NUM_ENGINES];
   loop_update_t              loop_trk_update;
+  loop_cfg_t                 host_loop_cfg;
+  loop_result_t              loop_post_result;
+  bit_state_t                post_loop_bits;
+  loop_status_t              loop_status;
   block_report_t             trk_tbase_report  [NUM_ENGINES];
   block_mask_t               trk_tbase_mask;
 
@@ -435,11 +439,24 @@ module mnm_top
     .loop_clk              (loop_clk),
     .core_rst_n            (core_rst_sync_n),
     .trk_loop_dump         (trk_loop_dump),
+    .trk_loop_mask         (trk_tbase_mask),
     .loop_trk_update       (loop_trk_update),
+    .host_loop_cfg         (host_loop_cfg),
+    .loop_post_result      (loop_post_result),
+    .post_loop_bits        (post_loop_bits),
+    .loop_status           (loop_status),
     .loop_pwr_busy         (loop_pwr_busy),
     .loop_host_record      (loop_host_record),
     .host_loop_record_ready(host_loop_record_ready)
   );
+
+  // The loop registers, bit sync and the users of the loop status are not
+  // connected yet, so the loop runs from its reset configuration
+  assign host_loop_cfg  = LOOP_CFG_RESET;
+  assign post_loop_bits = '0;
+
+  logic unused_loop_outputs;
+  assign unused_loop_outputs = ^{loop_post_result, loop_status};
 
   // ---------------------------------------------------------------------------
   // Host interface

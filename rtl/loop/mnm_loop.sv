@@ -1,5 +1,5 @@
 // =============================================================================
-// mnm_loop.sv : dump store and discriminator datapath
+// mnm_loop.sv : dump store, discriminators and loop filters
 // =============================================================================
 
 module mnm_loop
@@ -10,7 +10,12 @@ module mnm_loop
     input  logic         loop_clk,
     input  logic         core_rst_n,
     input  dump_t        trk_loop_dump         [NUM_ENGINES],
+    input  block_mask_t  trk_loop_mask,
     output loop_update_t loop_trk_update,
+    input  loop_cfg_t    host_loop_cfg,
+    output loop_result_t loop_post_result,
+    input  bit_state_t   post_loop_bits,
+    output loop_status_t loop_status,
     output logic         loop_pwr_busy,
     output record_req_t  loop_host_record,
     input  logic         host_loop_record_ready
@@ -36,8 +41,9 @@ module mnm_loop
   dp_operands_t                             dp_operands;
   dp_results_t                              dp_results;
 
-  // Hardware loops are not built
-  assign loop_trk_update = '0;
+  // Bit-period intervals are not built, so the bit state is not used yet
+  logic                                     unused_bits;
+  assign unused_bits = ^post_loop_bits;
 
   // ---------------------------------------------------------------------------
   // Dump store
@@ -100,6 +106,9 @@ module mnm_loop
       .dp_operands           (dp_operands),
       .dp_results            (dp_results),
       .loop_pwr_busy         (loop_pwr_busy),
+      .host_loop_cfg         (host_loop_cfg),
+      .loop_trk_update       (loop_trk_update),
+      .result                (loop_post_result),
       .loop_host_record      (loop_host_record),
       .host_loop_record_ready(host_loop_record_ready)
   );
@@ -108,10 +117,23 @@ module mnm_loop
   // Datapath
   // ---------------------------------------------------------------------------
   mnm_loop_datapath u_datapath (
+      .core_clk   (core_clk),
+      .core_rst_n (core_rst_n),
       .loop_clk   (loop_clk),
       .dp_ctrl    (dp_ctrl),
       .dp_operands(dp_operands),
       .dp_results (dp_results)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Channel status
+  // ---------------------------------------------------------------------------
+  mnm_loop_status u_status (
+      .core_clk     (core_clk),
+      .core_rst_n   (core_rst_n),
+      .result       (loop_post_result),
+      .trk_loop_mask(trk_loop_mask),
+      .loop_status  (loop_status)
   );
 
 endmodule

@@ -17,7 +17,7 @@ module mnm_loop_capture
 );
 
   localparam int unsigned ENGINE_W = $clog2(NUM_ENGINES);
-  localparam logic [STORE_WORD_W-1:0] LAST_WORD = STORE_WORD_W'(STORE_WORDS - 1);
+  localparam logic [STORE_WORD_W-1:0] LAST_WORD = STORE_WORD_W'(SLOT_USED_WORDS - 1);
 
   slot_image_t                    hold_q         [NUM_ENGINES];
   logic        [ NUM_ENGINES-1:0] hold_valid_q;
@@ -43,8 +43,13 @@ module mnm_loop_capture
       image[0][SLOT_CHANNEL_LSB+:CHANNEL_W] = dump.channel;
       image[0][SLOT_GEN_LSB+:GEN_W] = dump.generation;
       image[0][SLOT_HOST_LOOP_BIT] = dump.host_loop;
+      image[0][SLOT_SBAS_BIT] = dump.sbas;
+      image[0][SLOT_REACQ_BIT] = dump.reacq_enable;
       image[1] = {10'b0, dump.position, dump.block[15:0]};
-      image[STORE_WORDS-1:2] = {
+      image[SLOT_CARR_FREQ_WORD] = dump.carr_freq;
+      image[SLOT_CODE_RATE_WORD] = dump.code_rate;
+      image[SLOT_BLOCK_WORD] = 32'(dump.block[BLOCK_W-1:16]);
+      image[RECORD_SLOT_WORDS-1:2] = {
         12'b0,
         dump.vl_q,
         dump.vl_i,
@@ -58,14 +63,6 @@ module mnm_loop_capture
         dump.p_i
       };
     end
-
-    // The record keeps only the low 16 bits of the block
-    logic unused_block_bits;
-    assign unused_block_bits = ^dump.block[BLOCK_W-1:16];
-
-    // Rates and mode bits are not stored yet
-    logic unused_loop_fields;
-    assign unused_loop_fields = ^{dump.sbas, dump.reacq_enable, dump.carr_freq, dump.code_rate};
 
     always_ff @(posedge core_clk) begin
       if (dump.valid) begin

@@ -9,6 +9,7 @@ module mnm_loop_chk
     input logic                            core_clk,
     input logic                            core_rst_n,
     input dump_t                           trk_loop_dump         [NUM_ENGINES],
+    input block_mask_t                     trk_loop_mask,
     input loop_update_t                    loop_trk_update,
     input logic                            loop_pwr_busy,
     input record_req_t                     loop_host_record,
@@ -26,7 +27,7 @@ module mnm_loop_chk
 );
 
   localparam int unsigned DUMP_SPACING = BLOCK_SAMPLES;
-  localparam logic [STORE_WORD_W-1:0] LAST_WORD = STORE_WORD_W'(STORE_WORDS - 1);
+  localparam logic [STORE_WORD_W-1:0] LAST_WORD = STORE_WORD_W'(SLOT_USED_WORDS - 1);
 
   logic        [NUM_CHANNELS-1:0] slot_pending_q;
   logic        [NUM_CHANNELS-1:0] queued_q;
@@ -57,10 +58,24 @@ module mnm_loop_chk
       || dp_ctrl.fll_check || dp_ctrl.mac_issue || dp_ctrl.mac_multiply || dp_ctrl.mac_accumulate
       || dp_ctrl.norm_find || dp_ctrl.norm_shift || dp_ctrl.cordic_load || dp_ctrl.cordic_step
       || dp_ctrl.cordic_save != SAVE_NONE || dp_ctrl.div_setup || dp_ctrl.div_step
-      || dp_ctrl.div_finish;
+      || dp_ctrl.div_finish || dp_ctrl.filter_issue;
 
-  logic unused_inputs;
-  assign unused_inputs = ^{loop_trk_update, dp_ctrl};
+  logic   processing_valid_q;
+  block_t processing_block_q;
+
+  logic   unused_inputs;
+  assign unused_inputs = ^{loop_trk_update, dp_ctrl, trk_loop_mask.channels};
+
+  // Block whose processing the engines have started last
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      processing_valid_q <= 1'b0;
+      processing_block_q <= '0;
+    end else if (trk_loop_mask.valid) begin
+      processing_valid_q <= 1'b1;
+      processing_block_q <= trk_loop_mask.block;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Tracking state
@@ -197,9 +212,25 @@ module mnm_loop_chk
   ))
   else $error("%m: datapath enabled without a loop clock request");
 
-  a_no_update :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) !loop_trk_update.valid)
-  else $error("%m: loop update issued");
+  // The update must reach the engines before the fetch for its target block
+  a_update_deadline :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      loop_trk_update.valid && processing_valid_q |->
+      loop_trk_update.target_block > processing_block_q)
+  else
+    $error(
+        "%m: update of channel %0d for block %0d issued during block %0d",
+        loop_trk_update.channel,
+        loop_trk_update.target_block,
+        processing_block_q
+    );
+
+  a_update_known :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      loop_trk_update.valid |-> !$isunknown(
+      loop_trk_update
+  ))
+  else $error("%m: update data unknown");
 
 endmodule
 
@@ -207,6 +238,7 @@ bind mnm_loop mnm_loop_chk u_loop_chk (
     .core_clk              (core_clk),
     .core_rst_n            (core_rst_n),
     .trk_loop_dump         (trk_loop_dump),
+    .trk_loop_mask         (trk_loop_mask),
     .loop_trk_update       (loop_trk_update),
     .loop_pwr_busy         (loop_pwr_busy),
     .loop_host_record      (loop_host_record),

@@ -6,34 +6,35 @@ module mnm_loop_mac
   import mnm_pkg::*;
   import mnm_loop_pkg::*;
 (
-    input  logic       clk,
-    input  logic       issue,
-    input  acc_t       operand_a,
-    input  acc_t       operand_b,
-    input  logic       multiply,
-    input  logic       accumulate,
-    input  logic       negate,
-    input  logic       clear,
-    input  mac_dest_e  dest,
-    input  logic       norm_find,
-    input  logic       norm_shift,
-    output cordic_in_t cross_product,
-    output cordic_in_t dot_product
+    input  logic                      clk,
+    input  logic                      issue,
+    input  logic signed [MUL_A_W-1:0] operand_a,
+    input  logic signed [MUL_B_W-1:0] operand_b,
+    input  logic                      multiply,
+    input  logic                      accumulate,
+    input  logic                      negate,
+    input  logic                      clear,
+    input  mac_dest_e                 dest,
+    input  logic                      norm_find,
+    input  logic                      norm_shift,
+    output cordic_in_t                cross_product,
+    output cordic_in_t                dot_product,
+    output logic signed [MUL_P_W-1:0] product
 );
 
-  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [MUL_P_W-1:0] product_t;
   typedef logic signed [MAC_W-1:0] mac_t;
 
-  acc_t                   operand_a_q;
-  acc_t                   operand_b_q;
-  product_t               product_q;
-  mac_t                   cross_q;
-  mac_t                   dot_q;
-  mac_t                   sum_in;
-  mac_t                   sum;
-  logic     [SHIFT_W-1:0] shift_q;
-  logic     [SHIFT_W-1:0] shift;
-  logic     [  MAC_W-2:0] sign_change;
+  logic signed [MUL_A_W-1:0] operand_a_q;
+  logic signed [MUL_B_W-1:0] operand_b_q;
+  product_t                  product_q;
+  mac_t                      cross_q;
+  mac_t                      dot_q;
+  mac_t                      sum_in;
+  mac_t                      sum;
+  logic        [SHIFT_W-1:0] shift_q;
+  logic        [SHIFT_W-1:0] shift;
+  logic        [  MAC_W-2:0] sign_change;
 
   // ---------------------------------------------------------------------------
   // Multiply
@@ -103,6 +104,7 @@ module mnm_loop_mac
     end
   end
 
+  assign product       = product_q;
   assign cross_product = cross_q[CORDIC_IN_W-1:0];
   assign dot_product   = dot_q[CORDIC_IN_W-1:0];
 

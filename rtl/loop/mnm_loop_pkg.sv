@@ -9,9 +9,10 @@ package mnm_loop_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int unsigned STORE_WORDS = 8;
-  localparam int unsigned STORE_WORD_W = 3;
-  localparam int unsigned STORE_DEPTH = 256;
+  localparam int unsigned STORE_WORD_W = 4;
+  localparam int unsigned STORE_DEPTH = 512;
+  localparam int unsigned RECORD_SLOT_WORDS = 8;
+  localparam int unsigned SLOT_USED_WORDS = 11;
   localparam int unsigned STORE_ADDR_W = CHANNEL_W + STORE_WORD_W;
   localparam int unsigned QUEUE_DEPTH = NUM_CHANNELS;
 
@@ -19,7 +20,7 @@ package mnm_loop_pkg;
   localparam int unsigned STATE_WORD_W = 4;
   localparam int unsigned STATE_ADDR_W = CHANNEL_W + STATE_WORD_W;
 
-  localparam int unsigned PC_W = 5;
+  localparam int unsigned PC_W = 8;
   localparam int unsigned ITER_W = 4;
 
   localparam int unsigned CORDIC_IN_W = 20;
@@ -36,7 +37,7 @@ package mnm_loop_pkg;
   localparam int unsigned DIV_REM_W = DIV_SUM_W + 1;
   localparam int unsigned QUOTIENT_W = 16;
 
-  typedef logic [STORE_WORDS-1:0][31:0] slot_image_t;
+  typedef logic [SLOT_USED_WORDS-1:0][31:0] slot_image_t;
   typedef logic signed [CORDIC_IN_W-1:0] cordic_in_t;
   typedef logic [ANGLE_W-1:0] angle_t;
   typedef logic [MAGNITUDE_W-1:0] magnitude_t;
@@ -49,6 +50,15 @@ package mnm_loop_pkg;
   localparam int unsigned SLOT_CHANNEL_LSB = 8;
   localparam int unsigned SLOT_GEN_LSB = 16;
   localparam int unsigned SLOT_HOST_LOOP_BIT = 24;
+  localparam int unsigned SLOT_SBAS_BIT = 25;
+  localparam int unsigned SLOT_REACQ_BIT = 26;
+
+  // Words 8 and 9 hold the rates in force at the epoch, word 10 the block
+  // bits that the record leaves out
+  localparam logic [STORE_WORD_W-1:0] SLOT_CARR_FREQ_WORD = 4'd8;
+  localparam logic [STORE_WORD_W-1:0] SLOT_CODE_RATE_WORD = 4'd9;
+  localparam logic [STORE_WORD_W-1:0] SLOT_BLOCK_WORD = 4'd10;
+  localparam int unsigned BLOCK_HIGH_W = BLOCK_W - 16;
 
   localparam int unsigned ACC_BASE = 64;
   localparam int unsigned P_I_LSB = ACC_BASE + 0 * ACC_W;
@@ -57,6 +67,83 @@ package mnm_loop_pkg;
   localparam int unsigned E_Q_LSB = ACC_BASE + 3 * ACC_W;
   localparam int unsigned L_I_LSB = ACC_BASE + 4 * ACC_W;
   localparam int unsigned L_Q_LSB = ACC_BASE + 5 * ACC_W;
+  localparam int unsigned VE_I_LSB = ACC_BASE + 6 * ACC_W;
+  localparam int unsigned VE_Q_LSB = ACC_BASE + 7 * ACC_W;
+  localparam int unsigned VL_I_LSB = ACC_BASE + 8 * ACC_W;
+  localparam int unsigned VL_Q_LSB = ACC_BASE + 9 * ACC_W;
+
+  // ---------------------------------------------------------------------------
+  // Loop filter constants
+  // ---------------------------------------------------------------------------
+  localparam int unsigned UPDATE_DELAY = 10;
+  localparam int unsigned FILTER_W = 48;
+  localparam int unsigned REG_COUNT = 16;
+  localparam int unsigned REG_W = 4;
+  localparam int unsigned IMM_W = 6;
+  localparam int unsigned MUL_A_W = 26;
+  localparam int unsigned MUL_B_W = 18;
+  localparam int unsigned MUL_P_W = MUL_A_W + MUL_B_W;
+  localparam int unsigned WINDOW_COUNT_W = 9;
+  localparam int unsigned WINDOW_COUNT_LSB = 18;
+  localparam int unsigned PHASE_LOCK_BIT = 16;
+  localparam int unsigned CODE_LOCK_BIT = 17;
+  localparam int unsigned LOG_SCALE = 771;
+  localparam int unsigned CN0_OFFSET = 7680;
+
+  typedef logic signed [FILTER_W-1:0] filter_t;
+  typedef logic [REG_W-1:0] reg_index_t;
+
+  // Channel state words beyond the previous prompt in words 0 and 1
+  localparam logic [IMM_W-1:0] WORD_RATE = 6'd2;
+  localparam logic [IMM_W-1:0] WORD_FREQ_LOW = 6'd3;
+  localparam logic [IMM_W-1:0] WORD_FREQ_HIGH = 6'd4;
+  localparam logic [IMM_W-1:0] WORD_CODE = 6'd5;
+  localparam logic [IMM_W-1:0] WORD_CARR_BASE = 6'd6;
+  localparam logic [IMM_W-1:0] WORD_CODE_BASE = 6'd7;
+  localparam logic [IMM_W-1:0] WORD_POWER = 6'd8;
+  localparam logic [IMM_W-1:0] WORD_EXCESS = 6'd9;
+  localparam logic [IMM_W-1:0] WORD_NOISE = 6'd10;
+  localparam logic [IMM_W-1:0] WORD_SUM_POWER = 6'd11;
+  localparam logic [IMM_W-1:0] WORD_SUM_NOISE = 6'd12;
+  localparam logic [IMM_W-1:0] WORD_STATUS = 6'd13;
+
+  // Leading-one fraction table, round(256 log2(1 + (f + 1/2) / 32))
+  function automatic logic [7:0] log_fraction(input logic [4:0] f);
+    unique case (f)
+      5'd0:    return 8'd6;
+      5'd1:    return 8'd17;
+      5'd2:    return 8'd28;
+      5'd3:    return 8'd38;
+      5'd4:    return 8'd49;
+      5'd5:    return 8'd59;
+      5'd6:    return 8'd68;
+      5'd7:    return 8'd78;
+      5'd8:    return 8'd87;
+      5'd9:    return 8'd96;
+      5'd10:   return 8'd105;
+      5'd11:   return 8'd113;
+      5'd12:   return 8'd122;
+      5'd13:   return 8'd130;
+      5'd14:   return 8'd138;
+      5'd15:   return 8'd146;
+      5'd16:   return 8'd154;
+      5'd17:   return 8'd161;
+      5'd18:   return 8'd169;
+      5'd19:   return 8'd176;
+      5'd20:   return 8'd183;
+      5'd21:   return 8'd190;
+      5'd22:   return 8'd197;
+      5'd23:   return 8'd203;
+      5'd24:   return 8'd210;
+      5'd25:   return 8'd216;
+      5'd26:   return 8'd223;
+      5'd27:   return 8'd229;
+      5'd28:   return 8'd235;
+      5'd29:   return 8'd241;
+      5'd30:   return 8'd247;
+      default: return 8'd253;
+    endcase
+  endfunction
 
   // ---------------------------------------------------------------------------
   // CORDIC angle table
@@ -114,6 +201,100 @@ package mnm_loop_pkg;
   } mac_dest_e;
 
   // ---------------------------------------------------------------------------
+  // Filter operations
+  // ---------------------------------------------------------------------------
+  typedef enum logic [4:0] {
+    F_NOP    = 5'd0,
+    F_LD     = 5'd1,
+    F_LDW    = 5'd2,
+    F_STW    = 5'd3,
+    F_STWH   = 5'd4,
+    F_ADD    = 5'd5,
+    F_SUB    = 5'd6,
+    F_SHL    = 5'd7,
+    F_SHR    = 5'd8,
+    F_SHRH   = 5'd9,
+    F_WRAP   = 5'd10,
+    F_HIGH   = 5'd11,
+    F_CAT    = 5'd12,
+    F_CLAMP  = 5'd13,
+    F_SCALEN = 5'd14,
+    F_LOG    = 5'd15,
+    F_FIELD  = 5'd16,
+    F_PACK   = 5'd17,
+    F_GE     = 5'd18,
+    F_MUL    = 5'd19,
+    F_MULK   = 5'd20,
+    F_SEND   = 5'd21,
+    F_LIMIT  = 5'd22,
+    F_LDWU   = 5'd23
+  } filter_op_e;
+
+  // Sources of F_LD
+  typedef enum logic [IMM_W-1:0] {
+    SRC_ZERO       = 6'd0,
+    SRC_ONE        = 6'd1,
+    SRC_P_I        = 6'd2,
+    SRC_P_Q        = 6'd3,
+    SRC_VE_I       = 6'd4,
+    SRC_VE_Q       = 6'd5,
+    SRC_VL_I       = 6'd6,
+    SRC_VL_Q       = 6'd7,
+    SRC_PLL        = 6'd8,
+    SRC_FLL        = 6'd9,
+    SRC_DLL        = 6'd10,
+    SRC_CARR_FREQ  = 6'd11,
+    SRC_CODE_RATE  = 6'd12,
+    SRC_PLOCK_THR  = 6'd13,
+    SRC_CLOCK_THR  = 6'd14,
+    SRC_WINDOW     = 6'd15,
+    SRC_LOG_SCALE  = 6'd16,
+    SRC_CN0_OFFSET = 6'd17
+  } filter_source_e;
+
+  // Coefficients of F_MULK
+  typedef enum logic [IMM_W-1:0] {
+    COEF_PLL_K1   = 6'd0,
+    COEF_PLL_K2   = 6'd1,
+    COEF_PLL_K3   = 6'd2,
+    COEF_FLL_K1   = 6'd3,
+    COEF_FLL_K2   = 6'd4,
+    COEF_DLL_K1   = 6'd5,
+    COEF_DLL_K2   = 6'd6,
+    COEF_CODE_AID = 6'd7
+  } filter_coef_e;
+
+  // Flags written by F_GE
+  typedef enum logic [IMM_W-1:0] {
+    FLAG_PHASE_LOCK = 6'd0,
+    FLAG_CODE_LOCK  = 6'd1,
+    FLAG_WINDOW_END = 6'd2,
+    FLAG_SIGNAL     = 6'd3,
+    FLAG_NOISE      = 6'd4
+  } filter_flag_e;
+
+  // Predicates of a filter operation
+  typedef enum logic [3:0] {
+    COND_ALWAYS     = 4'd0,
+    COND_FIRST      = 4'd1,
+    COND_LATER      = 4'd2,
+    COND_HW         = 4'd3,
+    COND_ASSIST     = 4'd4,
+    COND_ORDER2     = 4'd5,
+    COND_WINDOW_END = 4'd6,
+    COND_CN0_NONE   = 4'd7
+  } filter_cond_e;
+
+  typedef struct packed {
+    filter_op_e       op;
+    filter_cond_e     cond;
+    reg_index_t       dst;
+    reg_index_t       a;
+    reg_index_t       b;
+    logic [IMM_W-1:0] imm;
+  } filter_uop_t;
+
+  // ---------------------------------------------------------------------------
   // Microinstruction
   // ---------------------------------------------------------------------------
   // An instruction runs repeat_count + 1 times, and the CORDIC shift is the
@@ -145,6 +326,7 @@ package mnm_loop_pkg;
     logic                    div_step;
     logic                    div_finish;
     logic                    disc;
+    filter_uop_t             filter;
   } uop_t;
 
   localparam uop_t UOP_NOP = '0;
@@ -179,6 +361,8 @@ package mnm_loop_pkg;
     logic              div_setup;
     logic              div_step;
     logic              div_finish;
+    logic              filter_issue;
+    filter_uop_t       filter;
   } dp_ctrl_t;
 
   // Dump fields that the datapath reads from the record buffer
@@ -192,6 +376,14 @@ package mnm_loop_pkg;
     acc_t             e_q;
     acc_t             l_i;
     acc_t             l_q;
+    acc_t             ve_i;
+    acc_t             ve_q;
+    acc_t             vl_i;
+    acc_t             vl_q;
+    logic             host_loop;
+    logic [NCO_W-1:0] carr_freq;
+    logic [NCO_W-1:0] code_rate;
+    loop_cfg_t        cfg;
   } dp_operands_t;
 
   typedef struct packed {
@@ -200,6 +392,14 @@ package mnm_loop_pkg;
     logic                  fll_valid;
     logic [QUOTIENT_W-1:0] dll;
     magnitude_t            magnitude;
+    logic                  first;
+    logic                  send;
+    logic [NCO_W-1:0]      update_carr_freq;
+    logic [NCO_W-1:0]      update_code_rate;
+    logic                  phase_lock;
+    logic                  code_lock;
+    logic                  cn0_valid;
+    cn0_t                  cn0;
   } dp_results_t;
 
 endpackage

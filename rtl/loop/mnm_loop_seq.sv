@@ -23,39 +23,55 @@ module mnm_loop_seq
     input  dp_results_t  dp_results,
     output logic         loop_pwr_busy,
 
+    // Configuration, updates and results
+    input  loop_cfg_t    host_loop_cfg,
+    output loop_update_t loop_trk_update,
+    output loop_result_t result,
+
     // Records
     output record_req_t loop_host_record,
     input  logic        host_loop_record_ready
 );
 
-  logic                         running_q;
-  logic      [        PC_W-1:0] pc_q;
-  logic      [      ITER_W-1:0] iter_q;
-  channel_t                     channel_q;
-  uop_t                         uop;
-  logic                         start;
-  logic                         stall;
-  logic                         execute;
-  logic                         repeat_done;
+  logic                            running_q;
+  logic         [        PC_W-1:0] pc_q;
+  logic         [      ITER_W-1:0] iter_q;
+  channel_t                        channel_q;
+  uop_t                            uop;
+  logic                            start;
+  logic                            stall;
+  logic                            execute;
+  logic                            repeat_done;
 
-  logic                         store_capture_q;
-  logic      [STORE_WORD_W-1:0] store_capture_word_q;
-  logic                         state_capture_q;
-  logic                         state_capture_word_q;
-  logic                         mac_multiply_q;
-  logic                         mac_accumulate_q;
-  logic                         mac_negate_mul_q;
-  logic                         mac_negate_acc_q;
-  logic                         mac_clear_mul_q;
-  logic                         mac_clear_acc_q;
-  mac_dest_e                    mac_dest_mul_q;
-  mac_dest_e                    mac_dest_acc_q;
-  logic      [NUM_CHANNELS-1:0] state_valid_q;
+  logic                            store_capture_q;
+  logic         [STORE_WORD_W-1:0] store_capture_word_q;
+  logic                            state_capture_q;
+  logic                            state_capture_word_q;
+  logic                            mac_multiply_q;
+  logic                            mac_accumulate_q;
+  logic                            mac_negate_mul_q;
+  logic                            mac_negate_acc_q;
+  logic                            mac_clear_mul_q;
+  logic                            mac_clear_acc_q;
+  mac_dest_e                       mac_dest_mul_q;
+  mac_dest_e                       mac_dest_acc_q;
+  logic         [NUM_CHANNELS-1:0] state_valid_q;
 
-  record_t                      record_q;
-  logic                         record_valid_q;
-  logic                         host_loop_q;
-  logic      [            31:0] disc_word0;
+  record_t                         record_q;
+  logic                            record_valid_q;
+  logic                            host_loop_q;
+  logic                            sbas_q;
+  logic                            reacq_enable_q;
+  logic         [       NCO_W-1:0] carr_freq_q;
+  logic         [       NCO_W-1:0] code_rate_q;
+  logic         [BLOCK_HIGH_W-1:0] block_high_q;
+  loop_cfg_t                       cfg_q;
+  block_t                          block;
+  logic         [            31:0] disc_word0;
+  logic                            update_valid_q;
+  logic                            result_valid_q;
+  loop_update_t                    update_q;
+  loop_result_t                    result_q;
 
   // ---------------------------------------------------------------------------
   // Program counter
@@ -166,9 +182,11 @@ module mnm_loop_seq
     if (execute) begin
       dp_ctrl.cordic_save = uop.cordic_save;
     end
-    dp_ctrl.div_setup  = execute && uop.div_setup;
-    dp_ctrl.div_step   = execute && uop.div_step;
+    dp_ctrl.div_setup = execute && uop.div_setup;
+    dp_ctrl.div_step = execute && uop.div_step;
     dp_ctrl.div_finish = execute && uop.div_finish;
+    dp_ctrl.filter_issue = execute && uop.filter.op != F_NOP;
+    dp_ctrl.filter = uop.filter;
   end
 
   always_comb begin
@@ -181,6 +199,21 @@ module mnm_loop_seq
     dp_operands.e_q         = record_q[E_Q_LSB+:ACC_W];
     dp_operands.l_i         = record_q[L_I_LSB+:ACC_W];
     dp_operands.l_q         = record_q[L_Q_LSB+:ACC_W];
+    dp_operands.ve_i        = record_q[VE_I_LSB+:ACC_W];
+    dp_operands.ve_q        = record_q[VE_Q_LSB+:ACC_W];
+    dp_operands.vl_i        = record_q[VL_I_LSB+:ACC_W];
+    dp_operands.vl_q        = record_q[VL_Q_LSB+:ACC_W];
+    dp_operands.host_loop   = host_loop_q;
+    dp_operands.carr_freq   = carr_freq_q;
+    dp_operands.code_rate   = code_rate_q;
+    dp_operands.cfg         = cfg_q;
+  end
+
+  // Registers are sampled once per dump, so a write never splits a dump
+  always_ff @(posedge core_clk) begin
+    if (start) begin
+      cfg_q <= host_loop_cfg;
+    end
   end
 
   // The state valid flags sit in flops because the state RAM holds no defined
@@ -217,8 +250,8 @@ module mnm_loop_seq
           store_rd_data[SLOT_CHANNEL_LSB+:CHANNEL_W],
           REC_DUMP
         };
-      end else begin
-        record_q[32*store_capture_word_q+:32] <= store_rd_data;
+      end else if (store_capture_word_q < STORE_WORD_W'(RECORD_SLOT_WORDS)) begin
+        record_q[32*store_capture_word_q[2:0]+:32] <= store_rd_data;
       end
     end else if (execute && uop.disc) begin
       record_q[31:0]            <= disc_word0;
@@ -231,10 +264,98 @@ module mnm_loop_seq
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      host_loop_q <= 1'b0;
+      host_loop_q    <= 1'b0;
+      sbas_q         <= 1'b0;
+      reacq_enable_q <= 1'b0;
     end else if (store_capture_q && store_capture_word_q == '0) begin
-      host_loop_q <= store_rd_data[SLOT_HOST_LOOP_BIT];
+      host_loop_q    <= store_rd_data[SLOT_HOST_LOOP_BIT];
+      sbas_q         <= store_rd_data[SLOT_SBAS_BIT];
+      reacq_enable_q <= store_rd_data[SLOT_REACQ_BIT];
     end
+  end
+
+  // Slot words that the record does not carry
+  always_ff @(posedge core_clk) begin
+    if (store_capture_q && store_capture_word_q == SLOT_CARR_FREQ_WORD) begin
+      carr_freq_q <= store_rd_data;
+    end
+    if (store_capture_q && store_capture_word_q == SLOT_CODE_RATE_WORD) begin
+      code_rate_q <= store_rd_data;
+    end
+    if (store_capture_q && store_capture_word_q == SLOT_BLOCK_WORD) begin
+      block_high_q <= store_rd_data[BLOCK_HIGH_W-1:0];
+    end
+  end
+
+  logic unused_block_word;
+  assign unused_block_word = ^store_rd_data[31:BLOCK_HIGH_W];
+
+  assign block = {block_high_q, record_q[32+:16]};
+
+  // ---------------------------------------------------------------------------
+  // Loop update
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      update_valid_q <= 1'b0;
+    end else begin
+      update_valid_q <= dp_results.send;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    update_q.valid <= 1'b0;
+    if (dp_results.send) begin
+      update_q.channel      <= channel_q;
+      update_q.generation   <= record_q[SLOT_GEN_LSB+:GEN_W];
+      update_q.target_block <= block + BLOCK_W'(UPDATE_DELAY);
+      update_q.carr_freq    <= dp_results.update_carr_freq;
+      update_q.code_rate    <= dp_results.update_code_rate;
+    end
+  end
+
+  always_comb begin
+    loop_trk_update       = update_q;
+    loop_trk_update.valid = update_valid_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Dump result
+  // ---------------------------------------------------------------------------
+  // A hardware-loop dump always sends its update before the DISC step, so the
+  // carrier frequency in force is the one just sent
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      result_valid_q <= 1'b0;
+    end else begin
+      result_valid_q <= execute && uop.disc;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    result_q.valid <= 1'b0;
+    if (execute && uop.disc) begin
+      result_q.channel      <= channel_q;
+      result_q.generation   <= record_q[SLOT_GEN_LSB+:GEN_W];
+      result_q.first        <= dp_results.first;
+      result_q.host_loop    <= host_loop_q;
+      result_q.sbas         <= sbas_q;
+      result_q.reacq_enable <= reacq_enable_q;
+      result_q.block        <= block;
+      result_q.position     <= record_q[32+16+:BLOCK_POS_W];
+      result_q.p_i          <= record_q[P_I_LSB+:ACC_W];
+      result_q.p_q          <= record_q[P_Q_LSB+:ACC_W];
+      result_q.phase_lock   <= dp_results.phase_lock;
+      result_q.code_lock    <= dp_results.code_lock;
+      result_q.cn0_valid    <= dp_results.cn0_valid;
+      result_q.cn0          <= dp_results.cn0;
+      result_q.carr_freq    <= host_loop_q ? carr_freq_q : update_q.carr_freq;
+    end
+  end
+
+  always_comb begin
+    result       = result_q;
+    result.valid = result_valid_q;
   end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin

@@ -1,5 +1,5 @@
 // =============================================================================
-// mnm_loop_model_pkg.sv : behavioural discriminators and loop records
+// mnm_loop_model_pkg.sv : behavioural discriminators, loops and records
 // =============================================================================
 
 package mnm_loop_model_pkg;
@@ -112,6 +112,230 @@ package mnm_loop_model_pkg;
     result.dll = int'(quotient) & 'hFFFF;
     return result;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Hardware loops
+  // ---------------------------------------------------------------------------
+  localparam longint UPDATE_DELAY_BLOCKS = 10;
+
+  typedef struct {
+    bit     fll_enable;
+    bit     dll_order2;
+    int     lock_shift;
+    int     cn0_log;
+    longint mantissa[8];
+    int     shift[8];
+    longint phase_on;
+    longint phase_off;
+    longint code_on;
+    longint code_off;
+  } loop_config_t;
+
+  typedef enum int {
+    K_PLL1 = 0,
+    K_PLL2 = 1,
+    K_PLL3 = 2,
+    K_FLL1 = 3,
+    K_FLL2 = 4,
+    K_DLL1 = 5,
+    K_DLL2 = 6,
+    K_AID  = 7
+  } coef_index_e;
+
+  typedef struct {
+    bit     first;
+    bit     send;
+    longint target_block;
+    longint carr_freq;
+    longint code_rate;
+    bit     phase_lock;
+    bit     code_lock;
+    bit     cn0_valid;
+    longint cn0;
+  } loop_out_t;
+
+  typedef struct {
+    bit     valid;
+    int     generation;
+    longint rate;
+    longint frequency;
+    longint code;
+    longint carr_base;
+    longint code_base;
+    longint power;
+    longint excess;
+    longint noise;
+    longint sum_power;
+    longint sum_noise;
+    int     count;
+    bit     phase_lock;
+    bit     code_lock;
+    longint cn0;
+  } channel_loop_t;
+
+  // Reset values of LOOP_CTRL to CLOCK_THR
+  function automatic loop_config_t reset_config();
+    loop_config_t settings;
+    logic [31:0] words[8];
+    words               = '{32'h000DEAC9, 32'h0007D30D, 32'h0000BC25, 32'h0007BAD4, 32'h0001DACE,
+                            32'h00038333, 32'h000EEF24, 32'h000AAA39};
+    settings.fll_enable   = 1'b1;
+    settings.dll_order2   = 1'b0;
+    settings.lock_shift   = 5;
+    settings.cn0_log      = 6;
+    foreach (words[k]) begin
+      settings.mantissa[k] = longint'(words[k][15:0]);
+      settings.shift[k]    = int'(words[k][20:16]);
+    end
+    settings.phase_on  = 'h80;
+    settings.phase_off = 'h4D;
+    settings.code_on   = 'h300;
+    settings.code_off  = 'h19A;
+    return settings;
+  endfunction
+
+  function automatic longint wrap_bits(longint value, int bits);
+    return (value <<< (64 - bits)) >>> (64 - bits);
+  endfunction
+
+  function automatic longint signed16(int unsigned value);
+    return wrap_bits(longint'(value), 16);
+  endfunction
+
+  function automatic longint gain(loop_config_t settings, int k, longint x);
+    return (settings.mantissa[k] * x) >>> settings.shift[k];
+  endfunction
+
+  // Leading-one logarithm in 2^-8 of an octave
+  function automatic longint log_value(longint x);
+    int     e;
+    int     f;
+    real    table_value;
+    e = 0;
+    for (int b = 0; b < 63; b++) begin
+      if (x[b]) e = b;
+    end
+    f = e >= 5 ? int'((x >> (e - 5)) & 31) : int'((x << (5 - e)) & 31);
+    table_value = 256.0 * $ln(1.0 + (real'(f) + 0.5) / 32.0) / $ln(2.0);
+    return 256 * longint'(e) + longint'($floor(table_value + 0.5));
+  endfunction
+
+  class loop_model;
+    channel_loop_t channels[NUM_CHANNELS];
+    loop_config_t  settings;
+
+    function new();
+      settings = reset_config();
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (channels[c]) begin
+        channels[c].valid = 1'b0;
+      end
+    endfunction
+
+    function loop_out_t step(int channel, sums_t sums, disc_t disc, int generation,
+                             bit host_loop, longint carr_freq, longint code_rate, longint block);
+      loop_out_t     out;
+      channel_loop_t st;
+      longint p, q, n, window, signal, cn0;
+      longint e_p, e_f, e_d, frequency, difference, code_sum;
+      bit     phase_before, code_before, assist;
+
+      st        = channels[channel];
+      out.first = !st.valid || st.generation != generation;
+      if (out.first) begin
+        st.valid      = 1'b1;
+        st.generation = generation;
+        st.rate       = 0;
+        st.frequency  = wrap_bits(wrap_bits(carr_freq, 32) <<< 16, 48);
+        st.code       = 0;
+        st.carr_base  = wrap_bits(carr_freq, 32);
+        st.code_base  = code_rate & 64'hFFFF_FFFF;
+        st.phase_lock = 1'b0;
+        st.code_lock  = 1'b0;
+        st.sum_power  = 0;
+        st.sum_noise  = 0;
+        st.count      = 0;
+        st.cn0        = 0;
+      end
+      phase_before = st.phase_lock;
+      code_before  = st.code_lock;
+
+      // Lock filters
+      p = (sums.p_i * sums.p_i + sums.p_q * sums.p_q) >>> 12;
+      q = (sums.p_i * sums.p_i - sums.p_q * sums.p_q) >>> 12;
+      n = (sums.ve_i * sums.ve_i + sums.ve_q * sums.ve_q + sums.vl_i * sums.vl_i
+           + sums.vl_q * sums.vl_q) >>> 13;
+      if (out.first) begin
+        st.power  = p * 256;
+        st.excess = q * 256;
+        st.noise  = n * 256;
+      end else begin
+        st.power  = st.power + ((p * 256 - st.power) >>> settings.lock_shift);
+        st.excess = st.excess + ((q * 256 - st.excess) >>> settings.lock_shift);
+        st.noise  = st.noise + ((n * 256 - st.noise) >>> settings.lock_shift);
+      end
+      st.phase_lock = st.excess >= (st.power >>> 8) * (phase_before ? settings.phase_off
+                                                                    : settings.phase_on);
+      st.code_lock = st.power >= (st.noise >>> 8) * (code_before ? settings.code_off
+                                                                 : settings.code_on);
+
+      // C/N0 window
+      st.sum_power += p;
+      st.sum_noise += n;
+      st.count++;
+      window        = longint'(1) << settings.cn0_log;
+      out.cn0_valid = longint'(st.count) >= window;
+      if (out.cn0_valid) begin
+        signal = st.sum_power - st.sum_noise;
+        if (signal <= 0 || st.sum_noise == 0) begin
+          cn0 = 0;
+        end else begin
+          cn0 = (((log_value(signal) - log_value(st.sum_noise)) * 771) >>> 8) + 7680;
+          if (cn0 < 0) cn0 = 0;
+          if (cn0 > 65535) cn0 = 65535;
+        end
+        st.cn0       = cn0;
+        st.sum_power = 0;
+        st.sum_noise = 0;
+        st.count     = 0;
+      end
+
+      // Carrier loop
+      e_p        = signed16(disc.pll);
+      e_f        = disc.fll_valid ? signed16(disc.fll) : 0;
+      e_d        = signed16(disc.dll);
+      assist     = settings.fll_enable && !phase_before;
+      st.rate    = wrap_bits(st.rate + gain(settings, K_PLL1, e_p)
+                             + (assist ? gain(settings, K_FLL1, e_f) : 0), 32);
+      st.frequency = wrap_bits(st.frequency + st.rate + gain(settings, K_PLL2, e_p)
+                               + (assist ? gain(settings, K_FLL2, e_f) : 0), 48);
+      frequency  = (wrap_bits(st.frequency + gain(settings, K_PLL3, e_p), 48) >>> 16)
+                   & 64'hFFFF_FFFF;
+
+      // Code loop
+      if (settings.dll_order2) begin
+        st.code = wrap_bits(st.code + gain(settings, K_DLL2, e_d), 32);
+      end
+      difference = wrap_bits(frequency - st.carr_base, 32);
+      if (difference > (longint'(1) <<< 25) - 1) difference = (longint'(1) <<< 25) - 1;
+      if (difference < -(longint'(1) <<< 25)) difference = -(longint'(1) <<< 25);
+      code_sum = wrap_bits((st.code_base <<< 16) + st.code + gain(settings, K_DLL1, e_d)
+                           + gain(settings, K_AID, difference), 48);
+
+      out.send         = !host_loop;
+      out.target_block = (block + UPDATE_DELAY_BLOCKS) & ((longint'(1) << BLOCK_W) - 1);
+      out.carr_freq    = host_loop ? (carr_freq & 64'hFFFF_FFFF) : frequency;
+      out.code_rate    = (code_sum >>> 16) & 64'hFFFF_FFFF;
+      out.phase_lock   = st.phase_lock;
+      out.code_lock    = st.code_lock;
+      out.cn0          = st.cn0;
+      channels[channel] = st;
+      return out;
+    endfunction
+  endclass
 
   // ---------------------------------------------------------------------------
   // Records

@@ -9,8 +9,10 @@ module tb_loop;
 
   localparam int unsigned RANDOM_BURSTS = 40;
   localparam int unsigned RESET_BURST = 6;
-  localparam int unsigned DRAIN_LIMIT = 5120;
+  // Worst case of 24 dumps from the update timing rule, 24 x (320 + 96)
+  localparam int unsigned DRAIN_LIMIT = 9984;
   localparam int unsigned HOST_LATENCY = 48;
+  localparam int unsigned DUMP_CYCLES = 320;
 
   // ---------------------------------------------------------------------------
   // Clocks, power model and DUT
@@ -23,12 +25,68 @@ module tb_loop;
   logic         loop_clk;
   dump_t        dump             [NUM_ENGINES];
   loop_update_t update;
+  block_mask_t  mask = '0;
+  loop_cfg_t    loop_cfg;
+  loop_result_t result;
+  loop_status_t status;
   logic         busy;
   record_req_t  record;
   logic         ready = 1'b0;
   bit           slow_host = 1'b0;
 
   always #5 core_clk = !core_clk;
+
+  // Register image of the model's configuration
+  function automatic loop_coef_t coef(loop_config_t settings, int k);
+    loop_coef_t value;
+    value.mantissa = 16'(settings.mantissa[k]);
+    value.shift    = 5'(settings.shift[k]);
+    return value;
+  endfunction
+
+  function automatic loop_cfg_t pack_config(loop_config_t settings);
+    loop_cfg_t value;
+    value                = '0;
+    value.fll_enable     = settings.fll_enable;
+    value.dll_order2     = settings.dll_order2;
+    value.lock_shift     = 4'(settings.lock_shift);
+    value.cn0_log        = 4'(settings.cn0_log);
+    value.pll_k1         = coef(settings, K_PLL1);
+    value.pll_k2         = coef(settings, K_PLL2);
+    value.pll_k3         = coef(settings, K_PLL3);
+    value.fll_k1         = coef(settings, K_FLL1);
+    value.fll_k2         = coef(settings, K_FLL2);
+    value.dll_k1         = coef(settings, K_DLL1);
+    value.dll_k2         = coef(settings, K_DLL2);
+    value.code_aid       = coef(settings, K_AID);
+    value.phase_lock_on  = 8'(settings.phase_on);
+    value.phase_lock_off = 8'(settings.phase_off);
+    value.code_lock_on   = 12'(settings.code_on);
+    value.code_lock_off  = 12'(settings.code_off);
+    return value;
+  endfunction
+
+  // Any field value, since the loop takes every register as it stands
+  task automatic random_config();
+    loop_config_t settings;
+    settings = reset_config();
+    if ($urandom_range(0, 2) != 0) begin
+      settings.fll_enable = 1'($urandom_range(0, 1));
+      settings.dll_order2 = 1'($urandom_range(0, 1));
+      settings.lock_shift = $urandom_range(0, 15);
+      settings.cn0_log    = $urandom_range(0, 8);
+      foreach (settings.mantissa[k]) begin
+        settings.mantissa[k] = longint'($urandom_range(0, 65535));
+        settings.shift[k]    = $urandom_range(0, 31);
+      end
+      settings.phase_on  = longint'($urandom_range(0, 255));
+      settings.phase_off = longint'($urandom_range(0, 255));
+      settings.code_on   = longint'($urandom_range(0, 4095));
+      settings.code_off  = longint'($urandom_range(0, 4095));
+    end
+    loops.settings = settings;
+    loop_cfg     = pack_config(settings);
+  endtask
 
   // Cycle budget from +max_cycles
   longint unsigned watchdog_cycles = 0;
@@ -65,7 +123,12 @@ module tb_loop;
     .loop_clk              (loop_clk),
     .core_rst_n            (core_rst_n),
     .trk_loop_dump         (dump),
+    .trk_loop_mask         (mask),
     .loop_trk_update       (update),
+    .host_loop_cfg         (loop_cfg),
+    .loop_post_result      (result),
+    .post_loop_bits        ('0),
+    .loop_status           (status),
     .loop_pwr_busy         (busy),
     .loop_host_record      (record),
     .host_loop_record_ready(ready)
@@ -82,6 +145,14 @@ module tb_loop;
   longint         prev_q          [NUM_CHANNELS];
   int             channel_gen     [NUM_CHANNELS];
   bit             channel_host    [NUM_CHANNELS];
+
+  loop_model      loops = new();
+  loop_out_t      expected_update_q[NUM_CHANNELS][$];
+  loop_out_t      expected_result_q[NUM_CHANNELS][$];
+  int unsigned    updates_checked = 0;
+  int unsigned    results_checked = 0;
+  int unsigned    locks_seen = 0;
+  int unsigned    cn0_seen = 0;
 
   int unsigned    errors = 0;
   int unsigned    records_checked = 0;
@@ -101,7 +172,8 @@ module tb_loop;
 
   function automatic bit scoreboard_empty();
     foreach (expected_q[c]) begin
-      if (expected_q[c].size() != 0) begin
+      if (expected_q[c].size() != 0 || expected_update_q[c].size() != 0
+          || expected_result_q[c].size() != 0) begin
         return 1'b0;
       end
     end
@@ -111,11 +183,17 @@ module tb_loop;
   // Expected records are formed when the dump is sent, because a channel's
   // state depends only on its own dumps
   task automatic expect_dump(int channel, sums_t sums, int generation, bit host_loop,
-                             longint block, int position);
-    disc_t disc;
-    bit    have_previous;
+                             longint block, int position, longint carr_freq, longint code_rate);
+    disc_t     disc;
+    bit        have_previous;
+    loop_out_t out;
     have_previous = prev_valid[channel] && prev_gen[channel] == generation;
     disc = discriminate(sums, have_previous, prev_i[channel], prev_q[channel]);
+    out = loops.step(channel, sums, disc, generation, host_loop, carr_freq, code_rate, block);
+    expected_result_q[channel].push_back(out);
+    if (out.send) begin
+      expected_update_q[channel].push_back(out);
+    end
     prev_valid[channel] = 1'b1;
     prev_gen[channel]   = generation;
     prev_i[channel]     = sums.p_i;
@@ -143,6 +221,64 @@ module tb_loop;
       check_record(record.record);
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Update and result monitors
+  // ---------------------------------------------------------------------------
+  always @(posedge core_clk) begin
+    if (core_rst_n && update.valid) begin
+      check_update(update);
+    end
+    if (core_rst_n && result.valid) begin
+      check_result(result);
+    end
+  end
+
+  task automatic check_update(loop_update_t actual);
+    int        channel;
+    loop_out_t expected;
+    channel = int'(actual.channel);
+    if (expected_update_q[channel].size() == 0) begin
+      $error("unexpected update for channel %0d", channel);
+      errors++;
+      return;
+    end
+    expected = expected_update_q[channel].pop_front();
+    updates_checked++;
+    if (longint'(actual.target_block) != expected.target_block
+        || longint'(actual.carr_freq) != expected.carr_freq
+        || longint'(actual.code_rate) != expected.code_rate) begin
+      errors++;
+      $error("channel %0d update: block %0d F %08h V %08h, expected block %0d F %08h V %08h",
+             channel, actual.target_block, actual.carr_freq, actual.code_rate,
+             expected.target_block, expected.carr_freq, expected.code_rate);
+    end
+  endtask
+
+  task automatic check_result(loop_result_t actual);
+    int        channel;
+    loop_out_t expected;
+    channel = int'(actual.channel);
+    if (expected_result_q[channel].size() == 0) begin
+      $error("unexpected result for channel %0d", channel);
+      errors++;
+      return;
+    end
+    expected = expected_result_q[channel].pop_front();
+    results_checked++;
+    locks_seen += int'(actual.phase_lock) + int'(actual.code_lock);
+    cn0_seen += int'(actual.cn0_valid && actual.cn0 != 0);
+    if (actual.first != expected.first || actual.phase_lock != expected.phase_lock
+        || actual.code_lock != expected.code_lock || actual.cn0_valid != expected.cn0_valid
+        || longint'(actual.cn0) != expected.cn0
+        || longint'(actual.carr_freq) != expected.carr_freq) begin
+      errors++;
+      $error("channel %0d result: first %0b locks %0b%0b cn0 %0b/%0d F %08h, expected %0b %0b%0b %0b/%0d %08h",
+             channel, actual.first, actual.phase_lock, actual.code_lock, actual.cn0_valid,
+             actual.cn0, actual.carr_freq, expected.first, expected.phase_lock,
+             expected.code_lock, expected.cn0_valid, expected.cn0, expected.carr_freq);
+    end
+  endtask
 
   task automatic check_record(logic [255:0] actual);
     int channel;
@@ -252,7 +388,8 @@ module tb_loop;
   endfunction
 
   function automatic dump_t make_dump(int channel, sums_t sums, int generation, bit host_loop,
-                                      longint block, int position);
+                                      longint block, int position, longint carr_freq,
+                                      longint code_rate);
     dump_t value;
     value            = '0;
     value.valid      = 1'b1;
@@ -261,6 +398,8 @@ module tb_loop;
     value.block      = block_t'(block);
     value.position   = BLOCK_POS_W'(position);
     value.host_loop  = host_loop;
+    value.carr_freq  = NCO_W'(carr_freq);
+    value.code_rate  = NCO_W'(code_rate);
     value.p_i        = acc_t'(sums.p_i);
     value.p_q        = acc_t'(sums.p_q);
     value.e_i        = acc_t'(sums.e_i);
@@ -284,13 +423,17 @@ module tb_loop;
     for (int e = 0; e < NUM_ENGINES; e++) begin
       dump[e] = '0;
       if (channels[e] >= 0) begin
-        int position;
-        position = $urandom_range(0, 63);
+        int     position;
+        longint carr_freq;
+        longint code_rate;
+        position  = $urandom_range(0, 63);
+        carr_freq = longint'($urandom());
+        code_rate = longint'($urandom());
         dump[e] = make_dump(channels[e], sums[e], channel_gen[channels[e]],
-                            channel_host[channels[e]], block, position);
+                            channel_host[channels[e]], block, position, carr_freq, code_rate);
         if (core_rst_n) begin
           expect_dump(channels[e], sums[e], channel_gen[channels[e]], channel_host[channels[e]],
-                      block, position);
+                      block, position, carr_freq, code_rate);
           dumps_sent++;
         end
       end
@@ -323,8 +466,11 @@ module tb_loop;
   task automatic reset_model();
     foreach (expected_q[c]) begin
       expected_q[c].delete();
+      expected_update_q[c].delete();
+      expected_result_q[c].delete();
       prev_valid[c] = 1'b0;
     end
+    loops.reset();
     dump_order_q.delete();
   endtask
 
@@ -378,21 +524,21 @@ module tb_loop;
     channel_host[3] = 1'b1;
     foreach (corners[k]) begin
       send(3, corners[k], -1, none, 100 + longint'(k));
-      idle(150);
+      idle(DUMP_CYCLES);
     end
 
     // A new generation has no previous prompt
     channel_gen[3] = 8;
     send(3, corners[2], -1, none, 200);
-    idle(150);
+    idle(DUMP_CYCLES);
 
-    // A slot is free again once it has been read, even while its DISC is
-    // still being computed
-    for (int k = 0; k < 4; k++) begin
+    // A slot is free again once it has been read, even while the dump is
+    // still being worked on
+    for (int k = 0; k < 2; k++) begin
       send(3, random_sums(), -1, none, 210 + longint'(k));
       idle(62);
     end
-    idle(150);
+    idle(2 * DUMP_CYCLES);
 
     // Both engines in one cycle, then a hardware-loop channel
     channel_gen[4]  = 1;
@@ -404,7 +550,7 @@ module tb_loop;
     send(4, corners[4], 5, corners[3], 300);
     idle(62);
     send(6, corners[6], -1, none, 301);
-    idle(300);
+    idle(3 * DUMP_CYCLES);
     send(5, corners[5], 4, corners[7], 302);
     idle(62);
     send(6, corners[8], -1, none, 303);
@@ -424,6 +570,7 @@ module tb_loop;
     sums_t  none;
     none  = random_sums();
     block = {$urandom_range(0, 255), $urandom()};
+    random_config();
 
     foreach (order[c]) begin
       order[c] = c;
@@ -488,6 +635,7 @@ module tb_loop;
     $display("tb_loop: seed %0d", seed);
     process::self().srandom(seed);
     dump = '{default: '0};
+    loop_cfg = pack_config(loops.settings);
     table_spec = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
     foreach (table_spec[i]) begin
       if (angle_step(i) != table_spec[i]) begin
@@ -519,12 +667,14 @@ module tb_loop;
     end
     test_enable = 1'b0;
 
-    if (update.valid) begin
-      $error("loop update issued");
-      errors++;
-    end
     $display("tb_loop: %0d dumps, %0d records checked, %0d with FLL_VALID, worst drain %0d cycles",
              dumps_sent, records_checked, fll_valid_checked, worst_drain);
+    $display("tb_loop: %0d updates and %0d results checked, %0d lock flags and %0d C/N0 values set",
+             updates_checked, results_checked, locks_seen, cn0_seen);
+    if (updates_checked == 0 || locks_seen == 0 || cn0_seen == 0) begin
+      $error("hardware-loop outputs not exercised");
+      errors++;
+    end
     $display("tb_loop: loop clock on for %0d of %0d cycles", clock_on_cycles, cycle);
     if (errors != 0 || records_checked == 0) begin
       $fatal(1, "tb_loop: FAIL, %0d errors", errors);

@@ -1,0 +1,356 @@
+// =============================================================================
+// mnm_loop_filter.sv : loop filter registers, ALU and predicates
+// =============================================================================
+
+module mnm_loop_filter
+  import mnm_pkg::*;
+  import mnm_loop_pkg::*;
+(
+    input logic core_clk,
+    input logic core_rst_n,
+    input logic loop_clk,
+
+    // Microcode and operands
+    input dp_ctrl_t                      dp_ctrl,
+    input dp_operands_t                  dp_operands,
+    input angle_t                        pll,
+    input angle_t                        fll,
+    input logic         [QUOTIENT_W-1:0] dll,
+    input logic                          first,
+
+    // Channel state RAM
+    output logic                    state_read,
+    output logic                    state_write,
+    output logic [STATE_WORD_W-1:0] state_word,
+    output logic [            31:0] state_wdata,
+    input  logic [            31:0] state_rdata,
+
+    // Shared multiplier
+    output logic                      mul_issue,
+    output logic signed [MUL_A_W-1:0] mul_a,
+    output logic signed [MUL_B_W-1:0] mul_b,
+    output logic                      mul_multiply,
+    input  logic signed [MUL_P_W-1:0] mul_product,
+
+    // Results
+    output logic             send,
+    output logic [NCO_W-1:0] send_carr_freq,
+    output logic [NCO_W-1:0] send_code_rate,
+    output logic             phase_lock,
+    output logic             code_lock,
+    output logic             cn0_valid,
+    output cn0_t             cn0
+);
+
+  localparam int unsigned LOG_POS_W = $clog2(FILTER_W);
+  localparam filter_t CLAMP_HIGH = filter_t'((64'sd1 <<< 25) - 1);
+  localparam filter_t CLAMP_LOW = -filter_t'(64'sd1 <<< 25);
+  localparam filter_t CN0_MAX = filter_t'(2 ** CN0_W - 1);
+
+  filter_uop_t                 uop;
+  logic                        issue;
+  logic                        cond_true;
+  logic                        alu_write;
+  filter_t                     alu_result;
+  filter_t                     operand_a;
+  filter_t                     operand_b;
+  filter_t                     source_value;
+  loop_coef_t                  coef;
+
+  filter_t                     regs_q               [REG_COUNT];
+  logic                        load_valid_q;
+  reg_index_t                  load_dst_q;
+  logic                        load_unsigned_q;
+  logic                        load_status_q;
+  logic                        mul_valid_q;
+  logic                        mul_write_q;
+  reg_index_t                  mul_dst_q;
+  reg_index_t                  mul_write_dst_q;
+  logic        [          4:0] mul_shift_q;
+  logic        [          4:0] mul_write_shift_q;
+
+  logic                        phase_lock_old_q;
+  logic                        code_lock_old_q;
+  logic                        phase_lock_q;
+  logic                        code_lock_q;
+  logic                        window_end_q;
+  logic                        signal_q;
+  logic                        noise_q;
+  logic                        greater_equal;
+  logic        [          7:0] phase_lock_threshold;
+  logic        [         11:0] code_lock_threshold;
+
+  logic        [LOG_POS_W-1:0] leading_one;
+  filter_t                     normalized;
+  filter_t                     log_value;
+
+  assign uop   = dp_ctrl.filter;
+  assign issue = dp_ctrl.filter_issue;
+
+  // ---------------------------------------------------------------------------
+  // Predicates
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    unique case (uop.cond)
+      COND_ALWAYS: cond_true = 1'b1;
+      COND_FIRST: cond_true = first;
+      COND_LATER: cond_true = !first;
+      COND_HW: cond_true = !dp_operands.host_loop;
+      COND_ASSIST:
+      cond_true = !dp_operands.host_loop && dp_operands.cfg.fll_enable && !phase_lock_old_q;
+      COND_ORDER2: cond_true = dp_operands.cfg.dll_order2;
+      COND_WINDOW_END: cond_true = window_end_q;
+      COND_CN0_NONE: cond_true = window_end_q && !(signal_q && noise_q);
+      default: cond_true = 1'b0;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Operands
+  // ---------------------------------------------------------------------------
+  assign operand_a = regs_q[uop.a];
+  assign operand_b = regs_q[uop.b];
+
+  // Lock thresholds for the flag held before this dump, giving the hysteresis
+  assign phase_lock_threshold = phase_lock_old_q ? dp_operands.cfg.phase_lock_off
+                                                 : dp_operands.cfg.phase_lock_on;
+  assign code_lock_threshold = code_lock_old_q ? dp_operands.cfg.code_lock_off
+                                               : dp_operands.cfg.code_lock_on;
+
+  always_comb begin
+    unique case (filter_source_e'(uop.imm))
+      SRC_ZERO: source_value = '0;
+      SRC_ONE: source_value = filter_t'(1);
+      SRC_P_I: source_value = filter_t'(dp_operands.p_i);
+      SRC_P_Q: source_value = filter_t'(dp_operands.p_q);
+      SRC_VE_I: source_value = filter_t'(dp_operands.ve_i);
+      SRC_VE_Q: source_value = filter_t'(dp_operands.ve_q);
+      SRC_VL_I: source_value = filter_t'(dp_operands.vl_i);
+      SRC_VL_Q: source_value = filter_t'(dp_operands.vl_q);
+      SRC_PLL: source_value = filter_t'($signed(pll));
+      SRC_FLL: source_value = filter_t'($signed(fll));
+      SRC_DLL: source_value = filter_t'($signed(dll));
+      SRC_CARR_FREQ: source_value = filter_t'($signed(dp_operands.carr_freq));
+      SRC_CODE_RATE: source_value = filter_t'($signed(dp_operands.code_rate));
+      SRC_PLOCK_THR: source_value = filter_t'(phase_lock_threshold);
+      SRC_CLOCK_THR: source_value = filter_t'(code_lock_threshold);
+      SRC_WINDOW: source_value = filter_t'(1) <<< dp_operands.cfg.cn0_log;
+      SRC_LOG_SCALE: source_value = filter_t'(LOG_SCALE);
+      SRC_CN0_OFFSET: source_value = filter_t'(CN0_OFFSET);
+      default: source_value = '0;
+    endcase
+  end
+
+  always_comb begin
+    unique case (filter_coef_e'(uop.imm))
+      COEF_PLL_K1:   coef = dp_operands.cfg.pll_k1;
+      COEF_PLL_K2:   coef = dp_operands.cfg.pll_k2;
+      COEF_PLL_K3:   coef = dp_operands.cfg.pll_k3;
+      COEF_FLL_K1:   coef = dp_operands.cfg.fll_k1;
+      COEF_FLL_K2:   coef = dp_operands.cfg.fll_k2;
+      COEF_DLL_K1:   coef = dp_operands.cfg.dll_k1;
+      COEF_DLL_K2:   coef = dp_operands.cfg.dll_k2;
+      COEF_CODE_AID: coef = dp_operands.cfg.code_aid;
+      default:       coef = '0;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Logarithm
+  // ---------------------------------------------------------------------------
+  // Leading-one position and the five bits below it, for positive operands
+  always_comb begin
+    leading_one = '0;
+    for (int b = 0; b < FILTER_W; b++) begin
+      if (operand_a[b]) begin
+        leading_one = LOG_POS_W'(b);
+      end
+    end
+  end
+
+  assign normalized = operand_a << (LOG_POS_W'(FILTER_W - 1) - leading_one);
+  assign log_value = filter_t'({leading_one, log_fraction(normalized[FILTER_W-2-:5])});
+
+  // ---------------------------------------------------------------------------
+  // ALU
+  // ---------------------------------------------------------------------------
+  assign greater_equal = operand_a >= operand_b;
+
+  always_comb begin
+    alu_write  = 1'b1;
+    alu_result = '0;
+    unique case (uop.op)
+      F_LD:    alu_result = source_value;
+      F_ADD:   alu_result = operand_a + operand_b;
+      F_SUB:   alu_result = operand_a - operand_b;
+      F_SHL:   alu_result = operand_a <<< uop.imm;
+      F_SHR:   alu_result = operand_a >>> uop.imm;
+      F_SHRH:  alu_result = operand_a >>> dp_operands.cfg.lock_shift;
+      F_WRAP:  alu_result = filter_t'($signed(operand_a[31:0]));
+      F_HIGH:  alu_result = filter_t'($signed(operand_a[FILTER_W-1:16]));
+      F_CAT:   alu_result = {operand_b[15:0], operand_a[31:0]};
+      F_CLAMP: begin
+        if (operand_a > CLAMP_HIGH) begin
+          alu_result = CLAMP_HIGH;
+        end else if (operand_a < CLAMP_LOW) begin
+          alu_result = CLAMP_LOW;
+        end else begin
+          alu_result = operand_a;
+        end
+      end
+      F_LIMIT: begin
+        if (operand_a > CN0_MAX) begin
+          alu_result = CN0_MAX;
+        end else if (operand_a < 0) begin
+          alu_result = '0;
+        end else begin
+          alu_result = operand_a;
+        end
+      end
+      F_LOG:   alu_result = log_value;
+      F_FIELD: alu_result = filter_t'(operand_a[WINDOW_COUNT_LSB+:WINDOW_COUNT_W]);
+      F_PACK: begin
+        alu_result = '0;
+        alu_result[WINDOW_COUNT_LSB+:WINDOW_COUNT_W] = operand_a[WINDOW_COUNT_W-1:0];
+        alu_result[CODE_LOCK_BIT] = code_lock_q;
+        alu_result[PHASE_LOCK_BIT] = phase_lock_q;
+        alu_result[CN0_W-1:0] = operand_b[CN0_W-1:0];
+      end
+      default: alu_write = 1'b0;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Multiplier requests
+  // ---------------------------------------------------------------------------
+  // Products are written back two cycles after the issue, so the microcode
+  // reads them no earlier than the third instruction after it
+  assign mul_issue = issue && cond_true && (uop.op == F_MUL || uop.op == F_MULK);
+  assign mul_a = operand_a[MUL_A_W-1:0];
+  assign mul_b = uop.op == F_MULK ? MUL_B_W'(coef.mantissa) : operand_b[MUL_B_W-1:0];
+  assign mul_multiply = mul_valid_q;
+
+  // Control flops sit on the free-running clock so that no stale write is
+  // left when the loop clock stops
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      mul_valid_q  <= 1'b0;
+      mul_write_q  <= 1'b0;
+      load_valid_q <= 1'b0;
+    end else begin
+      mul_valid_q  <= mul_issue;
+      mul_write_q  <= mul_valid_q;
+      load_valid_q <= state_read;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    mul_dst_q         <= uop.dst;
+    mul_shift_q       <= uop.op == F_MULK ? coef.shift : '0;
+    mul_write_dst_q   <= mul_dst_q;
+    mul_write_shift_q <= mul_shift_q;
+    load_dst_q        <= uop.dst;
+    load_unsigned_q   <= uop.op == F_LDWU;
+    load_status_q     <= uop.imm == WORD_STATUS;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Channel state words
+  // ---------------------------------------------------------------------------
+  assign state_read  = issue && cond_true && (uop.op == F_LDW || uop.op == F_LDWU);
+  assign state_write = issue && cond_true && (uop.op == F_STW || uop.op == F_STWH);
+  assign state_word  = uop.imm[STATE_WORD_W-1:0];
+  assign state_wdata = uop.op == F_STWH ? 32'(operand_a[FILTER_W-1:32]) : operand_a[31:0];
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  // A load, an ALU result and a product may land in one cycle, always in
+  // different registers. Powers and their sums reach 2^31, so F_LDWU loads
+  // them without sign extension.
+  always_ff @(posedge loop_clk) begin
+    if (issue && cond_true && alu_write) begin
+      regs_q[uop.dst] <= alu_result;
+    end
+    if (load_valid_q) begin
+      regs_q[load_dst_q] <= load_unsigned_q ? filter_t'(state_rdata) :
+          filter_t'($signed(state_rdata));
+    end
+    if (mul_write_q) begin
+      regs_q[mul_write_dst_q] <= filter_t'(mul_product) >>> mul_write_shift_q;
+    end
+  end
+
+  // The first dump of a generation starts from unlocked flags
+  always_ff @(posedge loop_clk) begin
+    if (load_valid_q && load_status_q) begin
+      phase_lock_old_q <= !first && state_rdata[PHASE_LOCK_BIT];
+      code_lock_old_q  <= !first && state_rdata[CODE_LOCK_BIT];
+    end
+  end
+
+  always_ff @(posedge loop_clk) begin
+    if (issue && cond_true && uop.op == F_GE) begin
+      unique case (filter_flag_e'(uop.imm))
+        FLAG_PHASE_LOCK: phase_lock_q <= greater_equal;
+        FLAG_CODE_LOCK:  code_lock_q <= greater_equal;
+        FLAG_WINDOW_END: window_end_q <= greater_equal;
+        FLAG_SIGNAL:     signal_q <= greater_equal;
+        FLAG_NOISE:      noise_q <= greater_equal;
+        default:         ;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Results
+  // ---------------------------------------------------------------------------
+  // The update takes its rates from the two named registers, and the status
+  // word is left in the last register
+  assign send           = issue && cond_true && uop.op == F_SEND;
+  assign send_carr_freq = operand_a[NCO_W-1:0];
+  assign send_code_rate = operand_b[NCO_W-1:0];
+  assign phase_lock     = phase_lock_q;
+  assign code_lock      = code_lock_q;
+  assign cn0_valid      = window_end_q;
+  assign cn0            = regs_q[REG_COUNT-1][CN0_W-1:0];
+
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    dp_ctrl.state_read,
+    dp_ctrl.state_write,
+    dp_ctrl.state_word,
+    dp_ctrl.state_capture,
+    dp_ctrl.state_capture_word,
+    dp_ctrl.fll_check,
+    dp_ctrl.mac_issue,
+    dp_ctrl.mac_a,
+    dp_ctrl.mac_b,
+    dp_ctrl.mac_multiply,
+    dp_ctrl.mac_accumulate,
+    dp_ctrl.mac_negate,
+    dp_ctrl.mac_clear,
+    dp_ctrl.mac_dest,
+    dp_ctrl.norm_find,
+    dp_ctrl.norm_shift,
+    dp_ctrl.cordic_load,
+    dp_ctrl.cordic_source,
+    dp_ctrl.cordic_step,
+    dp_ctrl.cordic_index,
+    dp_ctrl.cordic_save,
+    dp_ctrl.div_setup,
+    dp_ctrl.div_step,
+    dp_ctrl.div_finish,
+    dp_operands.channel,
+    dp_operands.generation,
+    dp_operands.state_valid,
+    dp_operands.e_i,
+    dp_operands.e_q,
+    dp_operands.l_i,
+    dp_operands.l_q,
+    dp_operands.cfg.bit_update,
+    normalized[FILTER_W-1],
+    normalized[FILTER_W-7:0]
+  };
+
+endmodule
