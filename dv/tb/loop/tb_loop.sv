@@ -13,6 +13,7 @@ module tb_loop;
   localparam int unsigned DRAIN_LIMIT = 9984;
   localparam int unsigned HOST_LATENCY = 48;
   localparam int unsigned DUMP_CYCLES = 320;
+  localparam int unsigned TIMING_ROUNDS = 3;
 
   // ---------------------------------------------------------------------------
   // Clocks, power model and DUT
@@ -149,6 +150,7 @@ module tb_loop;
   loop_model      loops = new();
   loop_out_t      expected_update_q[NUM_CHANNELS][$];
   loop_out_t      expected_result_q[NUM_CHANNELS][$];
+  loop_out_t      last_expected   [NUM_CHANNELS];
   int unsigned    updates_checked = 0;
   int unsigned    results_checked = 0;
   int unsigned    locks_seen = 0;
@@ -191,6 +193,7 @@ module tb_loop;
     disc = discriminate(sums, have_previous, prev_i[channel], prev_q[channel]);
     out = loops.step(channel, sums, disc, generation, host_loop, carr_freq, code_rate, block);
     expected_result_q[channel].push_back(out);
+    last_expected[channel] = out;
     if (out.send) begin
       expected_update_q[channel].push_back(out);
     end
@@ -558,6 +561,104 @@ module tb_loop;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Block timing: 24 epochs in one block, status at block k + D
+  // ---------------------------------------------------------------------------
+  localparam int unsigned BLOCK_CYCLES = 1280;
+
+  task automatic start_block(longint block);
+    @(negedge core_clk);
+    mask.valid    = 1'b1;
+    mask.block    = block_t'(block);
+    mask.channels = '1;
+    @(negedge core_clk);
+    mask.valid = 1'b0;
+  endtask
+
+  task automatic status_snapshot(output bit phase[NUM_CHANNELS], output bit code[NUM_CHANNELS],
+                                 output longint cn0[NUM_CHANNELS]);
+    foreach (phase[c]) begin
+      phase[c] = status.phase_lock[c];
+      code[c]  = status.code_lock[c];
+      cn0[c]   = longint'(status.cn0[c]);
+    end
+  endtask
+
+  // Prompt well above the very early and very late correlators
+  function automatic sums_t strong_sums();
+    sums_t sums;
+    sums      = random_sums();
+    sums.p_i  = longint'($urandom_range(20000, 40000));
+    sums.p_q  = longint'($urandom_range(0, 4000)) - 2000;
+    sums.e_i  = sums.p_i / 2 + longint'($urandom_range(0, 400)) - 200;
+    sums.e_q  = longint'($urandom_range(0, 400)) - 200;
+    sums.l_i  = sums.p_i / 2 + longint'($urandom_range(0, 400)) - 200;
+    sums.l_q  = longint'($urandom_range(0, 400)) - 200;
+    sums.ve_i = longint'($urandom_range(0, 1000)) - 500;
+    sums.ve_q = longint'($urandom_range(0, 1000)) - 500;
+    sums.vl_i = longint'($urandom_range(0, 1000)) - 500;
+    sums.vl_q = longint'($urandom_range(0, 1000)) - 500;
+    return sums;
+  endfunction
+
+  task automatic block_timing(int rounds);
+    bit        old_phase[NUM_CHANNELS];
+    bit        old_code[NUM_CHANNELS];
+    longint    old_cn0[NUM_CHANNELS];
+    bit        new_phase[NUM_CHANNELS];
+    bit        new_code[NUM_CHANNELS];
+    longint    new_cn0[NUM_CHANNELS];
+    loop_out_t last_out[NUM_CHANNELS];
+    gate_enable = 1'b1;
+    loops.settings = reset_config();
+    loop_cfg = pack_config(loops.settings);
+    foreach (channel_host[c]) begin
+      channel_gen[c]  = (channel_gen[c] + 1) % 256;
+      channel_host[c] = c % 3 == 0;
+    end
+
+    for (int r = 0; r < rounds; r++) begin
+      longint epoch_block;
+      epoch_block = 1000 + longint'(r) * 16;
+
+      // Every channel has its epoch in one block and is dumped while that
+      // block is processed
+      start_block(epoch_block);
+      status_snapshot(old_phase, old_code, old_cn0);
+      for (int k = 0; k < NUM_CHANNELS / 2; k++) begin
+        send(2 * k, strong_sums(), 2 * k + 1, strong_sums(), epoch_block);
+        idle(62);
+      end
+      last_out = last_expected;
+
+      // The status keeps its old values until block k + D starts, and every
+      // update has left by then
+      for (longint b = epoch_block + 1; b <= epoch_block + UPDATE_DELAY_BLOCKS + 2; b++) begin
+        idle(BLOCK_CYCLES - 2 - (b == epoch_block + 1 ? 64 * NUM_CHANNELS / 2 : 0));
+        start_block(b);
+        status_snapshot(new_phase, new_code, new_cn0);
+        foreach (new_phase[c]) begin
+          bit due;
+          due = b >= epoch_block + UPDATE_DELAY_BLOCKS;
+          if (new_phase[c] != (due ? last_out[c].phase_lock : old_phase[c])
+              || new_code[c] != (due ? last_out[c].code_lock : old_code[c])
+              || new_cn0[c] != (due ? last_out[c].cn0 : old_cn0[c])) begin
+            errors++;
+            $error("channel %0d status at block %0d for epoch block %0d: %0b%0b %0d, expected %0b%0b %0d",
+                   c, b, epoch_block, new_phase[c], new_code[c], new_cn0[c],
+                   due ? last_out[c].phase_lock : old_phase[c],
+                   due ? last_out[c].code_lock : old_code[c], due ? last_out[c].cn0 : old_cn0[c]);
+          end
+        end
+        if (b == epoch_block + UPDATE_DELAY_BLOCKS && !scoreboard_empty()) begin
+          errors++;
+          $error("updates of epoch block %0d not all out by block %0d", epoch_block, b);
+        end
+      end
+    end
+    wait_drained(cycle, "block timing");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Random bursts of 24 dumps within one block
   // ---------------------------------------------------------------------------
   task automatic burst(int index);
@@ -662,6 +763,8 @@ module tb_loop;
     directed();
     $display("tb_loop: directed, %0d loop clock cycles for %0d dumps", clock_on_cycles - clock_before,
              dumps_sent - dumps_before);
+    block_timing(TIMING_ROUNDS);
+    $display("tb_loop: block timing, %0d rounds of 24 epochs in one block", TIMING_ROUNDS);
     for (int b = 0; b < RANDOM_BURSTS; b++) begin
       burst(b);
     end
