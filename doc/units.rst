@@ -49,8 +49,20 @@ Signal                           Rule
                                  pulses then, ``enabled`` channel mask
 ``trk_loop_dump[e]``             strobe, at most one per 64 cycles per
                                  engine, never held back
-``loop_trk_update``              strobe, merged at the fetch for its target
-                                 block (hardware loops, not yet built: 0)
+``loop_trk_update``              strobe, at most one per cycle, issued
+                                 before the processing of its target block
+                                 starts and merged at the fetch for it
+``trk_loop_mask``                ``trk_tbase_mask``, which also tells the
+                                 loop when each block's processing starts
+``host_loop_cfg``                loop register fields, static between
+                                 writes, sampled once per dump
+``loop_post_result``             strobe, one per processed dump, in the
+                                 order in which the loop processes them
+``post_loop_bits``               bit state per channel, stable from the
+                                 previous result of the channel until the
+                                 channel's next dump is processed
+``loop_status``                  registered, changes only in the cycle after
+                                 a ``trk_loop_mask`` strobe
 ``trk_pwr_eng_busy[e]``          high one cycle before engine e needs its
                                  clock and until it no longer does
 ``pwr_eng_clk_en[e]``            clock enable of engine e, registered

@@ -35,7 +35,7 @@ The features below are built and tested at the level stated in
 | `mnm_acqctl`  | eight-job queue with snapshot tagging, exhaustive search, top-five peak list with neighbour merging, abort and flush, result records |
 | `mnm_codegen` | C/A Gold generator from a software G2 state, code NCO, five replicas with programmable spacing, jump by stored LFSR matrix powers |
 | `mnm_trkeng`  | two engines at one sample per cycle, shared context RAM, alternating schedule, FULL, RATE and DISABLE commits, latch split, block reports |
-| `mnm_loop`    | dump store with a channel queue in epoch order, microcoded CORDIC, divider and MAC computing the PLL, FLL and DLL discriminators |
+| `mnm_loop`    | dump store with a channel queue in epoch order, microcoded CORDIC, divider, MAC and 48-bit filter ALU computing the discriminators, the FLL-assisted third-order PLL, the carrier-aided DLL, phase and code lock detectors and C/N0, with NCO updates applied ten blocks after the epoch |
 | `mnm_host`    | APB registers with shadow-and-commit channel programming, two record rings over AXI4 with drop counting and error stop, coalesced interrupts |
 
 The specification is [doc/interface.rst](doc/interface.rst). The unit
@@ -43,8 +43,9 @@ interfaces are in [doc/units.rst](doc/units.rst) and the review of the plan
 in [doc/design_review.rst](doc/design_review.rst). The register header for
 software is [sw/include/mnm_regs.h](sw/include/mnm_regs.h).
 
-Not yet built: the hardware-closed carrier and code loops, lock detectors,
-C/N0, bit synchronization and the bit ring's records, the two-step
+Not yet built: bit-period loop updates (LOOP_CTRL.BIT_UPDATE has no
+effect), the loop registers in `mnm_host` (the loop runs from their reset
+values), bit synchronization and the bit ring's records, the two-step
 early-decision search and the frequency fold (jobs of modes 1 and 2 are
 rejected), duty-cycled sleep with wake propagation.
 
@@ -113,6 +114,9 @@ The `mnm_top` figure comes from a netlist of an earlier tree, before the
 last changes to `mnm_pwr` and the timemark capture, which were timed again
 as units only.
 
+The `mnm_loop` row predates the loop filters, lock detectors and C/N0,
+which have not been timed yet.
+
 `make synth` and `make pnr` (the OpenROAD flow on the whole block) were not
 run to completion, so there is no routed result, no hold figure and no
 gate-level test yet.
@@ -133,6 +137,10 @@ and generates every input and expected value. The tests compare:
   1, 8 and 24 channels, commits of each kind, the latch split and loop
   updates (`trkeng_*`), and every DUMP, DISC, MEAS_HDR and MEAS record of a
   24-channel sky (`top_trk_meas24`);
+- every loop update, lock flag and C/N0 value of `mnm_loop` against an
+  independent implementation of the loop equations in the bench, with the
+  reset coefficients and with random ones, and the loop status and update
+  deadline with 24 epochs in one block (`tb_loop`);
 - registers, every refusal, ring wrap, full and error handling, AXI stalls,
   interrupt coalescing and each reset alone in mid-traffic (`top_ring_*`,
   `top_axi_*`, `top_irq_*`, `top_reset_*`), all with and without random AXI
@@ -156,6 +164,10 @@ are reported without failing it.
   pending when its channel is disabled and later re-enabled trips the
   update-deadline assertion, where the specification has the stale update
   dropped silently.
+- `top_trk_meas24` fails on its MEAS records: its hardware-loop channels
+  now receive loop updates, while the reference model still leaves their
+  rates unchanged. The model needs the hardware loop of Section 7 to
+  predict their carrier and code phases.
 - `top_acq_budget` and `top_trk_track4` take about 30 and 70 minutes under
   Verilator and run only in `make test-long`, not in CI. Each was run once
   in this repository, the tracking proof on a build before the last
