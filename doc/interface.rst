@@ -520,6 +520,137 @@ DLL
 The prompt magnitude, the CORDIC magnitude of (P_I, P_Q), is also
 reported.
 
+7.8 Bit synchronization
+-----------------------
+
+The loop unit finds the data bit edges of every channel from the prompt
+sums of its dumps, in both host-loop and hardware-loop mode. A GPS channel
+(CH_MODE.SBAS = 0) has a bit period of P = 20 code periods and an SBAS
+channel a symbol period of P = 2. The dumps of one generation are numbered
+m = 0, 1, 2 and so on in epoch order, and each dump covers one code period
+(Section 6.4). The sign of a dump is negative when its P_I is below 0 and
+positive otherwise.
+
+Every dump with m of at least 1 whose sign differs from that of dump m - 1
+is a *transition*. When BSYNC_CFG.PLOCK_REQ is 1, a transition counts only
+if the dump's phase lock flag (Section 7) is set. Each counted transition
+adds 1 to bin m mod P of the channel's histogram of P bins. Bins start at
+0 and saturate at 63.
+
+After each increment, let H1 be the largest bin and H2 the largest of the
+other bins (with two equal largest bins, H2 equals H1). Synchronization is
+declared when H1 is at least BSYNC_CFG.COUNT and H1 - H2 is at least
+BSYNC_CFG.MARGIN, where a MARGIN of 0 is taken as 1. The leading bin *b*
+is then unique, and the bit edges lie at the start of every dump with
+m mod P = b. The dump that declares synchronization always starts a bit,
+because its transition was counted in bin b. The histogram stops at
+synchronization, which holds for the rest of the generation.
+
+The code period index of dump m within its bit is p = (m - b) mod P. The
+loop unit gives, for every channel, the synchronization flag and the index
+p of the channel's next dump (``bit_state_t``). Both are 0 while the
+channel is not synchronized. BSYNC_STATUS shows the flags.
+
+The state of a channel restarts at its first dump of a new generation: m
+returns to 0, the histogram is cleared, synchronization is lost, and a
+partly collected bit or BITS record is discarded without a record.
+
+7.9 Bits
+--------
+
+After synchronization each bit is the sum S of P_I over the P dumps of the
+bit, from the dump with p = 0 up to the dump with p = P - 1. The bit value
+is 1 when S is negative and 0 otherwise, so it carries the sign ambiguity
+of the carrier phase. The first bit of a generation is the one started by
+the synchronizing dump and has the number 0. Bit numbers count up by one
+per bit, modulo 2^32.
+
+Bits are packed 32 to a BITS record, bit number 32k + i in bit i of word 4,
+and the record is made at the dump that completes its last bit. Its time is
+the receiver time at which the first bit of the record starts. A bit
+starts at the epoch sample that ends the previous code period, which is the
+epoch sample carried by the dump before the bit's first dump. The receiver
+time of the epoch sample of a dump in block B at position K is
+4 x (64 x B + K) modulo 2^48. The loop unit carries the whole 40-bit block
+number, so the time is exact for the life of the receiver time counter.
+
+7.10 Loss of lock
+-----------------
+
+Loss of lock is monitored on channels in hardware-loop mode
+(CH_MODE.HOST_LOOP = 0). A dump is *bad* when its code lock flag is 0, or
+when its C/N0 is valid and below LOSS_CFG.CN0_MIN (both in units of
+2^-8 dB-Hz, Section 7). Each channel counts consecutive bad dumps of its
+generation. A dump that is not bad sets the count to 0, and the count
+saturates at 65535. The count of a channel in host-loop mode stays 0. When
+LOSS_CFG.COUNT is not 0 and the count reaches it, loss of lock is declared
+for the channel:
+
+* one EVENT record with code LOSS_LOCK is made (Section 10.5), with the
+  channel, its generation and the receiver time of the epoch sample of
+  the dump that declared it;
+* IRQ_STATUS.LOSS_LOCK is set;
+* the channel's bit in LOST_STATUS is set, and it is cleared by the next
+  dump that is not bad or by the first dump of a new generation;
+* when the dump's CH_MODE.REACQ_EN is 1, a reacquisition job becomes
+  pending for the channel (Section 7.11).
+
+A channel that never gains code lock is declared lost once, after
+LOSS_CFG.COUNT dumps, which gives software a pull-in timeout. While the
+count stays at or above LOSS_CFG.COUNT no further declaration is made.
+
+7.11 Reacquisition
+------------------
+
+A pending reacquisition job is offered to the job queue at the dump that
+declared loss of lock and again at every later dump of the channel, until
+the queue takes it. The job is formed at each offer from the registers
+below and the dump:
+
+=================== =========================================================
+Job field           Value
+=================== =========================================================
+G2_INIT             G2_INIT of the channel's last accepted FULL commit
+TAG                 0x80 + channel
+Doppler centre      2 x F modulo 2^32, where F is the carrier frequency word
+                    in force once the offering dump's update is applied
+bin step, bins      REACQ_STEP, REACQ_BINS
+segment             REACQ_SEGMENT.LENGTH and COUNT
+energy shift        REACQ_CONTROL.ENERGY_SHIFT
+checkpoint          REACQ_CONTROL.CHECKPOINT
+thresholds          REACQ_THRESHOLD
+mode                0 (exhaustive)
+FRESH               1
+=================== =========================================================
+
+The tracking word F is in cycles x 2^32 per 4.092 Msps sample, so 2F is the
+same frequency per 2.046 Msps snapshot sample. The job searches all 2046
+code phases, because the capture instant is not known when the job is
+formed. Its ACQ record carries the tag, so software finds the channel.
+Software should give its own jobs tags below 0x80.
+
+The queue takes a reacquisition job under the rules of Section 8.2, with
+one more limit: it is accepted only while at least two places remain free
+after any host push of the same cycle, and while fewer than four
+reacquisition jobs are queued. A refused offer is counted in
+REACQ_REFUSED, and the job stays pending. A job taken is counted in
+REACQ_PUSHED and is no longer pending. A pending job is dropped, and
+counted in REACQ_CANCELLED, at the first dump of a new generation of its
+channel. A dump whose generation is older than that of the channel's last
+accepted FULL commit offers nothing, because its G2_INIT may no longer
+match. REACQ_PENDING shows the channels with a pending job.
+
+7.12 Mode changes
+-----------------
+
+A FULL commit moves a channel between host-loop and hardware-loop mode
+with its CH_MODE.HOST_LOOP bit. The commit starts a new generation, so the
+loop state of the channel restarts from the committed carrier frequency and
+code rate, loop updates of the old generation are dropped (Section 11), and
+the bit synchronization, bit and loss-of-lock state of Sections 7.8 to 7.11
+restarts with the first dump of the new generation. A RATE commit never
+changes the mode.
+
 8 Acquisition
 =============
 
@@ -548,16 +679,24 @@ that no job needs any more still runs to its end.
 --------
 
 A job is written into the JOB registers and pushed by a write to JOB_PUSH.
-The queue holds eight jobs. A job names the snapshot it searches when it
-is pushed: a job with FRESH = 0 uses the newest snapshot (captured,
-capturing or requested), and a job with FRESH = 1 requests a new capture
-and uses it. A host capture (SNAP_CTRL.CAPTURE) also requests a new
-snapshot.
+The loop unit pushes reacquisition jobs as a second source (Section 7.11).
+The queue holds eight jobs of both sources together, counting a job that
+has been taken for the next search but has not started. A job names the
+snapshot it searches when it is pushed. A job with FRESH = 1 requests a new
+capture and uses it. A host job with FRESH = 0 uses the newest snapshot
+that was requested by the host or has started its capture. A host capture
+(SNAP_CTRL.CAPTURE) and a host job with FRESH = 1 request a snapshot for
+the host. The snapshot of a reacquisition job counts as the newest only once
+its capture starts, so host jobs pushed while it waits keep using the
+current snapshot.
 
 Jobs run in push order, except that a job waiting for a fresh capture is
 overtaken by every queued job that uses the current snapshot. A capture
 starts only when no running or queued job uses the current snapshot, so a
 job never searches samples other than those of the snapshot it names.
+Captures start in the order in which their jobs were pushed. When a host
+push and a reacquisition job arrive in the same cycle, the host job is
+queued first.
 
 A job is rejected without a search if its segment length is below 256 or
 above 20460, its segment count or bin count is 0, the product of segment
@@ -811,7 +950,30 @@ Offset  Name              Type Reset       Fields
 0x330   BRING_CTRL        RW   0x00000000  as MRING_CTRL
 0x334   BRING_STATUS      W1C  0x00000000  as MRING_STATUS
 0x338   BRING_DROPS       RO   0x00000000  as MRING_DROPS
+0x440   BSYNC_CFG         RW   0x00000408  [5:0] COUNT [13:8] MARGIN
+                                           [16] PLOCK_REQ
+0x444   LOSS_CFG          RW   0x00641900  [15:0] CN0_MIN [31:16] COUNT
+0x448   REACQ_STEP        RW   0x00100400  bin step word
+0x44C   REACQ_BINS        RW   0x00000005  [7:0] bin count
+0x450   REACQ_SEGMENT     RW   0x000107FE  [14:0] LENGTH [23:16] COUNT
+0x454   REACQ_CONTROL     RW   0x00000000  [11:8] ENERGY_SHIFT
+                                           [23:16] CHECKPOINT
+0x458   REACQ_THRESHOLD   RW   0x02000200  [15:0] COARSE [31:16] FINE
+0x460   BSYNC_STATUS      RO   0x00000000  [23:0] synchronized channels
+0x464   LOST_STATUS       RO   0x00000000  [23:0] channels lost
+0x468   REACQ_PENDING     RO   0x00000000  [23:0] channels with a job
+0x46C   REACQ_PUSHED      RO   0x00000000  saturating count
+0x470   REACQ_REFUSED     RO   0x00000000  saturating count
+0x474   REACQ_CANCELLED   RO   0x00000000  saturating count
+0x478   POST_DROPS        RO   0x00000000  saturating count
+0x47C   POST_CLEAR        WO   -           any write clears 0x46C to 0x478
 ======= ================= ==== =========== ===================================
+
+The registers from 0x440 to 0x47F belong to the loop's bit and lock stage
+(Sections 7.8 to 7.11). A write to one of its configuration registers
+applies to the dumps processed after it. The reset values give a bit sync
+count of 8 with a margin of 4, a C/N0 limit of 25 dB-Hz over 100 dumps,
+and five reacquisition bins of 500 Hz with one segment of 2046 samples.
 
 The interrupt causes in IRQ_STATUS and IRQ_ENABLE are listed below.
 ``irq`` is high while any bit of IRQ_STATUS and IRQ_ENABLE is set in both.
@@ -826,7 +988,7 @@ Bit Name         Set when
 4   MRING_DROP   a record for the measurement ring was dropped
 5   BRING_DROP   a record for the bit ring was dropped
 6   ACQ_DONE     an ACQ record was written to memory
-7   LOSS_LOCK    reserved, not set in this version
+7   LOSS_LOCK    loss of lock was declared on a channel (Section 7.10)
 8   AGC          an AGC window ended
 9   TIMEMARK     a timemark was recorded
 === ============ ============================================================
@@ -888,7 +1050,7 @@ Each ring counts the records whose responses arrive. Its cause bit is set
 when the count reaches IRQ_COAL.COUNT (0 is taken as 1), or when
 IRQ_COAL.TIMEOUT x 1024 core cycles have passed since the first record
 counted, if TIMEOUT is not 0. The count and the timer are then cleared.
-The error, ACQ_DONE, AGC and TIMEMARK causes are set at once.
+The error, ACQ_DONE, LOSS_LOCK, AGC and TIMEMARK causes are set at once.
 
 10.5 Records
 ------------
@@ -944,7 +1106,8 @@ MEAS_HDR (0x03)
   4-7  0
   ==== ========================================================================
 
-MEAS (0x04)
+MEAS (0x04). Word 0 bits [15:13] are the lock flags of the channel:
+[13] PHASE_LOCK, [14] CODE_LOCK, [15] BIT_SYNC.
 
   ==== ========================================================================
   Word Content
@@ -955,8 +1118,17 @@ MEAS (0x04)
   4    carrier cycles W (signed)
   5    carrier phase at the latch sample
   6    carrier frequency at the latch sample
-  7    [15:0] epoch count [15:0], as in MEAS_HDR
+  7    [15:0] epoch count [15:0], as in MEAS_HDR [31:16] C/N0
   ==== ========================================================================
+
+The lock flags and the C/N0 (in units of 2^-8 dB-Hz) are those that the
+loop unit holds for the channel when the record is formed (Section 7 and
+Section 7.8). A flag or C/N0 changes only when a dump of the channel is
+processed, and the loop processes a dump within D blocks of its epoch, so
+the record reflects every dump whose epoch sample lies more than D + 1
+blocks before the latch block. A dump whose epoch lies within those D + 1
+blocks or in the latch block itself may or may not be reflected, and a
+model should compare the fields only when the channel had no such dump.
 
 ACQ (0x05). Word 0 bits [15:13] are the status: 0 detected, 1 not
 detected, 2 aborted, 3 rejected.
@@ -974,17 +1146,40 @@ EVENT (0x06)
   ==== ========================================================================
   Word Content
   ==== ========================================================================
-  1    [7:0] event code: 1 TIMEMARK, 2 CAPTURE, 3 SKIPPED
+  1    [7:0] event code: 1 TIMEMARK, 2 CAPTURE, 3 SKIPPED, 4 LOSS_LOCK
   2    receiver time [31:0]
   3    [15:0] receiver time [47:32] [18:16] phase (TIMEMARK)
-  4    [7:0] snapshot number (CAPTURE), count (SKIPPED)
+  4    [7:0] snapshot number (CAPTURE), count (SKIPPED), or for LOSS_LOCK
+       [15:0] C/N0 [16] CN0_VALID [17] PHASE_LOCK [18] REACQ (a job was
+       made pending)
+  5-7  0
+  ==== ========================================================================
+
+An EVENT record with code LOSS_LOCK carries the channel and generation in
+word 0, and the receiver time and C/N0 of the dump that declared the loss
+(Section 7.10). It goes to the measurement ring.
+
+BITS (0x07), written to the bit ring. Word 0 bit 13 is SBAS (symbols of
+2 ms), and bits 15:14 are 0.
+
+  ==== ========================================================================
+  Word Content
+  ==== ========================================================================
+  1    number of the first bit of the record
+  2    receiver time at which the first bit starts [31:0]
+  3    [15:0] receiver time [47:32]
+  4    32 bits, the first bit in bit 0
   5-7  0
   ==== ========================================================================
 
 Records of one source reach a ring in the order in which the source made
-them. The sources are the loop (DUMP, DISC), the receiver time unit
-(MEAS_HDR, MEAS, EVENT TIMEMARK), the acquisition control (ACQ) and the
-snapshot (EVENT CAPTURE).
+them. The sources are the loop (DUMP, DISC), the loop's bit and lock stage
+(BITS, EVENT LOSS_LOCK), the receiver time unit (MEAS_HDR, MEAS, EVENT
+TIMEMARK), the acquisition control (ACQ) and the snapshot (EVENT
+CAPTURE). A dump that completes a BITS record and declares loss of lock
+makes the BITS record first. The bit and lock stage holds four records
+for the host. A record that finds them full is dropped and counted in
+POST_DROPS, so the stage never stalls the loop.
 
 10.6 Record rates
 -----------------
@@ -992,7 +1187,9 @@ snapshot (EVENT CAPTURE).
 With 24 channels in host-loop mode the loop makes 48 records per
 millisecond, all of which can fall in one block. A measurement period of
 1 ms adds 25. Within any 1 ms the measurement ring receives at most 121
-records.
+records. LOSS_LOCK events add at most 24 records per LOSS_CFG.COUNT
+milliseconds. The bit ring receives one BITS record per 640 ms from a GPS
+channel and one per 64 ms from an SBAS channel.
 
 11 Collisions
 =============
@@ -1018,6 +1215,13 @@ update at the same fetch          update whose generation is no longer
                                   current is dropped
 FULL commit near a code epoch     the first epoch after it gives no dump, so
                                   the dump slot is never overwritten
+loop update against DISABLE       an update still pending when its channel's
+                                  DISABLE takes effect, or arriving while
+                                  the channel is disabled, is dropped
+                                  without effect or error
+loop update of an old generation  dropped without effect or error at the
+                                  fetch of its target block or later, even
+                                  if that block has passed
 host capture against replay       refused with ``pslverr`` while a job is
                                   queued or running
 fresh-capture job against jobs    jobs of the current snapshot overtake the
@@ -1028,6 +1232,27 @@ in the same cycle                 abort then applies to nothing and is
                                   ignored, so every job has one record
 abort with no job running         ignored (FLUSH still empties the queue)
 job queue full                    JOB_PUSH refused with ``pslverr``
+host push and reacquisition job   the host job is queued first, and the
+in one cycle                      reacquisition job is taken only if two
+                                  places remain free after it
+reacquisition job against a full  refused and counted in REACQ_REFUSED, the
+queue                             job stays pending and is offered again at
+                                  the channel's next dump
+FULL commit against a pending     dumps of the old generation offer
+reacquisition job                 nothing, and the first dump of the new
+                                  generation cancels the job and counts it
+                                  in REACQ_CANCELLED
+loss of lock while a job of the   the job stays pending once, no second
+channel is pending                job is made
+BITS record and loss of lock at   the BITS record is made before the EVENT
+one dump                          record
+bit and lock stage record buffer  record dropped and counted in POST_DROPS,
+full                              the loop never waits
+POST_CLEAR against a count        the clear wins and the count reads 0
+increment in the same cycle
+configuration write against a     the dump processed in the cycle of the
+dump being processed              write may use the old or the new value,
+                                  later dumps use the new one
 two records in one cycle          taken round robin, none lost
 ring full                         record dropped, counted, FULL_DROP set,
                                   drop cause raised

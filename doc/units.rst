@@ -51,6 +51,27 @@ Signal                           Rule
                                  engine, never held back
 ``loop_trk_update``              strobe, merged at the fetch for its target
                                  block (hardware loops, not yet built: 0)
+``loop_post_result``             strobe, one per processed dump, at most
+                                 one per 32 cycles, in the order in which
+                                 the loop processes dumps; FIRST marks the
+                                 first dump of a generation
+``post_loop_bits``               per channel bit sync flag and bit index of
+                                 the next dump, updated within 32 cycles of
+                                 the result; it describes the last
+                                 generation seen, so the loop ignores it
+                                 for a dump with FIRST set
+``loop_status``                  per channel lock flags and C/N0, changed
+                                 only when a dump is processed
+``post_acq_job``,                one-cycle offer: ``valid`` is high for one
+``acq_post_job_ready``           cycle and the job is queued if ready is
+                                 high in that cycle, otherwise refused and
+                                 not held; ready depends on registered
+                                 state and the host push strobe only
+``host_post_cfg``                register fields, static between writes;
+                                 ``count_clear`` pulses on POST_CLEAR
+``post_host_status``             channel masks and counts,
+                                 ``loss_event`` pulses once per declared
+                                 loss of lock
 ``trk_pwr_eng_busy[e]``          high one cycle before engine e needs its
                                  clock and until it no longer does
 ``pwr_eng_clk_en[e]``            clock enable of engine e, registered
