@@ -59,6 +59,8 @@ module mnm_trkeng_sched
 
   // Loop updates
   channel_mask_t                         update_valid_q;
+  logic                                  update_write;
+  logic                                  disable_now;
   logic                                  bypass;
   logic                                  info_present_q;
   logic                                  info_bypass_q;
@@ -102,6 +104,7 @@ module mnm_trkeng_sched
   assign arm = block_end_q && commit_valid_q && !commit_armed_q;
   assign take = commit_valid_q && commit_armed_q && arb_sched_fetch_start &&
       arb_sched_fetch_channel == commit_channel_q;
+  assign disable_now = arm && commit_kind_q == COMMIT_DISABLE;
 
   always_comb begin
     schedule = enabled_q;
@@ -226,9 +229,15 @@ module mnm_trkeng_sched
   assign write_entry.carr_freq = loop_trk_update.carr_freq;
   assign write_entry.code_rate = loop_trk_update.code_rate;
 
+  // An update for a disabled channel, or one arriving as its DISABLE takes
+  // effect, is dropped, because nothing would fetch it before the channel
+  // returns with a new generation.
+  assign update_write = loop_trk_update.valid && enabled_q[loop_trk_update.channel] &&
+      !(disable_now && loop_trk_update.channel == commit_channel_q);
+
   // An update arriving in the cycle its channel is fetched is taken from the
   // input, because the store returns no defined word on that collision.
-  assign bypass = arb_sched_fetch_start && loop_trk_update.valid &&
+  assign bypass = arb_sched_fetch_start && update_write &&
       loop_trk_update.channel == arb_sched_fetch_channel;
 
   mnm_ram_2p #(
@@ -239,7 +248,7 @@ module mnm_trkeng_sched
       .rd_en  (arb_sched_fetch_start && !bypass),
       .rd_addr(arb_sched_fetch_channel),
       .rd_data(ram_rd_data),
-      .wr_en  (loop_trk_update.valid),
+      .wr_en  (update_write),
       .wr_addr(loop_trk_update.channel),
       .wr_data(write_entry)
   );
@@ -283,14 +292,20 @@ module mnm_trkeng_sched
       if (consume) begin
         update_valid_q[info_channel_q] <= 1'b0;
       end
-      if (loop_trk_update.valid) begin
+      if (disable_now) begin
+        update_valid_q[commit_channel_q] <= 1'b0;
+      end
+      if (update_write) begin
         update_valid_q[loop_trk_update.channel] <= 1'b1;
       end
     end
   end
 
-  assign sched_update_late = info_present_q && target_distance[UPDATE_TARGET_W-1];
-  assign sched_update_overwrite = loop_trk_update.valid &&
+  // Only a live update can miss its block. One of an old generation is
+  // consumed without effect.
+  assign sched_update_late = info_present_q && target_distance[UPDATE_TARGET_W-1] &&
+      read_entry.generation == info_generation;
+  assign sched_update_overwrite = update_write &&
       update_valid_q[loop_trk_update.channel] &&
       !(consume && info_channel_q == loop_trk_update.channel);
 

@@ -152,10 +152,6 @@ deliberate one-line faults, three per unit, each run against its test by
 The items below are open. Tests marked `known` in the lists run in CI and
 are reported without failing it.
 
-- `trkeng_update_disable` and `trkeng_random` fail: a loop update still
-  pending when its channel is disabled and later re-enabled trips the
-  update-deadline assertion, where the specification has the stale update
-  dropped silently.
 - `top_acq_budget` and `top_trk_track4` take about 30 and 70 minutes under
   Verilator and run only in `make test-long`, not in CI. Each was run once
   in this repository, the tracking proof on a build before the last
