@@ -57,12 +57,26 @@ Signal                           Rule
 ``host_loop_cfg``                loop register fields, static between
                                  writes, sampled once per dump
 ``loop_post_result``             strobe, one per processed dump, in the
-                                 order in which the loop processes them
-``post_loop_bits``               bit state per channel, stable from the
-                                 previous result of the channel until the
-                                 channel's next dump is processed
+                                 order in which the loop processes them;
+                                 FIRST marks the first dump of a generation
+``post_loop_bits``               per channel bit sync flag and bit index of
+                                 the next dump, stable from the previous
+                                 result of the channel until the channel's
+                                 next dump is processed; it describes the
+                                 last generation seen, so the loop ignores
+                                 it for a dump with FIRST set
 ``loop_status``                  registered, changes only in the cycle after
                                  a ``trk_loop_mask`` strobe
+``post_acq_job``,                one-cycle offer: ``valid`` is high for one
+``acq_post_job_ready``           cycle and the job is queued if ready is
+                                 high in that cycle, otherwise refused and
+                                 not held; ready depends on registered
+                                 state and the host push strobe only
+``host_post_cfg``                register fields, static between writes;
+                                 ``count_clear`` pulses on POST_CLEAR
+``post_host_status``             channel masks and counts,
+                                 ``loss_event`` pulses once per declared
+                                 loss of lock
 ``trk_pwr_eng_busy[e]``          high one cycle before engine e needs its
                                  clock and until it no longer does
 ``pwr_eng_clk_en[e]``            clock enable of engine e, registered

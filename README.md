@@ -160,10 +160,6 @@ deliberate one-line faults, three per unit, each run against its test by
 The items below are open. Tests marked `known` in the lists run in CI and
 are reported without failing it.
 
-- `trkeng_update_disable` and `trkeng_random` fail: a loop update still
-  pending when its channel is disabled and later re-enabled trips the
-  update-deadline assertion, where the specification has the stale update
-  dropped silently.
 - `top_trk_meas24` fails on its MEAS records: its hardware-loop channels
   now receive loop updates, while the reference model still leaves their
   rates unchanged. The model needs the hardware loop of Section 7 to
