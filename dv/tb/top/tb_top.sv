@@ -68,6 +68,7 @@ module tb_top;
   logic        snap_pwr_req, snap_pwr_ack, snap_iso_en;
   logic        core_clk_req, core_clk_ack;
   logic        aon_wake_req = 1'b0;
+  logic        scan_en = 1'b1;
 
   mnm_top dut (
     .core_clk    (core_clk),
@@ -121,7 +122,7 @@ module tb_top;
     .core_clk_req(core_clk_req),
     .core_clk_ack(core_clk_ack),
     .aon_wake_req(aon_wake_req),
-    .scan_en     (1'b0),
+    .scan_en     (scan_en),
     .cg_test_en  (1'b0)
   );
 
@@ -218,30 +219,23 @@ module tb_top;
   // Resets
   // ---------------------------------------------------------------------------
   // The resets start high and fall after one time unit, because a reset that
-  // is low from time 0 gives no edge and random state would reach the first
-  // clock edge. For the same reason the internal reset nets are held high for
-  // that time unit at power-on, so that each falls if its driver starts low.
+  // is low from time 0 gives no edge. The synchronized reset nets are passed
+  // through from the inputs by scan_en until then, so each of them falls too
+  // whatever the random start state of its synchronizer. A force on those
+  // nets would do the same, but a forced net costs simulation time in every
+  // evaluation for the whole run.
   task automatic reset_all();
-    if ($time == 0) begin
-      force dut.core_rst_sync_n = 1'b1;
-      force dut.fe_rst_sync_n   = 1'b1;
-      force dut.aon_rst_sync_n  = 1'b1;
-      force dut.pwr_acq_rst_n   = 1'b1;
-    end
     #1;
-    release dut.core_rst_sync_n;
-    release dut.fe_rst_sync_n;
-    release dut.aon_rst_sync_n;
-    release dut.pwr_acq_rst_n;
     core_rst_n = 1'b0;
     fe_rst_n   = 1'b0;
     aon_rst_n  = 1'b0;
     tb_rst_n   = 1'b0;
     repeat (4) @(posedge aon_clk);
+    scan_en = 1'b0;
     @(posedge core_clk);
-    tb_rst_n  = 1'b1;
-    aon_rst_n = 1'b1;
-    fe_rst_n  = 1'b1;
+    tb_rst_n   = 1'b1;
+    aon_rst_n  = 1'b1;
+    fe_rst_n   = 1'b1;
     core_rst_n = 1'b1;
     wait_core_ready();
   endtask
