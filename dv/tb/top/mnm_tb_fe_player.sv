@@ -18,28 +18,41 @@ module mnm_tb_fe_player (
   logic         playing;
   logic         repeat_file;
   int unsigned  gap_remaining;
+  byte unsigned next_value;
+
+  // File read in 64 KiB chunks
+  localparam int unsigned CHUNK_BYTES = 1 << 16;
+
+  byte unsigned chunk[CHUNK_BYTES];
 
   function automatic int load(string path);
     int fd;
+    int size;
+    int total;
     int count;
-    byte unsigned buffer[$];
     fd = $fopen(path, "rb");
     if (fd == 0) begin
       $display("fe_player: cannot open %s", path);
       return -1;
     end
-    while (!$feof(fd)) begin
-      int value;
-      value = $fgetc(fd);
-      if (value < 0) break;
-      buffer.push_back(byte'(value));
+    void'($fseek(fd, 0, 2));
+    size = $ftell(fd);
+    void'($fseek(fd, 0, 0));
+    samples = new[size];
+    total   = 0;
+    while (total < size) begin
+      count = $fread(chunk, fd);
+      if (count <= 0) break;
+      for (int i = 0; i < count && total + i < size; i++) samples[total+i] = chunk[i];
+      total += count;
     end
     $fclose(fd);
-    samples = new[buffer.size()];
-    foreach (buffer[i]) samples[i] = buffer[i];
-    count = buffer.size();
+    if (total != size) begin
+      $display("fe_player: read %0d of %0d bytes of %s", total, size, path);
+      return -1;
+    end
     position = 0;
-    return count;
+    return size;
   endfunction
 
   task automatic start(bit loop_file = 0);
@@ -61,23 +74,29 @@ module mnm_tb_fe_player (
     playing       = 1'b0;
     repeat_file   = 1'b0;
     gap_remaining = 0;
+    next_value    = 8'h00;
   end
 
+  // The entry is chosen at the rising edge and driven at the falling one,
+  // where the DUT sees it at the next rising edge as before. A delayed
+  // assignment after the edge would cost a time step of its own.
   always @(posedge fe_clk) begin
-    byte unsigned value;
-    value = 8'h00;
+    next_value = 8'h00;
     if (gap_remaining != 0) begin
       gap_remaining = gap_remaining - 1;
     end else if (playing && position < samples.size()) begin
-      value    = samples[position];
-      position = position + 1;
+      next_value = samples[position];
+      position   = position + 1;
       if (position == samples.size() && repeat_file) position = 0;
     end
-    fe_i_sign <= #1 value[0];
-    fe_i_mag  <= #1 value[1];
-    fe_q_sign <= #1 value[2];
-    fe_q_mag  <= #1 value[3];
-    fe_valid  <= #1 value[4];
+  end
+
+  always @(negedge fe_clk) begin
+    fe_i_sign <= next_value[0];
+    fe_i_mag  <= next_value[1];
+    fe_q_sign <= next_value[2];
+    fe_q_mag  <= next_value[3];
+    fe_valid  <= next_value[4];
   end
 
 endmodule
