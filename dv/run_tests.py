@@ -14,6 +14,7 @@ import concurrent.futures
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -21,9 +22,9 @@ import zlib
 from pathlib import Path
 
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "-j", "2",
+    "--binary", "--timing", "--assert",
     "--x-assign", "unique", "--x-initial", "unique",
-    "--timescale", "1ns/1ps",
+    "--timescale", "1ns/1ps", "--output-groups", "0",
     "-MAKEFLAGS", "OPT_FAST=-O2",
 ]
 FAILURE_PATTERN = re.compile(r"%Error|%Fatal|Assertion failed|\bERROR\b|TEST FAILED")
@@ -81,15 +82,32 @@ def read_tests(path, benches, tests):
 # -----------------------------------------------------------------------------
 # Build
 # -----------------------------------------------------------------------------
-def build_bench(root, build_dir, name, bench):
+def cache_flags():
+    """Compile through ccache when it is installed."""
+    return ["-MAKEFLAGS", "OBJCACHE=ccache"] if shutil.which("ccache") else []
+
+
+def cache_setup(root):
+    """Keep the compiler cache under build/, because CI runs without a home.
+
+    Paths below the base folder are hashed relative to it, so the copies
+    that the mutant runs build share the entries of the main build.
+    """
+    os.environ.setdefault("CCACHE_DIR", str(root / "build/ccache"))
+    os.environ.setdefault("CCACHE_BASEDIR", str(root))
+    os.environ.setdefault("CCACHE_NOHASHDIR", "1")
+    os.environ.setdefault("CCACHE_MAXSIZE", "5G")
+
+
+def build_bench(root, build_dir, name, bench, build_jobs=2):
     """Verilate and compile one bench. Returns (binary or None, message)."""
     out_dir = build_dir / name
     out_dir.mkdir(parents=True, exist_ok=True)
     binary = out_dir / f"V{bench['top']}"
     log_path = out_dir / "build.log"
-    command = ["verilator", *VERILATOR_FLAGS, *bench["flags"],
+    command = ["verilator", *VERILATOR_FLAGS, "-j", str(build_jobs), *cache_flags(), *bench["flags"],
                "--top-module", bench["top"], "--Mdir", str(out_dir),
-               "-o", binary.name, "-F", str(root / bench["file_list"])]
+               "-o", binary.name, "-F", bench["file_list"]]
 
     # Skip the build when the command and every source are unchanged
     stamp = out_dir / "command.txt"
@@ -184,6 +202,7 @@ def main():
     log_dir = build_dir / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
     jobs = args.jobs if args.jobs > 0 else min(8, os.cpu_count() or 1)
+    cache_setup(root)
 
     benches = read_benches(benches_path)
     tests = []
@@ -199,35 +218,57 @@ def main():
         print("0 passed, 0 failed")
         sys.exit("no tests selected")
 
-    # Builds, two compiler jobs each
-    needed = sorted({test["bench"] for test in tests})
+    # Builds start with the bench whose tests take longest, and each bench's
+    # tests start as soon as it is built, longest first. Half the jobs build
+    # at a time, and the first bench, which is on the critical path, gets as
+    # many compiler jobs as there are build slots.
+    needed = sorted({test["bench"] for test in tests},
+                    key=lambda name: -sum(test["cycles"] for test in tests if test["bench"] == name))
+    build_slots = max(1, jobs // 2)
     binaries = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
-        futures = {pool.submit(build_bench, root, build_dir, name, benches[name]): name
-                   for name in needed}
-        for future in concurrent.futures.as_completed(futures):
-            name = futures[future]
-            binaries[name], message = future.result()
-            print(f"bench {name}: {message}", flush=True)
-
-    # Simulations
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {}
-        for test in tests:
-            binary = binaries[test["bench"]]
-            if binary is None:
-                results[test["name"]] = ("build_error", f"bench {test['bench']} did not build")
-                print(f"FAIL {test['name']}: bench {test['bench']} did not build", flush=True)
-                continue
-            futures[pool.submit(run_test, root, log_dir, binary, test, args.timeout)] = test
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            results[test["name"]] = future.result()
-            status, detail = results[test["name"]]
-            label = "PASS" if status == "pass" else "FAIL"
-            print(f"{label} {test['name']} ({detail})" if status == "pass"
-                  else f"{label} {test['name']}: {detail}", flush=True)
+        builds = {}
+        runs = {}
+        pending = set()
+
+        def start_build(name):
+            build_jobs = max(2, build_slots) if name == needed[0] else 2
+            future = pool.submit(build_bench, root, build_dir, name, benches[name], build_jobs)
+            builds[future] = name
+            pending.add(future)
+
+        def start_tests(name):
+            for test in sorted((test for test in tests if test["bench"] == name), key=lambda test: -test["cycles"]):
+                if binaries[name] is None:
+                    results[test["name"]] = ("build_error", f"bench {name} did not build")
+                    print(f"FAIL {test['name']}: bench {name} did not build", flush=True)
+                    continue
+                future = pool.submit(run_test, root, log_dir, binaries[name], test, args.timeout)
+                runs[future] = test
+                pending.add(future)
+
+        waiting = list(needed)
+        while waiting and len(builds) < build_slots:
+            start_build(waiting.pop(0))
+        while pending:
+            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                pending.discard(future)
+                if future in builds:
+                    name = builds[future]
+                    binaries[name], message = future.result()
+                    print(f"bench {name}: {message}", flush=True)
+                    if waiting:
+                        start_build(waiting.pop(0))
+                    start_tests(name)
+                    continue
+                test = runs[future]
+                results[test["name"]] = future.result()
+                status, detail = results[test["name"]]
+                label = "PASS" if status == "pass" else "FAIL"
+                print(f"{label} {test['name']} ({detail})" if status == "pass"
+                      else f"{label} {test['name']}: {detail}", flush=True)
 
     # Summary
     passed = failed = 0
