@@ -31,8 +31,12 @@ while IFS= read -r entry; do
   rows+=("$entry")
 done <"$table"
 
-# Each row builds its own copy, so rows run side by side, one build job each
-parallel=${MUTANT_JOBS:-$(($(nproc) / 2))}
+# Each row builds its own copy, but the copies share the compiler cache of
+# the main build, so a row recompiles little more than the file it changes
+# and is mostly simulation. Rows run side by side, one per core.
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+export CCACHE_BASEDIR=$root
+parallel=${MUTANT_JOBS:-$(nproc)}
 ((parallel < 1)) && parallel=1
 
 run_row() {
