@@ -41,10 +41,6 @@ module mnm_loop
   dp_operands_t                             dp_operands;
   dp_results_t                              dp_results;
 
-  // Bit-period intervals are not built, so the bit state is not used yet
-  logic                                     unused_bits;
-  assign unused_bits = ^post_loop_bits;
-
   // ---------------------------------------------------------------------------
   // Dump store
   // ---------------------------------------------------------------------------
@@ -107,6 +103,7 @@ module mnm_loop
       .dp_results            (dp_results),
       .loop_pwr_busy         (loop_pwr_busy),
       .host_loop_cfg         (host_loop_cfg),
+      .post_loop_bits        (post_loop_bits),
       .loop_trk_update       (loop_trk_update),
       .result                (loop_post_result),
       .loop_host_record      (loop_host_record),

@@ -39,7 +39,13 @@ module mnm_loop_datapath
 
   logic                           filter_state_read;
   logic                           filter_state_write;
-  logic        [STATE_WORD_W-1:0] filter_state_word;
+  logic        [STATE_ADDR_W-1:0] filter_state_addr;
+  interval_t                      interval;
+  logic                           interval_close;
+  logic                           prev_match;
+  logic                           first_q;
+  acc_t                           prev_i_next;
+  acc_t                           prev_q_next;
   logic        [            31:0] filter_state_wdata;
   logic                           filter_mul_issue;
   logic signed [     MUL_A_W-1:0] filter_mul_a;
@@ -61,13 +67,18 @@ module mnm_loop_datapath
   // ---------------------------------------------------------------------------
   // Word 0 holds the prompt I and generation of the last dump, word 1 its Q,
   // and the loop filter owns the words above
+  // A dump that closes no interval keeps the stored prompt and only renews
+  // the generation
+  assign prev_i_next = interval_close ? interval.p_i : prev_i_q;
+  assign prev_q_next = interval_close ? interval.p_q : prev_q_q;
+
   always_comb begin
     if (dp_ctrl.state_read || dp_ctrl.state_write) begin
       state_addr = {dp_operands.channel, STATE_WORD_W'(dp_ctrl.state_word)};
-      state_wdata = dp_ctrl.state_word ? {{(32 - ACC_W) {1'b0}}, dp_operands.p_q}
-                                       : {dp_operands.generation, {(24 - ACC_W) {1'b0}}, dp_operands.p_i};
+      state_wdata = dp_ctrl.state_word ? {{(32 - ACC_W) {1'b0}}, prev_q_next}
+                                       : {dp_operands.generation, {(24 - ACC_W) {1'b0}}, prev_i_next};
     end else begin
-      state_addr  = {dp_operands.channel, filter_state_word};
+      state_addr  = filter_state_addr;
       state_wdata = filter_state_wdata;
     end
   end
@@ -99,8 +110,14 @@ module mnm_loop_datapath
   assign unused_state_bits = ^state_rdata[31-GEN_W:ACC_W];
 
   always_ff @(posedge loop_clk) begin
+    if (dp_ctrl.first_check) begin
+      first_q <= !(dp_operands.state_valid && prev_gen_q == dp_operands.generation);
+    end
+  end
+
+  always_ff @(posedge loop_clk) begin
     if (dp_ctrl.fll_check) begin
-      fll_valid_q <= dp_operands.state_valid && prev_gen_q == dp_operands.generation;
+      fll_valid_q <= !first_q && prev_match;
     end
   end
 
@@ -110,7 +127,7 @@ module mnm_loop_datapath
   // Without a valid previous prompt the products are formed from zeros, so no
   // undefined RAM word reaches the pipeline
   assign mac_operand_a = !fll_valid_q ? '0 : dp_ctrl.mac_a == MAC_PREV_Q ? prev_q_q : prev_i_q;
-  assign mac_operand_b = dp_ctrl.mac_b == MAC_P_Q ? dp_operands.p_q : dp_operands.p_i;
+  assign mac_operand_b = dp_ctrl.mac_b == MAC_P_Q ? interval.p_q : interval.p_i;
 
   assign mac_a = filter_mul_issue ? filter_mul_a : MUL_A_W'(mac_operand_a);
   assign mac_b = filter_mul_issue ? filter_mul_b : MUL_B_W'(mac_operand_b);
@@ -138,16 +155,16 @@ module mnm_loop_datapath
   always_comb begin
     unique case (dp_ctrl.cordic_source)
       CORDIC_PROMPT: begin
-        cordic_x = CORDIC_IN_W'(dp_operands.p_i);
-        cordic_y = CORDIC_IN_W'(dp_operands.p_q);
+        cordic_x = CORDIC_IN_W'(interval.p_i);
+        cordic_y = CORDIC_IN_W'(interval.p_q);
       end
       CORDIC_EARLY: begin
-        cordic_x = CORDIC_IN_W'(dp_operands.e_i);
-        cordic_y = CORDIC_IN_W'(dp_operands.e_q);
+        cordic_x = CORDIC_IN_W'(interval.e_i);
+        cordic_y = CORDIC_IN_W'(interval.e_q);
       end
       CORDIC_LATE: begin
-        cordic_x = CORDIC_IN_W'(dp_operands.l_i);
-        cordic_y = CORDIC_IN_W'(dp_operands.l_q);
+        cordic_x = CORDIC_IN_W'(interval.l_i);
+        cordic_y = CORDIC_IN_W'(interval.l_q);
       end
       CORDIC_FLL: begin
         cordic_x = dot_product;
@@ -204,12 +221,15 @@ module mnm_loop_datapath
       .pll           (pll_q),
       .fll           (fll_q),
       .dll           (dll),
-      .first         (!fll_valid_q),
+      .first         (first_q),
       .state_read    (filter_state_read),
       .state_write   (filter_state_write),
-      .state_word    (filter_state_word),
+      .state_addr    (filter_state_addr),
       .state_wdata   (filter_state_wdata),
       .state_rdata   (state_rdata),
+      .interval      (interval),
+      .interval_close(interval_close),
+      .prev_match    (prev_match),
       .mul_issue     (filter_mul_issue),
       .mul_a         (filter_mul_a),
       .mul_b         (filter_mul_b),
@@ -225,7 +245,7 @@ module mnm_loop_datapath
   );
 
   always_comb begin
-    dp_results.first            = !fll_valid_q;
+    dp_results.first            = first_q;
     dp_results.send             = filter_send;
     dp_results.update_carr_freq = filter_carr_freq;
     dp_results.update_code_rate = filter_code_rate;

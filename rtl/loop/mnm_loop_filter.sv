@@ -21,9 +21,14 @@ module mnm_loop_filter
     // Channel state RAM
     output logic                    state_read,
     output logic                    state_write,
-    output logic [STATE_WORD_W-1:0] state_word,
+    output logic [STATE_ADDR_W-1:0] state_addr,
     output logic [            31:0] state_wdata,
     input  logic [            31:0] state_rdata,
+
+    // Interval inputs of the discriminators
+    output interval_t interval,
+    output logic      interval_close,
+    output logic      prev_match,
 
     // Shared multiplier
     output logic                      mul_issue,
@@ -47,42 +52,65 @@ module mnm_loop_filter
   localparam filter_t CLAMP_LOW = -filter_t'(64'sd1 <<< 25);
   localparam filter_t CN0_MAX = filter_t'(2 ** CN0_W - 1);
 
-  filter_uop_t                 uop;
-  logic                        issue;
-  logic                        cond_true;
-  logic                        alu_write;
-  filter_t                     alu_result;
-  filter_t                     operand_a;
-  filter_t                     operand_b;
-  filter_t                     source_value;
-  loop_coef_t                  coef;
+  filter_uop_t                   uop;
+  logic                          issue;
+  logic                          cond_true;
+  logic                          alu_write;
+  filter_t                       alu_result;
+  filter_t                       operand_a;
+  filter_t                       operand_b;
+  filter_t                       source_value;
+  loop_coef_t                    coef;
 
-  filter_t                     regs_q               [REG_COUNT];
-  logic                        load_valid_q;
-  reg_index_t                  load_dst_q;
-  logic                        load_unsigned_q;
-  logic                        load_status_q;
-  logic                        mul_valid_q;
-  logic                        mul_write_q;
-  reg_index_t                  mul_dst_q;
-  reg_index_t                  mul_write_dst_q;
-  logic        [          4:0] mul_shift_q;
-  logic        [          4:0] mul_write_shift_q;
+  filter_t                       regs_q               [REG_COUNT];
+  logic                          load_valid_q;
+  reg_index_t                    load_dst_q;
+  logic                          load_unsigned_q;
+  logic                          load_status_q;
+  logic                          mul_valid_q;
+  logic                          mul_write_q;
+  reg_index_t                    mul_dst_q;
+  reg_index_t                    mul_write_dst_q;
+  logic        [            4:0] mul_shift_q;
+  logic        [            4:0] mul_write_shift_q;
 
-  logic                        phase_lock_old_q;
-  logic                        code_lock_old_q;
-  logic                        phase_lock_q;
-  logic                        code_lock_q;
-  logic                        window_end_q;
-  logic                        signal_q;
-  logic                        noise_q;
-  logic                        greater_equal;
-  logic        [          7:0] phase_lock_threshold;
-  logic        [         11:0] code_lock_threshold;
+  logic                          phase_lock_old_q;
+  logic                          code_lock_old_q;
+  logic                          phase_lock_q;
+  logic                          code_lock_q;
+  logic                          window_end_q;
+  logic                          signal_q;
+  logic                          noise_q;
+  logic                          greater_equal;
+  logic        [            7:0] phase_lock_threshold;
+  logic        [           11:0] code_lock_threshold;
+  interval_t                     interval_q;
+  logic        [BIT_COUNT_W-1:0] bit_old;
+  logic                          bit_prev_valid;
+  logic                          bit_prev_long;
+  logic        [BIT_COUNT_W-1:0] bit_periods;
+  logic                          bit_mode;
+  logic                          bit_restart;
+  logic                          bit_accumulate;
+  logic        [BIT_COUNT_W-1:0] bit_next;
+  logic                          bit_close;
+  logic                          close;
+  logic        [BIT_COUNT_W-1:0] periods;
+  logic                          accumulate_q;
+  logic                          bit_path_q;
+  logic                          bit_close_q;
+  logic                          close_q;
+  logic                          prev_match_q;
+  logic        [BIT_COUNT_W-1:0] periods_q;
+  logic        [BIT_COUNT_W-1:0] bit_store_q;
+  logic                          prev_valid_store_q;
+  logic                          prev_long_store_q;
+  filter_t                       scaled;
+  filter_t                       rounded;
 
-  logic        [LOG_POS_W-1:0] leading_one;
-  filter_t                     normalized;
-  filter_t                     log_value;
+  logic        [  LOG_POS_W-1:0] leading_one;
+  filter_t                       normalized;
+  filter_t                       log_value;
 
   assign uop   = dp_ctrl.filter;
   assign issue = dp_ctrl.filter_issue;
@@ -101,6 +129,11 @@ module mnm_loop_filter
       COND_ORDER2: cond_true = dp_operands.cfg.dll_order2;
       COND_WINDOW_END: cond_true = window_end_q;
       COND_CN0_NONE: cond_true = window_end_q && !(signal_q && noise_q);
+      COND_ACCUMULATE: cond_true = accumulate_q;
+      COND_BIT_PATH: cond_true = bit_path_q;
+      COND_BIT_CLOSE: cond_true = bit_close_q;
+      COND_CLOSE: cond_true = close_q;
+      COND_SEND: cond_true = close_q && !dp_operands.host_loop;
       default: cond_true = 1'b0;
     endcase
   end
@@ -123,6 +156,10 @@ module mnm_loop_filter
       SRC_ONE: source_value = filter_t'(1);
       SRC_P_I: source_value = filter_t'(dp_operands.p_i);
       SRC_P_Q: source_value = filter_t'(dp_operands.p_q);
+      SRC_E_I: source_value = filter_t'(dp_operands.e_i);
+      SRC_E_Q: source_value = filter_t'(dp_operands.e_q);
+      SRC_L_I: source_value = filter_t'(dp_operands.l_i);
+      SRC_L_Q: source_value = filter_t'(dp_operands.l_q);
       SRC_VE_I: source_value = filter_t'(dp_operands.ve_i);
       SRC_VE_Q: source_value = filter_t'(dp_operands.ve_q);
       SRC_VL_I: source_value = filter_t'(dp_operands.vl_i);
@@ -172,9 +209,69 @@ module mnm_loop_filter
   assign log_value = filter_t'({leading_one, log_fraction(normalized[FILTER_W-2-:5])});
 
   // ---------------------------------------------------------------------------
+  // Bit-period intervals
+  // ---------------------------------------------------------------------------
+  // F_BIT reads the channel's bit state word and decides whether this dump
+  // starts, extends or completes a bit, or is an interval of its own
+  assign bit_old = first ? '0 : operand_a[BIT_COUNT_W-1:0];
+  assign bit_prev_valid = !first && operand_a[BIT_PREV_VALID];
+  assign bit_prev_long = !first && operand_a[BIT_PREV_LONG];
+  assign bit_periods = dp_operands.sbas ? BIT_COUNT_W'(SBAS_BIT_PERIODS) : BIT_COUNT_W'(GPS_BIT_PERIODS);
+  assign bit_mode = !dp_operands.host_loop && dp_operands.cfg.bit_update && dp_operands.synced;
+  assign bit_restart = bit_mode && dp_operands.bit_phase == '0;
+  assign bit_accumulate = bit_mode && !bit_restart && bit_old != '0 && bit_old == dp_operands.bit_phase;
+  assign bit_next = bit_restart ? BIT_COUNT_W'(1) : bit_old + BIT_COUNT_W'(1);
+  assign bit_close = (bit_restart || bit_accumulate) && bit_next == bit_periods;
+  assign close = !(bit_restart || bit_accumulate) || bit_close;
+  assign periods = bit_close ? bit_periods : BIT_COUNT_W'(1);
+
+  always_ff @(posedge loop_clk) begin
+    if (issue && cond_true && uop.op == F_BIT) begin
+      accumulate_q       <= bit_accumulate;
+      bit_path_q         <= bit_restart || bit_accumulate;
+      bit_close_q        <= bit_close;
+      close_q            <= close;
+      periods_q          <= periods;
+      prev_match_q       <= bit_prev_valid && bit_prev_long == bit_close;
+      bit_store_q        <= (bit_restart || bit_accumulate) && !bit_close ? bit_next : '0;
+      prev_valid_store_q <= close || bit_prev_valid;
+      prev_long_store_q  <= close ? bit_close : bit_prev_long;
+    end
+  end
+
+  // Multiplication by 1, 2 or 20 code periods
+  always_comb begin
+    unique case (periods_q)
+      BIT_COUNT_W'(GPS_BIT_PERIODS):  scaled = (operand_a <<< 4) + (operand_a <<< 2);
+      BIT_COUNT_W'(SBAS_BIT_PERIODS): scaled = operand_a <<< 1;
+      default:                        scaled = operand_a;
+    endcase
+  end
+
+  assign rounded = dp_operands.sbas ? (operand_a + filter_t'(1 << (SBAS_BIT_SHIFT - 1))) >>> SBAS_BIT_SHIFT
+                                    : (operand_a + filter_t'(1 << (GPS_BIT_SHIFT - 1))) >>> GPS_BIT_SHIFT;
+
+  always_ff @(posedge loop_clk) begin
+    if (issue && cond_true && uop.op == F_PUT) begin
+      unique case (uop.imm[2:0])
+        3'd0:    interval_q.p_i <= operand_a[ACC_W-1:0];
+        3'd1:    interval_q.p_q <= operand_a[ACC_W-1:0];
+        3'd2:    interval_q.e_i <= operand_a[ACC_W-1:0];
+        3'd3:    interval_q.e_q <= operand_a[ACC_W-1:0];
+        3'd4:    interval_q.l_i <= operand_a[ACC_W-1:0];
+        default: interval_q.l_q <= operand_a[ACC_W-1:0];
+      endcase
+    end
+  end
+
+  assign interval       = interval_q;
+  assign interval_close = close_q;
+  assign prev_match     = prev_match_q;
+
+  // ---------------------------------------------------------------------------
   // ALU
   // ---------------------------------------------------------------------------
-  assign greater_equal = operand_a >= operand_b;
+  assign greater_equal  = operand_a >= operand_b;
 
   always_comb begin
     alu_write  = 1'b1;
@@ -208,6 +305,17 @@ module mnm_loop_filter
         end
       end
       F_LOG:   alu_result = log_value;
+      F_SCALEN: alu_result = scaled;
+      F_ROUND: alu_result = rounded;
+      F_LOW16: alu_result = filter_t'($signed(operand_a[15:0]));
+      F_HIGH16: alu_result = filter_t'($signed(operand_a[31:16]));
+      F_PAIR: alu_result = filter_t'({operand_b[15:0], operand_a[15:0]});
+      F_BITW: begin
+        alu_result = '0;
+        alu_result[BIT_COUNT_W-1:0] = bit_store_q;
+        alu_result[BIT_PREV_VALID] = prev_valid_store_q;
+        alu_result[BIT_PREV_LONG] = prev_long_store_q;
+      end
       F_FIELD: alu_result = filter_t'(operand_a[WINDOW_COUNT_LSB+:WINDOW_COUNT_W]);
       F_PACK: begin
         alu_result = '0;
@@ -257,9 +365,10 @@ module mnm_loop_filter
   // ---------------------------------------------------------------------------
   // Channel state words
   // ---------------------------------------------------------------------------
-  assign state_read  = issue && cond_true && (uop.op == F_LDW || uop.op == F_LDWU);
+  assign state_read = issue && cond_true && (uop.op == F_LDW || uop.op == F_LDWU);
   assign state_write = issue && cond_true && (uop.op == F_STW || uop.op == F_STWH);
-  assign state_word  = uop.imm[STATE_WORD_W-1:0];
+  assign state_addr = uop.imm[BANK_BIT] ? {2'b11, dp_operands.channel, uop.imm[1:0]}
+                                        : {dp_operands.channel, uop.imm[STATE_WORD_W-1:0]};
   assign state_wdata = uop.op == F_STWH ? 32'(operand_a[FILTER_W-1:32]) : operand_a[31:0];
 
   // ---------------------------------------------------------------------------
@@ -322,6 +431,7 @@ module mnm_loop_filter
     dp_ctrl.state_word,
     dp_ctrl.state_capture,
     dp_ctrl.state_capture_word,
+    dp_ctrl.first_check,
     dp_ctrl.fll_check,
     dp_ctrl.mac_issue,
     dp_ctrl.mac_a,
@@ -341,14 +451,8 @@ module mnm_loop_filter
     dp_ctrl.div_setup,
     dp_ctrl.div_step,
     dp_ctrl.div_finish,
-    dp_operands.channel,
     dp_operands.generation,
     dp_operands.state_valid,
-    dp_operands.e_i,
-    dp_operands.e_q,
-    dp_operands.l_i,
-    dp_operands.l_q,
-    dp_operands.cfg.bit_update,
     normalized[FILTER_W-1],
     normalized[FILTER_W-7:0]
   };

@@ -107,6 +107,31 @@ package mnm_loop_pkg;
   localparam logic [IMM_W-1:0] WORD_SUM_NOISE = 6'd12;
   localparam logic [IMM_W-1:0] WORD_STATUS = 6'd13;
 
+  // Bit sums and bit state sit in the words of the channel numbers above 23,
+  // four per channel, selected by bit 4 of the word index
+  localparam int unsigned BANK_BIT = 4;
+  localparam logic [IMM_W-1:0] WORD_BIT_PROMPT = 6'd16;
+  localparam logic [IMM_W-1:0] WORD_BIT_EARLY = 6'd17;
+  localparam logic [IMM_W-1:0] WORD_BIT_LATE = 6'd18;
+  localparam logic [IMM_W-1:0] WORD_BIT_STATE = 6'd19;
+  localparam int unsigned BIT_COUNT_W = 5;
+  localparam int unsigned BIT_PREV_VALID = 8;
+  localparam int unsigned BIT_PREV_LONG = 9;
+  localparam int unsigned GPS_BIT_PERIODS = 20;
+  localparam int unsigned SBAS_BIT_PERIODS = 2;
+  localparam int unsigned GPS_BIT_SHIFT = 7;
+  localparam int unsigned SBAS_BIT_SHIFT = 4;
+
+  // Prompt, early and late inputs of the interval being closed
+  typedef struct packed {
+    acc_t p_i;
+    acc_t p_q;
+    acc_t e_i;
+    acc_t e_q;
+    acc_t l_i;
+    acc_t l_q;
+  } interval_t;
+
   // Leading-one fraction table, round(256 log2(1 + (f + 1/2) / 32))
   function automatic logic [7:0] log_fraction(input logic [4:0] f);
     unique case (f)
@@ -227,7 +252,14 @@ package mnm_loop_pkg;
     F_MULK   = 5'd20,
     F_SEND   = 5'd21,
     F_LIMIT  = 5'd22,
-    F_LDWU   = 5'd23
+    F_LDWU   = 5'd23,
+    F_BIT    = 5'd24,
+    F_BITW   = 5'd25,
+    F_ROUND  = 5'd26,
+    F_LOW16  = 5'd27,
+    F_HIGH16 = 5'd28,
+    F_PAIR   = 5'd29,
+    F_PUT    = 5'd30
   } filter_op_e;
 
   // Sources of F_LD
@@ -249,7 +281,11 @@ package mnm_loop_pkg;
     SRC_CLOCK_THR  = 6'd14,
     SRC_WINDOW     = 6'd15,
     SRC_LOG_SCALE  = 6'd16,
-    SRC_CN0_OFFSET = 6'd17
+    SRC_CN0_OFFSET = 6'd17,
+    SRC_E_I        = 6'd18,
+    SRC_E_Q        = 6'd19,
+    SRC_L_I        = 6'd20,
+    SRC_L_Q        = 6'd21
   } filter_source_e;
 
   // Coefficients of F_MULK
@@ -282,7 +318,12 @@ package mnm_loop_pkg;
     COND_ASSIST     = 4'd4,
     COND_ORDER2     = 4'd5,
     COND_WINDOW_END = 4'd6,
-    COND_CN0_NONE   = 4'd7
+    COND_CN0_NONE   = 4'd7,
+    COND_ACCUMULATE = 4'd8,
+    COND_BIT_PATH   = 4'd9,
+    COND_BIT_CLOSE  = 4'd10,
+    COND_CLOSE      = 4'd11,
+    COND_SEND       = 4'd12
   } filter_cond_e;
 
   typedef struct packed {
@@ -309,6 +350,7 @@ package mnm_loop_pkg;
     logic                    state_read;
     logic                    state_write;
     logic                    state_word;
+    logic                    first_check;
     logic                    fll_check;
     logic                    mac_issue;
     mac_a_e                  mac_a;
@@ -342,6 +384,7 @@ package mnm_loop_pkg;
     logic              state_word;
     logic              state_capture;
     logic              state_capture_word;
+    logic              first_check;
     logic              fll_check;
     logic              mac_issue;
     mac_a_e            mac_a;
@@ -367,23 +410,26 @@ package mnm_loop_pkg;
 
   // Dump fields that the datapath reads from the record buffer
   typedef struct packed {
-    channel_t         channel;
-    logic [GEN_W-1:0] generation;
-    logic             state_valid;
-    acc_t             p_i;
-    acc_t             p_q;
-    acc_t             e_i;
-    acc_t             e_q;
-    acc_t             l_i;
-    acc_t             l_q;
-    acc_t             ve_i;
-    acc_t             ve_q;
-    acc_t             vl_i;
-    acc_t             vl_q;
-    logic             host_loop;
-    logic [NCO_W-1:0] carr_freq;
-    logic [NCO_W-1:0] code_rate;
-    loop_cfg_t        cfg;
+    channel_t               channel;
+    logic [GEN_W-1:0]       generation;
+    logic                   state_valid;
+    acc_t                   p_i;
+    acc_t                   p_q;
+    acc_t                   e_i;
+    acc_t                   e_q;
+    acc_t                   l_i;
+    acc_t                   l_q;
+    acc_t                   ve_i;
+    acc_t                   ve_q;
+    acc_t                   vl_i;
+    acc_t                   vl_q;
+    logic                   host_loop;
+    logic                   sbas;
+    logic                   synced;
+    logic [BIT_PHASE_W-1:0] bit_phase;
+    logic [NCO_W-1:0]       carr_freq;
+    logic [NCO_W-1:0]       code_rate;
+    loop_cfg_t              cfg;
   } dp_operands_t;
 
   typedef struct packed {

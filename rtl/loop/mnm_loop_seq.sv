@@ -25,6 +25,7 @@ module mnm_loop_seq
 
     // Configuration, updates and results
     input  loop_cfg_t    host_loop_cfg,
+    input  bit_state_t   post_loop_bits,
     output loop_update_t loop_trk_update,
     output loop_result_t result,
 
@@ -68,6 +69,7 @@ module mnm_loop_seq
   loop_cfg_t                       cfg_q;
   block_t                          block;
   logic         [            31:0] disc_word0;
+  logic                            sent_q;
   logic                            update_valid_q;
   logic                            result_valid_q;
   loop_update_t                    update_q;
@@ -163,6 +165,7 @@ module mnm_loop_seq
     dp_ctrl.state_word         = uop.state_word;
     dp_ctrl.state_capture      = state_capture_q;
     dp_ctrl.state_capture_word = state_capture_word_q;
+    dp_ctrl.first_check        = execute && uop.first_check;
     dp_ctrl.fll_check          = execute && uop.fll_check;
     dp_ctrl.mac_issue          = execute && uop.mac_issue;
     dp_ctrl.mac_a              = uop.mac_a;
@@ -204,6 +207,9 @@ module mnm_loop_seq
     dp_operands.vl_i        = record_q[VL_I_LSB+:ACC_W];
     dp_operands.vl_q        = record_q[VL_Q_LSB+:ACC_W];
     dp_operands.host_loop   = host_loop_q;
+    dp_operands.sbas        = sbas_q;
+    dp_operands.synced      = post_loop_bits.synced[channel_q];
+    dp_operands.bit_phase   = post_loop_bits.phase[channel_q];
     dp_operands.carr_freq   = carr_freq_q;
     dp_operands.code_rate   = code_rate_q;
     dp_operands.cfg         = cfg_q;
@@ -319,11 +325,21 @@ module mnm_loop_seq
     loop_trk_update.valid = update_valid_q;
   end
 
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      sent_q <= 1'b0;
+    end else if (start) begin
+      sent_q <= 1'b0;
+    end else if (dp_results.send) begin
+      sent_q <= 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Dump result
   // ---------------------------------------------------------------------------
-  // A hardware-loop dump always sends its update before the DISC step, so the
-  // carrier frequency in force is the one just sent
+  // An interval closed by this dump sends its update before the DISC step, so
+  // the carrier frequency in force is the one just sent
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       result_valid_q <= 1'b0;
@@ -349,7 +365,7 @@ module mnm_loop_seq
       result_q.code_lock    <= dp_results.code_lock;
       result_q.cn0_valid    <= dp_results.cn0_valid;
       result_q.cn0          <= dp_results.cn0;
-      result_q.carr_freq    <= host_loop_q ? carr_freq_q : update_q.carr_freq;
+      result_q.carr_freq    <= sent_q ? update_q.carr_freq : carr_freq_q;
     end
   end
 

@@ -121,6 +121,7 @@ package mnm_loop_model_pkg;
   typedef struct {
     bit     fll_enable;
     bit     dll_order2;
+    bit     bit_update;
     int     lock_shift;
     int     cn0_log;
     longint mantissa[8];
@@ -144,6 +145,7 @@ package mnm_loop_model_pkg;
 
   typedef struct {
     bit     first;
+    disc_t  disc;
     bit     send;
     longint target_block;
     longint carr_freq;
@@ -171,6 +173,12 @@ package mnm_loop_model_pkg;
     bit     phase_lock;
     bit     code_lock;
     longint cn0;
+    bit     prev_valid;
+    bit     prev_long;
+    longint prev_i;
+    longint prev_q;
+    int     bit_count;
+    longint bit_sums[6];
   } channel_loop_t;
 
   // Reset values of LOOP_CTRL to CLOCK_THR
@@ -181,6 +189,7 @@ package mnm_loop_model_pkg;
                             32'h00038333, 32'h000EEF24, 32'h000AAA39};
     settings.fll_enable   = 1'b1;
     settings.dll_order2   = 1'b0;
+    settings.bit_update   = 1'b0;
     settings.lock_shift   = 5;
     settings.cn0_log      = 6;
     foreach (words[k]) begin
@@ -223,6 +232,7 @@ package mnm_loop_model_pkg;
   class loop_model;
     channel_loop_t channels[NUM_CHANNELS];
     loop_config_t  settings;
+    int unsigned   bit_intervals = 0;
 
     function new();
       settings = reset_config();
@@ -235,13 +245,20 @@ package mnm_loop_model_pkg;
       end
     endfunction
 
-    function loop_out_t step(int channel, sums_t sums, disc_t disc, int generation,
-                             bit host_loop, longint carr_freq, longint code_rate, longint block);
+    function loop_out_t step(int channel, sums_t sums, int generation, bit host_loop,
+                             longint carr_freq, longint code_rate, longint block, bit sbas,
+                             bit synced, int bit_phase);
       loop_out_t     out;
       channel_loop_t st;
       longint p, q, n, window, signal, cn0;
       longint e_p, e_f, e_d, frequency, difference, code_sum;
       bit     phase_before, code_before, assist;
+      longint raw[6];
+      longint inputs[6];
+      sums_t  interval;
+      int     periods, shift, count_before;
+      bit     bit_mode, restart, extend, close;
+      disc_t  disc;
 
       st        = channels[channel];
       out.first = !st.valid || st.generation != generation;
@@ -259,6 +276,53 @@ package mnm_loop_model_pkg;
         st.sum_noise  = 0;
         st.count      = 0;
         st.cn0        = 0;
+        st.prev_valid = 1'b0;
+        st.prev_long  = 1'b0;
+        st.bit_count  = 0;
+      end
+
+      // Update interval
+      raw      = '{sums.p_i, sums.p_q, sums.e_i, sums.e_q, sums.l_i, sums.l_q};
+      periods  = sbas ? 2 : 20;
+      shift    = sbas ? 4 : 7;
+      bit_mode = !host_loop && settings.bit_update && synced;
+      count_before = st.bit_count;
+      restart  = bit_mode && bit_phase == 0;
+      extend   = bit_mode && !restart && count_before != 0 && count_before == bit_phase;
+      inputs   = raw;
+      close    = 1'b1;
+      if (restart || extend) begin
+        foreach (raw[k]) begin
+          longint rounded;
+          rounded = (raw[k] + (longint'(1) <<< (shift - 1))) >>> shift;
+          st.bit_sums[k] = restart ? rounded : st.bit_sums[k] + rounded;
+        end
+        st.bit_count = restart ? 1 : count_before + 1;
+        close = st.bit_count == periods;
+        if (close) begin
+          inputs       = st.bit_sums;
+          st.bit_count = 0;
+          bit_intervals++;
+        end
+      end else begin
+        st.bit_count = 0;
+        periods      = 1;
+      end
+      interval      = sums;
+      interval.p_i  = inputs[0];
+      interval.p_q  = inputs[1];
+      interval.e_i  = inputs[2];
+      interval.e_q  = inputs[3];
+      interval.l_i  = inputs[4];
+      interval.l_q  = inputs[5];
+      disc = discriminate(interval, st.prev_valid && st.prev_long == (periods > 1), st.prev_i,
+                          st.prev_q);
+      out.disc = disc;
+      if (close) begin
+        st.prev_valid = 1'b1;
+        st.prev_long  = periods > 1;
+        st.prev_i     = interval.p_i;
+        st.prev_q     = interval.p_q;
       end
       phase_before = st.phase_lock;
       code_before  = st.code_lock;
@@ -303,21 +367,33 @@ package mnm_loop_model_pkg;
         st.count     = 0;
       end
 
+      out.send      = close && !host_loop;
+      out.carr_freq = carr_freq & 64'hFFFF_FFFF;
+      out.code_rate = 0;
+      out.target_block = (block + UPDATE_DELAY_BLOCKS) & ((longint'(1) << BLOCK_W) - 1);
+      out.phase_lock   = st.phase_lock;
+      out.code_lock    = st.code_lock;
+      out.cn0          = st.cn0;
+      if (!close) begin
+        channels[channel] = st;
+        return out;
+      end
+
       // Carrier loop
       e_p        = signed16(disc.pll);
       e_f        = disc.fll_valid ? signed16(disc.fll) : 0;
       e_d        = signed16(disc.dll);
       assist     = settings.fll_enable && !phase_before;
-      st.rate    = wrap_bits(st.rate + gain(settings, K_PLL1, e_p)
+      st.rate    = wrap_bits(st.rate + gain(settings, K_PLL1, periods * e_p)
                              + (assist ? gain(settings, K_FLL1, e_f) : 0), 32);
-      st.frequency = wrap_bits(st.frequency + st.rate + gain(settings, K_PLL2, e_p)
+      st.frequency = wrap_bits(st.frequency + periods * st.rate + gain(settings, K_PLL2, periods * e_p)
                                + (assist ? gain(settings, K_FLL2, e_f) : 0), 48);
       frequency  = (wrap_bits(st.frequency + gain(settings, K_PLL3, e_p), 48) >>> 16)
                    & 64'hFFFF_FFFF;
 
       // Code loop
       if (settings.dll_order2) begin
-        st.code = wrap_bits(st.code + gain(settings, K_DLL2, e_d), 32);
+        st.code = wrap_bits(st.code + gain(settings, K_DLL2, periods * e_d), 32);
       end
       difference = wrap_bits(frequency - st.carr_base, 32);
       if (difference > (longint'(1) <<< 25) - 1) difference = (longint'(1) <<< 25) - 1;
@@ -325,13 +401,8 @@ package mnm_loop_model_pkg;
       code_sum = wrap_bits((st.code_base <<< 16) + st.code + gain(settings, K_DLL1, e_d)
                            + gain(settings, K_AID, difference), 48);
 
-      out.send         = !host_loop;
-      out.target_block = (block + UPDATE_DELAY_BLOCKS) & ((longint'(1) << BLOCK_W) - 1);
       out.carr_freq    = host_loop ? (carr_freq & 64'hFFFF_FFFF) : frequency;
       out.code_rate    = (code_sum >>> 16) & 64'hFFFF_FFFF;
-      out.phase_lock   = st.phase_lock;
-      out.code_lock    = st.code_lock;
-      out.cn0          = st.cn0;
       channels[channel] = st;
       return out;
     endfunction

@@ -14,6 +14,7 @@ module tb_loop;
   localparam int unsigned HOST_LATENCY = 48;
   localparam int unsigned DUMP_CYCLES = 320;
   localparam int unsigned TIMING_ROUNDS = 3;
+  localparam int unsigned BIT_DUMPS = 50;
 
   // ---------------------------------------------------------------------------
   // Clocks, power model and DUT
@@ -50,6 +51,7 @@ module tb_loop;
     value                = '0;
     value.fll_enable     = settings.fll_enable;
     value.dll_order2     = settings.dll_order2;
+    value.bit_update     = settings.bit_update;
     value.lock_shift     = 4'(settings.lock_shift);
     value.cn0_log        = 4'(settings.cn0_log);
     value.pll_k1         = coef(settings, K_PLL1);
@@ -74,6 +76,7 @@ module tb_loop;
     if ($urandom_range(0, 2) != 0) begin
       settings.fll_enable = 1'($urandom_range(0, 1));
       settings.dll_order2 = 1'($urandom_range(0, 1));
+      settings.bit_update = 1'($urandom_range(0, 1));
       settings.lock_shift = $urandom_range(0, 15);
       settings.cn0_log    = $urandom_range(0, 8);
       foreach (settings.mantissa[k]) begin
@@ -128,7 +131,7 @@ module tb_loop;
     .loop_trk_update       (update),
     .host_loop_cfg         (loop_cfg),
     .loop_post_result      (result),
-    .post_loop_bits        ('0),
+    .post_loop_bits        (bits),
     .loop_status           (status),
     .loop_pwr_busy         (busy),
     .loop_host_record      (record),
@@ -140,11 +143,10 @@ module tb_loop;
   // ---------------------------------------------------------------------------
   logic   [255:0] expected_q      [NUM_CHANNELS][$];
   int             dump_order_q    [$];
-  bit             prev_valid      [NUM_CHANNELS];
-  int             prev_gen        [NUM_CHANNELS];
-  longint         prev_i          [NUM_CHANNELS];
-  longint         prev_q          [NUM_CHANNELS];
   int             channel_gen     [NUM_CHANNELS];
+  bit             channel_sbas    [NUM_CHANNELS];
+  int             channel_phase   [NUM_CHANNELS];
+  bit_state_t     bits = '0;
   bit             channel_host    [NUM_CHANNELS];
 
   loop_model      loops = new();
@@ -187,20 +189,15 @@ module tb_loop;
   task automatic expect_dump(int channel, sums_t sums, int generation, bit host_loop,
                              longint block, int position, longint carr_freq, longint code_rate);
     disc_t     disc;
-    bit        have_previous;
     loop_out_t out;
-    have_previous = prev_valid[channel] && prev_gen[channel] == generation;
-    disc = discriminate(sums, have_previous, prev_i[channel], prev_q[channel]);
-    out = loops.step(channel, sums, disc, generation, host_loop, carr_freq, code_rate, block);
+    out = loops.step(channel, sums, generation, host_loop, carr_freq, code_rate, block,
+                     channel_sbas[channel], bits.synced[channel], int'(bits.phase[channel]));
+    disc = out.disc;
     expected_result_q[channel].push_back(out);
     last_expected[channel] = out;
     if (out.send) begin
       expected_update_q[channel].push_back(out);
     end
-    prev_valid[channel] = 1'b1;
-    prev_gen[channel]   = generation;
-    prev_i[channel]     = sums.p_i;
-    prev_q[channel]     = sums.p_q;
     if (host_loop) begin
       dump_order_q.push_back(channel);
       expected_q[channel].push_back(
@@ -401,6 +398,7 @@ module tb_loop;
     value.block      = block_t'(block);
     value.position   = BLOCK_POS_W'(position);
     value.host_loop  = host_loop;
+    value.sbas       = channel_sbas[channel];
     value.carr_freq  = NCO_W'(carr_freq);
     value.code_rate  = NCO_W'(code_rate);
     value.p_i        = acc_t'(sums.p_i);
@@ -414,6 +412,21 @@ module tb_loop;
     value.vl_i       = acc_t'(sums.vl_i);
     value.vl_q       = acc_t'(sums.vl_q);
     return value;
+  endfunction
+
+  // Bit sync as mnm_loop_post would give it, now and then lost, found again
+  // or out of step, and held until the channel's next dump
+  function automatic void next_bit_phase(int channel);
+    int periods;
+    periods = channel_sbas[channel] ? 2 : 20;
+    channel_phase[channel] = (channel_phase[channel] + 1) % periods;
+    if ($urandom_range(0, 49) == 0) begin
+      bits.synced[channel] = !bits.synced[channel];
+    end
+    if ($urandom_range(0, 59) == 0) begin
+      channel_phase[channel] = $urandom_range(0, 31);
+    end
+    bits.phase[channel] = BIT_PHASE_W'(channel_phase[channel]);
   endfunction
 
   // Drives one strobe per engine in the coming cycle; a channel below 0 is idle
@@ -430,6 +443,7 @@ module tb_loop;
         longint carr_freq;
         longint code_rate;
         position  = $urandom_range(0, 63);
+        next_bit_phase(channels[e]);
         carr_freq = longint'($urandom());
         code_rate = longint'($urandom());
         dump[e] = make_dump(channels[e], sums[e], channel_gen[channels[e]],
@@ -471,7 +485,6 @@ module tb_loop;
       expected_q[c].delete();
       expected_update_q[c].delete();
       expected_result_q[c].delete();
-      prev_valid[c] = 1'b0;
     end
     loops.reset();
     dump_order_q.delete();
@@ -659,6 +672,35 @@ module tb_loop;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Bit-period intervals on a GPS and an SBAS channel
+  // ---------------------------------------------------------------------------
+  task automatic bit_periods(int dumps);
+    sums_t      none;
+    loop_config_t settings;
+    none = random_sums();
+    settings = reset_config();
+    settings.bit_update = 1'b1;
+    loops.settings = settings;
+    loop_cfg = pack_config(settings);
+    foreach (channel_host[c]) begin
+      channel_gen[c] = (channel_gen[c] + 1) % 256;
+    end
+    channel_host[7] = 1'b0;
+    channel_sbas[7] = 1'b0;
+    channel_host[8] = 1'b0;
+    channel_sbas[8] = 1'b1;
+    bits.synced[7] = 1'b1;
+    bits.synced[8] = 1'b1;
+    channel_phase[7] = 12;
+    channel_phase[8] = 0;
+    for (int k = 0; k < dumps; k++) begin
+      send(7, strong_sums(), 8, strong_sums(), 2000 + 64 * longint'(k));
+      idle(2 * DUMP_CYCLES);
+    end
+    wait_drained(cycle, "bit periods");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Random bursts of 24 dumps within one block
   // ---------------------------------------------------------------------------
   task automatic burst(int index);
@@ -678,6 +720,7 @@ module tb_loop;
       if ($urandom_range(0, 9) == 0) begin
         channel_gen[c]  = (channel_gen[c] + 1) % 256;
         channel_host[c] = $urandom_range(0, 4) != 0;
+        channel_sbas[c] = $urandom_range(0, 3) == 0;
       end
     end
     order.shuffle();
@@ -763,6 +806,12 @@ module tb_loop;
     directed();
     $display("tb_loop: directed, %0d loop clock cycles for %0d dumps", clock_on_cycles - clock_before,
              dumps_sent - dumps_before);
+    bit_periods(BIT_DUMPS);
+    $display("tb_loop: %0d bit intervals closed", loops.bit_intervals);
+    if (loops.bit_intervals < BIT_DUMPS / 5) begin
+      $error("too few bit intervals");
+      errors++;
+    end
     block_timing(TIMING_ROUNDS);
     $display("tb_loop: block timing, %0d rounds of 24 epochs in one block", TIMING_ROUNDS);
     for (int b = 0; b < RANDOM_BURSTS; b++) begin

@@ -43,9 +43,9 @@ interfaces are in [doc/units.rst](doc/units.rst) and the review of the plan
 in [doc/design_review.rst](doc/design_review.rst). The register header for
 software is [sw/include/mnm_regs.h](sw/include/mnm_regs.h).
 
-Not yet built: bit-period loop updates (LOOP_CTRL.BIT_UPDATE has no
-effect), the loop registers in `mnm_host` (the loop runs from their reset
-values), bit synchronization and the bit ring's records, the two-step
+Not yet built: the loop registers in `mnm_host` (the loop runs from their
+reset values), bit synchronization (so bit-period loop updates never start
+at the top level) and the bit ring's records, the two-step
 early-decision search and the frequency fold (jobs of modes 1 and 2 are
 rejected), duty-cycled sleep with wake propagation.
 
@@ -139,8 +139,9 @@ and generates every input and expected value. The tests compare:
   24-channel sky (`top_trk_meas24`);
 - every loop update, lock flag and C/N0 value of `mnm_loop` against an
   independent implementation of the loop equations in the bench, with the
-  reset coefficients and with random ones, and the loop status and update
-  deadline with 24 epochs in one block (`tb_loop`);
+  reset coefficients and with random ones, bit-period intervals of GPS and
+  SBAS channels with bit sync lost and found, and the loop status and
+  update deadline with 24 epochs in one block (`tb_loop`);
 - registers, every refusal, ring wrap, full and error handling, AXI stalls,
   interrupt coalescing and each reset alone in mid-traffic (`top_ring_*`,
   `top_axi_*`, `top_irq_*`, `top_reset_*`), all with and without random AXI
