@@ -444,6 +444,37 @@ package mnm_pkg;
   } acq_drain_t;
 
   // ---------------------------------------------------------------------------
+  // Bit and lock stage of the loop
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [5:0]           bsync_count;
+    logic [5:0]           bsync_margin;
+    logic                 bsync_plock_req;
+    cn0_t                 loss_cn0_min;
+    logic [15:0]          loss_count;
+    logic [NCO_W-1:0]     reacq_step;
+    logic [ACQ_BIN_W-1:0] reacq_bins;
+    logic [ACQ_SEG_W-1:0] reacq_segment_length;
+    logic [7:0]           reacq_segment_count;
+    logic [3:0]           reacq_energy_shift;
+    logic [7:0]           reacq_checkpoint;
+    logic [15:0]          reacq_threshold_coarse;
+    logic [15:0]          reacq_threshold_fine;
+    logic                 count_clear;
+  } post_cfg_t;
+
+  typedef struct packed {
+    channel_mask_t synced;
+    channel_mask_t lost;
+    channel_mask_t reacq_pending;
+    logic [31:0]   reacq_pushed;
+    logic [31:0]   reacq_refused;
+    logic [31:0]   reacq_cancelled;
+    logic [31:0]   record_drops;
+    logic          loss_event;
+  } post_status_t;
+
+  // ---------------------------------------------------------------------------
   // Power
   // ---------------------------------------------------------------------------
   typedef struct packed {

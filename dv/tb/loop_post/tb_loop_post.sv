@@ -1,0 +1,639 @@
+// =============================================================================
+// tb_loop_post.sv : bit and lock stage unit testbench
+// =============================================================================
+
+module tb_loop_post;
+
+  import mnm_pkg::*;
+
+  localparam int unsigned USED = 8;
+  localparam int unsigned OUTBOX_DEPTH = 4;
+  localparam int unsigned MIN_SPACING = 32;
+  localparam int unsigned OFFER_WINDOW = 20;
+  localparam int unsigned CN0_GOOD = 40 * 256;
+  localparam int unsigned CN0_POOR = 20 * 256;
+  localparam int unsigned SAMPLES_PER_CODE = 4092;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic          core_clk = 1'b0;
+  logic          core_rst_n = 1'b0;
+  loop_result_t  result;
+  bit_state_t    bits;
+  block_mask_t   mask;
+  channel_mask_t meas_sync;
+  commit_req_t   commit;
+  post_cfg_t     cfg;
+  post_status_t  status;
+  record_req_t   record;
+  logic          record_ready;
+  acq_job_req_t  job;
+  logic          job_ready;
+
+  always #5 core_clk = !core_clk;
+
+  mnm_tb_watchdog u_watchdog (
+      .clk   (core_clk),
+      .enable(1'b1)
+  );
+
+  mnm_loop_post u_dut (
+      .core_clk              (core_clk),
+      .core_rst_n            (core_rst_n),
+      .loop_post_result      (result),
+      .post_loop_bits        (bits),
+      .trk_post_mask         (mask),
+      .post_tbase_sync       (meas_sync),
+      .host_trk_commit       (commit),
+      .host_post_cfg         (cfg),
+      .post_host_status      (status),
+      .post_host_record      (record),
+      .host_post_record_ready(record_ready),
+      .post_acq_job          (job),
+      .acq_post_job_ready    (job_ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference model of the specification
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit          live;
+    int          generation;
+    longint      m;
+    int          hist[20];
+    bit          synced;
+    int          leader;
+    longint      total;
+    longint      number;
+    logic [31:0] buffer;
+    longint      first_time;
+    longint      last_time;
+    bit          last_sign;
+    int          loss;
+    bit          cn0_known;
+    bit          lost;
+    bit          pending;
+  } channel_model_t;
+
+  typedef struct {
+    ring_e   ring;
+    record_t record;
+  } expected_record_t;
+
+  typedef struct {
+    int       channel;
+    acq_job_t job;
+  } expected_offer_t;
+
+  channel_model_t   model                  [NUM_CHANNELS];
+  bit               sync_due               [NUM_CHANNELS];
+  bit               sync_value             [NUM_CHANNELS];
+  longint           sync_target            [NUM_CHANNELS];
+  bit               sync_status            [NUM_CHANNELS];
+  int               g2_init                [NUM_CHANNELS];
+  int               g2_generation          [NUM_CHANNELS];
+  expected_record_t expected_records       [           $];
+  expected_offer_t  expected_offers        [           $];
+  longint           expected_pushed = 0;
+  longint           expected_refused = 0;
+  longint           expected_cancelled = 0;
+  longint           expected_drops = 0;
+  longint           expected_events = 0;
+  longint           seen_events = 0;
+  longint           bits_records = 0;
+  longint           loss_records = 0;
+  longint           syncs = 0;
+  longint           offers_seen = 0;
+  bit               stall = 1'b0;
+  bit               refuse = 1'b0;
+
+  function automatic void expect_record(ring_e ring, record_t value);
+    if (expected_records.size() >= OUTBOX_DEPTH && stall) begin
+      expected_drops++;
+    end else begin
+      mnm_tb_pkg::check(expected_records.size() < OUTBOX_DEPTH,
+                        "outbox would overflow outside a stall, the stimulus is too fast");
+      expected_records.push_back('{ring: ring, record: value});
+    end
+  endfunction
+
+  function automatic longint time_of(loop_result_t value);
+    return (longint'(value.block) * 64 + longint'(value.position)) * 4;
+  endfunction
+
+  function automatic void model_result(loop_result_t value);
+    int      channel;
+    int      period;
+    bit      fresh;
+    bit      sign;
+    bit      bad;
+    bit      declare;
+    int      previous;
+    int      bin;
+    int      top;
+    int      top_index;
+    int      second;
+    int      margin;
+    int      phase;
+    record_t out;
+    channel = value.channel;
+    period  = value.sbas ? 2 : 20;
+    fresh   = value.first || !model[channel].live || model[channel].generation != value.generation;
+    sign    = value.p_i < 0;
+
+    if (fresh) begin
+      if (model[channel].pending) begin
+        expected_cancelled++;
+      end
+      model[channel].m         = 0;
+      model[channel].hist      = '{default: 0};
+      model[channel].synced    = 1'b0;
+      model[channel].loss      = 0;
+      model[channel].cn0_known = 1'b0;
+      model[channel].lost      = 1'b0;
+      model[channel].pending   = 1'b0;
+    end else begin
+      model[channel].m++;
+    end
+
+    // Bit synchronization and bits
+    if (!fresh && !model[channel].synced && sign != model[channel].last_sign &&
+        (!cfg.bsync_plock_req || value.phase_lock)) begin
+      bin = int'(model[channel].m % period);
+      if (model[channel].hist[bin] < 63) begin
+        model[channel].hist[bin]++;
+      end
+      top = -1;
+      top_index = 0;
+      for (int index = 0; index < period; index++) begin
+        if (model[channel].hist[index] > top) begin
+          top       = model[channel].hist[index];
+          top_index = index;
+        end
+      end
+      second = 0;
+      for (int index = 0; index < period; index++) begin
+        if (index != top_index && model[channel].hist[index] > second) begin
+          second = model[channel].hist[index];
+        end
+      end
+      margin = cfg.bsync_margin == 0 ? 1 : int'(cfg.bsync_margin);
+      if (top >= int'(cfg.bsync_count) && top - second >= margin) begin
+        mnm_tb_pkg::check(top_index == bin, "leading bin is not the incremented one");
+        model[channel].synced     = 1'b1;
+        model[channel].leader     = bin;
+        model[channel].total      = value.p_i;
+        model[channel].number     = 0;
+        model[channel].first_time = model[channel].last_time;
+        syncs++;
+      end
+    end else if (!fresh && model[channel].synced) begin
+      phase = int'((model[channel].m - model[channel].leader) % period);
+      if (phase == 0) begin
+        model[channel].total = value.p_i;
+        if (model[channel].number % 32 == 0) begin
+          model[channel].first_time = model[channel].last_time;
+        end
+      end else begin
+        model[channel].total += value.p_i;
+      end
+      if (phase == period - 1) begin
+        model[channel].buffer[model[channel].number%32] = model[channel].total < 0;
+        if (model[channel].number % 32 == 31) begin
+          out = '0;
+          out[7:0] = REC_BITS;
+          out[12:8] = 5'(channel);
+          out[13] = value.sbas;
+          out[23:16] = value.generation;
+          out[63:32] = 32'(model[channel].number - 31);
+          out[95:64] = model[channel].first_time[31:0];
+          out[111:96] = model[channel].first_time[47:32];
+          out[159:128] = model[channel].buffer;
+          expect_record(RING_BITS, out);
+          bits_records++;
+        end
+        model[channel].number = (model[channel].number + 1) & 64'hFFFF_FFFF;
+      end
+    end
+    model[channel].last_sign = sign;
+    model[channel].last_time = time_of(value);
+
+    // Loss of lock
+    model[channel].cn0_known = model[channel].cn0_known || value.cn0_valid;
+    bad = !value.code_lock || (model[channel].cn0_known && value.cn0 < cfg.loss_cn0_min);
+    declare = 1'b0;
+    if (value.host_loop) begin
+      model[channel].loss = 0;
+    end else begin
+      previous = model[channel].loss;
+      model[channel].loss = bad ? (previous == 65535 ? previous : previous + 1) : 0;
+      declare = bad && cfg.loss_count != 0 && previous + 1 == int'(cfg.loss_count);
+    end
+    model[channel].lost = declare || (model[channel].lost && bad && !value.host_loop);
+    if (declare) begin
+      out = '0;
+      out[7:0] = REC_EVENT;
+      out[12:8] = 5'(channel);
+      out[23:16] = value.generation;
+      out[63:32] = 32'd4;
+      out[95:64] = time_of(value) & 64'hFFFF_FFFF;
+      out[111:96] = 16'(time_of(value) >> 32);
+      out[159:128] = {
+        13'd0, value.reacq_enable, value.phase_lock, model[channel].cn0_known, value.cn0
+      };
+      expect_record(RING_MEAS, out);
+      expected_events++;
+      loss_records++;
+      if (value.reacq_enable) begin
+        model[channel].pending = 1'b1;
+      end
+    end
+
+    // Reacquisition offer
+    if (model[channel].pending && g2_generation[channel] == int'(value.generation)) begin
+      acq_job_t offer;
+      offer.g2_init = 10'(g2_init[channel]);
+      offer.tag = 8'h80 + 8'(channel);
+      offer.doppler_centre = 32'(64'(value.carr_freq) * 2);
+      offer.doppler_step = cfg.reacq_step;
+      offer.bin_count = cfg.reacq_bins;
+      offer.segment_length = cfg.reacq_segment_length;
+      offer.segment_count = cfg.reacq_segment_count;
+      offer.checkpoint_spacing = cfg.reacq_checkpoint;
+      offer.energy_shift = cfg.reacq_energy_shift;
+      offer.mode = ACQ_MODE_EXHAUSTIVE;
+      offer.fresh_capture = 1'b1;
+      offer.threshold_coarse = cfg.reacq_threshold_coarse;
+      offer.threshold_fine = cfg.reacq_threshold_fine;
+      expected_offers.push_back('{channel: channel, job: offer});
+    end
+
+    model[channel].generation = value.generation;
+    model[channel].live       = 1'b1;
+
+    // Flag for the MEAS records, taken at the start of block k_e + D
+    sync_due[channel]         = 1'b1;
+    sync_value[channel]       = model[channel].synced;
+    sync_target[channel]      = longint'(value.block) + 10;
+  endfunction
+
+  function automatic void model_block_start(longint block);
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (sync_due[channel] && block >= sync_target[channel]) begin
+        sync_status[channel] = sync_value[channel];
+        sync_due[channel]    = 1'b0;
+      end
+    end
+  endfunction
+
+  longint mask_block = 0;
+
+  // Block starts up to the block of the next epoch, one every other cycle
+  task automatic blocks_up_to(longint block);
+    while (mask_block < block) begin
+      mask_block++;
+      @(negedge core_clk);
+      mask = '0;
+      mask.valid = 1'b1;
+      mask.block = block_t'(mask_block);
+      model_block_start(mask_block);
+      @(negedge core_clk);
+      mask = '0;
+    end
+  endtask
+
+  function automatic int expected_phase(int channel, bit sbas);
+    int period;
+    period = sbas ? 2 : 20;
+    if (!model[channel].synced) begin
+      return 0;
+    end
+    return int'((model[channel].m + 1 - model[channel].leader) % period);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Port monitors
+  // ---------------------------------------------------------------------------
+  always @(posedge core_clk) begin
+    if (core_rst_n && record.valid && record_ready) begin
+      if (expected_records.size() == 0) begin
+        mnm_tb_pkg::error($sformatf("unexpected record type %0h", record.record[7:0]));
+      end else begin
+        expected_record_t want;
+        want = expected_records.pop_front();
+        mnm_tb_pkg::check(record.ring == want.ring && record.record == want.record, $sformatf(
+                          "record type %0h channel %0d: got %h on ring %0d, want %h on ring %0d",
+                          want.record[7:0],
+                          want.record[12:8],
+                          record.record,
+                          record.ring,
+                          want.record,
+                          want.ring
+                          ));
+      end
+    end
+    if (core_rst_n && job.valid) begin
+      offers_seen++;
+      if (expected_offers.size() == 0) begin
+        mnm_tb_pkg::error($sformatf("unexpected job offer, tag %0h", job.job.tag));
+      end else begin
+        expected_offer_t want;
+        want = expected_offers.pop_front();
+        mnm_tb_pkg::check(job.job == want.job, $sformatf(
+                          "job of channel %0d: got %p, want %p", want.channel, job.job, want.job));
+        if (job_ready) begin
+          model[want.channel].pending = 1'b0;
+          expected_pushed++;
+        end else begin
+          expected_refused++;
+        end
+      end
+    end
+    if (core_rst_n && status.loss_event) begin
+      seen_events++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int          channel;
+    bit          sbas;
+    bit          host_loop;
+    bit          reacq_enable;
+    int          generation;
+    bit          first;
+    longint      epoch;
+    int          bit_edge;
+    bit          data;
+    int          amplitude;
+    int          outage;
+    logic [31:0] freq;
+  } source_t;
+
+  source_t sources     [USED];
+  int      channel_list[USED] = '{0, 3, 5, 8, 11, 16, 20, 23};
+
+  task automatic full_commit(int channel, int g2);
+    @(negedge core_clk);
+    commit = '0;
+    commit.valid = 1'b1;
+    commit.channel = 5'(channel);
+    commit.kind = COMMIT_FULL;
+    commit.shadow.g2_init = 10'(g2);
+    g2_init[channel] = g2;
+    g2_generation[channel] = (g2_generation[channel] + 1) & 255;
+    @(negedge core_clk);
+    commit = '0;
+  endtask
+
+  task automatic start_source(int index);
+    int channel;
+    channel = sources[index].channel;
+    full_commit(channel, 1 + int'($urandom_range(1022)));
+    sources[index].generation = g2_generation[channel];
+    sources[index].first = 1'b1;
+    sources[index].bit_edge = int'($urandom_range(19));
+    sources[index].data = 1'($urandom());
+    sources[index].amplitude = 1500 + int'($urandom_range(2000));
+    sources[index].outage = 0;
+    sources[index].freq = $urandom();
+  endtask
+
+  function automatic loop_result_t make_result(int index, longint number);
+    loop_result_t value;
+    int           period;
+    int           noise;
+    int           level;
+    source_t      source;
+    source = sources[index];
+    period = source.sbas ? 2 : 20;
+    if ((number + source.bit_edge) % period == 0 && $urandom_range(1) == 1) begin
+      sources[index].data = !source.data;
+      source.data = !source.data;
+    end
+    noise = int'($urandom_range(2 * source.amplitude)) - source.amplitude;
+    level = (source.data ? -source.amplitude : source.amplitude) + (noise * 7) / 10;
+    value = '0;
+    value.valid = 1'b1;
+    value.channel = 5'(source.channel);
+    value.generation = 8'(source.generation);
+    value.first = source.first;
+    value.host_loop = source.host_loop;
+    value.sbas = source.sbas;
+    value.reacq_enable = source.reacq_enable;
+    value.block = block_t'(source.epoch / 64);
+    value.position = 6'(source.epoch % 64);
+    value.p_i = acc_t'(level);
+    value.p_q = acc_t'(noise / 3);
+    value.phase_lock = $urandom_range(9) != 0;
+    value.code_lock = source.outage == 0;
+    value.cn0_valid = number % 16 == 15;
+    value.cn0 = cn0_t'(source.outage != 0 && $urandom_range(1) == 1 ? CN0_POOR : CN0_GOOD);
+    value.carr_freq = source.freq;
+    return value;
+  endfunction
+
+  task automatic check_state();
+    for (int index = 0; index < USED; index++) begin
+      int channel;
+      channel = sources[index].channel;
+      mnm_tb_pkg::check(bits.synced[channel] == model[channel].synced, $sformatf(
+                        "channel %0d sync flag %0b", channel, bits.synced[channel]));
+      mnm_tb_pkg::check(int'(bits.phase[channel]) == expected_phase(channel, sources[index].sbas),
+                        $sformatf(
+                        "channel %0d bit index %0d, want %0d",
+                        channel,
+                        bits.phase[channel],
+                        expected_phase(
+                            channel, sources[index].sbas
+                        )
+                        ));
+      mnm_tb_pkg::check(status.lost[channel] == model[channel].lost, $sformatf(
+                        "channel %0d lost flag %0b", channel, status.lost[channel]));
+      mnm_tb_pkg::check(status.reacq_pending[channel] == model[channel].pending, $sformatf(
+                        "channel %0d pending flag %0b", channel, status.reacq_pending[channel]));
+      mnm_tb_pkg::check(status.synced[channel] == model[channel].synced, $sformatf(
+                        "channel %0d BSYNC_STATUS bit", channel));
+      mnm_tb_pkg::check(meas_sync[channel] == sync_status[channel], $sformatf(
+                        "channel %0d MEAS sync flag %0b", channel, meas_sync[channel]));
+    end
+  endtask
+
+  // Record and job ports answer at random, except during a stall
+  always @(negedge core_clk) begin
+    record_ready <= !stall && $urandom_range(3) != 0;
+    job_ready    <= !refuse && $urandom_range(1) != 0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test
+  // ---------------------------------------------------------------------------
+  longint dumps;
+  longint count      [USED];
+  int     next_index;
+  int     stall_from;
+  int     stall_to;
+  int     restart_at;
+
+  initial begin
+    result = '0;
+    commit = '0;
+    cfg = '0;
+    mask = '0;
+    cfg.bsync_count = 6'(5);
+    cfg.bsync_margin = 6'(3);
+    cfg.bsync_plock_req = $test$plusargs("plock");
+    cfg.loss_cn0_min = cn0_t'(25 * 256);
+    cfg.loss_count = 16'(30);
+    cfg.reacq_step = 32'h0010_0400;
+    cfg.reacq_bins = 8'd5;
+    cfg.reacq_segment_length = 15'd2046;
+    cfg.reacq_segment_count = 8'd1;
+    cfg.reacq_energy_shift = 4'd2;
+    cfg.reacq_checkpoint = 8'd0;
+    cfg.reacq_threshold_coarse = 16'h0200;
+    cfg.reacq_threshold_fine = 16'h0300;
+    if (!$value$plusargs("dumps=%d", dumps)) begin
+      dumps = 12000;
+    end
+    stall_from = $test$plusargs("stall") ? 3000 : -1;
+    stall_to   = stall_from + 3000;
+    restart_at = int'(dumps / 2);
+
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      model[channel].live = 1'b0;
+      model[channel].synced = 1'b0;
+      model[channel].lost = 1'b0;
+      model[channel].pending = 1'b0;
+      sync_due[channel] = 1'b0;
+      sync_status[channel] = 1'b0;
+      g2_init[channel] = 0;
+      g2_generation[channel] = 0;
+    end
+
+    repeat (5) @(posedge core_clk);
+    @(negedge core_clk);
+    core_rst_n = 1'b1;
+    repeat (3) @(posedge core_clk);
+
+    // Two SBAS channels, one in host-loop mode, reacquisition on half
+    for (int index = 0; index < USED; index++) begin
+      sources[index].channel = channel_list[index];
+      sources[index].sbas = index == 2 || index == 5;
+      sources[index].host_loop = index == 4;
+      sources[index].reacq_enable = index % 2 == 1;
+      sources[index].epoch = 1000 + longint'($urandom_range(SAMPLES_PER_CODE));
+      start_source(index);
+      count[index] = 0;
+    end
+
+    for (longint step = 0; step < dumps; step++) begin
+      loop_result_t value;
+
+      // Next result in epoch order
+      next_index = 0;
+      for (int index = 1; index < USED; index++) begin
+        if (sources[index].epoch < sources[next_index].epoch) begin
+          next_index = index;
+        end
+      end
+
+      // Before the restart, channel 3 loses lock and its job is refused
+      // until a FULL commit has made it stale
+      refuse = step >= restart_at - 400 && step < restart_at + 100;
+      if (step == restart_at - 400) begin
+        sources[1].outage = 60;
+      end
+
+      // Code lock outages, some long enough to be declared
+      if (sources[next_index].outage > 0) begin
+        sources[next_index].outage--;
+      end else if ($urandom_range(250) == 0) begin
+        sources[next_index].outage = $urandom_range(1) == 1 ? 40 + int'($urandom_range(60)) :
+            1 + int'($urandom_range(20));
+      end
+
+      value = make_result(next_index, count[next_index]);
+      blocks_up_to(longint'(value.block));
+      stall = stall_from >= 0 && step >= stall_from && step < stall_to;
+      model_result(value);
+
+      @(negedge core_clk);
+      result = value;
+      @(negedge core_clk);
+      result = '0;
+      repeat (MIN_SPACING - 2 + $urandom_range(16)) @(negedge core_clk);
+      check_state();
+
+      sources[next_index].first = 1'b0;
+      sources[next_index].epoch += SAMPLES_PER_CODE + longint'($urandom_range(4)) - 2;
+      sources[next_index].freq += 32'($urandom_range(2000)) - 32'd1000;
+      count[next_index]++;
+
+      // A FULL commit restarts one channel, sometimes before its last old dump
+      if (step == restart_at || step == restart_at + 2000) begin
+        start_source(1);
+        count[1] = 0;
+        if (step == restart_at) begin
+          sources[1].generation = (sources[1].generation + 255) & 255;
+          sources[1].first = 1'b0;
+        end
+      end
+      if (step == restart_at + 40) begin
+        sources[1].generation = g2_generation[sources[1].channel];
+        sources[1].first = 1'b1;
+        count[1] = 0;
+      end
+    end
+
+    stall = 1'b0;
+    repeat (200) @(negedge core_clk);
+
+    mnm_tb_pkg::check(expected_records.size() == 0, $sformatf(
+                      "%0d records never arrived", expected_records.size()));
+    mnm_tb_pkg::check(expected_offers.size() == 0, $sformatf(
+                      "%0d job offers never made", expected_offers.size()));
+    mnm_tb_pkg::check(status.reacq_pushed == 32'(expected_pushed), $sformatf(
+                      "REACQ_PUSHED %0d, want %0d", status.reacq_pushed, expected_pushed));
+    mnm_tb_pkg::check(status.reacq_refused == 32'(expected_refused), $sformatf(
+                      "REACQ_REFUSED %0d, want %0d", status.reacq_refused, expected_refused));
+    mnm_tb_pkg::check(status.reacq_cancelled == 32'(expected_cancelled), $sformatf(
+                      "REACQ_CANCELLED %0d, want %0d", status.reacq_cancelled, expected_cancelled));
+    mnm_tb_pkg::check(status.record_drops == 32'(expected_drops), $sformatf(
+                      "POST_DROPS %0d, want %0d", status.record_drops, expected_drops));
+    mnm_tb_pkg::check(seen_events == expected_events, $sformatf(
+                      "%0d loss pulses, want %0d", seen_events, expected_events));
+
+    // Coverage of the stimulus
+    mnm_tb_pkg::check(syncs >= USED, $sformatf("only %0d synchronizations", syncs));
+    mnm_tb_pkg::check(bits_records >= 10, $sformatf("only %0d BITS records", bits_records));
+    mnm_tb_pkg::check(loss_records >= 2, $sformatf("only %0d LOSS_LOCK events", loss_records));
+    mnm_tb_pkg::check(expected_cancelled >= 1, "no pending job was cancelled");
+    mnm_tb_pkg::check(expected_pushed >= 1 && expected_refused >= 1, $sformatf(
+                      "offers pushed %0d, refused %0d", expected_pushed, expected_refused));
+    if ($test$plusargs("stall")) begin
+      mnm_tb_pkg::check(expected_drops >= 1, "the stall dropped no record");
+    end
+
+    // Counters clear
+    @(negedge core_clk);
+    cfg.count_clear = 1'b1;
+    @(negedge core_clk);
+    cfg.count_clear = 1'b0;
+    @(negedge core_clk);
+    mnm_tb_pkg::check(
+        status.reacq_pushed == 0 && status.reacq_refused == 0 &&
+                      status.reacq_cancelled == 0 && status.record_drops == 0,
+        "counts not cleared");
+
+    $display(
+        "tb_loop_post: %0d dumps, %0d syncs, %0d BITS, %0d LOSS_LOCK, %0d offers (%0d pushed), %0d cancelled, %0d dropped",
+        dumps, syncs, bits_records, loss_records, offers_seen, expected_pushed, expected_cancelled,
+        expected_drops);
+    mnm_tb_pkg::finish();
+  end
+
+endmodule

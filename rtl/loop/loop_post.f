@@ -1,0 +1,1 @@
+mnm_loop_post.sv

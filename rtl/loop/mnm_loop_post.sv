@@ -1,0 +1,606 @@
+// =============================================================================
+// mnm_loop_post.sv : bit sync, bits, loss of lock and reacquisition
+// =============================================================================
+
+module mnm_loop_post
+  import mnm_pkg::*;
+(
+    input  logic          core_clk,
+    input  logic          core_rst_n,
+    input  loop_result_t  loop_post_result,
+    output bit_state_t    post_loop_bits,
+    input  block_mask_t   trk_post_mask,
+    output channel_mask_t post_tbase_sync,
+    input  commit_req_t   host_trk_commit,
+    input  post_cfg_t     host_post_cfg,
+    output post_status_t  post_host_status,
+    output record_req_t   post_host_record,
+    input  logic          host_post_record_ready,
+    output acq_job_req_t  post_acq_job,
+    input  logic          acq_post_job_ready
+);
+
+  localparam int unsigned ROW_WORDS = 8;
+  localparam int unsigned ROW_WORD_W = 3;
+  localparam int unsigned ROW_ADDR_W = ROW_WORD_W + CHANNEL_W;
+  localparam int unsigned ROW_DEPTH = 1 << ROW_ADDR_W;
+  localparam int unsigned ROW_W = ROW_WORDS * 32;
+  localparam int unsigned HIST_BINS = 20;
+  localparam int unsigned HIST_W = 6;
+  localparam int unsigned BIT_SUM_W = ACC_W + 5;
+  localparam int unsigned LOSS_W = 16;
+  localparam int unsigned EPOCH_W = BLOCK_W + BLOCK_POS_W;
+  localparam int unsigned COUNT_W = 32;
+  localparam int unsigned OUTBOX_DEPTH = 4;
+  localparam int unsigned OUTBOX_W = $bits(ring_e) + RECORD_W;
+  localparam int unsigned PHASE_DATA_W = BIT_PHASE_W + 2 * HIST_W + HIST_BINS * HIST_W;
+  localparam int unsigned SPARE_W = ROW_W - EPOCH_W - LOSS_W - PHASE_DATA_W - 2 - BIT_PHASE_W
+      - GEN_W;
+
+  localparam logic [BIT_PHASE_W-1:0] GPS_LAST = BIT_PHASE_W'(19);
+  localparam logic [BIT_PHASE_W-1:0] SBAS_LAST = BIT_PHASE_W'(1);
+  localparam logic [7:0] EVENT_LOSS_LOCK = 8'h04;
+  localparam logic [JOB_TAG_W-1:0] REACQ_TAG = 8'h80;
+  localparam int unsigned TARGET_W = 16;
+  localparam logic [TARGET_W-1:0] UPDATE_DELAY = TARGET_W'(10);
+
+  typedef logic [HIST_W-1:0] hist_t;
+  typedef logic signed [BIT_SUM_W-1:0] bit_sum_t;
+  typedef logic [EPOCH_W-1:0] epoch_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // ---------------------------------------------------------------------------
+  // Channel row
+  // ---------------------------------------------------------------------------
+  // Before bit sync the phase data holds the histogram, after it the bit
+  // being summed and the record being filled. Epoch times are kept as block
+  // and position, two bits short of a receiver time.
+  typedef struct packed {
+    logic [BIT_PHASE_W-1:0] leader;
+    hist_t                  leader_count;
+    hist_t                  runner_count;
+    hist_t [HIST_BINS-1:0]  counts;
+  } histogram_t;
+
+  typedef struct packed {
+    logic [PHASE_DATA_W-COUNT_W-COUNT_W-BIT_SUM_W-EPOCH_W-1:0] spare;
+    logic [31:0]                                               buffer;
+    logic [31:0]                                               number;
+    bit_sum_t                                                  total;
+    epoch_t                                                    first_epoch;
+  } bit_fill_t;
+
+  typedef struct packed {
+    logic [SPARE_W-1:0]      spare;
+    epoch_t                  last_epoch;
+    logic [LOSS_W-1:0]       loss_count;
+    logic                    cn0_known;
+    logic [PHASE_DATA_W-1:0] phase_data;
+    logic                    last_sign;
+    logic [BIT_PHASE_W-1:0]  index;
+    logic [GEN_W-1:0]        generation;
+  } row_t;
+
+  typedef enum logic [2:0] {
+    POST_IDLE,
+    POST_READ,
+    POST_SETTLE,
+    POST_APPLY,
+    POST_WRITE
+  } post_state_e;
+
+  // Sequencer
+  post_state_e                                state_q;
+  loop_result_t                               result_q;
+  logic          [            ROW_WORD_W-1:0] word_q;
+  logic                                       read_back_q;
+  logic          [            ROW_WORD_W-1:0] read_word_q;
+  row_t                                       row_q;
+  row_t                                       row_write_q;
+  logic          [                 ROW_W-1:0] row_read_bits;
+  logic          [                 ROW_W-1:0] row_write_bits;
+  logic                                       ram_rd_en;
+  logic                                       ram_wr_en;
+  logic          [            ROW_ADDR_W-1:0] ram_rd_addr;
+  logic          [            ROW_ADDR_W-1:0] ram_wr_addr;
+  logic          [                      31:0] ram_rd_data;
+  logic          [                      31:0] ram_wr_data;
+  logic                                       idle;
+  logic                                       apply;
+
+  // Channel flags
+  channel_mask_t                              live_q;
+  channel_mask_t                              synced_q;
+  channel_mask_t                              lost_q;
+  channel_mask_t                              pending_q;
+  logic          [           BIT_PHASE_W-1:0] phase_q        [NUM_CHANNELS];
+  logic          [                CHIP_W-1:0] g2_init_q      [NUM_CHANNELS];
+  logic          [                 GEN_W-1:0] g2_generation_q[NUM_CHANNELS];
+  channel_mask_t                              sync_due_q;
+  channel_mask_t                              sync_value_q;
+  logic          [              TARGET_W-1:0] sync_target_q  [NUM_CHANNELS];
+  channel_mask_t                              sync_status_q;
+
+  // Row update
+  channel_t                                   channel;
+  logic                                       new_generation;
+  logic                                       was_synced;
+  logic          [           BIT_PHASE_W-1:0] period_last;
+  logic          [           BIT_PHASE_W-1:0] index_next;
+  logic                                       sign_now;
+  epoch_t                                     epoch_now;
+  histogram_t                                 histogram;
+  histogram_t                                 histogram_next;
+  bit_fill_t                                  fill;
+  bit_fill_t                                  fill_next;
+  hist_t                                      bin_count;
+  logic                                       sign_change;
+  logic          [                HIST_W-1:0] margin;
+  logic                                       sync_now;
+  logic                                       bit_start;
+  logic                                       bit_done;
+  logic                                       record_done;
+  logic          [           BIT_PHASE_W-1:0] stored_index;
+  logic          [           BIT_PHASE_W-1:0] next_phase;
+  logic          [                LOSS_W-1:0] loss_previous;
+  logic          [                LOSS_W-1:0] loss_next;
+  logic                                       bad;
+  logic                                       cn0_known;
+  logic                                       declare;
+  logic                                       reacq_now;
+  logic                                       pending_next;
+  logic                                       cancel;
+  logic                                       offer;
+  row_t                                       row_next;
+
+  // Records and job
+  logic                                       bits_due_q;
+  logic                                       event_due_q;
+  record_t                                    bits_record_q;
+  record_t                                    event_record_q;
+  logic                                       outbox_push;
+  logic                                       outbox_ready;
+  logic          [              OUTBOX_W-1:0] outbox_in;
+  logic          [              OUTBOX_W-1:0] outbox_out;
+  logic                                       outbox_valid;
+  logic          [$clog2(OUTBOX_DEPTH+1)-1:0] outbox_level;
+  logic                                       drop;
+  logic                                       job_valid_q;
+  acq_job_t                                   job_q;
+  channel_t                                   job_channel_q;
+  logic                                       job_taken;
+  logic                                       job_refused;
+  logic                                       loss_event_q;
+  count_t                                     pushed_q;
+  count_t                                     refused_q;
+  count_t                                     cancelled_q;
+  count_t                                     drops_q;
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+  // Every result reads its channel row, updates it in one cycle and writes it
+  // back, 19 cycles in all, so results 32 cycles apart never wait.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      state_q <= POST_IDLE;
+      word_q  <= '0;
+    end else begin
+      unique case (state_q)
+        POST_IDLE: begin
+          word_q <= '0;
+          if (loop_post_result.valid) begin
+            state_q <= POST_READ;
+          end
+        end
+        POST_READ: begin
+          word_q <= word_q + ROW_WORD_W'(1);
+          if (word_q == ROW_WORD_W'(ROW_WORDS - 1)) begin
+            state_q <= POST_SETTLE;
+          end
+        end
+        POST_SETTLE: state_q <= POST_APPLY;
+        POST_APPLY: begin
+          state_q <= POST_WRITE;
+          word_q  <= '0;
+        end
+        POST_WRITE: begin
+          word_q <= word_q + ROW_WORD_W'(1);
+          if (word_q == ROW_WORD_W'(ROW_WORDS - 1)) begin
+            state_q <= POST_IDLE;
+          end
+        end
+        default: state_q <= POST_IDLE;
+      endcase
+    end
+  end
+
+  assign idle = state_q == POST_IDLE;
+
+  always_ff @(posedge core_clk) begin
+    if (idle && loop_post_result.valid) begin
+      result_q <= loop_post_result;
+    end
+  end
+
+  // Row RAM
+  assign ram_rd_en = state_q == POST_READ;
+  assign ram_rd_addr = {word_q, result_q.channel};
+  assign ram_wr_en = state_q == POST_WRITE;
+  assign ram_wr_addr = {word_q, result_q.channel};
+  assign row_write_bits = row_write_q;
+  assign ram_wr_data = row_write_bits[32*word_q+:32];
+
+  mnm_ram_2p #(
+      .DEPTH(ROW_DEPTH),
+      .WIDTH(32)
+  ) u_row_ram (
+      .clk    (core_clk),
+      .rd_en  (ram_rd_en),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_data),
+      .wr_en  (ram_wr_en),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wr_data)
+  );
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      read_back_q <= 1'b0;
+    end else begin
+      read_back_q <= ram_rd_en;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (ram_rd_en) begin
+      read_word_q <= word_q;
+    end
+  end
+
+  always_comb begin
+    row_read_bits = row_q;
+    if (read_back_q) begin
+      row_read_bits[32*read_word_q+:32] = ram_rd_data;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (read_back_q) begin
+      row_q <= row_t'(row_read_bits);
+    end
+  end
+
+  assign apply = state_q == POST_APPLY;
+
+  // ---------------------------------------------------------------------------
+  // Row update
+  // ---------------------------------------------------------------------------
+  assign channel = result_q.channel;
+  assign new_generation = result_q.first || !live_q[channel] ||
+      row_q.generation != result_q.generation;
+  assign was_synced = synced_q[channel] && !new_generation;
+  assign period_last = result_q.sbas ? SBAS_LAST : GPS_LAST;
+  assign index_next = new_generation || row_q.index >= period_last ? '0 :
+      row_q.index + BIT_PHASE_W'(1);
+  assign sign_now = result_q.p_i[ACC_W-1];
+  assign epoch_now = {result_q.block, result_q.position};
+  assign histogram = histogram_t'(row_q.phase_data);
+  assign fill = bit_fill_t'(row_q.phase_data);
+
+  // Histogram and leader
+  assign sign_change = !new_generation && !was_synced && sign_now != row_q.last_sign &&
+      (!host_post_cfg.bsync_plock_req || result_q.phase_lock);
+  assign bin_count = histogram.counts[index_next] == '1 ? histogram.counts[index_next] :
+      histogram.counts[index_next] + HIST_W'(1);
+  assign margin = host_post_cfg.bsync_margin == '0 ? HIST_W'(1) : host_post_cfg.bsync_margin;
+
+  always_comb begin
+    histogram_next = new_generation ? '0 : histogram;
+    if (sign_change) begin
+      histogram_next.counts[index_next] = bin_count;
+      if (index_next == histogram.leader) begin
+        histogram_next.leader_count = bin_count;
+      end else if (bin_count > histogram.leader_count) begin
+        histogram_next.leader       = index_next;
+        histogram_next.leader_count = bin_count;
+        histogram_next.runner_count = histogram.leader_count;
+      end else if (bin_count > histogram.runner_count) begin
+        histogram_next.runner_count = bin_count;
+      end
+    end
+  end
+
+  assign sync_now = sign_change && histogram_next.leader_count >= host_post_cfg.bsync_count &&
+      histogram_next.leader_count - histogram_next.runner_count >= margin;
+
+  // Bits
+  assign bit_start = was_synced && index_next == '0;
+  assign bit_done = was_synced && index_next == period_last;
+  assign record_done = bit_done && fill.number[4:0] == 5'd31;
+
+  always_comb begin
+    fill_next = fill;
+    if (sync_now) begin
+      fill_next             = '0;
+      fill_next.total       = bit_sum_t'(result_q.p_i);
+      fill_next.first_epoch = row_q.last_epoch;
+    end else if (was_synced) begin
+      fill_next.total = bit_start ? bit_sum_t'(result_q.p_i) : fill.total + bit_sum_t'(result_q.p_i);
+      if (bit_start && fill.number[4:0] == '0) begin
+        fill_next.first_epoch = row_q.last_epoch;
+      end
+      if (bit_done) begin
+        fill_next.buffer[fill.number[4:0]] = fill_next.total[BIT_SUM_W-1];
+        fill_next.number                   = fill.number + 32'd1;
+      end
+    end
+  end
+
+  assign stored_index = sync_now ? '0 : index_next;
+  assign next_phase = stored_index >= period_last ? '0 : stored_index + BIT_PHASE_W'(1);
+
+  // Loss of lock
+  assign loss_previous = new_generation ? '0 : row_q.loss_count;
+  assign cn0_known = result_q.cn0_valid || (!new_generation && row_q.cn0_known);
+  assign bad = !result_q.code_lock || (cn0_known && result_q.cn0 < host_post_cfg.loss_cn0_min);
+  assign declare = !result_q.host_loop && bad && host_post_cfg.loss_count != '0 &&
+      {1'b0, loss_previous} + (LOSS_W + 1)'(1) == {1'b0, host_post_cfg.loss_count};
+  assign reacq_now = declare && result_q.reacq_enable;
+
+  always_comb begin
+    loss_next = '0;
+    if (!result_q.host_loop && bad) begin
+      loss_next = loss_previous == '1 ? loss_previous : loss_previous + LOSS_W'(1);
+    end
+  end
+
+  // Reacquisition
+  assign cancel = new_generation && pending_q[channel];
+  assign pending_next = reacq_now || (pending_q[channel] && !new_generation);
+  assign offer = pending_next && g2_generation_q[channel] == result_q.generation;
+
+  always_comb begin
+    row_next = row_q;
+    row_next.spare = '0;
+    row_next.generation = result_q.generation;
+    row_next.index = stored_index;
+    row_next.last_sign = sign_now;
+    row_next.last_epoch = epoch_now;
+    row_next.loss_count = loss_next;
+    row_next.cn0_known = cn0_known;
+    row_next.phase_data = (was_synced || sync_now) ? PHASE_DATA_W'(fill_next) :
+        PHASE_DATA_W'(histogram_next);
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (apply) begin
+      row_write_q <= row_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Channel flags
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      live_q    <= '0;
+      synced_q  <= '0;
+      lost_q    <= '0;
+      pending_q <= '0;
+      for (int unsigned index = 0; index < NUM_CHANNELS; index++) begin
+        phase_q[index] <= '0;
+      end
+    end else begin
+      if (apply) begin
+        live_q[channel]    <= 1'b1;
+        synced_q[channel]  <= was_synced || sync_now;
+        phase_q[channel]   <= (was_synced || sync_now) ? next_phase : '0;
+        lost_q[channel]    <= declare || (lost_q[channel] && !new_generation && bad);
+        pending_q[channel] <= pending_next;
+      end
+      if (job_taken) begin
+        pending_q[job_channel_q] <= 1'b0;
+      end
+    end
+  end
+
+  // G2 state and generation of the last accepted FULL commit per channel
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      for (int unsigned index = 0; index < NUM_CHANNELS; index++) begin
+        g2_generation_q[index] <= '0;
+      end
+    end else if (host_trk_commit.valid && host_trk_commit.kind == COMMIT_FULL) begin
+      g2_generation_q[host_trk_commit.channel] <= g2_generation_q[host_trk_commit.channel] +
+          GEN_W'(1);
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (host_trk_commit.valid && host_trk_commit.kind == COMMIT_FULL) begin
+      g2_init_q[host_trk_commit.channel] <= host_trk_commit.shadow.g2_init;
+    end
+  end
+
+  // Block still ahead of the target, as a 16-bit signed distance
+  function automatic logic before_target(logic [TARGET_W-1:0] block, logic [TARGET_W-1:0] target);
+    logic [TARGET_W-1:0] distance;
+    distance = block - target;
+    return distance[TARGET_W-1];
+  endfunction
+
+  // Sync flag for the MEAS records, taken at the start of block k_e + D as
+  // the loop takes its lock flags
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      sync_due_q    <= '0;
+      sync_value_q  <= '0;
+      sync_status_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < NUM_CHANNELS; index++) begin
+        if (trk_post_mask.valid && sync_due_q[index] && !before_target(
+                trk_post_mask.block[TARGET_W-1:0], sync_target_q[index]
+            )) begin
+          sync_status_q[index] <= sync_value_q[index];
+          sync_due_q[index]    <= 1'b0;
+        end
+      end
+      if (apply) begin
+        sync_due_q[channel]   <= 1'b1;
+        sync_value_q[channel] <= was_synced || sync_now;
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (apply) begin
+      sync_target_q[channel] <= result_q.block[TARGET_W-1:0] + UPDATE_DELAY;
+    end
+  end
+
+  assign post_tbase_sync = sync_status_q;
+
+  assign post_loop_bits.synced = synced_q;
+  for (genvar index = 0; index < NUM_CHANNELS; index++) begin : g_phase
+    assign post_loop_bits.phase[index] = phase_q[index];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Records
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      bits_due_q  <= 1'b0;
+      event_due_q <= 1'b0;
+    end else if (apply) begin
+      bits_due_q  <= record_done;
+      event_due_q <= declare;
+    end else if (bits_due_q) begin
+      bits_due_q <= 1'b0;
+    end else begin
+      event_due_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (apply) begin
+      bits_record_q <= '0;
+      bits_record_q[31:0] <= {
+        8'h00, result_q.generation, 2'b00, result_q.sbas, result_q.channel, REC_BITS
+      };
+      bits_record_q[63:32] <= {fill.number[31:5], 5'd0};
+      bits_record_q[111:64] <= {fill_next.first_epoch, 2'b00};
+      bits_record_q[159:128] <= fill_next.buffer;
+
+      event_record_q <= '0;
+      event_record_q[31:0] <= {8'h00, result_q.generation, 3'b000, result_q.channel, REC_EVENT};
+      event_record_q[63:32] <= 32'(EVENT_LOSS_LOCK);
+      event_record_q[111:64] <= {epoch_now, 2'b00};
+      event_record_q[159:128] <= {13'd0, reacq_now, result_q.phase_lock, cn0_known, result_q.cn0};
+    end
+  end
+
+  assign outbox_push = bits_due_q || event_due_q;
+  assign outbox_in = bits_due_q ? {RING_BITS, bits_record_q} : {RING_MEAS, event_record_q};
+  assign drop = outbox_push && !outbox_ready;
+
+  mnm_sync_fifo #(
+      .WIDTH(OUTBOX_W),
+      .DEPTH(OUTBOX_DEPTH)
+  ) u_outbox (
+      .clk     (core_clk),
+      .rst_n   (core_rst_n),
+      .wr_valid(outbox_push),
+      .wr_ready(outbox_ready),
+      .wr_data (outbox_in),
+      .rd_valid(outbox_valid),
+      .rd_ready(host_post_record_ready),
+      .rd_data (outbox_out),
+      .level   (outbox_level)
+  );
+
+  // The quadrature sum, the outbox level and the mask channels are not needed
+  logic unused_result;
+  assign unused_result = ^{result_q.valid, result_q.p_q, outbox_level, trk_post_mask.channels};
+
+  assign post_host_record.valid = outbox_valid;
+  assign post_host_record.ring = ring_e'(outbox_out[RECORD_W]);
+  assign post_host_record.record = outbox_out[RECORD_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Reacquisition job
+  // ---------------------------------------------------------------------------
+  // The offer is held for one cycle only. The queue answers in that cycle,
+  // and a refusal leaves the job pending for the channel's next dump.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      job_valid_q <= 1'b0;
+    end else begin
+      job_valid_q <= apply && offer;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (apply) begin
+      job_channel_q            <= channel;
+      job_q.g2_init            <= g2_init_q[channel];
+      job_q.tag                <= REACQ_TAG | JOB_TAG_W'(channel);
+      job_q.doppler_centre     <= {result_q.carr_freq[NCO_W-2:0], 1'b0};
+      job_q.doppler_step       <= host_post_cfg.reacq_step;
+      job_q.bin_count          <= host_post_cfg.reacq_bins;
+      job_q.segment_length     <= host_post_cfg.reacq_segment_length;
+      job_q.segment_count      <= host_post_cfg.reacq_segment_count;
+      job_q.checkpoint_spacing <= host_post_cfg.reacq_checkpoint;
+      job_q.energy_shift       <= host_post_cfg.reacq_energy_shift;
+      job_q.mode               <= ACQ_MODE_EXHAUSTIVE;
+      job_q.fresh_capture      <= 1'b1;
+      job_q.threshold_coarse   <= host_post_cfg.reacq_threshold_coarse;
+      job_q.threshold_fine     <= host_post_cfg.reacq_threshold_fine;
+    end
+  end
+
+  assign post_acq_job.valid = job_valid_q;
+  assign post_acq_job.job = job_q;
+  assign job_taken = job_valid_q && acq_post_job_ready;
+  assign job_refused = job_valid_q && !acq_post_job_ready;
+
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+  function automatic count_t count_step(count_t value, logic step, logic clear);
+    if (clear) begin
+      return '0;
+    end
+    if (step && value != '1) begin
+      return value + COUNT_W'(1);
+    end
+    return value;
+  endfunction
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      loss_event_q <= 1'b0;
+      pushed_q     <= '0;
+      refused_q    <= '0;
+      cancelled_q  <= '0;
+      drops_q      <= '0;
+    end else begin
+      loss_event_q <= apply && declare;
+      pushed_q     <= count_step(pushed_q, job_taken, host_post_cfg.count_clear);
+      refused_q    <= count_step(refused_q, job_refused, host_post_cfg.count_clear);
+      cancelled_q  <= count_step(cancelled_q, apply && cancel, host_post_cfg.count_clear);
+      drops_q      <= count_step(drops_q, drop, host_post_cfg.count_clear);
+    end
+  end
+
+  assign post_host_status.synced          = synced_q;
+  assign post_host_status.lost            = lost_q;
+  assign post_host_status.reacq_pending   = pending_q;
+  assign post_host_status.reacq_pushed    = pushed_q;
+  assign post_host_status.reacq_refused   = refused_q;
+  assign post_host_status.reacq_cancelled = cancelled_q;
+  assign post_host_status.record_drops    = drops_q;
+  assign post_host_status.loss_event      = loss_event_q;
+
+endmodule
