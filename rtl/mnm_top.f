@@ -8,5 +8,6 @@ mnm_pkg.sv
 -F acq/acqcorr.f
 -F acq/acqctl.f
 -F loop/loop.f
+-F loop/loop_post.f
 -F host/host.f
 mnm_top.sv

@@ -172,6 +172,16 @@ module mnm_top
   block_report_t             trk_tbase_report  [NUM_ENGINES];
   block_mask_t               trk_tbase_mask;
 
+  loop_result_t              loop_post_result;
+  bit_state_t                post_loop_bits;
+  loop_status_t              loop_status;
+  channel_mask_t             post_tbase_sync;
+  loop_cfg_t                 host_loop_cfg;
+  post_cfg_t                 host_post_cfg;
+  post_status_t              post_host_status;
+  acq_job_req_t              post_acq_job;
+  logic                      acq_post_job_ready;
+
   mnm_trk_pkg::codegen_ctrl_t trkeng_codegen_ctrl[NUM_ENGINES];
   mnm_trk_pkg::codegen_out_t  codegen_trkeng_out [NUM_ENGINES];
 
@@ -183,6 +193,8 @@ module mnm_top
   logic                      host_acq_record_ready;
   record_req_t               snap_host_record;
   logic                      host_snap_record_ready;
+  record_req_t               post_host_record;
+  logic                      host_post_record_ready;
 
   // ---------------------------------------------------------------------------
   // Clock gates
@@ -258,6 +270,8 @@ module mnm_top
     .tbase_rxtime           (tbase_rxtime),
     .tbase_trk_latch        (tbase_trk_latch),
     .trk_tbase_report       (trk_tbase_report),
+    .loop_status            (loop_status),
+    .post_tbase_sync        (post_tbase_sync),
     .trk_tbase_mask         (trk_tbase_mask),
     .tbase_host_record      (tbase_host_record),
     .host_tbase_record_ready(host_tbase_record_ready)
@@ -366,6 +380,8 @@ module mnm_top
     .host_acq_job             (host_acq_job),
     .host_acq_push            (host_acq_push),
     .acq_host_full            (acq_host_full),
+    .post_acq_job             (post_acq_job),
+    .acq_post_job_ready       (acq_post_job_ready),
     .host_acq_abort           (host_acq_abort),
     .host_acq_flush           (host_acq_flush),
     .host_acq_capture         (host_acq_capture),
@@ -441,6 +457,29 @@ module mnm_top
     .host_loop_record_ready(host_loop_record_ready)
   );
 
+  // The loop gives no results or status until its hardware loops are wired
+  assign loop_post_result = '0;
+  assign loop_status      = '0;
+
+  logic unused_loop_inputs;
+  assign unused_loop_inputs = ^{post_loop_bits, host_loop_cfg};
+
+  mnm_loop_post u_loop_post (
+    .core_clk              (core_clk),
+    .core_rst_n            (core_rst_sync_n),
+    .loop_post_result      (loop_post_result),
+    .post_loop_bits        (post_loop_bits),
+    .trk_post_mask         (trk_tbase_mask),
+    .post_tbase_sync       (post_tbase_sync),
+    .host_trk_commit       (host_trk_commit),
+    .host_post_cfg         (host_post_cfg),
+    .post_host_status      (post_host_status),
+    .post_host_record      (post_host_record),
+    .host_post_record_ready(host_post_record_ready),
+    .post_acq_job          (post_acq_job),
+    .acq_post_job_ready    (acq_post_job_ready)
+  );
+
   // ---------------------------------------------------------------------------
   // Host interface
   // ---------------------------------------------------------------------------
@@ -493,6 +532,9 @@ module mnm_top
     .acq_host_status        (acq_host_status),
     .host_trk_commit        (host_trk_commit),
     .trk_host_status        (trk_host_status),
+    .host_loop_cfg          (host_loop_cfg),
+    .host_post_cfg          (host_post_cfg),
+    .post_host_status       (post_host_status),
     .loop_host_record       (loop_host_record),
     .host_loop_record_ready (host_loop_record_ready),
     .tbase_host_record      (tbase_host_record),
@@ -500,7 +542,9 @@ module mnm_top
     .acq_host_record        (acq_host_record),
     .host_acq_record_ready  (host_acq_record_ready),
     .snap_host_record       (snap_host_record),
-    .host_snap_record_ready (host_snap_record_ready)
+    .host_snap_record_ready (host_snap_record_ready),
+    .post_host_record       (post_host_record),
+    .host_post_record_ready (host_post_record_ready)
   );
 
 endmodule

@@ -8,4 +8,5 @@
 -F acq/acqctl_chk.f
 -F trk/trk_chk.f
 -F loop/loop_chk.f
+-F loop/loop_post_chk.f
 -F host/host_chk.f

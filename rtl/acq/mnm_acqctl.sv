@@ -11,6 +11,8 @@ module mnm_acqctl
     input  acq_job_t            host_acq_job,
     input  logic                host_acq_push,
     output logic                acq_host_full,
+    input  acq_job_req_t        post_acq_job,
+    output logic                acq_post_job_ready,
     input  logic                host_acq_abort,
     input  logic                host_acq_flush,
     input  logic                host_acq_capture,
@@ -38,6 +40,15 @@ module mnm_acqctl
   localparam int unsigned PRODUCT_W = 16 + ACQ_ENERGY_W;
   localparam int unsigned RECORD_LEVEL_W = $clog2(RECORD_DEPTH + 1);
   localparam int unsigned HALF_BINS_W = ACQ_BIN_W - 1;
+  localparam int unsigned REACQ_DEPTH = 4;
+  localparam int unsigned REACQ_LEVEL_W = $clog2(REACQ_DEPTH + 1);
+  localparam int unsigned STAMP_W = 5;
+
+  // Queue entry with its push order, to keep fresh captures in push order
+  typedef struct packed {
+    logic [STAMP_W-1:0] stamp;
+    queued_job_t        entry;
+  } stamped_job_t;
 
   // Host requests
   logic                               abort_pending_q;
@@ -64,6 +75,26 @@ module mnm_acqctl
   logic         [  QUEUE_LEVEL_W-1:0] queue_level;
   logic         [  QUEUE_LEVEL_W-1:0] jobs_waiting;
   logic         [  QUEUE_LEVEL_W-1:0] flush_remaining_q;
+  snapshot_id_t                       host_newest_q;
+  logic         [        STAMP_W-1:0] stamp_q;
+  stamped_job_t                       host_in;
+  stamped_job_t                       host_head;
+  logic                               host_ready;
+  logic                               host_valid;
+  logic                               host_pop;
+  logic         [  QUEUE_LEVEL_W-1:0] host_level;
+  logic                               reacq_push;
+  stamped_job_t                       reacq_in;
+  stamped_job_t                       reacq_head;
+  logic                               reacq_ready;
+  logic                               reacq_valid;
+  logic                               reacq_pop;
+  logic         [  REACQ_LEVEL_W-1:0] reacq_level;
+  logic                               host_uses_current;
+  logic                               host_older;
+  logic                               select_q;
+  logic                               select_next;
+  logic                               head_stable;
 
   // Head of queue
   logic         [DWELL_PRODUCT_W-1:0] head_product;
@@ -174,8 +205,9 @@ module mnm_acqctl
         newest_id_q <= newest_id_q + 1'b1;
       end else if (flush_strobe_q) begin
         newest_id_q <= current_id_q;
-      end else if (queue_push && host_acq_job.fresh_capture) begin
-        newest_id_q <= newest_id_q + 1'b1;
+      end else begin
+        newest_id_q <= newest_id_q + snapshot_id_t'(queue_push && host_acq_job.fresh_capture)
+            + snapshot_id_t'(reacq_push);
       end
 
       if (host_capture_q) begin
@@ -185,6 +217,23 @@ module mnm_acqctl
         current_id_q     <= queue_head.snapshot_id;
         current_exists_q <= 1'b1;
       end
+    end
+  end
+
+  // Host jobs without a fresh capture name the newest snapshot that the host
+  // asked for or that has started. A reacquisition capture counts only once
+  // it starts, and only if the host has asked for nothing newer.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      host_newest_q <= '0;
+    end else if (host_capture_q) begin
+      host_newest_q <= newest_id_q + 1'b1;
+    end else if (flush_strobe_q) begin
+      host_newest_q <= current_id_q;
+    end else if (queue_push && host_acq_job.fresh_capture) begin
+      host_newest_q <= newest_id_q + 1'b1;
+    end else if (job_capture && select_q && host_newest_q == current_id_q) begin
+      host_newest_q <= queue_head.snapshot_id;
     end
   end
 
@@ -224,26 +273,97 @@ module mnm_acqctl
   // ---------------------------------------------------------------------------
   // Job queue
   // ---------------------------------------------------------------------------
+  // Host jobs and reacquisition jobs wait in two FIFOs that share the eight
+  // places. In a cycle with both, the host job is pushed first.
   assign queue_push = host_acq_push;
   assign queue_in = '{
           job: host_acq_job,
-          snapshot_id: host_acq_job.fresh_capture ? newest_id_q + 1'b1 : newest_id_q
+          snapshot_id: host_acq_job.fresh_capture ? newest_id_q + 1'b1 : host_newest_q
+      };
+  assign host_in = '{stamp: stamp_q, entry: queue_in};
+
+  // A reacquisition job leaves two places free, so a host push checked
+  // against the old level still finds room. It waits out a flush and a host
+  // capture, whose snapshot numbers it would otherwise take.
+  assign acq_post_job_ready = reacq_ready && !queue_blocked && !host_acq_capture && !host_capture_q
+      && jobs_waiting + QUEUE_LEVEL_W'(host_acq_push) <= QUEUE_LEVEL_W'(ACQ_QUEUE_DEPTH - 2);
+  assign reacq_push = post_acq_job.valid && acq_post_job_ready;
+  assign reacq_in = '{
+          stamp: stamp_q + STAMP_W'(queue_push),
+          entry: '{
+              job: post_acq_job.job,
+              snapshot_id:
+              newest_id_q
+              + 1'b1 +
+              snapshot_id_t
+              '(
+              queue_push && host_acq_job.fresh_capture
+              )
+          }
       };
 
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      stamp_q <= '0;
+    end else begin
+      stamp_q <= stamp_q + STAMP_W'(queue_push) + STAMP_W'(reacq_push);
+    end
+  end
+
   mnm_sync_fifo #(
-      .WIDTH($bits(queued_job_t)),
+      .WIDTH($bits(stamped_job_t)),
       .DEPTH(ACQ_QUEUE_DEPTH)
   ) u_queue (
       .clk     (core_clk),
       .rst_n   (core_rst_n),
       .wr_valid(queue_push),
-      .wr_ready(queue_ready),
-      .wr_data (queue_in),
-      .rd_valid(queue_valid),
-      .rd_ready(queue_pop),
-      .rd_data (queue_head),
-      .level   (queue_level)
+      .wr_ready(host_ready),
+      .wr_data (host_in),
+      .rd_valid(host_valid),
+      .rd_ready(host_pop),
+      .rd_data (host_head),
+      .level   (host_level)
   );
+
+  mnm_sync_fifo #(
+      .WIDTH($bits(stamped_job_t)),
+      .DEPTH(REACQ_DEPTH)
+  ) u_reacq_queue (
+      .clk     (core_clk),
+      .rst_n   (core_rst_n),
+      .wr_valid(reacq_push),
+      .wr_ready(reacq_ready),
+      .wr_data (reacq_in),
+      .rd_valid(reacq_valid),
+      .rd_ready(reacq_pop),
+      .rd_data (reacq_head),
+      .level   (reacq_level)
+  );
+
+  // A reacquisition job is overtaken by host jobs of the current snapshot,
+  // and otherwise the older job goes first. The choice holds once a capture
+  // has started for the head.
+  assign host_uses_current = !host_head.entry.job.fresh_capture && current_exists_q
+      && host_head.entry.snapshot_id == current_id_q;
+  assign host_older = reacq_head.stamp - host_head.stamp < STAMP_W'(1 << (STAMP_W - 1));
+  assign select_next = head_captured_q ? select_q :
+      reacq_valid && !(host_valid && (host_uses_current || host_older));
+  assign head_stable = select_next == select_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      select_q <= 1'b0;
+    end else begin
+      select_q <= select_next;
+    end
+  end
+
+  assign queue_valid = select_q ? reacq_valid : host_valid;
+  assign queue_head  = select_q ? reacq_head.entry : host_head.entry;
+  assign queue_level = host_level + QUEUE_LEVEL_W'(reacq_level);
+  assign queue_ready = host_ready;
+  assign host_pop    = queue_pop && !select_q;
+  assign reacq_pop   = queue_pop && select_q;
 
   // The next job counts as waiting until the running one ends. The queue is
   // also full in reset and in the cycle after it.
@@ -262,7 +382,7 @@ module mnm_acqctl
     if (!core_rst_n) begin
       head_eval_valid_q <= 1'b0;
     end else begin
-      head_eval_valid_q <= queue_valid && !queue_pop;
+      head_eval_valid_q <= queue_valid && !queue_pop && head_stable;
     end
   end
 
@@ -312,12 +432,13 @@ module mnm_acqctl
   // Records of flushed jobs follow the running job's own record when it is
   // already ending or has an abort waiting, to keep them in order.
   assign cancel_exec = next_cancel && !run_valid_q && record_free;
-  assign drop_exec = flush_remaining_q != '0 && queue_valid && !next_cancel && !run_ending
+  assign drop_exec = flush_remaining_q != '0 && queue_valid && head_stable && !next_cancel && !run_ending
       && !(abort_pending_q && run_valid_q) && record_free;
 
   // A job that asks for a fresh capture reaches the head only when every
   // job of the current snapshot has ended, and its capture starts there.
-  assign dispatch_free = !run_valid_q && !next_valid_q && !queue_blocked && head_eval_valid_q && !host_capture_q
+  assign dispatch_free = !run_valid_q && !next_valid_q && !queue_blocked && head_eval_valid_q && head_stable
+      && !host_capture_q
       && !capture_q.valid;
   assign job_capture = dispatch_free && queue_head.job.fresh_capture && !head_captured_q;
   assign head_ready = dispatch_free && (!queue_head.job.fresh_capture || head_captured_q);
@@ -326,7 +447,7 @@ module mnm_acqctl
 
   // The next job is taken while the running one drains so that passes
   // continue without a gap. It must search the same snapshot.
-  assign prefetch = run_valid_q && !next_valid_q && !pass_busy && !queue_blocked && head_eval_valid_q
+  assign prefetch = run_valid_q && !next_valid_q && !pass_busy && !queue_blocked && head_eval_valid_q && head_stable
       && !queue_head.job.fresh_capture && head_static_ok_q && queue_head.snapshot_id == context_q[run_slot_q].entry.snapshot_id
       && !run_ending && !abort_pending_q;
 
@@ -556,10 +677,13 @@ module mnm_acqctl
         || pass_pending;
   end
 
-  assign acqctl_pwr_acq_want = run_valid_q || next_valid_q || queue_valid || pass_live != '0 || pass_pending
+  assign acqctl_pwr_acq_want = run_valid_q || next_valid_q || host_valid || reacq_valid || pass_live != '0
+      || pass_pending
       || !acqcorr_acqctl_idle;
 
-  assign acq_host_capture_refuse = queue_valid || run_valid_q || next_valid_q || host_acq_push || host_capture_q
+  assign acq_host_capture_refuse = host_valid || reacq_valid || run_valid_q || next_valid_q || host_acq_push
+      || reacq_push
+      || host_capture_q
       || capture_sent_q || snap_acqctl_status.capturing;
 
   assign acq_host_status = '{

@@ -11,6 +11,7 @@ module mnm_acqctl_chk
     input logic                           clk,
     input logic                           rst_n,
     input logic                           host_acq_push,
+    input logic                           reacq_push,
     input logic                           acq_host_full,
     input logic        [             3:0] queue_level,
     input acq_pass_t                      acqctl_acqcorr_pass,
@@ -50,7 +51,7 @@ module mnm_acqctl_chk
       pushes_q <= '0;
       ends_q   <= '0;
     end else begin
-      pushes_q <= pushes_q + 32'(host_acq_push);
+      pushes_q <= pushes_q + 32'(host_acq_push) + 32'(reacq_push);
       ends_q   <= ends_q + 32'(record_push);
     end
   end
@@ -176,6 +177,7 @@ bind mnm_acqctl mnm_acqctl_chk u_acqctl_chk (
     .clk                      (core_clk),
     .rst_n                    (core_rst_n),
     .host_acq_push            (host_acq_push),
+    .reacq_push               (reacq_push),
     .acq_host_full            (acq_host_full),
     .queue_level              (acq_host_status.queue_level),
     .acqctl_acqcorr_pass      (acqctl_acqcorr_pass),

@@ -61,6 +61,9 @@ module mnm_host
     input  acq_status_t   acq_host_status,
     output commit_req_t   host_trk_commit,
     input  trk_status_t   trk_host_status,
+    output loop_cfg_t     host_loop_cfg,
+    output post_cfg_t     host_post_cfg,
+    input  post_status_t  post_host_status,
 
     // Record sources
     input  record_req_t loop_host_record,
@@ -70,7 +73,9 @@ module mnm_host
     input  record_req_t acq_host_record,
     output logic        host_acq_record_ready,
     input  record_req_t snap_host_record,
-    output logic        host_snap_record_ready
+    output logic        host_snap_record_ready,
+    input  record_req_t post_host_record,
+    output logic        host_post_record_ready
 );
 
   // Rings
@@ -144,6 +149,9 @@ module mnm_host
       .acq_host_status        (acq_host_status),
       .host_trk_commit        (host_trk_commit),
       .trk_host_status        (trk_host_status),
+      .host_loop_cfg          (host_loop_cfg),
+      .host_post_cfg          (host_post_cfg),
+      .post_host_status       (post_host_status),
       .ring_cfg               (ring_cfg),
       .ring_restart           (ring_restart),
       .ring_resume            (ring_resume),
@@ -168,11 +176,13 @@ module mnm_host
   assign source_record[SOURCE_TBASE] = tbase_host_record;
   assign source_record[SOURCE_ACQ] = acq_host_record;
   assign source_record[SOURCE_SNAP] = snap_host_record;
+  assign source_record[SOURCE_POST] = post_host_record;
 
   assign host_loop_record_ready = source_ready[SOURCE_LOOP];
   assign host_tbase_record_ready = source_ready[SOURCE_TBASE];
   assign host_acq_record_ready = source_ready[SOURCE_ACQ];
   assign host_snap_record_ready = source_ready[SOURCE_SNAP];
+  assign host_post_record_ready = source_ready[SOURCE_POST];
 
   mnm_host_rec_arb u_rec_arb (
       .clk          (core_clk),
@@ -293,6 +303,7 @@ module mnm_host
       .ring_error    (ring_error),
       .ring_drop     (ring_fifo_drop | ring_stop_drop | ring_full_drop),
       .acq_done      (acq_done),
+      .loss_lock     (post_host_status.loss_event),
       .agc_done      (fe_host_status.agc_done),
       .timemark_event(tbase_host_status.timemark_event),
       .coal_count    (coal_count),

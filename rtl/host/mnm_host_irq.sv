@@ -14,6 +14,7 @@ module mnm_host_irq
     input logic [NUM_RINGS-1:0] ring_error,
     input logic [NUM_RINGS-1:0] ring_drop,
     input logic                 acq_done,
+    input logic                 loss_lock,
     input logic                 agc_done,
     input logic                 timemark_event,
 
@@ -85,6 +86,7 @@ module mnm_host_irq
     status_set[IRQ_MRING_DROP] = ring_drop[RING_MEAS];
     status_set[IRQ_BRING_DROP] = ring_drop[RING_BITS];
     status_set[IRQ_ACQ_DONE]   = acq_done;
+    status_set[IRQ_LOSS_LOCK]  = loss_lock;
     status_set[IRQ_AGC]        = agc_done;
     status_set[IRQ_TIMEMARK]   = timemark_event;
   end

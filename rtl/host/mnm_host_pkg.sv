@@ -7,7 +7,7 @@ package mnm_host_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int unsigned NUM_SOURCES = 4;
+  localparam int unsigned NUM_SOURCES = 5;
   localparam int unsigned NUM_RINGS = 2;
   localparam int unsigned RING_PTR_W = 16;
   localparam int unsigned RING_BASE_W = 27;
@@ -25,6 +25,7 @@ package mnm_host_pkg;
   localparam int unsigned SOURCE_TBASE = 1;
   localparam int unsigned SOURCE_ACQ = 2;
   localparam int unsigned SOURCE_SNAP = 3;
+  localparam int unsigned SOURCE_POST = 4;
 
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
 
@@ -100,6 +101,35 @@ package mnm_host_pkg;
   localparam logic [11:0] REG_CH_ENABLED = 12'h228;
   localparam logic [11:0] REG_CH_COMMIT_BLOCK = 12'h22C;
 
+  // Loop page, 0x400 to 0x47F
+  localparam logic [4:0] LOOP_PAGE = 5'b0100_0;
+  localparam logic [11:0] REG_LOOP_CTRL = 12'h400;
+  localparam logic [11:0] REG_PLL_K1 = 12'h404;
+  localparam logic [11:0] REG_PLL_K2 = 12'h408;
+  localparam logic [11:0] REG_PLL_K3 = 12'h40C;
+  localparam logic [11:0] REG_FLL_K1 = 12'h410;
+  localparam logic [11:0] REG_FLL_K2 = 12'h414;
+  localparam logic [11:0] REG_DLL_K1 = 12'h418;
+  localparam logic [11:0] REG_DLL_K2 = 12'h41C;
+  localparam logic [11:0] REG_CODE_AID = 12'h420;
+  localparam logic [11:0] REG_PLOCK_THR = 12'h424;
+  localparam logic [11:0] REG_CLOCK_THR = 12'h428;
+  localparam logic [11:0] REG_BSYNC_CFG = 12'h440;
+  localparam logic [11:0] REG_LOSS_CFG = 12'h444;
+  localparam logic [11:0] REG_REACQ_STEP = 12'h448;
+  localparam logic [11:0] REG_REACQ_BINS = 12'h44C;
+  localparam logic [11:0] REG_REACQ_SEGMENT = 12'h450;
+  localparam logic [11:0] REG_REACQ_CONTROL = 12'h454;
+  localparam logic [11:0] REG_REACQ_THRESHOLD = 12'h458;
+  localparam logic [11:0] REG_BSYNC_STATUS = 12'h460;
+  localparam logic [11:0] REG_LOST_STATUS = 12'h464;
+  localparam logic [11:0] REG_REACQ_PENDING = 12'h468;
+  localparam logic [11:0] REG_REACQ_PUSHED = 12'h46C;
+  localparam logic [11:0] REG_REACQ_REFUSED = 12'h470;
+  localparam logic [11:0] REG_REACQ_CANCELLED = 12'h474;
+  localparam logic [11:0] REG_POST_DROPS = 12'h478;
+  localparam logic [11:0] REG_POST_CLEAR = 12'h47C;
+
   // Ring registers sit at 0x300 (measurement) and 0x320 (bits)
   localparam logic [5:0] RING_PAGE = 6'b0011_00;
   localparam logic [2:0] RING_BASE = 3'd0;
@@ -122,6 +152,7 @@ package mnm_host_pkg;
   localparam int unsigned IRQ_MRING_DROP = 4;
   localparam int unsigned IRQ_BRING_DROP = 5;
   localparam int unsigned IRQ_ACQ_DONE = 6;
+  localparam int unsigned IRQ_LOSS_LOCK = 7;
   localparam int unsigned IRQ_AGC = 8;
   localparam int unsigned IRQ_TIMEMARK = 9;
 

@@ -54,13 +54,18 @@ module mnm_host_rec_arb
     assign source_valid[source] = source_record[source].valid;
   end
 
-  // Rotating priority
+  // Rotating priority, wrapping at the source count
   always_comb begin
+    int unsigned index;
     grant       = priority_q;
     grant_valid = 1'b0;
     for (int offset = NUM_SOURCES - 1; offset >= 0; offset--) begin
-      if (source_valid[SOURCE_W'(priority_q+SOURCE_W'(offset))]) begin
-        grant       = SOURCE_W'(priority_q + SOURCE_W'(offset));
+      index = int'(priority_q) + offset;
+      if (index >= NUM_SOURCES) begin
+        index = index - NUM_SOURCES;
+      end
+      if (source_valid[index]) begin
+        grant       = SOURCE_W'(index);
         grant_valid = 1'b1;
       end
     end
@@ -78,7 +83,7 @@ module mnm_host_rec_arb
     if (!rst_n) begin
       priority_q <= '0;
     end else if (take) begin
-      priority_q <= grant + 1'b1;
+      priority_q <= grant == SOURCE_W'(NUM_SOURCES - 1) ? '0 : grant + 1'b1;
     end
   end
 

@@ -38,6 +38,9 @@ module mnm_host_regs
     input  acq_status_t   acq_host_status,
     output commit_req_t   host_trk_commit,
     input  trk_status_t   trk_host_status,
+    output loop_cfg_t     host_loop_cfg,
+    output post_cfg_t     host_post_cfg,
+    input  post_status_t  post_host_status,
 
     // Rings
     output ring_cfg_t [NUM_RINGS-1:0] ring_cfg,
@@ -67,6 +70,11 @@ module mnm_host_regs
   logic                                              access;
   logic            [         11:0]                   reg_addr;
   logic                                              ring_page;
+  logic                                              loop_page;
+  logic            [         31:0]                   loop_read_value;
+  logic                                              loop_mapped;
+  logic                                              loop_read_only;
+  logic                                              loop_refused;
   logic                                              ring_index;
   logic                                              reg_mapped;
   logic                                              reg_read_only;
@@ -101,6 +109,7 @@ module mnm_host_regs
   assign reg_addr    = {paddr[11:2], 2'b00};
   assign ring_page   = reg_addr[11:6] == RING_PAGE;
   assign ring_index  = reg_addr[5];
+  assign loop_page   = reg_addr[11:7] == LOOP_PAGE;
   assign shadow      = host_trk_commit.shadow;
 
   // The engines raise pending the cycle after the commit strobe
@@ -117,7 +126,10 @@ module mnm_host_regs
   always_comb begin
     reg_mapped = 1'b1;
     read_value = '0;
-    if (ring_page) begin
+    if (loop_page) begin
+      reg_mapped = loop_mapped;
+      read_value = loop_read_value;
+    end else if (ring_page) begin
       unique case (reg_addr[4:2])
         RING_BASE:   read_value = {ring_cfg[ring_index].base, 5'd0};
         RING_SIZE:   read_value = 32'(ring_cfg[ring_index].size);
@@ -310,7 +322,8 @@ module mnm_host_regs
   // ---------------------------------------------------------------------------
   // Write checks
   // ---------------------------------------------------------------------------
-  assign reg_read_only = ring_page ? reg_addr[4:2] inside {RING_WPTR, RING_DROPS} :
+  assign reg_read_only = loop_page ? loop_read_only :
+      ring_page ? reg_addr[4:2] inside {RING_WPTR, RING_DROPS} :
       reg_addr inside {REG_ID, REG_STATUS, REG_AGC_I_MAG, REG_AGC_I_POS, REG_AGC_Q_MAG,
                        REG_AGC_Q_POS, REG_FE_GAPS, REG_FE_OVERFLOWS, REG_FE_BLANKED,
                        REG_FE_START_LO, REG_FE_START_HI, REG_RXTIME_LO, REG_RXTIME_HI,
@@ -321,7 +334,9 @@ module mnm_host_regs
 
   always_comb begin
     reg_refused = 1'b0;
-    if (ring_page) begin
+    if (loop_page) begin
+      reg_refused = loop_refused;
+    end else if (ring_page) begin
       unique case (reg_addr[4:2])
         RING_BASE: reg_refused = ring_cfg[ring_index].enable;
         RING_SIZE: reg_refused = ring_cfg[ring_index].enable || pwdata[15:0] < MIN_RING_SIZE;
@@ -436,6 +451,21 @@ module mnm_host_regs
       .host_snap_cfg   (host_snap_cfg),
       .snap_capture    (snap_capture),
       .host_trk_commit (host_trk_commit)
+  );
+
+  mnm_host_loop_regs u_loop_regs (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_write       (wr_accept && loop_page),
+      .reg_addr        (reg_addr),
+      .pwdata          (pwdata),
+      .read_value      (loop_read_value),
+      .reg_mapped      (loop_mapped),
+      .reg_read_only   (loop_read_only),
+      .reg_refused     (loop_refused),
+      .host_loop_cfg   (host_loop_cfg),
+      .host_post_cfg   (host_post_cfg),
+      .post_host_status(post_host_status)
   );
 
   // ---------------------------------------------------------------------------

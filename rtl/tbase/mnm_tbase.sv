@@ -16,11 +16,14 @@ module mnm_tbase
     output latch_t        tbase_trk_latch,
     input  block_report_t trk_tbase_report       [NUM_ENGINES],
     input  block_mask_t   trk_tbase_mask,
+    input  loop_status_t  loop_status,
+    input  channel_mask_t post_tbase_sync,
     output record_req_t   tbase_host_record,
     input  logic          host_tbase_record_ready
 );
 
   localparam logic [2:0] LAST_PHASE = 3'(CORE_PER_SLOT - 1);
+  localparam int unsigned LOCK_TAKE_DELAY = 4;
 
   // ---------------------------------------------------------------------------
   // Slot divider and receiver time
@@ -91,6 +94,37 @@ module mnm_tbase
   );
 
   // ---------------------------------------------------------------------------
+  // Lock status at the latch block
+  // ---------------------------------------------------------------------------
+  // The loop takes each dump's flags into its status at the start of a
+  // block's processing. The copy for the MEAS records is taken a few cycles
+  // after the latch block starts, once that block's changes have settled.
+  logic          [LOCK_TAKE_DELAY-1:0] lock_take_q;
+  loop_status_t                        lock_status_q;
+  channel_mask_t                       lock_sync_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      lock_take_q <= '0;
+    end else begin
+      lock_take_q <= {
+        lock_take_q[LOCK_TAKE_DELAY-2:0],
+        trk_tbase_mask.valid && tbase_trk_latch.valid && trk_tbase_mask.block == tbase_trk_latch.block
+      };
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      lock_status_q <= '0;
+      lock_sync_q   <= '0;
+    end else if (lock_take_q[LOCK_TAKE_DELAY-1]) begin
+      lock_status_q <= loop_status;
+      lock_sync_q   <= post_tbase_sync;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Timemark
   // ---------------------------------------------------------------------------
   rxtime_t       mark_time;
@@ -126,6 +160,8 @@ module mnm_tbase
       .mark_valid     (mark_event),
       .mark_time      (mark_time),
       .mark_phase     (mark_phase),
+      .lock_status    (lock_status_q),
+      .lock_sync      (lock_sync_q),
       .record         (tbase_host_record),
       .record_ready   (host_tbase_record_ready),
       .epoch_count    (tbase_host_status.meas_epoch_count)

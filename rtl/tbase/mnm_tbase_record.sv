@@ -17,6 +17,8 @@ module mnm_tbase_record
     input  logic                 mark_valid,
     input  rxtime_t              mark_time,
     input  logic          [ 2:0] mark_phase,
+    input  loop_status_t         lock_status,
+    input  channel_mask_t        lock_sync,
     output record_req_t          record,
     input  logic                 record_ready,
     output logic          [31:0] epoch_count
@@ -223,9 +225,17 @@ module mnm_tbase_record
     end else if (fill_valid_q) begin
       unique case (fill_word_q)
         3'd0: begin
-          word_q[0] <= {8'd0, capture_rd_data[23:16], 3'd0, channel_q, REC_MEAS};
+          word_q[0] <= {
+            8'd0,
+            capture_rd_data[23:16],
+            lock_sync[channel_q],
+            lock_status.code_lock[channel_q],
+            lock_status.phase_lock[channel_q],
+            channel_q,
+            REC_MEAS
+          };
           word_q[2] <= {22'd0, capture_rd_data[CHIP_W-1:0]};
-          word_q[7] <= {16'd0, epoch_count_q[15:0]};
+          word_q[7] <= {lock_status.cn0[channel_q], epoch_count_q[15:0]};
         end
         3'd1:    word_q[1] <= capture_rd_data;
         3'd2:    word_q[3] <= capture_rd_data;

@@ -92,6 +92,34 @@
 #define MNM_REG_BRING_STATUS                 0x334u
 #define MNM_REG_BRING_DROPS                  0x338u
 
+#define MNM_REG_LOOP_CTRL                    0x400u
+#define MNM_REG_PLL_K1                       0x404u
+#define MNM_REG_PLL_K2                       0x408u
+#define MNM_REG_PLL_K3                       0x40Cu
+#define MNM_REG_FLL_K1                       0x410u
+#define MNM_REG_FLL_K2                       0x414u
+#define MNM_REG_DLL_K1                       0x418u
+#define MNM_REG_DLL_K2                       0x41Cu
+#define MNM_REG_CODE_AID                     0x420u
+#define MNM_REG_PLOCK_THR                    0x424u
+#define MNM_REG_CLOCK_THR                    0x428u
+
+#define MNM_REG_BSYNC_CFG                    0x440u
+#define MNM_REG_LOSS_CFG                     0x444u
+#define MNM_REG_REACQ_STEP                   0x448u
+#define MNM_REG_REACQ_BINS                   0x44Cu
+#define MNM_REG_REACQ_SEGMENT                0x450u
+#define MNM_REG_REACQ_CONTROL                0x454u
+#define MNM_REG_REACQ_THRESHOLD              0x458u
+#define MNM_REG_BSYNC_STATUS                 0x460u
+#define MNM_REG_LOST_STATUS                  0x464u
+#define MNM_REG_REACQ_PENDING                0x468u
+#define MNM_REG_REACQ_PUSHED                 0x46Cu
+#define MNM_REG_REACQ_REFUSED                0x470u
+#define MNM_REG_REACQ_CANCELLED              0x474u
+#define MNM_REG_POST_DROPS                   0x478u
+#define MNM_REG_POST_CLEAR                   0x47Cu
+
 #define MNM_ID_VALUE                         0x4D4E4D01u
 
 /* -----------------------------------------------------------------------------
@@ -336,6 +364,64 @@
 #define MNM_CH_ENABLED_CHANNELS_MASK         0x00FFFFFFu
 
 /* -----------------------------------------------------------------------------
+ * Loop fields
+ * ----------------------------------------------------------------------------- */
+#define MNM_LOOP_CTRL_FLL_EN_SHIFT           0u
+#define MNM_LOOP_CTRL_FLL_EN_MASK            0x00000001u
+#define MNM_LOOP_CTRL_DLL_ORDER2_SHIFT       1u
+#define MNM_LOOP_CTRL_DLL_ORDER2_MASK        0x00000002u
+#define MNM_LOOP_CTRL_BIT_UPDATE_SHIFT       2u
+#define MNM_LOOP_CTRL_BIT_UPDATE_MASK        0x00000004u
+#define MNM_LOOP_CTRL_LOCK_SHIFT_SHIFT       8u
+#define MNM_LOOP_CTRL_LOCK_SHIFT_MASK        0x00000F00u
+#define MNM_LOOP_CTRL_CN0_LOG_SHIFT          16u
+#define MNM_LOOP_CTRL_CN0_LOG_MASK           0x000F0000u
+
+/* PLL_K1 to CODE_AID */
+#define MNM_LOOP_COEF_M_SHIFT                0u
+#define MNM_LOOP_COEF_M_MASK                 0x0000FFFFu
+#define MNM_LOOP_COEF_S_SHIFT                16u
+#define MNM_LOOP_COEF_S_MASK                 0x001F0000u
+
+#define MNM_PLOCK_THR_ON_SHIFT               0u
+#define MNM_PLOCK_THR_ON_MASK                0x000000FFu
+#define MNM_PLOCK_THR_OFF_SHIFT              16u
+#define MNM_PLOCK_THR_OFF_MASK               0x00FF0000u
+#define MNM_CLOCK_THR_ON_SHIFT               0u
+#define MNM_CLOCK_THR_ON_MASK                0x00000FFFu
+#define MNM_CLOCK_THR_OFF_SHIFT              16u
+#define MNM_CLOCK_THR_OFF_MASK               0x0FFF0000u
+
+#define MNM_BSYNC_CFG_COUNT_SHIFT            0u
+#define MNM_BSYNC_CFG_COUNT_MASK             0x0000003Fu
+#define MNM_BSYNC_CFG_MARGIN_SHIFT           8u
+#define MNM_BSYNC_CFG_MARGIN_MASK            0x00003F00u
+#define MNM_BSYNC_CFG_PLOCK_REQ_SHIFT        16u
+#define MNM_BSYNC_CFG_PLOCK_REQ_MASK         0x00010000u
+
+#define MNM_LOSS_CFG_CN0_MIN_SHIFT           0u
+#define MNM_LOSS_CFG_CN0_MIN_MASK            0x0000FFFFu
+#define MNM_LOSS_CFG_COUNT_SHIFT             16u
+#define MNM_LOSS_CFG_COUNT_MASK              0xFFFF0000u
+
+#define MNM_REACQ_BINS_COUNT_SHIFT           0u
+#define MNM_REACQ_BINS_COUNT_MASK            0x000000FFu
+#define MNM_REACQ_SEGMENT_LENGTH_SHIFT       0u
+#define MNM_REACQ_SEGMENT_LENGTH_MASK        0x00007FFFu
+#define MNM_REACQ_SEGMENT_COUNT_SHIFT        16u
+#define MNM_REACQ_SEGMENT_COUNT_MASK         0x00FF0000u
+#define MNM_REACQ_CONTROL_ENERGY_SHIFT_SHIFT 8u
+#define MNM_REACQ_CONTROL_ENERGY_SHIFT_MASK  0x00000F00u
+#define MNM_REACQ_CONTROL_CHECKPOINT_SHIFT   16u
+#define MNM_REACQ_CONTROL_CHECKPOINT_MASK    0x00FF0000u
+#define MNM_REACQ_THRESHOLD_COARSE_SHIFT     0u
+#define MNM_REACQ_THRESHOLD_COARSE_MASK      0x0000FFFFu
+#define MNM_REACQ_THRESHOLD_FINE_SHIFT       16u
+#define MNM_REACQ_THRESHOLD_FINE_MASK        0xFFFF0000u
+
+#define MNM_REACQ_TAG_BASE                   0x80u
+
+/* -----------------------------------------------------------------------------
  * Ring fields, the same for both rings
  * ----------------------------------------------------------------------------- */
 #define MNM_RING_BASE_ADDR_SHIFT             5u
@@ -374,6 +460,7 @@
 #define MNM_REC_MEAS                         0x04u
 #define MNM_REC_ACQ                          0x05u
 #define MNM_REC_EVENT                        0x06u
+#define MNM_REC_BITS                         0x07u
 
 /* Word 0 of every record */
 #define MNM_REC_TYPE_SHIFT                   0u
@@ -444,6 +531,14 @@
 #define MNM_REC_MEAS_EPOCH_WORD              7u
 #define MNM_REC_MEAS_EPOCH_SHIFT             0u
 #define MNM_REC_MEAS_EPOCH_MASK              0x0000FFFFu
+#define MNM_REC_MEAS_PHASE_LOCK_SHIFT        13u
+#define MNM_REC_MEAS_PHASE_LOCK_MASK         0x00002000u
+#define MNM_REC_MEAS_CODE_LOCK_SHIFT         14u
+#define MNM_REC_MEAS_CODE_LOCK_MASK          0x00004000u
+#define MNM_REC_MEAS_BIT_SYNC_SHIFT          15u
+#define MNM_REC_MEAS_BIT_SYNC_MASK           0x00008000u
+#define MNM_REC_MEAS_CN0_SHIFT               16u
+#define MNM_REC_MEAS_CN0_MASK                0xFFFF0000u
 
 /* ACQ */
 #define MNM_REC_ACQ_STATUS_SHIFT             13u
@@ -475,6 +570,7 @@
 #define MNM_REC_EVENT_TIMEMARK               1u
 #define MNM_REC_EVENT_CAPTURE                2u
 #define MNM_REC_EVENT_SKIPPED                3u
+#define MNM_REC_EVENT_LOSS_LOCK              4u
 #define MNM_REC_EVENT_TIME_LO_WORD           2u
 #define MNM_REC_EVENT_TIME_HI_WORD           3u
 #define MNM_REC_EVENT_TIME_HI_SHIFT          0u
@@ -484,5 +580,25 @@
 #define MNM_REC_EVENT_COUNT_WORD             4u
 #define MNM_REC_EVENT_COUNT_SHIFT            0u
 #define MNM_REC_EVENT_COUNT_MASK             0x000000FFu
+#define MNM_REC_EVENT_LOSS_WORD              4u
+#define MNM_REC_EVENT_LOSS_CN0_SHIFT         0u
+#define MNM_REC_EVENT_LOSS_CN0_MASK          0x0000FFFFu
+#define MNM_REC_EVENT_LOSS_CN0_VALID_SHIFT   16u
+#define MNM_REC_EVENT_LOSS_CN0_VALID_MASK    0x00010000u
+#define MNM_REC_EVENT_LOSS_PHASE_LOCK_SHIFT  17u
+#define MNM_REC_EVENT_LOSS_PHASE_LOCK_MASK   0x00020000u
+#define MNM_REC_EVENT_LOSS_REACQ_SHIFT       18u
+#define MNM_REC_EVENT_LOSS_REACQ_MASK        0x00040000u
+
+/* BITS, on the bit ring */
+#define MNM_REC_BITS_SBAS_SHIFT              13u
+#define MNM_REC_BITS_SBAS_MASK               0x00002000u
+#define MNM_REC_BITS_NUMBER_WORD             1u
+#define MNM_REC_BITS_TIME_LO_WORD            2u
+#define MNM_REC_BITS_TIME_HI_WORD            3u
+#define MNM_REC_BITS_TIME_HI_SHIFT           0u
+#define MNM_REC_BITS_TIME_HI_MASK            0x0000FFFFu
+#define MNM_REC_BITS_DATA_WORD               4u
+#define MNM_REC_BITS_PER_RECORD              32u
 
 #endif /* MNM_REGS_H */

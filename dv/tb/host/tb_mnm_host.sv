@@ -50,7 +50,7 @@ module tb_mnm_host;
 
   localparam int MEAS = 0;
   localparam int BITS = 1;
-  localparam int SOURCES = 4;
+  localparam int SOURCES = 5;
   localparam int FIFO_RECORDS[2] = '{128, 16};
 
   // Reset values of every mapped register
@@ -136,7 +136,33 @@ module tb_mnm_host;
       '{12'h32C, 0},
       '{12'h330, 0},
       '{12'h334, 0},
-      '{12'h338, 0}
+      '{12'h338, 0},
+      '{12'h400, 32'h00060501},
+      '{12'h404, 32'h000DEAC9},
+      '{12'h408, 32'h0007D30D},
+      '{12'h40C, 32'h0000BC25},
+      '{12'h410, 32'h0007BAD4},
+      '{12'h414, 32'h0001DACE},
+      '{12'h418, 32'h00038333},
+      '{12'h41C, 32'h000EEF24},
+      '{12'h420, 32'h000AAA39},
+      '{12'h424, 32'h004D0080},
+      '{12'h428, 32'h019A0300},
+      '{12'h440, 32'h00000408},
+      '{12'h444, 32'h00641900},
+      '{12'h448, 32'h00100400},
+      '{12'h44C, 32'h00000005},
+      '{12'h450, 32'h000107FE},
+      '{12'h454, 0},
+      '{12'h458, 32'h02000200},
+      '{12'h460, 0},
+      '{12'h464, 0},
+      '{12'h468, 0},
+      '{12'h46C, 0},
+      '{12'h470, 0},
+      '{12'h474, 0},
+      '{12'h478, 0},
+      '{12'h47C, 0}
   };
 
   logic [11:0] unmapped[] = '{
@@ -148,6 +174,10 @@ module tb_mnm_host;
       12'h31C,
       12'h33C,
       12'h340,
+      12'h42C,
+      12'h43C,
+      12'h45C,
+      12'h480,
       12'hFFC
   };
 
@@ -180,7 +210,24 @@ module tb_mnm_host;
       '{12'h218, 32'h01FF00FF},
       '{12'h21C, 32'h00000007},
       '{12'h300, 32'hFFFFFFE0},
-      '{12'h320, 32'hFFFFFFE0}
+      '{12'h320, 32'hFFFFFFE0},
+      '{12'h404, 32'h001FFFFF},
+      '{12'h408, 32'h001FFFFF},
+      '{12'h40C, 32'h001FFFFF},
+      '{12'h410, 32'h001FFFFF},
+      '{12'h414, 32'h001FFFFF},
+      '{12'h418, 32'h001FFFFF},
+      '{12'h41C, 32'h001FFFFF},
+      '{12'h420, 32'h001FFFFF},
+      '{12'h424, 32'h00FF00FF},
+      '{12'h428, 32'h0FFF0FFF},
+      '{12'h440, 32'h00013F3F},
+      '{12'h444, 32'hFFFFFFFF},
+      '{12'h448, 32'hFFFFFFFF},
+      '{12'h44C, 32'h000000FF},
+      '{12'h450, 32'h00FF7FFF},
+      '{12'h454, 32'h00FF0F00},
+      '{12'h458, 32'hFFFFFFFF}
   };
 
   // ---------------------------------------------------------------------------
@@ -240,6 +287,9 @@ module tb_mnm_host;
   acq_status_t                    acq_host_status = '0;
   commit_req_t                    host_trk_commit;
   trk_status_t                    trk_host_status = '0;
+  loop_cfg_t                      host_loop_cfg;
+  post_cfg_t                      host_post_cfg;
+  post_status_t                   post_host_status = '0;
 
   record_req_t                    source_record                  [SOURCES];
   logic                           source_ready                   [SOURCES];
@@ -293,6 +343,9 @@ module tb_mnm_host;
       .acq_host_status        (acq_host_status),
       .host_trk_commit        (host_trk_commit),
       .trk_host_status        (trk_host_status),
+      .host_loop_cfg          (host_loop_cfg),
+      .host_post_cfg          (host_post_cfg),
+      .post_host_status       (post_host_status),
       .loop_host_record       (source_record[0]),
       .host_loop_record_ready (source_ready[0]),
       .tbase_host_record      (source_record[1]),
@@ -300,7 +353,9 @@ module tb_mnm_host;
       .acq_host_record        (source_record[2]),
       .host_acq_record_ready  (source_ready[2]),
       .snap_host_record       (source_record[3]),
-      .host_snap_record_ready (source_ready[3])
+      .host_snap_record_ready (source_ready[3]),
+      .post_host_record       (source_record[4]),
+      .host_post_record_ready (source_ready[4])
   );
 
   // ---------------------------------------------------------------------------
@@ -731,6 +786,91 @@ module tb_mnm_host;
     @(posedge clk);
   endtask
 
+  // Loop page: status fields, the clear strobe, the loss cause and the
+  // configuration fields as the loop units see them
+  task automatic test_loop_page();
+    logic [31:0] data;
+    test_name = "loop page";
+    post_host_status <= '{
+        synced: 24'h80_0001,
+        lost: 24'h00_0300,
+        reacq_pending: 24'h40_0000,
+        reacq_pushed: 32'd7,
+        reacq_refused: 32'd9,
+        reacq_cancelled: 32'd2,
+        record_drops: 32'hFFFF_FFFF,
+        loss_event: 1'b0
+    };
+    @(posedge clk);
+    reg_check(12'h460, 32'h0080_0001);
+    reg_check(12'h464, 32'h0000_0300);
+    reg_check(12'h468, 32'h0040_0000);
+    reg_check(12'h46C, 32'd7);
+    reg_check(12'h470, 32'd9);
+    reg_check(12'h474, 32'd2);
+    reg_check(12'h478, 32'hFFFF_FFFF);
+    for (logic [11:0] offset = 12'h460; offset <= 12'h478; offset += 12'h4) begin
+      reg_write(offset, 0, 1'b1);
+    end
+
+    // POST_CLEAR pulses count_clear for one cycle
+    fork
+      reg_write(12'h47C, 32'h1);
+      begin
+        int pulses = 0;
+        repeat (8) begin
+          @(posedge clk);
+          pulses += int'(host_post_cfg.count_clear);
+        end
+        expect_eq("POST_CLEAR strobes", 32'(pulses), 1);
+      end
+    join
+    reg_check(12'h47C, 0);
+
+    // A loss of lock sets IRQ bit 7 at once
+    reg_write(IRQ_ENABLE, 32'h80);
+    post_host_status.loss_event <= 1'b1;
+    @(posedge clk);
+    post_host_status.loss_event <= 1'b0;
+    @(posedge clk);
+    reg_read(IRQ_STATUS, data);
+    expect_eq("loss of lock cause", data, 32'h80);
+    expect_eq("loss of lock irq", 32'(irq), 1);
+    reg_write(IRQ_STATUS, 32'h80);
+    reg_check(IRQ_STATUS, 0);
+    reg_write(IRQ_ENABLE, 0);
+    post_host_status <= '0;
+
+    // Fields reach the configuration structures
+    reg_write(12'h440, 32'h0001_0A05);
+    expect_eq("BSYNC_CFG.COUNT", 32'(host_post_cfg.bsync_count), 5);
+    expect_eq("BSYNC_CFG.MARGIN", 32'(host_post_cfg.bsync_margin), 10);
+    expect_eq("BSYNC_CFG.PLOCK_REQ", 32'(host_post_cfg.bsync_plock_req), 1);
+    reg_write(12'h444, 32'h0032_1C00);
+    expect_eq("LOSS_CFG.CN0_MIN", 32'(host_post_cfg.loss_cn0_min), 32'h1C00);
+    expect_eq("LOSS_CFG.COUNT", 32'(host_post_cfg.loss_count), 50);
+    reg_write(12'h450, 32'h0002_0400);
+    expect_eq("REACQ_SEGMENT.LENGTH", 32'(host_post_cfg.reacq_segment_length), 32'h400);
+    expect_eq("REACQ_SEGMENT.COUNT", 32'(host_post_cfg.reacq_segment_count), 2);
+    reg_write(12'h454, 32'h0003_0500);
+    expect_eq("REACQ_CONTROL.ENERGY_SHIFT", 32'(host_post_cfg.reacq_energy_shift), 5);
+    expect_eq("REACQ_CONTROL.CHECKPOINT", 32'(host_post_cfg.reacq_checkpoint), 3);
+    reg_write(12'h400, 32'h0008_0706);
+    expect_eq("LOOP_CTRL.FLL_EN", 32'(host_loop_cfg.fll_enable), 0);
+    expect_eq("LOOP_CTRL.DLL_ORDER2", 32'(host_loop_cfg.dll_order2), 1);
+    expect_eq("LOOP_CTRL.BIT_UPDATE", 32'(host_loop_cfg.bit_update), 1);
+    expect_eq("LOOP_CTRL.LOCK_SHIFT", 32'(host_loop_cfg.lock_shift), 7);
+    expect_eq("LOOP_CTRL.CN0_LOG", 32'(host_loop_cfg.cn0_log), 8);
+    reg_write(12'h400, 32'h0009_0501, 1'b1);
+    reg_check(12'h400, 32'h0008_0706);
+    reg_write(12'h404, 32'hFFE1_2345);
+    expect_eq("PLL_K1.S", 32'(host_loop_cfg.pll_k1.shift), 1);
+    expect_eq("PLL_K1.M", 32'(host_loop_cfg.pll_k1.mantissa), 32'h2345);
+    reg_write(12'h428, 32'h0123_0456);
+    expect_eq("CLOCK_THR.ON", 32'(host_loop_cfg.code_lock_on), 32'h456);
+    expect_eq("CLOCK_THR.OFF", 32'(host_loop_cfg.code_lock_off), 32'h123);
+  endtask
+
   task automatic test_refusals();
     logic [31:0] data;
     test_name = "refusals";
@@ -1149,7 +1289,7 @@ module tb_mnm_host;
       end
     end
     wait_idle();
-    expect_eq("records", accepted.size(), 48);
+    expect_eq("records", accepted.size(), 12 * SOURCES);
     for (int index = SOURCES; index < accepted.size(); index++) begin
       expect_eq($sformatf("grant %0d repeats grant %0d", index, index - SOURCES),
                 32'(accepted[index].source), 32'(accepted[index-SOURCES].source));
@@ -1309,6 +1449,7 @@ module tb_mnm_host;
     test_reset_values();
     test_read_write();
     test_status_mapping();
+    test_loop_page();
     test_refusals();
     test_strobes();
     test_commits();

@@ -92,6 +92,8 @@ module tb_tbase;
       .tbase_trk_latch        (latch),
       .trk_tbase_report       (report),
       .trk_tbase_mask         (mask),
+      .loop_status            ('0),
+      .post_tbase_sync        ('0),
       .tbase_host_record      (record),
       .host_tbase_record_ready(record_ready)
   );
