@@ -860,8 +860,10 @@ number, so the time is exact for the life of the receiver time counter.
 
 Loss of lock is monitored on channels in hardware-loop mode
 (CH_MODE.HOST_LOOP = 0). A dump is *bad* when its code lock flag is 0, or
-when its C/N0 is valid and below LOSS_CFG.CN0_MIN (both in units of
-2^-8 dB-Hz, Section 7). Each channel counts consecutive bad dumps of its
+when the channel's C/N0 after the dump is below LOSS_CFG.CN0_MIN (both in
+units of 2^-8 dB-Hz) once a C/N0 estimate of the generation exists, that
+is from the first dump with cn0_valid on (Section 7.7). Each channel
+counts consecutive bad dumps of its
 generation. A dump that is not bad sets the count to 0, and the count
 saturates at 65535. The count of a channel in host-loop mode stays 0. When
 LOSS_CFG.COUNT is not 0 and the count reaches it, loss of lock is declared
@@ -911,9 +913,12 @@ formed. Its ACQ record carries the tag, so software finds the channel.
 Software should give its own jobs tags below 0x80.
 
 The queue takes a reacquisition job under the rules of Section 8.2, with
-one more limit: it is accepted only while at least two places remain free
-after any host push of the same cycle, and while fewer than four
-reacquisition jobs are queued. A refused offer is counted in
+more limits. It is accepted only while at least two places remain free
+after any host push of the same cycle and fewer than four reacquisition
+jobs are queued, and it is refused while an ACQ_ABORT with FLUSH is being
+carried out and in the two cycles after an accepted SNAP_CTRL write with
+CAPTURE = 1. The free places let a JOB_PUSH that was checked against the
+queue level one cycle earlier still find room. A refused offer is counted in
 REACQ_REFUSED, and the job stays pending. A job taken is counted in
 REACQ_PUSHED and is no longer pending. A pending job is dropped, and
 counted in REACQ_CANCELLED, at the first dump of a new generation of its
@@ -1445,8 +1450,8 @@ EVENT (0x06)
   2    receiver time [31:0]
   3    [15:0] receiver time [47:32] [18:16] phase (TIMEMARK)
   4    [7:0] snapshot number (CAPTURE), count (SKIPPED), or for LOSS_LOCK
-       [15:0] C/N0 [16] CN0_VALID [17] PHASE_LOCK [18] REACQ (a job was
-       made pending)
+       [15:0] C/N0 [16] CN0_VALID (an estimate of the generation exists)
+       [17] PHASE_LOCK [18] REACQ (a job was made pending)
   5-7  0
   ==== ========================================================================
 

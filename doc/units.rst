@@ -62,6 +62,11 @@ Signal                           Rule
                                  for a dump with FIRST set
 ``loop_status``                  per channel lock flags and C/N0, changed
                                  only when a dump is processed
+``post_tbase_sync``              per channel bit sync flag, changed at the
+                                 ``trk_tbase_mask`` strobe of block k_e + D
+                                 as ``loop_status`` is; the receiver time
+                                 unit copies both four cycles after the
+                                 strobe of the latch block
 ``post_acq_job``,                one-cycle offer: ``valid`` is high for one
 ``acq_post_job_ready``           cycle and the job is queued if ready is
                                  high in that cycle, otherwise refused and

@@ -32,10 +32,11 @@ The features below are built and tested at the level stated in
 | `mnm_pwr`     | engine, acquisition and loop clock-gate enables, ACQ and SNAP power handshakes with an ACQ domain reset, 32.768 kHz tick counter, clock calibration |
 | `mnm_snap`    | 20 ms snapshot in five 1024 x 32 SRAM banks, capture at a receiver time or at once, replay at one sample per cycle behind the capture |
 | `mnm_acqcorr` | 256-lane systolic correlator with shared wipeoff, two code lines, pipelined drain into a 256 x 32 noncoherent SRAM |
-| `mnm_acqctl`  | eight-job queue with snapshot tagging, exhaustive search, top-five peak list with neighbour merging, abort and flush, result records |
+| `mnm_acqctl`  | eight-job queue for host and reacquisition jobs with snapshot tagging and overtaking, exhaustive search, top-five peak list with neighbour merging, abort and flush, result records |
 | `mnm_codegen` | C/A Gold generator from a software G2 state, code NCO, five replicas with programmable spacing, jump by stored LFSR matrix powers |
 | `mnm_trkeng`  | two engines at one sample per cycle, shared context RAM, alternating schedule, FULL, RATE and DISABLE commits, latch split, block reports |
 | `mnm_loop`    | dump store with a channel queue in epoch order, microcoded CORDIC, divider and MAC computing the PLL, FLL and DLL discriminators |
+| `mnm_loop_post` | bit sync histograms, bit and symbol extraction into BITS records, loss-of-lock events and interrupt, reacquisition jobs into the acquisition queue |
 | `mnm_host`    | APB registers with shadow-and-commit channel programming, two record rings over AXI4 with drop counting and error stop, coalesced interrupts |
 
 The specification is [doc/interface.rst](doc/interface.rst). The unit
@@ -43,10 +44,11 @@ interfaces are in [doc/units.rst](doc/units.rst) and the review of the plan
 in [doc/design_review.rst](doc/design_review.rst). The register header for
 software is [sw/include/mnm_regs.h](sw/include/mnm_regs.h).
 
-Not yet built: the hardware-closed carrier and code loops, lock detectors,
-C/N0, bit synchronization and the bit ring's records, the two-step
-early-decision search and the frequency fold (jobs of modes 1 and 2 are
-rejected), duty-cycled sleep with wake propagation.
+Not yet built: the hardware-closed carrier and code loops, lock detectors
+and C/N0 (their registers are mapped, and `mnm_loop` gives the bit and lock
+stage no results yet at the top level), the two-step early-decision search
+and the frequency fold (jobs of modes 1 and 2 are rejected), duty-cycled
+sleep with wake propagation.
 
 ## Layout
 
@@ -142,7 +144,11 @@ and generates every input and expected value. The tests compare:
 
 Each unit also has its own testbench (`tb_fe`, `tb_tbase`, `tb_pwr`,
 `tb_snap`, `tb_acqctl`, `tb_acq_path`, `acqcorr_smoke`, `trk_smoke`,
-`tb_loop`, `tb_host`). Every run uses a fixed seed, random initial state and
+`tb_loop`, `tb_host`). The bit and lock stage is checked against a
+reference of its specification in `loop_post` and `loop_post_stall` (bit
+sync, BITS and EVENT records, reacquisition offers, counts and the record
+buffer under a stalled host), and the two job sources of the acquisition
+queue in `acq_intake` (overtaking, snapshot numbers, free places). Every run uses a fixed seed, random initial state and
 the bound checkers. The mutant table `dv/mutants/table.tsv` holds 30
 deliberate one-line faults, three per unit, each run against its test by
 `make mutants`. Coverage and formal proofs are not set up yet.
@@ -168,8 +174,11 @@ are reported without failing it.
   port can observe it, but none is proved equivalent, so each still needs
   a new test or a proof. The
   table holds 23 rows in control logic and 7 in datapath.
-- Not yet built: hardware-closed loops, lock detection, C/N0, bit
-  synchronization and bit records, two-step search and fold, sleep and wake,
-  coverage and formal targets.
+- Not yet built: hardware-closed loops, lock detection, C/N0, two-step
+  search and fold, sleep and wake, coverage and formal targets.
+- Until `mnm_loop` drives its result and status ports, `mnm_top` ties them
+  to 0, so no BITS record, LOSS_LOCK event or reacquisition job is made at
+  the top level, and the MEAS lock flags and C/N0 read 0. The bit and lock
+  stage and the queue intake are tested only in their unit benches.
 - The layout flow has not been run, so routability, hold timing and the
   gate-level test from X are open.
