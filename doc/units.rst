@@ -49,19 +49,23 @@ Signal                           Rule
                                  pulses then, ``enabled`` channel mask
 ``trk_loop_dump[e]``             strobe, at most one per 64 cycles per
                                  engine, never held back
-``loop_trk_update``              strobe, merged at the fetch for its target
-                                 block (hardware loops, not yet built: 0)
-``loop_post_result``             strobe, one per processed dump, at most
-                                 one per 32 cycles, in the order in which
-                                 the loop processes dumps; FIRST marks the
-                                 first dump of a generation
-``post_loop_bits``               per channel bit sync flag and bit index of
-                                 the next dump, updated within 32 cycles of
-                                 the result; it describes the last
-                                 generation seen, so the loop ignores it
-                                 for a dump with FIRST set
-``loop_status``                  per channel lock flags and C/N0, changed
-                                 only when a dump is processed
+``loop_trk_update``              strobe, at most one per cycle, issued
+                                 before the processing of its target block
+                                 starts and merged at the fetch for it
+``trk_loop_mask``                ``trk_tbase_mask``, which also tells the
+                                 loop when each block's processing starts
+``host_loop_cfg``                loop register fields, static between
+                                 writes, sampled once per dump
+``loop_post_result``             strobe, one per processed dump, in the
+                                 order in which the loop processes them,
+                                 at least 32 cycles apart
+``post_loop_bits``               bit state per channel, stable from the
+                                 previous result of the channel until the
+                                 channel's next dump is processed, and
+                                 describing the last generation seen, so
+                                 the loop ignores it for a first dump
+``loop_status``                  registered, changes only in the cycle after
+                                 a ``trk_loop_mask`` strobe
 ``post_tbase_sync``              per channel bit sync flag, changed at the
                                  ``trk_tbase_mask`` strobe of block k_e + D
                                  as ``loop_status`` is; the receiver time

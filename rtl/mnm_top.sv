@@ -169,14 +169,14 @@ module mnm_top
   trk_status_t               trk_host_status;
   dump_t                     trk_loop_dump     [NUM_ENGINES];
   loop_update_t              loop_trk_update;
-  block_report_t             trk_tbase_report  [NUM_ENGINES];
-  block_mask_t               trk_tbase_mask;
-
+  loop_cfg_t                 host_loop_cfg;
   loop_result_t              loop_post_result;
   bit_state_t                post_loop_bits;
   loop_status_t              loop_status;
+  block_report_t             trk_tbase_report  [NUM_ENGINES];
+  block_mask_t               trk_tbase_mask;
+
   channel_mask_t             post_tbase_sync;
-  loop_cfg_t                 host_loop_cfg;
   post_cfg_t                 host_post_cfg;
   post_status_t              post_host_status;
   acq_job_req_t              post_acq_job;
@@ -451,18 +451,16 @@ module mnm_top
     .loop_clk              (loop_clk),
     .core_rst_n            (core_rst_sync_n),
     .trk_loop_dump         (trk_loop_dump),
+    .trk_loop_mask         (trk_tbase_mask),
     .loop_trk_update       (loop_trk_update),
+    .host_loop_cfg         (host_loop_cfg),
+    .loop_post_result      (loop_post_result),
+    .post_loop_bits        (post_loop_bits),
+    .loop_status           (loop_status),
     .loop_pwr_busy         (loop_pwr_busy),
     .loop_host_record      (loop_host_record),
     .host_loop_record_ready(host_loop_record_ready)
   );
-
-  // The loop gives no results or status until its hardware loops are wired
-  assign loop_post_result = '0;
-  assign loop_status      = '0;
-
-  logic unused_loop_inputs;
-  assign unused_loop_inputs = ^{post_loop_bits, host_loop_cfg};
 
   mnm_loop_post u_loop_post (
     .core_clk              (core_clk),

@@ -30,23 +30,7 @@ module mnm_host_loop_regs
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_q.fll_enable     <= 1'b1;
-      loop_q.dll_order2     <= 1'b0;
-      loop_q.bit_update     <= 1'b0;
-      loop_q.lock_shift     <= 4'd5;
-      loop_q.cn0_log        <= 4'd6;
-      loop_q.pll_k1         <= coef(21'hD_EAC9);
-      loop_q.pll_k2         <= coef(21'h7_D30D);
-      loop_q.pll_k3         <= coef(21'h0_BC25);
-      loop_q.fll_k1         <= coef(21'h7_BAD4);
-      loop_q.fll_k2         <= coef(21'h1_DACE);
-      loop_q.dll_k1         <= coef(21'h3_8333);
-      loop_q.dll_k2         <= coef(21'hE_EF24);
-      loop_q.code_aid       <= coef(21'hA_AA39);
-      loop_q.phase_lock_on  <= 8'h80;
-      loop_q.phase_lock_off <= 8'h4D;
-      loop_q.code_lock_on   <= 12'h300;
-      loop_q.code_lock_off  <= 12'h19A;
+      loop_q <= LOOP_CFG_RESET;
     end else if (reg_write) begin
       unique case (reg_addr)
         REG_LOOP_CTRL: begin

@@ -9,8 +9,12 @@ module tb_loop;
 
   localparam int unsigned RANDOM_BURSTS = 40;
   localparam int unsigned RESET_BURST = 6;
-  localparam int unsigned DRAIN_LIMIT = 5120;
+  // Worst case of 24 dumps from the update timing rule, 24 x (320 + 96)
+  localparam int unsigned DRAIN_LIMIT = 9984;
   localparam int unsigned HOST_LATENCY = 48;
+  localparam int unsigned DUMP_CYCLES = 320;
+  localparam int unsigned TIMING_ROUNDS = 3;
+  localparam int unsigned BIT_DUMPS = 50;
 
   // ---------------------------------------------------------------------------
   // Clocks, power model and DUT
@@ -23,12 +27,70 @@ module tb_loop;
   logic         loop_clk;
   dump_t        dump             [NUM_ENGINES];
   loop_update_t update;
+  block_mask_t  mask = '0;
+  loop_cfg_t    loop_cfg;
+  loop_result_t result;
+  loop_status_t status;
   logic         busy;
   record_req_t  record;
   logic         ready = 1'b0;
   bit           slow_host = 1'b0;
 
   always #5 core_clk = !core_clk;
+
+  // Register image of the model's configuration
+  function automatic loop_coef_t coef(loop_config_t settings, int k);
+    loop_coef_t value;
+    value.mantissa = 16'(settings.mantissa[k]);
+    value.shift    = 5'(settings.shift[k]);
+    return value;
+  endfunction
+
+  function automatic loop_cfg_t pack_config(loop_config_t settings);
+    loop_cfg_t value;
+    value                = '0;
+    value.fll_enable     = settings.fll_enable;
+    value.dll_order2     = settings.dll_order2;
+    value.bit_update     = settings.bit_update;
+    value.lock_shift     = 4'(settings.lock_shift);
+    value.cn0_log        = 4'(settings.cn0_log);
+    value.pll_k1         = coef(settings, K_PLL1);
+    value.pll_k2         = coef(settings, K_PLL2);
+    value.pll_k3         = coef(settings, K_PLL3);
+    value.fll_k1         = coef(settings, K_FLL1);
+    value.fll_k2         = coef(settings, K_FLL2);
+    value.dll_k1         = coef(settings, K_DLL1);
+    value.dll_k2         = coef(settings, K_DLL2);
+    value.code_aid       = coef(settings, K_AID);
+    value.phase_lock_on  = 8'(settings.phase_on);
+    value.phase_lock_off = 8'(settings.phase_off);
+    value.code_lock_on   = 12'(settings.code_on);
+    value.code_lock_off  = 12'(settings.code_off);
+    return value;
+  endfunction
+
+  // Any field value, since the loop takes every register as it stands
+  task automatic random_config();
+    loop_config_t settings;
+    settings = reset_config();
+    if ($urandom_range(0, 2) != 0) begin
+      settings.fll_enable = 1'($urandom_range(0, 1));
+      settings.dll_order2 = 1'($urandom_range(0, 1));
+      settings.bit_update = 1'($urandom_range(0, 1));
+      settings.lock_shift = $urandom_range(0, 15);
+      settings.cn0_log    = $urandom_range(0, 8);
+      foreach (settings.mantissa[k]) begin
+        settings.mantissa[k] = longint'($urandom_range(0, 65535));
+        settings.shift[k]    = $urandom_range(0, 31);
+      end
+      settings.phase_on  = longint'($urandom_range(0, 255));
+      settings.phase_off = longint'($urandom_range(0, 255));
+      settings.code_on   = longint'($urandom_range(0, 4095));
+      settings.code_off  = longint'($urandom_range(0, 4095));
+    end
+    loops.settings = settings;
+    loop_cfg     = pack_config(settings);
+  endtask
 
   // Cycle budget from +max_cycles
   longint unsigned watchdog_cycles = 0;
@@ -65,7 +127,12 @@ module tb_loop;
     .loop_clk              (loop_clk),
     .core_rst_n            (core_rst_n),
     .trk_loop_dump         (dump),
+    .trk_loop_mask         (mask),
     .loop_trk_update       (update),
+    .host_loop_cfg         (loop_cfg),
+    .loop_post_result      (result),
+    .post_loop_bits        (bits),
+    .loop_status           (status),
     .loop_pwr_busy         (busy),
     .loop_host_record      (record),
     .host_loop_record_ready(ready)
@@ -76,12 +143,20 @@ module tb_loop;
   // ---------------------------------------------------------------------------
   logic   [255:0] expected_q      [NUM_CHANNELS][$];
   int             dump_order_q    [$];
-  bit             prev_valid      [NUM_CHANNELS];
-  int             prev_gen        [NUM_CHANNELS];
-  longint         prev_i          [NUM_CHANNELS];
-  longint         prev_q          [NUM_CHANNELS];
   int             channel_gen     [NUM_CHANNELS];
+  bit             channel_sbas    [NUM_CHANNELS];
+  int             channel_phase   [NUM_CHANNELS];
+  bit_state_t     bits = '0;
   bit             channel_host    [NUM_CHANNELS];
+
+  loop_model      loops = new();
+  loop_out_t      expected_update_q[NUM_CHANNELS][$];
+  loop_out_t      expected_result_q[NUM_CHANNELS][$];
+  loop_out_t      last_expected   [NUM_CHANNELS];
+  int unsigned    updates_checked = 0;
+  int unsigned    results_checked = 0;
+  int unsigned    locks_seen = 0;
+  int unsigned    cn0_seen = 0;
 
   int unsigned    errors = 0;
   int unsigned    records_checked = 0;
@@ -101,7 +176,8 @@ module tb_loop;
 
   function automatic bit scoreboard_empty();
     foreach (expected_q[c]) begin
-      if (expected_q[c].size() != 0) begin
+      if (expected_q[c].size() != 0 || expected_update_q[c].size() != 0
+          || expected_result_q[c].size() != 0) begin
         return 1'b0;
       end
     end
@@ -111,15 +187,17 @@ module tb_loop;
   // Expected records are formed when the dump is sent, because a channel's
   // state depends only on its own dumps
   task automatic expect_dump(int channel, sums_t sums, int generation, bit host_loop,
-                             longint block, int position);
-    disc_t disc;
-    bit    have_previous;
-    have_previous = prev_valid[channel] && prev_gen[channel] == generation;
-    disc = discriminate(sums, have_previous, prev_i[channel], prev_q[channel]);
-    prev_valid[channel] = 1'b1;
-    prev_gen[channel]   = generation;
-    prev_i[channel]     = sums.p_i;
-    prev_q[channel]     = sums.p_q;
+                             longint block, int position, longint carr_freq, longint code_rate);
+    disc_t     disc;
+    loop_out_t out;
+    out = loops.step(channel, sums, generation, host_loop, carr_freq, code_rate, block,
+                     channel_sbas[channel], bits.synced[channel], int'(bits.phase[channel]));
+    disc = out.disc;
+    expected_result_q[channel].push_back(out);
+    last_expected[channel] = out;
+    if (out.send) begin
+      expected_update_q[channel].push_back(out);
+    end
     if (host_loop) begin
       dump_order_q.push_back(channel);
       expected_q[channel].push_back(
@@ -143,6 +221,64 @@ module tb_loop;
       check_record(record.record);
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Update and result monitors
+  // ---------------------------------------------------------------------------
+  always @(posedge core_clk) begin
+    if (core_rst_n && update.valid) begin
+      check_update(update);
+    end
+    if (core_rst_n && result.valid) begin
+      check_result(result);
+    end
+  end
+
+  task automatic check_update(loop_update_t actual);
+    int        channel;
+    loop_out_t expected;
+    channel = int'(actual.channel);
+    if (expected_update_q[channel].size() == 0) begin
+      $error("unexpected update for channel %0d", channel);
+      errors++;
+      return;
+    end
+    expected = expected_update_q[channel].pop_front();
+    updates_checked++;
+    if (longint'(actual.target_block) != expected.target_block
+        || longint'(actual.carr_freq) != expected.carr_freq
+        || longint'(actual.code_rate) != expected.code_rate) begin
+      errors++;
+      $error("channel %0d update: block %0d F %08h V %08h, expected block %0d F %08h V %08h",
+             channel, actual.target_block, actual.carr_freq, actual.code_rate,
+             expected.target_block, expected.carr_freq, expected.code_rate);
+    end
+  endtask
+
+  task automatic check_result(loop_result_t actual);
+    int        channel;
+    loop_out_t expected;
+    channel = int'(actual.channel);
+    if (expected_result_q[channel].size() == 0) begin
+      $error("unexpected result for channel %0d", channel);
+      errors++;
+      return;
+    end
+    expected = expected_result_q[channel].pop_front();
+    results_checked++;
+    locks_seen += int'(actual.phase_lock) + int'(actual.code_lock);
+    cn0_seen += int'(actual.cn0_valid && actual.cn0 != 0);
+    if (actual.first != expected.first || actual.phase_lock != expected.phase_lock
+        || actual.code_lock != expected.code_lock || actual.cn0_valid != expected.cn0_valid
+        || longint'(actual.cn0) != expected.cn0
+        || longint'(actual.carr_freq) != expected.carr_freq) begin
+      errors++;
+      $error("channel %0d result: first %0b locks %0b%0b cn0 %0b/%0d F %08h, expected %0b %0b%0b %0b/%0d %08h",
+             channel, actual.first, actual.phase_lock, actual.code_lock, actual.cn0_valid,
+             actual.cn0, actual.carr_freq, expected.first, expected.phase_lock,
+             expected.code_lock, expected.cn0_valid, expected.cn0, expected.carr_freq);
+    end
+  endtask
 
   task automatic check_record(logic [255:0] actual);
     int channel;
@@ -252,7 +388,8 @@ module tb_loop;
   endfunction
 
   function automatic dump_t make_dump(int channel, sums_t sums, int generation, bit host_loop,
-                                      longint block, int position);
+                                      longint block, int position, longint carr_freq,
+                                      longint code_rate);
     dump_t value;
     value            = '0;
     value.valid      = 1'b1;
@@ -261,6 +398,9 @@ module tb_loop;
     value.block      = block_t'(block);
     value.position   = BLOCK_POS_W'(position);
     value.host_loop  = host_loop;
+    value.sbas       = channel_sbas[channel];
+    value.carr_freq  = NCO_W'(carr_freq);
+    value.code_rate  = NCO_W'(code_rate);
     value.p_i        = acc_t'(sums.p_i);
     value.p_q        = acc_t'(sums.p_q);
     value.e_i        = acc_t'(sums.e_i);
@@ -274,6 +414,21 @@ module tb_loop;
     return value;
   endfunction
 
+  // Bit sync as mnm_loop_post would give it, now and then lost, found again
+  // or out of step, and held until the channel's next dump
+  function automatic void next_bit_phase(int channel);
+    int periods;
+    periods = channel_sbas[channel] ? 2 : 20;
+    channel_phase[channel] = (channel_phase[channel] + 1) % periods;
+    if ($urandom_range(0, 49) == 0) begin
+      bits.synced[channel] = !bits.synced[channel];
+    end
+    if ($urandom_range(0, 59) == 0) begin
+      channel_phase[channel] = $urandom_range(0, 31);
+    end
+    bits.phase[channel] = BIT_PHASE_W'(channel_phase[channel]);
+  endfunction
+
   // Drives one strobe per engine in the coming cycle; a channel below 0 is idle
   task automatic send(int channel0, sums_t sums0, int channel1, sums_t sums1, longint block);
     int     channels[NUM_ENGINES];
@@ -284,13 +439,18 @@ module tb_loop;
     for (int e = 0; e < NUM_ENGINES; e++) begin
       dump[e] = '0;
       if (channels[e] >= 0) begin
-        int position;
-        position = $urandom_range(0, 63);
+        int     position;
+        longint carr_freq;
+        longint code_rate;
+        position  = $urandom_range(0, 63);
+        next_bit_phase(channels[e]);
+        carr_freq = longint'($urandom());
+        code_rate = longint'($urandom());
         dump[e] = make_dump(channels[e], sums[e], channel_gen[channels[e]],
-                            channel_host[channels[e]], block, position);
+                            channel_host[channels[e]], block, position, carr_freq, code_rate);
         if (core_rst_n) begin
           expect_dump(channels[e], sums[e], channel_gen[channels[e]], channel_host[channels[e]],
-                      block, position);
+                      block, position, carr_freq, code_rate);
           dumps_sent++;
         end
       end
@@ -323,8 +483,10 @@ module tb_loop;
   task automatic reset_model();
     foreach (expected_q[c]) begin
       expected_q[c].delete();
-      prev_valid[c] = 1'b0;
+      expected_update_q[c].delete();
+      expected_result_q[c].delete();
     end
+    loops.reset();
     dump_order_q.delete();
   endtask
 
@@ -378,21 +540,21 @@ module tb_loop;
     channel_host[3] = 1'b1;
     foreach (corners[k]) begin
       send(3, corners[k], -1, none, 100 + longint'(k));
-      idle(150);
+      idle(DUMP_CYCLES);
     end
 
     // A new generation has no previous prompt
     channel_gen[3] = 8;
     send(3, corners[2], -1, none, 200);
-    idle(150);
+    idle(DUMP_CYCLES);
 
-    // A slot is free again once it has been read, even while its DISC is
-    // still being computed
-    for (int k = 0; k < 4; k++) begin
+    // A slot is free again once it has been read, even while the dump is
+    // still being worked on
+    for (int k = 0; k < 2; k++) begin
       send(3, random_sums(), -1, none, 210 + longint'(k));
       idle(62);
     end
-    idle(150);
+    idle(2 * DUMP_CYCLES);
 
     // Both engines in one cycle, then a hardware-loop channel
     channel_gen[4]  = 1;
@@ -404,11 +566,138 @@ module tb_loop;
     send(4, corners[4], 5, corners[3], 300);
     idle(62);
     send(6, corners[6], -1, none, 301);
-    idle(300);
+    idle(3 * DUMP_CYCLES);
     send(5, corners[5], 4, corners[7], 302);
     idle(62);
     send(6, corners[8], -1, none, 303);
     wait_drained(cycle, "directed");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Block timing: 24 epochs in one block, status at block k + D
+  // ---------------------------------------------------------------------------
+  localparam int unsigned BLOCK_CYCLES = 1280;
+
+  task automatic start_block(longint block);
+    @(negedge core_clk);
+    mask.valid    = 1'b1;
+    mask.block    = block_t'(block);
+    mask.channels = '1;
+    @(negedge core_clk);
+    mask.valid = 1'b0;
+  endtask
+
+  task automatic status_snapshot(output bit phase[NUM_CHANNELS], output bit code[NUM_CHANNELS],
+                                 output longint cn0[NUM_CHANNELS]);
+    foreach (phase[c]) begin
+      phase[c] = status.phase_lock[c];
+      code[c]  = status.code_lock[c];
+      cn0[c]   = longint'(status.cn0[c]);
+    end
+  endtask
+
+  // Prompt well above the very early and very late correlators
+  function automatic sums_t strong_sums();
+    sums_t sums;
+    sums      = random_sums();
+    sums.p_i  = longint'($urandom_range(20000, 40000));
+    sums.p_q  = longint'($urandom_range(0, 4000)) - 2000;
+    sums.e_i  = sums.p_i / 2 + longint'($urandom_range(0, 400)) - 200;
+    sums.e_q  = longint'($urandom_range(0, 400)) - 200;
+    sums.l_i  = sums.p_i / 2 + longint'($urandom_range(0, 400)) - 200;
+    sums.l_q  = longint'($urandom_range(0, 400)) - 200;
+    sums.ve_i = longint'($urandom_range(0, 1000)) - 500;
+    sums.ve_q = longint'($urandom_range(0, 1000)) - 500;
+    sums.vl_i = longint'($urandom_range(0, 1000)) - 500;
+    sums.vl_q = longint'($urandom_range(0, 1000)) - 500;
+    return sums;
+  endfunction
+
+  task automatic block_timing(int rounds);
+    bit        old_phase[NUM_CHANNELS];
+    bit        old_code[NUM_CHANNELS];
+    longint    old_cn0[NUM_CHANNELS];
+    bit        new_phase[NUM_CHANNELS];
+    bit        new_code[NUM_CHANNELS];
+    longint    new_cn0[NUM_CHANNELS];
+    loop_out_t last_out[NUM_CHANNELS];
+    gate_enable = 1'b1;
+    loops.settings = reset_config();
+    loop_cfg = pack_config(loops.settings);
+    foreach (channel_host[c]) begin
+      channel_gen[c]  = (channel_gen[c] + 1) % 256;
+      channel_host[c] = c % 3 == 0;
+    end
+
+    for (int r = 0; r < rounds; r++) begin
+      longint epoch_block;
+      epoch_block = 1000 + longint'(r) * 16;
+
+      // Every channel has its epoch in one block and is dumped while that
+      // block is processed
+      start_block(epoch_block);
+      status_snapshot(old_phase, old_code, old_cn0);
+      for (int k = 0; k < NUM_CHANNELS / 2; k++) begin
+        send(2 * k, strong_sums(), 2 * k + 1, strong_sums(), epoch_block);
+        idle(62);
+      end
+      last_out = last_expected;
+
+      // The status keeps its old values until block k + D starts, and every
+      // update has left by then
+      for (longint b = epoch_block + 1; b <= epoch_block + UPDATE_DELAY_BLOCKS + 2; b++) begin
+        idle(BLOCK_CYCLES - 2 - (b == epoch_block + 1 ? 64 * NUM_CHANNELS / 2 : 0));
+        start_block(b);
+        status_snapshot(new_phase, new_code, new_cn0);
+        foreach (new_phase[c]) begin
+          bit due;
+          due = b >= epoch_block + UPDATE_DELAY_BLOCKS;
+          if (new_phase[c] != (due ? last_out[c].phase_lock : old_phase[c])
+              || new_code[c] != (due ? last_out[c].code_lock : old_code[c])
+              || new_cn0[c] != (due ? last_out[c].cn0 : old_cn0[c])) begin
+            errors++;
+            $error("channel %0d status at block %0d for epoch block %0d: %0b%0b %0d, expected %0b%0b %0d",
+                   c, b, epoch_block, new_phase[c], new_code[c], new_cn0[c],
+                   due ? last_out[c].phase_lock : old_phase[c],
+                   due ? last_out[c].code_lock : old_code[c], due ? last_out[c].cn0 : old_cn0[c]);
+          end
+        end
+        if (b == epoch_block + UPDATE_DELAY_BLOCKS && !scoreboard_empty()) begin
+          errors++;
+          $error("updates of epoch block %0d not all out by block %0d", epoch_block, b);
+        end
+      end
+    end
+    wait_drained(cycle, "block timing");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Bit-period intervals on a GPS and an SBAS channel
+  // ---------------------------------------------------------------------------
+  task automatic bit_periods(int dumps);
+    sums_t      none;
+    loop_config_t settings;
+    none = random_sums();
+    settings = reset_config();
+    settings.bit_update = 1'b1;
+    loops.settings = settings;
+    loop_cfg = pack_config(settings);
+    foreach (channel_host[c]) begin
+      channel_gen[c] = (channel_gen[c] + 1) % 256;
+    end
+    channel_host[7] = 1'b0;
+    channel_sbas[7] = 1'b0;
+    channel_host[8] = 1'b0;
+    channel_sbas[8] = 1'b1;
+    bits.synced[7] = 1'b1;
+    bits.synced[8] = 1'b1;
+    channel_phase[7] = 12;
+    channel_phase[8] = 0;
+    for (int k = 0; k < dumps; k++) begin
+      send(7, strong_sums(), 8, strong_sums(), 2000 + 64 * longint'(k));
+      idle(2 * DUMP_CYCLES);
+    end
+    wait_drained(cycle, "bit periods");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -424,12 +713,14 @@ module tb_loop;
     sums_t  none;
     none  = random_sums();
     block = {$urandom_range(0, 255), $urandom()};
+    random_config();
 
     foreach (order[c]) begin
       order[c] = c;
       if ($urandom_range(0, 9) == 0) begin
         channel_gen[c]  = (channel_gen[c] + 1) % 256;
         channel_host[c] = $urandom_range(0, 4) != 0;
+        channel_sbas[c] = $urandom_range(0, 3) == 0;
       end
     end
     order.shuffle();
@@ -488,6 +779,7 @@ module tb_loop;
     $display("tb_loop: seed %0d", seed);
     process::self().srandom(seed);
     dump = '{default: '0};
+    loop_cfg = pack_config(loops.settings);
     table_spec = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
     foreach (table_spec[i]) begin
       if (angle_step(i) != table_spec[i]) begin
@@ -514,17 +806,27 @@ module tb_loop;
     directed();
     $display("tb_loop: directed, %0d loop clock cycles for %0d dumps", clock_on_cycles - clock_before,
              dumps_sent - dumps_before);
+    bit_periods(BIT_DUMPS);
+    $display("tb_loop: %0d bit intervals closed", loops.bit_intervals);
+    if (loops.bit_intervals < BIT_DUMPS / 5) begin
+      $error("too few bit intervals");
+      errors++;
+    end
+    block_timing(TIMING_ROUNDS);
+    $display("tb_loop: block timing, %0d rounds of 24 epochs in one block", TIMING_ROUNDS);
     for (int b = 0; b < RANDOM_BURSTS; b++) begin
       burst(b);
     end
     test_enable = 1'b0;
 
-    if (update.valid) begin
-      $error("loop update issued");
-      errors++;
-    end
     $display("tb_loop: %0d dumps, %0d records checked, %0d with FLL_VALID, worst drain %0d cycles",
              dumps_sent, records_checked, fll_valid_checked, worst_drain);
+    $display("tb_loop: %0d updates and %0d results checked, %0d lock flags and %0d C/N0 values set",
+             updates_checked, results_checked, locks_seen, cn0_seen);
+    if (updates_checked == 0 || locks_seen == 0 || cn0_seen == 0) begin
+      $error("hardware-loop outputs not exercised");
+      errors++;
+    end
     $display("tb_loop: loop clock on for %0d of %0d cycles", clock_on_cycles, cycle);
     if (errors != 0 || records_checked == 0) begin
       $fatal(1, "tb_loop: FAIL, %0d errors", errors);
