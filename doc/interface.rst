@@ -547,45 +547,60 @@ that no job needs any more still runs to its end.
 8.2 Jobs
 --------
 
-A job is written into the JOB registers and pushed by a write to JOB_PUSH.
-The queue holds eight jobs. A job names the snapshot it searches when it
-is pushed: a job with FRESH = 0 uses the newest snapshot (captured,
-capturing or requested), and a job with FRESH = 1 requests a new capture
-and uses it. A host capture (SNAP_CTRL.CAPTURE) also requests a new
-snapshot.
+A job is written into the JOB registers (JOB_PRN to JOB_THRESHOLD and
+JOB_FOLD) and pushed by a write to JOB_PUSH, which copies them. The queue
+holds eight jobs. JOB_CONTROL.MODE selects an exhaustive search (0), a
+two-step search (1) or a fold search (2). A job names the snapshot it
+searches when it is pushed: a job with FRESH = 0 uses the newest snapshot
+(captured, capturing or requested), and a job with FRESH = 1 requests a
+new capture and uses it. A host capture (SNAP_CTRL.CAPTURE) also requests
+a new snapshot.
 
 Jobs run in push order, except that a job waiting for a fresh capture is
 overtaken by every queued job that uses the current snapshot. A capture
 starts only when no running or queued job uses the current snapshot, so a
 job never searches samples other than those of the snapshot it names.
 
-A job is rejected without a search if its segment length is below 256 or
-above 20460, its segment count or bin count is 0, the product of segment
-length and count is above 40920, its G2_INIT is 0, its mode is not 0
-(modes 1 and 2 are not yet built), or the snapshot it names is no longer
-valid. Every job ends in exactly one ACQ record, in the order in which jobs
-end.
+A job is rejected without a search if any of the following holds:
+
+* its segment length S is below 256 or above 20460, its segment count N
+  or bin count B is 0, or S x N is above 40920;
+* its G2_INIT is 0, or its mode is 3;
+* in two-step mode (1), a coarse dwell of Section 8.7 is above 40920
+  samples, which is the case exactly when S x N is above 40448, or B is
+  above 236;
+* in fold mode (2), JOB_FOLD.RATIO is neither 2 nor 4;
+* the snapshot it names is no longer valid.
+
+Every job ends in exactly one ACQ record, in the order in which jobs end.
 
 8.3 Search order and passes
 ---------------------------
 
-An exhaustive job searches bins i = 0 to B - 1, where B is JOB_BINS, with
-Doppler word D_i = JOB_DOPPLER + (i - floor(B / 2)) x JOB_STEP (modulo
-2^32). For each bin it runs eight *passes*, code blocks k = 0 to 7, and pass
-(i, k) tests code phases tau = 256k + j for lanes j = 0 to 255. Phases 2046
-and 2047 of block 7 are masked and produce no cell. A pass replays
-snapshot samples 0 to S x N - 1, where S is the segment length and N the
-segment count. Passes follow one another with no idle cycle, across
-blocks, bins and jobs.
+A *pass* tests 256 code phases at one Doppler hypothesis over a dwell of
+S x N snapshot samples, with a segment length S and a segment count N.
+Lane j = 0 to 255 of the pass tests one code phase tau_j. A *block* pass
+tests tau_j = 256k + j for code block k = 0 to 7, and phases 2046 and 2047
+of block 7 are masked and produce no cell. A *centred* pass tests
+tau_j = (P - 128 + j) modulo 2046 around a centre phase P, and none of its
+lanes is masked. Every pass replays snapshot samples 0 to S x N - 1.
+Passes follow one another with no idle cycle within a step, and across
+jobs after an exhaustive job.
+
+An exhaustive job (mode 0) searches bins i = 0 to B - 1, where B is
+JOB_BINS, with Doppler word D_i = JOB_DOPPLER + (i - floor(B / 2)) x
+JOB_STEP (modulo 2^32). For each bin it runs the eight block passes
+k = 0 to 7 with the job's own S and N. Two-step and fold jobs run the
+passes given in Sections 8.7 and 8.8.
 
 8.4 Correlation
 ---------------
 
-For pass (i, k) and snapshot sample *m*, the wiped sample is formed as in
-Section 6.2, step 1, with p = theta_m[31:28] and theta_m = m x D_i modulo
-2^32. The code value of lane phase tau at sample *m* is c_r (Section 6.2)
-of chip floor((m + tau) / 2) modulo 1023 of the job's code. For segment
-s = 0 to N - 1, the coherent sums are
+For a pass at Doppler word D and snapshot sample *m*, the wiped sample
+(I'_m, Q'_m) is formed as in Section 6.2, step 1, with p = theta_m[31:28]
+and theta_m = m x D modulo 2^32. The code value of lane phase tau at
+sample *m* is c_r (Section 6.2) of chip floor((m + tau) / 2) modulo 1023
+of the job's code. For segment s = 0 to N - 1, the coherent sums are
 
   I_s(tau) = sum over m from sS to sS + S - 1 of I'_m x code(m, tau)
 
@@ -595,18 +610,31 @@ energy is e_s = min((I_s^2 + Q_s^2) >>> JOB_CONTROL.ENERGY_SHIFT,
 E_s = min(E_(s-1) + e_s, 2^32 - 1), with E_0 = e_0. The cell energy of the
 pass is E_(N-1).
 
+A folded pass (Section 8.8) has up to four Doppler words D_0 to D_3. Each
+NCO l wipes the same sample with its own theta_m,l = m x D_l, and the
+wiped sample is the sum of the wiped values of the NCOs in use. Each
+wiped value lies within plus and minus 15, so the sum fits a 7-bit signed
+value (plus and minus 60) and is never saturated. An NCO that is not in
+use adds 0.
+
 A *checkpoint* falls after segment *s* if JOB_CONTROL.CHECKPOINT is not 0
 and (s + 1) is a multiple of it, and always after the last segment. At each
-checkpoint the running energies of the pass are streamed to ``mnm_acqctl``.
-An exhaustive job uses only the last.
+checkpoint the running energies E_s of the pass are streamed to
+``mnm_acqctl``, one lane per cycle. Exhaustive, fine, group and
+resolution passes use only the last checkpoint. Coarse passes use every
+checkpoint.
 
 8.5 Peak list
 -------------
 
-The peak list of a job holds up to five peaks (code phase, bin, energy),
-ranked by energy. Cells enter it in search order: bins, then code blocks,
-then lanes. A cell is a *neighbour* of a peak when their code phases are
-at most 2 apart modulo 2046 and their bins at most 1 apart. For each cell:
+A peak list holds up to five peaks (code phase, bin, energy), ranked by
+energy. Each step of a job starts with an empty list, so an exhaustive
+job has one list and a two-step job has one for each step it runs. Cells
+enter the list in search order: passes in the order in which they run,
+then checkpoints of the pass in order, then lanes. The bin of a cell is
+the index of its pass's Doppler hypothesis within the step (i, c, j or g
+below). A cell is a *neighbour* of a peak when their code phases are at
+most 2 apart modulo 2046 and their bins at most 1 apart. For each cell:
 
 1. If it is a neighbour of one or more listed peaks, the highest-ranked of
    them is taken. If the cell's energy is greater, that peak takes the
@@ -616,23 +644,182 @@ at most 2 apart modulo 2046 and their bins at most 1 apart. For each cell:
    is greater than that of the fifth, the cell is inserted below every
    peak of greater or equal energy, and a sixth peak falls out.
 
-So ties keep the earlier cell ranked higher.
+So ties keep the earlier cell ranked higher. A cell of a coarse pass
+enters once at each checkpoint, and since its running energy never
+decreases, a later entry replaces an earlier one of the same cell unless
+the earlier one has been taken over by a larger neighbour.
 
-8.6 Decision and result
+E1 to E5 denote the energies of the peaks in rank order, 0 for an empty
+entry.
+
+8.6 Exhaustive decision
 -----------------------
 
-After the last pass, with peak energies E1 to E5 (0 for an empty entry),
-the job is *detected* if E1 x 256 >= JOB_THRESHOLD.COARSE x E5, and *not
-detected* otherwise. The ACQ record gives the status, the phase and bin of
-the first peak, the five energies, the snapshot number, the step (0 for an
-exhaustive job), the number of segments searched, and the core cycles from
-the job's start to its result. An abort (ACQ_ABORT) ends the running job,
-with the status aborted, within 64 cycles, unless the job ends first. Its in-flight lanes are flushed by pass
-tag, and the next job starts in the following cycle. With FLUSH, every
-queued job also ends aborted, in queue order.
+After the last pass of an exhaustive job the job is *detected* if
+E1 x 256 >= JOB_THRESHOLD.COARSE x E5, and *not detected* otherwise.
 
-8.7 Budget
+8.7 Two-step search
+-------------------
+
+A two-step job (mode 1) follows the reduced two-step method of the
+time-domain reference (Section III). A *coarse step* with search factor
+F = 8, 6, 4 or 2 searches the Doppler range with bins F times as wide as
+JOB_STEP, and a *fine step* searches around the winning coarse bin with
+bins of JOB_STEP. The job starts with the coarse step at F = 8.
+
+The bin count follows that reference's equations (1) and (2), read with
+JOB_BINS as the largest bin count (41 for the 20 kHz range in 500 Hz
+bins) and JOB_STEP as the narrowest bin width. Equation (1) gives
+B - 1 = range / JOB_STEP, and equation (2) is read as
+N_F = round((B - 1) / F) + 2, rounded half up, which is
+
+  N_F = floor((B - 1 + F / 2) / F) + 2.
+
+This reading gives the reference's 12 bins at F = 4 for the 20 kHz range.
+Coarse bin c = 0 to N_F - 1 is centred on
+
+  C_c = JOB_DOPPLER + (2c - (N_F - 1)) x (F / 2) x JOB_STEP (modulo 2^32),
+
+so the bins are placed symmetrically about JOB_DOPPLER, and every centre
+lies on the grid of JOB_STEP. For B = 41 the bins are listed below.
+
+====== ===== ========= ==================== ======= ===============
+Factor Bins  Width     Centres              Segment Segments (N'_F)
+====== ===== ========= ==================== ======= ===============
+8      7     4 kHz     -12 to +12 kHz       256     8
+6      9     3 kHz     -12 to +12 kHz       341     6
+4      12    2 kHz     -11 to +11 kHz       512     4
+2      22    1 kHz     -10.5 to +10.5 kHz   1023    2
+====== ===== ========= ==================== ======= ===============
+
+Widths and centres are given for JOB_STEP of 500 Hz, and the segment
+counts for a job dwell of 2046 samples. The coarse segment is
+S_F = ceil(2046 / F), which is 256, 341, 512 and 1023, with the
+noncoherent sum taken to the end of the job's dwell S x N, so the coarse
+segment count is N'_F = ceil(S x N / S_F) and the coarse dwell is
+S_F x N'_F samples. Each coarse dwell is checked when the job is
+accepted (Section 8.2).
+
+The coarse step at factor F runs bins c = 0 to N_F - 1 in order, each with
+the eight block passes k = 0 to 7, with segment S_F, count N'_F and the
+checkpoints of JOB_CONTROL.CHECKPOINT counted in coarse segments. Its
+cells enter the coarse list at every checkpoint. After the last cell
+(lane 255, or lane 253 of block 7) of each checkpoint has entered, and
+before any cell of a later checkpoint or pass, the list is tested. The
+test *passes* when E1 is not 0 and
+
+  E1 x 256 >= JOB_THRESHOLD.COARSE x E5.
+
+A test that passes ends the coarse step at once. The cells that have then
+entered the coarse list are those of every checkpoint of the earlier
+passes of the step and those of the current pass up to and including the
+current checkpoint. The remaining segments of the current pass and every
+pass issued after it are flushed by pass tag, and none of their cells
+enters any list. The fine step is offered its first pass in the cycle
+after the test. When the last checkpoint of the step's last pass fails
+the test, the coarse step at factor F - 2 follows, or the job ends not
+detected if F is 2.
+
+The fine step takes the phase P and coarse bin c of the first peak at the
+passing test. It runs fine bins j = 0 to F + 2 in order, one centred pass
+each around P, at Doppler
+
+  D_j = C_c + (j - F / 2 - 1) x JOB_STEP (modulo 2^32),
+
+so the window covers the coarse bin with one fine bin to spare on each
+side. The fine passes use the job's own S, N and last checkpoint. After
+the last cell of the last fine pass the fine list is tested. The job is
+*detected* when E1 is not 0 and
+
+  E1 x 256 >= JOB_THRESHOLD.FINE x E3.
+
+Otherwise the coarse step at factor F - 2 follows, starting again from its
+first bin with an empty list, or the job ends not detected if F is 2.
+
+The reset values of COARSE and FINE (0x200) set both ratios to 2.
+
+8.8 Fold search
+---------------
+
+A fold job (mode 2) applies the mapping-and-overlapping frequency fold of
+the code-frequency compression reference (Section 3.1) with the fold
+ratio L = JOB_FOLD.RATIO (2 or 4). The bins i = 0 to B - 1 and their
+Doppler words D_i are those of an exhaustive job. They are divided into
+G = ceil(B / L) *groups* of consecutive bins, and group g holds bins
+gL to gL + L - 1 that are below B, so the last group can hold fewer. The
+fold step is JOB_STEP.
+
+The *group step* runs groups g = 0 to G - 1 in order, each with the eight
+block passes k = 0 to 7 and the job's own S and N. A group pass is folded
+(Section 8.4) with NCO l at D_(gL + l) for every bin of the group. Its
+cells carry the bin g. After the last cell of the last group pass the
+group list is tested, and the test passes when E1 is not 0 and
+
+  E1 x 256 >= JOB_THRESHOLD.COARSE x E5.
+
+If it fails, the job ends not detected. If it passes, the *resolution
+step* takes the phase P and group g of the first peak, and runs one
+unfolded centred pass around P for each bin i of group g in ascending
+order, with the job's own S and N. Its cells carry the bin i. After the
+last cell the resolution list is tested. The job is detected when E1 is
+not 0 and
+
+  E1 x 256 >= JOB_THRESHOLD.FINE x E3,
+
+and not detected otherwise.
+
+8.9 Result
 ----------
+
+Every job ends in one ACQ record (Section 10.5). It gives the status,
+the snapshot number, the step in which the job ended, and the core cycles
+from the job's dispatch to its result, saturating. For a detected or not
+detected job the energies are E1 to E5 of the list of the last test, and
+the phase and bin are those of its first peak. A rejected job has every
+field but the status, tag and snapshot number at 0.
+
+In two-step mode BIN is a signed 8-bit offset k, so that the Doppler of
+the first peak is JOB_DOPPLER + k x JOB_STEP. For a coarse peak in bin c,
+k = (2c - (N_F - 1)) x F / 2. For a fine peak in bin j,
+k = (2c - (N_F - 1)) x F / 2 + j - F / 2 - 1, with c the coarse bin of the
+fine step. The limit of 236 bins in Section 8.2 keeps k within
+plus and minus 127. The fields that depend on the mode are given below.
+
+========== =============== ==== ====== ====
+Mode       Step            STEP FACTOR BIN
+========== =============== ==== ====== ====
+exhaustive search          0    0      i
+two-step   coarse          1    F / 2  k
+two-step   fine            2    F / 2  k
+fold       group           1    L / 2  g
+fold       resolution      2    L / 2  i
+========== =============== ==== ====== ====
+
+FACTOR is that of the coarse step in use. In fold mode the group of a
+resolution result is floor(i / L). SEGMENTS is N for exhaustive and fold jobs. For a two-step
+job it is s + 1 for the last coarse checkpoint tested (after segment *s*),
+so a detected job reports the checkpoint at which its coarse step passed,
+and it is 0 if no coarse test has been made.
+
+For a job that ends not detected after factor 2, STEP is 1 if the coarse
+step at factor 2 never passed and 2 if its fine step failed.
+
+8.10 Abort
+----------
+
+An abort (ACQ_ABORT) ends the running job, with the status aborted, within
+64 cycles, unless the job ends first. Its in-flight lanes are flushed by
+pass tag, and the next job starts in the following cycle. With FLUSH,
+every queued job also ends aborted, in queue order. The record of an
+aborted job gives the step and factor that were running and the list of
+that step as it stood when the abort took effect. Its phase, bin, energies
+and SEGMENTS depend on the cycle of the abort and are not predicted by
+the model. An abort that takes effect in the cycle of a test that would
+start another step ends the job aborted, with the step and factor from
+before the test.
+
+8.11 Budget
+-----------
 
 An exhaustive cold search of 32 PRNs, 41 bins and one segment of 2046
 samples, started with a host capture *now* and jobs with FRESH = 0 pushed
@@ -782,6 +969,7 @@ Offset  Name              Type Reset       Fields
 0x134   SNAP_T0_LO        RO   0x00000000  snapshot time [31:0]
 0x138   SNAP_T0_HI        RO   0x00000000  [15:0] time [47:32]
                                            [31:24] SNAP_ID
+0x140   JOB_FOLD          RW   0x00000002  [2:0] RATIO
 0x200   CH_PRN            RW   0x00000000  [9:0] G2_INIT
 0x204   CH_CODE_CHIP      RW   0x00000000  [9:0] chip index
 0x208   CH_CODE_FRAC      RW   0x00000000  code fraction
@@ -963,7 +1151,8 @@ detected, 2 aborted, 3 rejected.
   ==== ========================================================================
   Word Content
   ==== ========================================================================
-  1    [10:0] code phase [18:11] bin [26:19] segments searched [28:27] step
+  1    [10:0] PHASE [18:11] BIN [26:19] SEGMENTS [28:27] STEP
+       [31:29] FACTOR (Section 8.9)
   2    [7:0] snapshot number [31:8] cycles used, saturating
   3-7  E1 to E5
   ==== ========================================================================
@@ -1026,6 +1215,18 @@ abort against the end of a job    the job that ends first wins, and the
 in the same cycle                 abort then applies to nothing and is
                                   ignored, so every job has one record
 abort with no job running         ignored (FLUSH still empties the queue)
+abort during a coarse, fine,      the job ends aborted within 64 cycles
+group or resolution step          with the step and factor running
+abort in the cycle of a test      the abort wins, and the record gives the
+that starts another step          step and factor from before the test
+coarse test passing while later   the remaining segments and every later
+segments or passes are in flight  coarse pass are flushed by pass tag and
+                                  none of their cells enters a list, and
+                                  the first fine pass is offered in the
+                                  following cycle
+job after a two-step or fold job  its passes start after the earlier job
+                                  has made its record, not while that job
+                                  drains
 job queue full                    JOB_PUSH refused with ``pslverr``
 two records in one cycle          taken round robin, none lost
 ring full                         record dropped, counted, FULL_DROP set,
