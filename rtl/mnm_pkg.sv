@@ -333,6 +333,7 @@ package mnm_pkg;
     logic                 fresh_capture;
     logic [15:0]          threshold_coarse;
     logic [15:0]          threshold_fine;
+    logic [2:0]           fold_ratio;
   } acq_job_t;
 
   // Job from a second source into the queue (valid/ready)
@@ -385,20 +386,23 @@ package mnm_pkg;
     sample_t sample;
   } replay_sample_t;
 
-  // One pass of 256 lanes: one Doppler bin and one code block
+  // One pass of 256 lanes at one Doppler hypothesis. Lane 0 tests the
+  // half-chip phase code_base, and code_block 7 masks lanes 254 and 255. A
+  // folded pass wipes with fold + 1 NCOs spaced by fold_step.
   typedef struct packed {
-    logic                 valid;
-    logic [NCO_W-1:0]     doppler;
-    logic [2:0]           code_block;
-    logic [CHIP_W-1:0]    g2_init;
-    logic                 new_code;
-    logic [ACQ_SEG_W-1:0] segment_length;
-    logic [7:0]           segment_count;
-    logic [7:0]           checkpoint_spacing;
-    logic [3:0]           energy_shift;
-    logic [1:0]           fold;
-    logic [NCO_W-1:0]     fold_step;
-    logic [3:0]           pass_tag;
+    logic                   valid;
+    logic [NCO_W-1:0]       doppler;
+    logic [2:0]             code_block;
+    logic [ACQ_PHASE_W-1:0] code_base;
+    logic [CHIP_W-1:0]      g2_init;
+    logic                   new_code;
+    logic [ACQ_SEG_W-1:0]   segment_length;
+    logic [7:0]             segment_count;
+    logic [7:0]             checkpoint_spacing;
+    logic [3:0]             energy_shift;
+    logic [1:0]             fold;
+    logic [NCO_W-1:0]       fold_step;
+    logic [3:0]             pass_tag;
   } acq_pass_t;
 
   // Drain output: one lane energy per cycle at checkpoints and the dwell end

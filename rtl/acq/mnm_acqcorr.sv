@@ -8,10 +8,7 @@ module mnm_acqcorr
 (
     input  logic                  acq_clk,
     input  logic                  acq_rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The fold fields are not built in this version
     input  acq_pass_t             acqctl_acqcorr_pass,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                  acqcorr_acqctl_pass_ready,
     input  logic                  acqctl_acqcorr_abort,
     input  logic           [15:0] acqctl_acqcorr_abort_mask,
@@ -33,7 +30,7 @@ module mnm_acqcorr
   logic                                        active_started_q;
   pass_desc_t                                  active_q;
   logic                                        active_line_q;
-  logic          [      NCO_W-1:0]             theta_q;
+  nco_words_t                                  theta_q;
   logic          [  ACQ_SEG_W-1:0]             sample_left_q;
   logic          [  SEGMENT_W-1:0]             segment_index_q;
   logic          [  SEGMENT_W-1:0]             checkpoint_left_q;
@@ -129,24 +126,24 @@ module mnm_acqcorr
   assign fill_cancel = acqctl_acqcorr_abort && fill_busy && !fill_keep;
 
   mnm_acqcorr_code u_code (
-      .acq_clk        (acq_clk),
-      .acq_rst_n      (acq_rst_n),
-      .fill_start     (fill_start),
-      .fill_start_sel (request_sel),
-      .fill_start_g2  (request_g2),
-      .fill_cancel    (fill_cancel),
-      .fill_busy      (fill_busy),
-      .fill_sel       (fill_sel),
-      .fill_g2        (fill_g2),
-      .code_full      (code_full),
-      .code_g2        (code_g2),
-      .line_load      (line_load),
-      .line_load_sel  (active_q.code_sel),
-      .line_load_block(active_q.code_block),
-      .line_shift     (shift_q),
-      .line_code_sel  (line_code_sel),
-      .group_shift    (group_shift_q),
-      .group_chip     (group_chip)
+      .acq_clk       (acq_clk),
+      .acq_rst_n     (acq_rst_n),
+      .fill_start    (fill_start),
+      .fill_start_sel(request_sel),
+      .fill_start_g2 (request_g2),
+      .fill_cancel   (fill_cancel),
+      .fill_busy     (fill_busy),
+      .fill_sel      (fill_sel),
+      .fill_g2       (fill_g2),
+      .code_full     (code_full),
+      .code_g2       (code_g2),
+      .line_load     (line_load),
+      .line_load_sel (active_q.code_sel),
+      .line_load_base(active_q.code_base),
+      .line_shift    (shift_q),
+      .line_code_sel (line_code_sel),
+      .group_shift   (group_shift_q),
+      .group_chip    (group_chip)
   );
 
   // ---------------------------------------------------------------------------
@@ -158,6 +155,24 @@ module mnm_acqcorr
   logic promote;
   logic held_valid_next;
   logic finish;
+
+  // Fold NCO words, D + l x fold_step
+  nco_words_t transfer_doppler;
+  logic [FOLD_NCOS-1:0] transfer_nco_on;
+  logic [NCO_W-1:0] fold_step_twice;
+
+  assign fold_step_twice = acqctl_acqcorr_pass.fold_step << 1;
+  assign transfer_doppler[0] = acqctl_acqcorr_pass.doppler;
+  assign transfer_doppler[1] = acqctl_acqcorr_pass.doppler + acqctl_acqcorr_pass.fold_step;
+  assign transfer_doppler[2] = acqctl_acqcorr_pass.doppler + fold_step_twice;
+  assign transfer_doppler[3] = acqctl_acqcorr_pass.doppler + fold_step_twice + acqctl_acqcorr_pass.fold_step;
+
+  assign transfer_nco_on = {
+    acqctl_acqcorr_pass.fold == 2'd3,
+    acqctl_acqcorr_pass.fold >= 2'd2,
+    acqctl_acqcorr_pass.fold != 2'd0,
+    1'b1
+  };
 
   assign transfer = acqctl_acqcorr_pass.valid && pass_ready_q;
   assign transfer_keep = transfer && !transfer_kill;
@@ -183,8 +198,10 @@ module mnm_acqcorr
     if (transfer_keep) begin
       held_q <= '{
           tag: acqctl_acqcorr_pass.pass_tag,
-          doppler: acqctl_acqcorr_pass.doppler,
+          doppler: transfer_doppler,
+          nco_on: transfer_nco_on,
           code_block: acqctl_acqcorr_pass.code_block,
+          code_base: acqctl_acqcorr_pass.code_base,
           g2_init: acqctl_acqcorr_pass.g2_init,
           code_sel: transfer_sel,
           segment_length: acqctl_acqcorr_pass.segment_length,
@@ -262,8 +279,10 @@ module mnm_acqcorr
     end else if (accept) begin
       active_started_q <= 1'b1;
       active_line_q    <= sample_line;
-      theta_q          <= theta_q + active_q.doppler;
-      segment_first_q  <= segment_end;
+      for (int unsigned nco = 0; nco < FOLD_NCOS; nco++) begin
+        theta_q[nco] <= theta_q[nco] + active_q.doppler[nco];
+      end
+      segment_first_q <= segment_end;
       if (segment_end) begin
         sample_left_q <= active_q.segment_length - 1'b1;
         segment_index_q <= segment_index_q + 1'b1;
@@ -284,17 +303,15 @@ module mnm_acqcorr
   // ---------------------------------------------------------------------------
   // Wipeoff
   // ---------------------------------------------------------------------------
-  logic   [3:0] phase;
-  wiped_t       sample_i;
-  wiped_t       sample_q;
-  wiped_t       cos_value;
-  wiped_t       sin_value;
-  wiped_t       wiped_i;
-  wiped_t       wiped_q;
-
-  assign phase = theta_q[NCO_W-1:NCO_W-4];
-  assign cos_value = wiped_t'(wipe_cos(phase));
-  assign sin_value = wiped_t'(wipe_sin(phase));
+  // Each NCO term lies within plus and minus 15 and four of them within 60,
+  // so the adder tree is exact in the 7-bit wiped sample. Tables and sums
+  // are all narrow and fit one cycle after the theta registers.
+  wiped_t                 sample_i;
+  wiped_t                 sample_q;
+  wiped_t [FOLD_NCOS-1:0] term_i;
+  wiped_t [FOLD_NCOS-1:0] term_q;
+  wiped_t                 wiped_i;
+  wiped_t                 wiped_q;
 
   always_comb begin
     sample_i = snap_acqcorr_sample.sample.i_mag ? 7'sd3 : 7'sd1;
@@ -305,9 +322,22 @@ module mnm_acqcorr
     if (snap_acqcorr_sample.sample.q_sign) begin
       sample_q = -sample_q;
     end
-    wiped_i = sample_i * cos_value + sample_q * sin_value;
-    wiped_q = sample_q * cos_value - sample_i * sin_value;
   end
+
+  for (genvar nco = 0; nco < FOLD_NCOS; nco++) begin : g_wipe
+    logic   [3:0] phase;
+    wiped_t       cos_value;
+    wiped_t       sin_value;
+
+    assign phase = theta_q[nco][NCO_W-1:NCO_W-4];
+    assign cos_value = wiped_t'(wipe_cos(phase));
+    assign sin_value = wiped_t'(wipe_sin(phase));
+    assign term_i[nco] = active_q.nco_on[nco] ? sample_i * cos_value + sample_q * sin_value : '0;
+    assign term_q[nco] = active_q.nco_on[nco] ? sample_q * cos_value - sample_i * sin_value : '0;
+  end
+
+  assign wiped_i = (term_i[0] + term_i[1]) + (term_i[2] + term_i[3]);
+  assign wiped_q = (term_q[0] + term_q[1]) + (term_q[2] + term_q[3]);
 
   // ---------------------------------------------------------------------------
   // Input stage and shift enables

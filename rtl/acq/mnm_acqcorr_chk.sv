@@ -6,38 +6,38 @@ module mnm_acqcorr_chk
   import mnm_pkg::*;
   import mnm_acqcorr_pkg::*;
 (
-    input logic                                          acq_clk,
-    input logic                                          acq_rst_n,
-    input acq_pass_t                                     acqctl_acqcorr_pass,
-    input logic                                          acqcorr_acqctl_pass_ready,
-    input logic                                          acqctl_acqcorr_abort,
-    input logic           [            15:0]             acqctl_acqcorr_abort_mask,
-    input replay_sample_t                                snap_acqcorr_sample,
-    input logic                                          acqcorr_snap_ready,
-    input acq_drain_t                                    acqcorr_acqctl_drain,
-    input logic                                          acqcorr_acqctl_idle,
-    input logic                                          accept,
-    input logic                                          start,
-    input logic                                          shift,
-    input logic                                          midpass,
-    input logic                                          sample_line,
-    input logic           [CODE_BLOCK_W-1:0]             active_code_block,
-    input logic           [      CHIP_W-1:0]             active_g2_init,
-    input logic           [       LINES-1:0]             line_load,
-    input logic           [       LINES-1:0][TAIL_W-1:0] tail_q,
-    input logic                                          shift_q,
-    input logic           [ LANE_GROUPS-1:0]             group_shift_q,
-    input logic           [       LINES-1:0]             line_kill,
-    input logic           [ LANE_GROUPS-1:0][ LINES-1:0] group_chip,
-    input entry_t                                        chain                    [ACQ_LANES+1],
-    input logic           [   ACQ_LANES-1:0]             lane_done,
-    input logic           [      LANE_W-1:0]             capture_lane,
-    input logic                                          ram_rd_en,
-    input logic           [      LANE_W-1:0]             ram_rd_addr,
-    input logic                                          ram_wr_en,
-    input logic           [      LANE_W-1:0]             ram_wr_addr,
-    input logic           [             2:0]             pending_valid,
-    input logic           [             2:0][LANE_W-1:0] pending_lane
+    input logic                                         acq_clk,
+    input logic                                         acq_rst_n,
+    input acq_pass_t                                    acqctl_acqcorr_pass,
+    input logic                                         acqcorr_acqctl_pass_ready,
+    input logic                                         acqctl_acqcorr_abort,
+    input logic           [           15:0]             acqctl_acqcorr_abort_mask,
+    input replay_sample_t                               snap_acqcorr_sample,
+    input logic                                         acqcorr_snap_ready,
+    input acq_drain_t                                   acqcorr_acqctl_drain,
+    input logic                                         acqcorr_acqctl_idle,
+    input logic                                         accept,
+    input logic                                         start,
+    input logic                                         shift,
+    input logic                                         midpass,
+    input logic                                         sample_line,
+    input logic           [ACQ_PHASE_W-1:0]             active_code_base,
+    input logic           [     CHIP_W-1:0]             active_g2_init,
+    input logic           [      LINES-1:0]             line_load,
+    input logic           [      LINES-1:0][TAIL_W-1:0] tail_q,
+    input logic                                         shift_q,
+    input logic           [LANE_GROUPS-1:0]             group_shift_q,
+    input logic           [      LINES-1:0]             line_kill,
+    input logic           [LANE_GROUPS-1:0][ LINES-1:0] group_chip,
+    input entry_t                                       chain                    [ACQ_LANES+1],
+    input logic           [  ACQ_LANES-1:0]             lane_done,
+    input logic           [     LANE_W-1:0]             capture_lane,
+    input logic                                         ram_rd_en,
+    input logic           [     LANE_W-1:0]             ram_rd_addr,
+    input logic                                         ram_wr_en,
+    input logic           [     LANE_W-1:0]             ram_wr_addr,
+    input logic           [            2:0]             pending_valid,
+    input logic           [            2:0][LANE_W-1:0] pending_lane
 );
 
   default clocking cb @(posedge acq_clk);
@@ -77,10 +77,15 @@ module mnm_acqcorr_chk
   assert property (acqctl_acqcorr_pass.valid |-> !$isunknown(acqctl_acqcorr_pass))
   else $error("%m: pass descriptor unknown");
 
-  a_pass_fold_off :
-  assert property (acqctl_acqcorr_pass.valid
-                   |-> acqctl_acqcorr_pass.fold == '0 && acqctl_acqcorr_pass.fold_step == '0)
-  else $error("%m: fold requested, not built in this version");
+  // Only block 7 masks lanes, so a block pass starts on its block boundary
+  a_pass_base :
+  assert property (acqctl_acqcorr_pass.valid && acqctl_acqcorr_pass.code_block != '0
+                   |-> acqctl_acqcorr_pass.code_base == {acqctl_acqcorr_pass.code_block, LANE_W'(0)})
+  else $error("%m: block pass with code base %0d", acqctl_acqcorr_pass.code_base);
+
+  a_pass_base_range :
+  assert property (acqctl_acqcorr_pass.valid |-> acqctl_acqcorr_pass.code_base < ACQ_PHASE_W'(ACQ_PHASES))
+  else $error("%m: code base %0d beyond the code", acqctl_acqcorr_pass.code_base);
 
   a_pass_segment :
   assert property (acqctl_acqcorr_pass.valid
@@ -168,7 +173,7 @@ module mnm_acqcorr_chk
     for (int line = 0; line < LINES; line++) begin
       if (line_load[line]) begin
         line_code[line] <= gold_chips(active_g2_init);
-        line_base[line] <= ACQ_LANES * int'(active_code_block);
+        line_base[line] <= int'(active_code_base);
       end
     end
     if (accept) begin
@@ -182,7 +187,7 @@ module mnm_acqcorr_chk
     end
   end
 
-  // Every lane must see chip floor((m + 256k + j) / 2) of its own pass
+  // Every lane must see chip floor((m + base + j) / 2) of its own pass
   for (genvar lane = 0; lane < ACQ_LANES; lane++) begin : g_lane_chip
     logic              consume;
     logic              line;
@@ -296,7 +301,7 @@ bind mnm_acqcorr mnm_acqcorr_chk u_chk (
     .shift(shift),
     .midpass(midpass),
     .sample_line(active_line_q),
-    .active_code_block(active_q.code_block),
+    .active_code_base(active_q.code_base),
     .active_g2_init(active_q.g2_init),
     .line_load(line_load),
     .tail_q(tail_q),

@@ -6,28 +6,27 @@ module mnm_acqcorr_code
   import mnm_pkg::*;
   import mnm_acqcorr_pkg::*;
 (
-    input  logic                                acq_clk,
-    input  logic                                acq_rst_n,
-    input  logic                                fill_start,
-    input  logic                                fill_start_sel,
-    input  logic [      CHIP_W-1:0]             fill_start_g2,
-    input  logic                                fill_cancel,
-    output logic                                fill_busy,
-    output logic                                fill_sel,
-    output logic [      CHIP_W-1:0]             fill_g2,
-    output logic [   CODE_REGS-1:0]             code_full,
-    output logic [   CODE_REGS-1:0][CHIP_W-1:0] code_g2,
-    input  logic [       LINES-1:0]             line_load,
-    input  logic                                line_load_sel,
-    input  logic [CODE_BLOCK_W-1:0]             line_load_block,
-    input  logic                                line_shift,
-    output logic [       LINES-1:0]             line_code_sel,
-    input  logic [ LANE_GROUPS-1:0]             group_shift,
-    output logic [ LANE_GROUPS-1:0][ LINES-1:0] group_chip
+    input  logic                               acq_clk,
+    input  logic                               acq_rst_n,
+    input  logic                               fill_start,
+    input  logic                               fill_start_sel,
+    input  logic [     CHIP_W-1:0]             fill_start_g2,
+    input  logic                               fill_cancel,
+    output logic                               fill_busy,
+    output logic                               fill_sel,
+    output logic [     CHIP_W-1:0]             fill_g2,
+    output logic [  CODE_REGS-1:0]             code_full,
+    output logic [  CODE_REGS-1:0][CHIP_W-1:0] code_g2,
+    input  logic [      LINES-1:0]             line_load,
+    input  logic                               line_load_sel,
+    input  logic [ACQ_PHASE_W-1:0]             line_load_base,
+    input  logic                               line_shift,
+    output logic [      LINES-1:0]             line_code_sel,
+    input  logic [LANE_GROUPS-1:0]             group_shift,
+    output logic [LANE_GROUPS-1:0][ LINES-1:0] group_chip
 );
 
   localparam int unsigned LAST_CHIP = CHIPS_PER_CODE - 1;
-  localparam int unsigned BLOCK_CHIP_W = CHIP_W - CODE_BLOCK_W;
 
   logic                                  fill_busy_q;
   logic                                  fill_sel_q;
@@ -122,8 +121,8 @@ module mnm_acqcorr_code
         line_half_q[line]  <= 1'b0;
       end else if (line_load[line]) begin
         line_sel_q[line]   <= line_load_sel;
-        line_index_q[line] <= {line_load_block, BLOCK_CHIP_W'(0)};
-        line_half_q[line]  <= 1'b0;
+        line_index_q[line] <= line_load_base[ACQ_PHASE_W-1:1];
+        line_half_q[line]  <= line_load_base[0];
       end else if (line_shift) begin
         line_half_q[line] <= !line_half_q[line];
         if (line_half_q[line]) begin

@@ -19,6 +19,7 @@ package mnm_acqcorr_pkg;
   localparam int unsigned CODE_BLOCK_W = $clog2(ACQ_BLOCKS);
   localparam int unsigned SEGMENT_W = 8;
   localparam int unsigned SHIFT_W = 4;
+  localparam int unsigned FOLD_NCOS = 4;
 
   // Wiped sample sized for a fold of four (plus or minus 60)
   localparam int unsigned WIPED_W = 7;
@@ -61,10 +62,14 @@ package mnm_acqcorr_pkg;
   // ---------------------------------------------------------------------------
   // Pass state
   // ---------------------------------------------------------------------------
+  typedef logic [FOLD_NCOS-1:0][NCO_W-1:0] nco_words_t;
+
   typedef struct packed {
     logic [TAG_W-1:0]        tag;
-    logic [NCO_W-1:0]        doppler;
+    nco_words_t              doppler;
+    logic [FOLD_NCOS-1:0]    nco_on;
     logic [CODE_BLOCK_W-1:0] code_block;
+    logic [ACQ_PHASE_W-1:0]  code_base;
     logic [CHIP_W-1:0]       g2_init;
     logic                    code_sel;
     logic [ACQ_SEG_W-1:0]    segment_length;

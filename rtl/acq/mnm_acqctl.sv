@@ -35,7 +35,6 @@ module mnm_acqctl
     input  logic                host_acq_record_ready
 );
 
-  localparam int unsigned PRODUCT_W = 16 + ACQ_ENERGY_W;
   localparam int unsigned RECORD_LEVEL_W = $clog2(RECORD_DEPTH + 1);
   localparam int unsigned HALF_BINS_W = ACQ_BIN_W - 1;
 
@@ -70,6 +69,7 @@ module mnm_acqctl
   logic         [    HALF_BINS_W-1:0] head_half_bins;
   logic                               head_eval_valid_q;
   logic                               head_static_ok_q;
+  logic                               head_mode_ok;
   logic         [          NCO_W-1:0] head_doppler_first_q;
   logic         [        DWELL_W-1:0] head_dwell_q;
   logic                               head_captured_q;
@@ -98,6 +98,9 @@ module mnm_acqctl
   logic                               prefetch;
   logic                               cancel_exec;
   logic                               drop_exec;
+  logic                               head_exhaustive;
+  logic                               run_exhaustive;
+  logic                               job_start;
 
   // Passes
   logic                               pass_load;
@@ -111,16 +114,28 @@ module mnm_acqctl
   logic                               cell_valid;
   logic                               cell_take;
   cell_t                              cell_data;
+  logic                               cell_checkpoint_end;
+  logic         [                7:0] cell_segments;
   logic                               cell_final;
 
-  // Peaks and decision
+  // Peaks and steps
   peak_list_t                         peaks;
   logic                               peak_clear;
-  logic                               final_q;
-  logic                               decide_q;
-  peak_list_t                         final_peaks_q;
-  logic         [      PRODUCT_W-1:0] threshold_product_q;
-  logic         [      PRODUCT_W-1:0] e1_scaled_q;
+  logic                               step_load;
+  pass_job_t                          step_load_job;
+  logic         [          NCO_W-1:0] step_load_doppler;
+  logic                               step_flush;
+  logic                               step_clear;
+  logic                               test_busy;
+  logic                               test_decide;
+  logic                               job_end;
+  acq_status_e                        job_end_status;
+  peak_list_t                         job_end_peaks;
+  step_e                              result_step;
+  logic         [                2:0] result_factor;
+  logic         [                7:0] result_segments;
+  logic         [      ACQ_BIN_W-1:0] result_bin;
+  logic         [      ACQ_BIN_W-1:0] abort_bin;
 
   // Records
   logic                               record_push;
@@ -266,10 +281,24 @@ module mnm_acqctl
     end
   end
 
+  // Two-step jobs need every coarse dwell within the snapshot and every
+  // reported bin offset within 8 bits. Fold jobs need a ratio of 2 or 4.
+  always_comb begin
+    unique case (queue_head.job.mode)
+      ACQ_MODE_EXHAUSTIVE: head_mode_ok = 1'b1;
+      ACQ_MODE_TWO_STEP: begin
+        head_mode_ok = head_product <= TWO_STEP_DWELL_MAX && queue_head.job.bin_count <= TWO_STEP_BINS_MAX;
+      end
+      ACQ_MODE_FOLD:
+      head_mode_ok = queue_head.job.fold_ratio == 3'd2 || queue_head.job.fold_ratio == 3'd4;
+      default: head_mode_ok = 1'b0;
+    endcase
+  end
+
   always_ff @(posedge core_clk) begin
     head_static_ok_q <= queue_head.job.segment_length >= SEGMENT_MIN && queue_head.job.segment_length <= SEGMENT_MAX
         && queue_head.job.segment_count != '0 && queue_head.job.bin_count != '0 && head_product <= DWELL_MAX
-        && queue_head.job.g2_init != '0 && queue_head.job.mode == ACQ_MODE_EXHAUSTIVE;
+        && queue_head.job.g2_init != '0 && head_mode_ok;
     head_doppler_first_q <= queue_head.job.doppler_centre - NCO_W'(head_half_bins * queue_head.job.doppler_step);
     head_dwell_q <= DWELL_W'(head_product);
   end
@@ -299,14 +328,14 @@ module mnm_acqctl
   // Dispatch
   // ---------------------------------------------------------------------------
   assign next_context = context_q[!run_slot_q];
-  assign run_ending = (cell_valid && cell_final) || final_q || decide_q;
-  assign record_free = record_level == '0 && !decide_q;
+  assign run_ending = test_busy;
+  assign record_free = record_level == '0 && !test_decide;
   assign next_cancel = next_valid_q && (next_cancel_q || flush_strobe_q);
   assign queue_blocked = flush_strobe_q || flush_remaining_q != '0 || next_cancel;
 
   assign abort_exec = abort_pending_q && run_valid_q && !run_ending && record_free;
   assign abort_clear = abort_pending_q && (!run_valid_q || run_ending || abort_exec);
-  assign run_end = decide_q || abort_exec;
+  assign run_end = job_end || abort_exec;
   assign promote = run_end && next_valid_q && !next_cancel;
 
   // Records of flushed jobs follow the running job's own record when it is
@@ -325,8 +354,14 @@ module mnm_acqctl
   assign dispatch_reject = head_ready && !(head_static_ok_q && head_snapshot_ok) && record_free;
 
   // The next job is taken while the running one drains so that passes
-  // continue without a gap. It must search the same snapshot.
-  assign prefetch = run_valid_q && !next_valid_q && !pass_busy && !queue_blocked && head_eval_valid_q
+  // continue without a gap. It must search the same snapshot. Only
+  // exhaustive jobs overlap, because the other modes decide their next
+  // passes from their own results.
+  assign head_exhaustive = queue_head.job.mode == ACQ_MODE_EXHAUSTIVE;
+  assign run_exhaustive = context_q[run_slot_q].entry.job.mode == ACQ_MODE_EXHAUSTIVE;
+  assign job_start = dispatch_accept && !head_exhaustive;
+
+  assign prefetch = run_valid_q && !next_valid_q && head_exhaustive && run_exhaustive && !pass_busy && !queue_blocked && head_eval_valid_q
       && !queue_head.job.fresh_capture && head_static_ok_q && queue_head.snapshot_id == context_q[run_slot_q].entry.snapshot_id
       && !run_ending && !abort_pending_q;
 
@@ -403,10 +438,10 @@ module mnm_acqctl
   // ---------------------------------------------------------------------------
   // An abort flushes every pass in flight. If the next job had started its
   // passes, it starts them again from the first.
-  assign flush_pulse = abort_exec || (decide_q && next_cancel);
-  assign pass_load = dispatch_accept || prefetch || (abort_exec && promote);
+  assign flush_pulse = abort_exec || (job_end && next_cancel) || step_flush;
+  assign pass_load = (dispatch_accept && head_exhaustive) || prefetch || (abort_exec && promote) || step_load;
   assign pass_load_context = (dispatch_accept || prefetch) ? head_context : next_context;
-  assign pass_load_job = '{
+  assign pass_load_job = step_load ? step_load_job : '{
           g2_init: pass_load_context.entry.job.g2_init,
           doppler_step: pass_load_context.entry.job.doppler_step,
           bin_count: pass_load_context.entry.job.bin_count,
@@ -414,7 +449,14 @@ module mnm_acqctl
           segment_count: pass_load_context.entry.job.segment_count,
           checkpoint_spacing: pass_load_context.entry.job.checkpoint_spacing,
           energy_shift: pass_load_context.entry.job.energy_shift,
-          dwell: pass_load_context.dwell
+          dwell: pass_load_context.dwell,
+          centred: 1'b0,
+          code_centre: '0,
+          every_checkpoint: 1'b0,
+          fold_ratio: 3'd1,
+          fold_bins: '0,
+          fold_step: '0,
+          same_code: 1'b0
       };
   assign pass_stop = flush_strobe_q && next_valid_q;
 
@@ -423,7 +465,7 @@ module mnm_acqctl
       .rst_n                    (core_rst_n),
       .pass_load                (pass_load),
       .pass_load_job            (pass_load_job),
-      .pass_load_doppler        (pass_load_context.doppler_first),
+      .pass_load_doppler        (step_load ? step_load_doppler : pass_load_context.doppler_first),
       .pass_stop                (pass_stop),
       .pass_flush               (flush_pulse),
       .pwr_acq_ready            (pwr_acq_ready),
@@ -437,6 +479,8 @@ module mnm_acqctl
       .acqcorr_acqctl_drain     (acqcorr_acqctl_drain),
       .cell_valid               (cell_valid),
       .cell_data                (cell_data),
+      .cell_checkpoint_end      (cell_checkpoint_end),
+      .cell_segments            (cell_segments),
       .cell_final               (cell_final)
   );
 
@@ -446,11 +490,11 @@ module mnm_acqctl
   assign acqctl_snap_flush = flush_pulse;
 
   // ---------------------------------------------------------------------------
-  // Peak list and decision
+  // Peak list and steps
   // ---------------------------------------------------------------------------
   // Cells still in the drain pipeline when passes are flushed are dropped
   assign cell_take = cell_valid && !flush_pulse;
-  assign peak_clear = final_q || abort_exec;
+  assign peak_clear = step_clear || abort_exec;
 
   mnm_acqctl_peak u_peak (
       .clk       (core_clk),
@@ -461,25 +505,38 @@ module mnm_acqctl
       .peaks     (peaks)
   );
 
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      final_q  <= 1'b0;
-      decide_q <= 1'b0;
-    end else begin
-      final_q  <= cell_take && cell_final;
-      decide_q <= final_q;
-    end
-  end
-
-  // E1 x 256 >= COARSE x E5, with an empty entry counting as 0
-  always_ff @(posedge core_clk) begin
-    if (final_q) begin
-      final_peaks_q <= peaks;
-      threshold_product_q <= context_q[run_slot_q].entry.job.threshold_coarse
-          * PRODUCT_W'(peaks[ACQ_PEAKS-1].valid ? peaks[ACQ_PEAKS-1].energy : '0);
-      e1_scaled_q <= PRODUCT_W'({(peaks[0].valid ? peaks[0].energy : '0), 8'h00});
-    end
-  end
+  mnm_acqctl_step u_step (
+      .clk                (core_clk),
+      .rst_n              (core_rst_n),
+      .start_mode         (queue_head.job.mode),
+      .start_fold_ratio   (queue_head.job.fold_ratio),
+      .run_job            (context_q[run_slot_q].entry.job),
+      .run_doppler_first  (context_q[run_slot_q].doppler_first),
+      .run_dwell          (context_q[run_slot_q].dwell),
+      .job_start          (job_start),
+      .job_stop           (abort_exec),
+      .cell_valid         (cell_valid),
+      .cell_take          (cell_take),
+      .cell_checkpoint_end(cell_checkpoint_end),
+      .cell_segments      (cell_segments),
+      .cell_final         (cell_final),
+      .peaks              (peaks),
+      .step_load          (step_load),
+      .step_load_job      (step_load_job),
+      .step_load_doppler  (step_load_doppler),
+      .step_flush         (step_flush),
+      .step_clear         (step_clear),
+      .test_busy          (test_busy),
+      .test_decide        (test_decide),
+      .job_end            (job_end),
+      .job_end_status     (job_end_status),
+      .job_end_peaks      (job_end_peaks),
+      .result_step        (result_step),
+      .result_factor      (result_factor),
+      .result_segments    (result_segments),
+      .result_bin         (result_bin),
+      .abort_bin          (abort_bin)
+  );
 
   // ---------------------------------------------------------------------------
   // Records
@@ -488,18 +545,25 @@ module mnm_acqctl
   // wait, so every other record is made only into an empty queue.
   always_comb begin
     push_result = '0;
-    if (decide_q) begin
-      push_result.status = e1_scaled_q >= threshold_product_q ? ACQ_DETECTED : ACQ_NOT_DETECTED;
-      push_result.tag = context_q[run_slot_q].entry.job.tag;
+    if (job_end) begin
+      push_result.status      = job_end_status;
+      push_result.tag         = context_q[run_slot_q].entry.job.tag;
       push_result.snapshot_id = context_q[run_slot_q].entry.snapshot_id;
-      push_result.cycles = cycles_q[run_slot_q];
-      push_result.segments = context_q[run_slot_q].entry.job.segment_count;
-      push_result.peaks = final_peaks_q;
+      push_result.cycles      = cycles_q[run_slot_q];
+      push_result.segments    = result_segments;
+      push_result.step        = result_step;
+      push_result.factor      = result_factor;
+      push_result.bin         = result_bin;
+      push_result.peaks       = job_end_peaks;
     end else if (abort_exec) begin
       push_result.status      = ACQ_ABORTED;
       push_result.tag         = context_q[run_slot_q].entry.job.tag;
       push_result.snapshot_id = context_q[run_slot_q].entry.snapshot_id;
       push_result.cycles      = cycles_q[run_slot_q];
+      push_result.segments    = run_exhaustive ? '0 : result_segments;
+      push_result.step        = result_step;
+      push_result.factor      = result_factor;
+      push_result.bin         = abort_bin;
       push_result.peaks       = peaks;
     end else if (cancel_exec) begin
       push_result.status      = ACQ_ABORTED;
@@ -517,7 +581,7 @@ module mnm_acqctl
     end
   end
 
-  assign record_push = decide_q || abort_exec || cancel_exec || drop_exec || dispatch_reject;
+  assign record_push = job_end || abort_exec || cancel_exec || drop_exec || dispatch_reject;
 
   mnm_sync_fifo #(
       .WIDTH(RECORD_W),

@@ -38,7 +38,12 @@ module mnm_acqctl_chk
     input logic                           drain_take,
     input logic        [CODE_BLOCK_W-1:0] drain_block,
     input logic        [      LANE_W-1:0] drain_lane,
-    input peak_list_t                     peaks
+    input peak_list_t                     peaks,
+    input logic                           step_load,
+    input logic                           step_flush,
+    input logic                           pass_busy,
+    input logic                           coarse_next,
+    input logic                           setup_waiting
 );
 
   // Jobs pushed and jobs ended, for the one-record-per-job count
@@ -159,6 +164,16 @@ module mnm_acqctl_chk
   assert property (@(posedge clk) disable iff (!rst_n) cell_take |-> run_valid && !final_stage && !decide_stage)
   else $error("%m: cell with no search to take it");
 
+  // A step follows only a step whose passes have all been issued, except
+  // after a coarse test that passes, which flushes them
+  a_step_after_passes :
+  assert property (@(posedge clk) disable iff (!rst_n) step_load && !step_flush |-> !pass_busy)
+  else $error("%m: step loaded while passes of the last one remain");
+
+  a_coarse_setup_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) coarse_next |-> !setup_waiting)
+  else $error("%m: next coarse factor entered before its setup ended");
+
   a_peaks_sorted :
   assert property (@(posedge clk) disable iff (!rst_n) peaks_sorted(peaks))
   else $error("%m: peak list out of order");
@@ -191,10 +206,10 @@ bind mnm_acqctl mnm_acqctl_chk u_acqctl_chk (
     .host_acq_record_ready    (host_acq_record_ready),
     .run_valid                (run_valid_q),
     .next_valid               (next_valid_q),
-    .final_stage              (final_q),
-    .decide_stage             (decide_q),
+    .final_stage              (u_step.test_q && u_step.test_last_q),
+    .decide_stage             (u_step.decide_q && u_step.decide_last_q),
     .record_push              (record_push),
-    .record_sources           ({decide_q, abort_exec, cancel_exec, drop_exec, dispatch_reject}),
+    .record_sources           ({job_end, abort_exec, cancel_exec, drop_exec, dispatch_reject}),
     .record_level             (record_level),
     .cell_take                (cell_take),
     .present                  (u_pass.present),
@@ -203,7 +218,12 @@ bind mnm_acqctl mnm_acqctl_chk u_acqctl_chk (
     .drain_take               (u_pass.drain_take),
     .drain_block              (u_pass.drain_entry.block),
     .drain_lane               (u_pass.drain_lane_q),
-    .peaks                    (peaks)
+    .peaks                    (peaks),
+    .step_load                (step_load),
+    .step_flush               (step_flush),
+    .pass_busy                (pass_busy),
+    .coarse_next              (u_step.enter_coarse_next),
+    .setup_waiting            (u_step.setup_wait_q != '0)
 );
 
 `endif

@@ -110,11 +110,19 @@ module mnm_acqctl_peak
   // ---------------------------------------------------------------------------
   // List
   // ---------------------------------------------------------------------------
+  // A cell that arrives with the clear opens the new list. It is the first
+  // cell of the next job, which can follow the last cell of a job directly.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       peaks_q <= '0;
     end else if (peak_clear) begin
       peaks_q <= '0;
+      peaks_q[0] <= '{
+          valid: cell_valid,
+          phase: cell_data.phase,
+          bin: cell_data.bin,
+          energy: cell_data.energy
+      };
     end else begin
       peaks_q <= peaks_next;
     end

@@ -31,6 +31,11 @@ package mnm_acqctl_pkg;
   localparam int unsigned DWELL_PRODUCT_W = ACQ_SEG_W + 8;
   localparam logic [DWELL_PRODUCT_W-1:0] DWELL_MAX = DWELL_PRODUCT_W'(SNAP_SAMPLES);
 
+  // The factor-4 coarse dwell (79 x 512) limits a two-step dwell, and the bin
+  // count keeps every fine-bin offset within plus and minus 127
+  localparam logic [DWELL_PRODUCT_W-1:0] TWO_STEP_DWELL_MAX = DWELL_PRODUCT_W'(40448);
+  localparam logic [ACQ_BIN_W-1:0] TWO_STEP_BINS_MAX = ACQ_BIN_W'(236);
+
   typedef logic [PASS_TAG_W-1:0] pass_tag_t;
   typedef logic [PASS_TAGS-1:0] tag_mask_t;
   typedef logic [CYCLES_W-1:0] cycles_t;
@@ -51,16 +56,26 @@ package mnm_acqctl_pkg;
     logic [DWELL_W-1:0] dwell;
   } context_t;
 
-  // Job fields that every pass of the job repeats
+  // Fields that every pass of one step repeats. A centred step runs one
+  // pass per bin around code_centre, a block step eight. A folded step
+  // spreads fold_bins bins over its passes, fold_ratio to a pass. A step
+  // with same_code keeps the code register of the step before it.
   typedef struct packed {
-    logic [CHIP_W-1:0]    g2_init;
-    logic [NCO_W-1:0]     doppler_step;
-    logic [ACQ_BIN_W-1:0] bin_count;
-    logic [ACQ_SEG_W-1:0] segment_length;
-    logic [7:0]           segment_count;
-    logic [7:0]           checkpoint_spacing;
-    logic [3:0]           energy_shift;
-    logic [DWELL_W-1:0]   dwell;
+    logic [CHIP_W-1:0]      g2_init;
+    logic [NCO_W-1:0]       doppler_step;
+    logic [ACQ_BIN_W-1:0]   bin_count;
+    logic [ACQ_SEG_W-1:0]   segment_length;
+    logic [7:0]             segment_count;
+    logic [7:0]             checkpoint_spacing;
+    logic [3:0]             energy_shift;
+    logic [DWELL_W-1:0]     dwell;
+    logic                   centred;
+    logic [ACQ_PHASE_W-1:0] code_centre;
+    logic                   every_checkpoint;
+    logic [2:0]             fold_ratio;
+    logic [ACQ_BIN_W-1:0]   fold_bins;
+    logic [NCO_W-1:0]       fold_step;
+    logic                   same_code;
   } pass_job_t;
 
   // ---------------------------------------------------------------------------
@@ -87,7 +102,17 @@ package mnm_acqctl_pkg;
     logic                    final_pass;
     logic [ACQ_BIN_W-1:0]    bin;
     logic [CODE_BLOCK_W-1:0] block;
+    logic                    centred;
+    logic [ACQ_PHASE_W-1:0]  base;
+    logic                    every_checkpoint;
   } tag_entry_t;
+
+  // Steps as the record numbers them
+  typedef enum logic [1:0] {
+    STEP_SEARCH = 2'd0,
+    STEP_FIRST  = 2'd1,
+    STEP_SECOND = 2'd2
+  } step_e;
 
   // ---------------------------------------------------------------------------
   // Results
@@ -98,6 +123,9 @@ package mnm_acqctl_pkg;
     snapshot_id_t         snapshot_id;
     cycles_t              cycles;
     logic [7:0]           segments;
+    step_e                step;
+    logic [2:0]           factor;
+    logic [ACQ_BIN_W-1:0] bin;
     peak_list_t           peaks;
   } result_t;
 
@@ -113,9 +141,11 @@ package mnm_acqctl_pkg;
     // Word 1, the winning cell
     if (result.peaks[0].valid) begin
       record[32+:ACQ_PHASE_W] = result.peaks[0].phase;
-      record[43+:ACQ_BIN_W]   = result.peaks[0].bin;
+      record[43+:ACQ_BIN_W]   = result.bin;
     end
     record[51+:8] = result.segments;
+    record[59+:2] = result.step;
+    record[61+:3] = result.factor;
 
     // Word 2
     record[64+:SNAP_ID_W] = result.snapshot_id;

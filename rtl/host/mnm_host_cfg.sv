@@ -72,6 +72,7 @@ module mnm_host_cfg
   logic         [          7:0] job_checkpoint_q;
   logic         [         15:0] job_threshold_coarse_q;
   logic         [         15:0] job_threshold_fine_q;
+  logic         [          2:0] job_fold_ratio_q;
   logic                         snap_capture_q;
   logic                         snap_at_time_q;
   logic                         snap_retain_q;
@@ -227,6 +228,7 @@ module mnm_host_cfg
       job_checkpoint_q       <= '0;
       job_threshold_coarse_q <= 16'h0200;
       job_threshold_fine_q   <= 16'h0200;
+      job_fold_ratio_q       <= 3'd2;
     end else if (reg_write) begin
       if (reg_addr == REG_JOB_PRN) begin
         job_g2_init_q <= pwdata[CHIP_W-1:0];
@@ -254,6 +256,9 @@ module mnm_host_cfg
       if (reg_addr == REG_JOB_THRESHOLD) begin
         job_threshold_coarse_q <= pwdata[15:0];
         job_threshold_fine_q   <= pwdata[31:16];
+      end
+      if (reg_addr == REG_JOB_FOLD) begin
+        job_fold_ratio_q <= pwdata[2:0];
       end
     end
   end
@@ -292,6 +297,7 @@ module mnm_host_cfg
   assign host_acq_job.fresh_capture      = job_fresh_q;
   assign host_acq_job.threshold_coarse   = job_threshold_coarse_q;
   assign host_acq_job.threshold_fine     = job_threshold_fine_q;
+  assign host_acq_job.fold_ratio         = job_fold_ratio_q;
 
   assign host_snap_cfg.capture_now       = snap_capture_q && !snap_at_time_q;
   assign host_snap_cfg.capture_at_time   = snap_at_time_q;

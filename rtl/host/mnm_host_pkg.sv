@@ -86,6 +86,7 @@ package mnm_host_pkg;
   localparam logic [11:0] REG_SNAP_TIME_HI = 12'h130;
   localparam logic [11:0] REG_SNAP_T0_LO = 12'h134;
   localparam logic [11:0] REG_SNAP_T0_HI = 12'h138;
+  localparam logic [11:0] REG_JOB_FOLD = 12'h140;
 
   localparam logic [11:0] REG_CH_PRN = 12'h200;
   localparam logic [11:0] REG_CH_CODE_CHIP = 12'h204;

@@ -266,6 +266,7 @@ module mnm_host_regs
           read_value = {host_acq_job.threshold_fine, host_acq_job.threshold_coarse};
         end
         REG_JOB_PUSH: read_value = '0;
+        REG_JOB_FOLD: read_value = 32'(host_acq_job.fold_ratio);
         REG_ACQ_STATUS: begin
           read_value = {
             16'd0,

@@ -63,6 +63,7 @@
 #define MNM_REG_SNAP_TIME_HI                 0x130u
 #define MNM_REG_SNAP_T0_LO                   0x134u
 #define MNM_REG_SNAP_T0_HI                   0x138u
+#define MNM_REG_JOB_FOLD                     0x140u
 
 #define MNM_REG_CH_PRN                       0x200u
 #define MNM_REG_CH_CODE_CHIP                 0x204u
@@ -260,11 +261,16 @@
 #define MNM_JOB_CONTROL_CHECKPOINT_MASK      0x00FF0000u
 
 #define MNM_JOB_MODE_EXHAUSTIVE              0u
+#define MNM_JOB_MODE_TWO_STEP                1u
+#define MNM_JOB_MODE_FOLD                    2u
 
 #define MNM_JOB_THRESHOLD_COARSE_SHIFT       0u
 #define MNM_JOB_THRESHOLD_COARSE_MASK        0x0000FFFFu
 #define MNM_JOB_THRESHOLD_FINE_SHIFT         16u
 #define MNM_JOB_THRESHOLD_FINE_MASK          0xFFFF0000u
+
+#define MNM_JOB_FOLD_RATIO_SHIFT             0u
+#define MNM_JOB_FOLD_RATIO_MASK              0x00000007u
 
 #define MNM_ACQ_STATUS_QUEUE_LEVEL_SHIFT     0u
 #define MNM_ACQ_STATUS_QUEUE_LEVEL_MASK      0x0000000Fu
@@ -459,6 +465,8 @@
 #define MNM_REC_ACQ_SEGMENTS_MASK            0x07F80000u
 #define MNM_REC_ACQ_STEP_SHIFT               27u
 #define MNM_REC_ACQ_STEP_MASK                0x18000000u
+#define MNM_REC_ACQ_FACTOR_SHIFT             29u
+#define MNM_REC_ACQ_FACTOR_MASK              0xE0000000u
 #define MNM_REC_ACQ_INFO_WORD                2u
 #define MNM_REC_ACQ_SNAP_ID_SHIFT            0u
 #define MNM_REC_ACQ_SNAP_ID_MASK             0x000000FFu

@@ -178,6 +178,7 @@ module tb_acqcorr;
     desc.valid              = 1'b1;
     desc.doppler            = passes[index].doppler;
     desc.code_block         = 3'(passes[index].code_block);
+    desc.code_base          = ACQ_PHASE_W'(256 * passes[index].code_block);
     desc.g2_init            = CHIP_W'(passes[index].g2_init);
     desc.new_code           = passes[index].new_code;
     desc.segment_length     = ACQ_SEG_W'(passes[index].length);

@@ -26,6 +26,9 @@ module tb_acqcorr_smoke;
     bit          new_code;
     int          abort_after;
     int unsigned gap_percent;
+    int          code_base;
+    int unsigned fold;
+    int unsigned fold_step;
   } pass_cfg_t;
 
   typedef struct {
@@ -50,17 +53,21 @@ module tb_acqcorr_smoke;
   endfunction
 
   initial begin
-    passes.push_back('{1, 3, 0, 32'h0052_0000, 256, 2, 1, 0, 1'b1, -1, 20});
-    passes.push_back('{1, 3, 7, 32'hFF80_0000, 300, 2, 0, 2, 1'b0, -1, 20});
-    passes.push_back('{2, 17, 3, 32'h0123_4567, 256, 5, 2, 3, 1'b1, -1, 10});
-    passes.push_back('{3, 17, 1, 32'h0300_0000, 256, 3, 0, 1, 1'b0, 100, 0});
-    passes.push_back('{3, 17, 2, 32'h0300_0000, 256, 3, 0, 1, 1'b0, -1, 0});
-    passes.push_back('{4, 3, 5, 32'hF000_0001, 512, 1, 0, 0, 1'b1, -1, 0});
-    passes.push_back('{4, 3, 0, 32'h0052_0000, 1023, 2, 1, 4, 1'b0, -1, 0});
-    passes.push_back('{5, 31, 4, 32'h0000_8000, 256, 1, 0, 0, 1'b1, -1, 0});
-    passes.push_back('{6, 17, 6, 32'h8000_0000, 256, 3, 1, 2, 1'b1, 268, 0});
-    passes.push_back('{7, 3, 2, 32'h0052_0000, 256, 1, 0, 0, 1'b1, -1, 5});
-    passes.push_back('{8, 3, 0, 32'h0052_0000, 8192, 2, 1, 0, 1'b1, -1, 5});
+    passes.push_back('{1, 3, 0, 32'h0052_0000, 256, 2, 1, 0, 1'b1, -1, 20, -1, 0, 0});
+    passes.push_back('{1, 3, 7, 32'hFF80_0000, 300, 2, 0, 2, 1'b0, -1, 20, -1, 0, 0});
+    passes.push_back('{2, 17, 3, 32'h0123_4567, 256, 5, 2, 3, 1'b1, -1, 10, -1, 0, 0});
+    passes.push_back('{3, 17, 1, 32'h0300_0000, 256, 3, 0, 1, 1'b0, 100, 0, -1, 0, 0});
+    passes.push_back('{3, 17, 2, 32'h0300_0000, 256, 3, 0, 1, 1'b0, -1, 0, -1, 0, 0});
+    passes.push_back('{4, 3, 5, 32'hF000_0001, 512, 1, 0, 0, 1'b1, -1, 0, -1, 0, 0});
+    passes.push_back('{4, 3, 0, 32'h0052_0000, 1023, 2, 1, 4, 1'b0, -1, 0, -1, 0, 0});
+    passes.push_back('{5, 31, 4, 32'h0000_8000, 256, 1, 0, 0, 1'b1, -1, 0, -1, 0, 0});
+    passes.push_back('{6, 17, 6, 32'h8000_0000, 256, 3, 1, 2, 1'b1, 268, 0, -1, 0, 0});
+    passes.push_back('{7, 3, 2, 32'h0052_0000, 256, 1, 0, 0, 1'b1, -1, 5, -1, 0, 0});
+    // Centred bases across the wrap and at an odd phase, and folds of two and four
+    passes.push_back('{9, 31, 0, 32'h0052_0000, 256, 2, 1, 1, 1'b1, -1, 0, 1990, 0, 0});
+    passes.push_back('{10, 3, 0, 32'h0050_0000, 300, 1, 0, 2, 1'b1, -1, 10, 1, 1, 32'h0002_0000});
+    passes.push_back('{11, 3, 7, 32'h004E_0000, 256, 2, 1, 3, 1'b0, -1, 0, -1, 3, 32'h0002_0000});
+    passes.push_back('{8, 3, 0, 32'h0052_0000, 8192, 2, 1, 0, 1'b1, -1, 5, -1, 0, 0});
   end
 
   // ---------------------------------------------------------------------------
@@ -184,19 +191,24 @@ module tb_acqcorr_smoke;
       is_checkpoint = segment == cfg.segment_count - 1
           || (cfg.spacing != 0 && (segment + 1) % cfg.spacing == 0);
       for (int lane = 0; lane < 256; lane++) begin
-        tau   = 256 * cfg.code_block + lane;
+        tau   = cfg.code_base >= 0 ? (cfg.code_base + lane) % 2046 : 256 * cfg.code_block + lane;
         sum_i = 0;
         sum_q = 0;
         for (
             int m = segment * cfg.segment_length; m < (segment + 1) * cfg.segment_length; m++
         ) begin
-          theta    = (longint'(m) * longint'(cfg.doppler)) & 64'hFFFF_FFFF;
-          phase    = int'(theta >> 28);
           sample_i = sample_value(snapshot[m].i_sign, snapshot[m].i_mag);
           sample_q = sample_value(snapshot[m].q_sign, snapshot[m].q_mag);
-          wiped_i  = sample_i * table_cos[phase] + sample_q * table_sin[phase];
-          wiped_q  = sample_q * table_cos[phase] - sample_i * table_sin[phase];
-          code     = chips[((m+tau)/2)%1023];
+          wiped_i  = 0;
+          wiped_q  = 0;
+          for (int nco = 0; nco <= int'(cfg.fold); nco++) begin
+            theta = (longint'(m) * ((longint'(cfg.doppler) + longint'(nco) * longint'(cfg.fold_step))
+                                    & 64'hFFFF_FFFF)) & 64'hFFFF_FFFF;
+            phase = int'(theta >> 28);
+            wiped_i += sample_i * table_cos[phase] + sample_q * table_sin[phase];
+            wiped_q += sample_q * table_cos[phase] - sample_i * table_sin[phase];
+          end
+          code = chips[((m+tau)/2)%1023];
           sum_i += wiped_i * code;
           sum_q += wiped_q * code;
         end
@@ -209,7 +221,7 @@ module tb_acqcorr_smoke;
           energy[lane] = energy[lane] + segment_energy > ENERGY_LIMIT ? ENERGY_LIMIT
             : energy[lane] + segment_energy;
         if (segment != 0 && energy[lane] == ENERGY_LIMIT) saturated++;
-        if (is_checkpoint && tau < 2046) begin
+        if (is_checkpoint && (cfg.code_base >= 0 || tau < 2046)) begin
           if (cfg.abort_after >= 0) begin
             aborted_expected[cfg.tag].push_back('{cfg.tag, lane, segment,
                                                 segment == cfg.segment_count - 1, energy[lane]});
@@ -282,17 +294,20 @@ module tb_acqcorr_smoke;
 
   function automatic acq_pass_t descriptor(input pass_cfg_t cfg);
     acq_pass_t value;
-    value                    = '0;
-    value.valid              = 1'b1;
-    value.doppler            = cfg.doppler;
-    value.code_block         = 3'(cfg.code_block);
-    value.g2_init            = g2_init_of(cfg.prn);
-    value.new_code           = cfg.new_code;
-    value.segment_length     = ACQ_SEG_W'(cfg.segment_length);
-    value.segment_count      = 8'(cfg.segment_count);
+    value = '0;
+    value.valid = 1'b1;
+    value.doppler = cfg.doppler;
+    value.code_block = 3'(cfg.code_block);
+    value.code_base          = cfg.code_base >= 0 ? ACQ_PHASE_W'(cfg.code_base) : ACQ_PHASE_W'(256 * cfg.code_block);
+    value.fold = 2'(cfg.fold);
+    value.fold_step = cfg.fold_step;
+    value.g2_init = g2_init_of(cfg.prn);
+    value.new_code = cfg.new_code;
+    value.segment_length = ACQ_SEG_W'(cfg.segment_length);
+    value.segment_count = 8'(cfg.segment_count);
     value.checkpoint_spacing = 8'(cfg.spacing);
-    value.energy_shift       = 4'(cfg.energy_shift);
-    value.pass_tag           = 4'(cfg.tag);
+    value.energy_shift = 4'(cfg.energy_shift);
+    value.pass_tag = 4'(cfg.tag);
     return value;
   endfunction
 

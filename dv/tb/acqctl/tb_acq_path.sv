@@ -8,8 +8,8 @@ module tb_acq_path;
 
   localparam int unsigned TIMEOUT_CYCLES = 2_000_000;
 
-  logic            clk = 1'b0;
-  logic            rst_n = 1'b1;
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
 
   // The raw resets fall just after time 0, so that flops starting from
   // random values see a reset edge
@@ -211,6 +211,264 @@ module tb_acq_path;
     for (int rank = 0; rank < list.size(); rank++) begin
       record[96+32*rank+:32] = list[rank].energy;
     end
+    return record;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference two-step and fold searches
+  // ---------------------------------------------------------------------------
+  // Wiped samples of a pass whose NCOs all wipe the same sample
+  function automatic void wipe(input longint unsigned base, input int samples,
+                               input logic [31:0] words[$], output int wiped_i[],
+                               output int wiped_q[]);
+    wiped_i = new[samples];
+    wiped_q = new[samples];
+    for (int m = 0; m < samples; m++) begin
+      sample_t value;
+      int      i_value;
+      int      q_value;
+      value      = sample_of(base + longint'(m));
+      i_value    = (value.i_mag ? 3 : 1) * (value.i_sign ? -1 : 1);
+      q_value    = (value.q_mag ? 3 : 1) * (value.q_sign ? -1 : 1);
+      wiped_i[m] = 0;
+      wiped_q[m] = 0;
+      foreach (words[nco]) begin
+        logic [31:0] theta;
+        int          p;
+        theta = 32'(m) * words[nco];
+        p = int'(theta[31:28]);
+        wiped_i[m] += i_value * COS_TABLE[p] + q_value * SIN_TABLE[p];
+        wiped_q[m] += q_value * COS_TABLE[p] - i_value * SIN_TABLE[p];
+      end
+    end
+  endfunction
+
+  // Running noncoherent energy of one code phase after each segment
+  function automatic void running_energy(
+      input bit chips[1023], input int wiped_i[], input int wiped_q[], input int phase,
+      input int length, input int count, input int shift, output logic [31:0] energies[]);
+    logic [31:0] total;
+    energies = new[count];
+    total = '0;
+    for (int segment = 0; segment < count; segment++) begin
+      longint sum_i;
+      longint sum_q;
+      logic [63:0] energy;
+      logic [32:0] sum;
+      sum_i = 0;
+      sum_q = 0;
+      for (int m = segment * length; m < (segment + 1) * length; m++) begin
+        if (chips[((m+phase)/2)%1023]) begin
+          sum_i -= wiped_i[m];
+          sum_q -= wiped_q[m];
+        end else begin
+          sum_i += wiped_i[m];
+          sum_q += wiped_q[m];
+        end
+      end
+      energy = 64'(sum_i * sum_i + sum_q * sum_q) >> shift;
+      if (energy > 64'hFFFF_FFFF) begin
+        energy = 64'hFFFF_FFFF;
+      end
+      sum = 33'(total) + 33'(energy[31:0]);
+      total = sum[32] ? 32'hFFFF_FFFF : sum[31:0];
+      energies[segment] = total;
+    end
+  endfunction
+
+  function automatic logic list_passes(ref peak_t list[$], input logic [15:0] threshold,
+                                       input int rank);
+    logic [63:0] left;
+    logic [63:0] right;
+    if (list.size() == 0 || list[0].energy == 0) begin
+      return 1'b0;
+    end
+    left  = 64'(list[0].energy) * 256;
+    right = list.size() > rank ? 64'(threshold) * 64'(list[rank].energy) : 0;
+    return left >= right;
+  endfunction
+
+  function automatic void fill_record(ref record_t record, ref peak_t list[$], input int status,
+                                      input int bin, input int segments, input int step,
+                                      input int factor);
+    record[15:13] = 3'(status);
+    if (list.size() != 0) begin
+      record[42:32] = 11'(list[0].phase);
+      record[50:43] = 8'(bin);
+    end
+    record[58:51] = 8'(segments);
+    record[60:59] = 2'(step);
+    record[63:61] = 3'(factor);
+    for (int rank = 0; rank < list.size(); rank++) begin
+      record[96+32*rank+:32] = list[rank].energy;
+    end
+  endfunction
+
+  // One centred pass around a phase, cells at the last segment only
+  function automatic void centred_pass(ref peak_t list[$], input bit chips[1023],
+                                       input acq_job_t job, input longint unsigned base,
+                                       input logic [31:0] doppler, input int centre, input int bin);
+    logic [31:0] words   [ $];
+    int          wiped_i [];
+    int          wiped_q [];
+    logic [31:0] energies[];
+    words.push_back(doppler);
+    wipe(base, int'(job.segment_length) * int'(job.segment_count), words, wiped_i, wiped_q);
+    for (int lane = 0; lane < 256; lane++) begin
+      peak_t entry;
+      entry.phase = (centre - 128 + lane + 2046) % 2046;
+      entry.bin   = bin;
+      running_energy(chips, wiped_i, wiped_q, entry.phase, int'(job.segment_length),
+                     int'(job.segment_count), int'(job.energy_shift), energies);
+      entry.energy = energies[energies.size()-1];
+      peak_insert(list, entry);
+    end
+  endfunction
+
+  function automatic record_t two_step_record(input acq_job_t job, input logic [7:0] snapshot,
+                                              input longint unsigned base);
+    record_t record;
+    peak_t   list            [   $];
+    bit      chips           [1023];
+    int      dwell;
+    int      segments_tested;
+    gold_code(job.g2_init, chips);
+    record = '0;
+    record[7:0] = REC_ACQ;
+    record[23:16] = job.tag;
+    record[71:64] = snapshot;
+    dwell = int'(job.segment_length) * int'(job.segment_count);
+    segments_tested = 0;
+    for (int half = 4; half >= 1; half--) begin
+      int          factor;
+      int          coarse_bins;
+      int          coarse_length;
+      int          coarse_count;
+      logic [31:0] first_centre;
+      logic        passed;
+      int          winner_phase;
+      int          winner_bin;
+      factor = 2 * half;
+      coarse_bins = (int'(job.bin_count) - 1 + half) / factor + 2;
+      coarse_length = (2046 + factor - 1) / factor;
+      coarse_count = (dwell + coarse_length - 1) / coarse_length;
+      first_centre = job.doppler_centre - 32'((coarse_bins - 1) * half) * job.doppler_step;
+      passed = 1'b0;
+      list.delete();
+      for (int bin = 0; bin < coarse_bins && !passed; bin++) begin
+        logic [31:0] words[$];
+        int wiped_i[];
+        int wiped_q[];
+        words.push_back(first_centre + 32'(bin * factor) * job.doppler_step);
+        wipe(base, coarse_length * coarse_count, words, wiped_i, wiped_q);
+        for (int block = 0; block < 8 && !passed; block++) begin
+          logic [31:0] energies[256][];
+          int lanes;
+          lanes = block == 7 ? 254 : 256;
+          for (int lane = 0; lane < lanes; lane++) begin
+            running_energy(chips, wiped_i, wiped_q, 256 * block + lane, coarse_length, coarse_count,
+                           int'(job.energy_shift), energies[lane]);
+          end
+          for (int segment = 0; segment < coarse_count && !passed; segment++) begin
+            if (segment != coarse_count - 1
+                && (job.checkpoint_spacing == 0 || (segment + 1) % int'(job.checkpoint_spacing) != 0)) begin
+              continue;
+            end
+            for (int lane = 0; lane < lanes; lane++) begin
+              peak_t entry;
+              entry.phase = 256 * block + lane;
+              entry.bin = bin;
+              entry.energy = energies[lane][segment];
+              peak_insert(list, entry);
+            end
+            segments_tested = segment + 1;
+            passed = list_passes(list, job.threshold_coarse, 4);
+          end
+        end
+      end
+      if (!passed) begin
+        if (half == 1) begin
+          fill_record(record, list, ACQ_NOT_DETECTED,
+                      list.size() == 0 ? 0 : (2 * list[0].bin - coarse_bins + 1) * half,
+                      segments_tested, 1, half);
+          return record;
+        end
+        continue;
+      end
+
+      winner_phase = list[0].phase;
+      winner_bin   = list[0].bin;
+      list.delete();
+      for (int bin = 0; bin < factor + 3; bin++) begin
+        centred_pass(list, chips, job, base,
+                     first_centre + 32'(winner_bin * factor + bin - half - 1) * job.doppler_step,
+                     winner_phase, bin);
+      end
+      if (list_passes(list, job.threshold_fine, 2) || half == 1) begin
+        fill_record(record, list, list_passes(list, job.threshold_fine, 2
+                    ) ? ACQ_DETECTED : ACQ_NOT_DETECTED,
+                    (2 * winner_bin - coarse_bins + 1) * half + list[0].bin - half - 1,
+                    segments_tested, 2, half);
+        return record;
+      end
+    end
+    return record;
+  endfunction
+
+  function automatic record_t fold_record(input acq_job_t job, input logic [7:0] snapshot,
+                                          input longint unsigned base);
+    record_t record;
+    peak_t   list          [   $];
+    bit      chips         [1023];
+    int      ratio;
+    int      groups;
+    int      group;
+    int      winner_phase;
+    int      bins_in_group;
+    gold_code(job.g2_init, chips);
+    record = '0;
+    record[7:0] = REC_ACQ;
+    record[23:16] = job.tag;
+    record[71:64] = snapshot;
+    ratio = int'(job.fold_ratio);
+    groups = (int'(job.bin_count) + ratio - 1) / ratio;
+    for (int index = 0; index < groups; index++) begin
+      logic [31:0] words[$];
+      int wiped_i[];
+      int wiped_q[];
+      for (int nco = 0; nco < ratio && index * ratio + nco < int'(job.bin_count); nco++) begin
+        words.push_back(
+            job.doppler_centre + 32'(index * ratio + nco - int'(job.bin_count) / 2) * job.doppler_step);
+      end
+      wipe(base, int'(job.segment_length) * int'(job.segment_count), words, wiped_i, wiped_q);
+      for (int phase = 0; phase < 2046; phase++) begin
+        peak_t entry;
+        logic [31:0] energies[];
+        running_energy(chips, wiped_i, wiped_q, phase, int'(job.segment_length),
+                       int'(job.segment_count), int'(job.energy_shift), energies);
+        entry.phase = phase;
+        entry.bin = index;
+        entry.energy = energies[energies.size()-1];
+        peak_insert(list, entry);
+      end
+    end
+    if (!list_passes(list, job.threshold_coarse, 4)) begin
+      fill_record(record, list, ACQ_NOT_DETECTED, list[0].bin, job.segment_count, 1, ratio / 2);
+      return record;
+    end
+
+    group = list[0].bin;
+    winner_phase = list[0].phase;
+    bins_in_group = int'(job.bin_count) - group * ratio < ratio ? int'(job.bin_count) - group * ratio : ratio;
+    list.delete();
+    for (int bin = 0; bin < bins_in_group; bin++) begin
+      centred_pass(list, chips, job, base,
+                   job.doppler_centre + 32'(group * ratio + bin - int'(job.bin_count) / 2) * job.doppler_step,
+                   winner_phase, bin);
+    end
+    fill_record(record, list, list_passes(list, job.threshold_fine, 2
+                ) ? ACQ_DETECTED : ACQ_NOT_DETECTED, group * ratio + list[0].bin, job.segment_count,
+                2, ratio / 2);
     return record;
   endfunction
 
@@ -454,14 +712,19 @@ module tb_acq_path;
     @(posedge clk);
     host_push <= 1'b0;
     wait (snapshot_base.exists(int'(snapshot)));
-    check_body[job.tag]   = !aborted;
-    least_cycles[job.tag] = longint'(job.bin_count) * 8 * job.segment_length * job.segment_count;
+    check_body[job.tag] = !aborted;
+    least_cycles[job.tag] = job.mode != ACQ_MODE_EXHAUSTIVE ? 0
+        : longint'(job.bin_count) * 8 * job.segment_length * job.segment_count;
     if (aborted) begin
       expected[job.tag] = '0;
       expected[job.tag][7:0] = REC_ACQ;
       expected[job.tag][15:13] = ACQ_ABORTED;
       expected[job.tag][23:16] = job.tag;
       expected[job.tag][71:64] = snapshot;
+    end else if (job.mode == ACQ_MODE_TWO_STEP) begin
+      expected[job.tag] = two_step_record(job, snapshot, snapshot_base[int'(snapshot)]);
+    end else if (job.mode == ACQ_MODE_FOLD) begin
+      expected[job.tag] = fold_record(job, snapshot, snapshot_base[int'(snapshot)]);
     end else begin
       expected[job.tag] = expected_record(job, snapshot, snapshot_base[int'(snapshot)]);
     end
@@ -498,6 +761,32 @@ module tb_acq_path;
     return job;
   endfunction
 
+  // Two-step and fold jobs searched by the real correlator on the capture
+  task automatic run_steps();
+    acq_job_t job;
+    int       count;
+    count = 0;
+    for (int index = 0; index < 10; index++) begin
+      job = make_job(101 + index, 1 + (index * 3) % 9, 256 + 37 * index, 1 + index % 2, index % 3,
+                     index % 4);
+      job.doppler_step = 32'h0010_0000 + 32'($urandom_range(65535, 0));
+      job.mode = index % 3 == 2 ? ACQ_MODE_FOLD : ACQ_MODE_TWO_STEP;
+      job.fold_ratio = index % 2 == 0 ? 3'd2 : 3'd4;
+      job.threshold_coarse = 16'($urandom_range(420, 256));
+      job.threshold_fine = 16'($urandom_range(420, 256));
+      push_job(job, 8'd1, 1'b0);
+    end
+    wait (expected.size() == 0);
+    wait_cycles(50);
+    $display("ACQ records %0d", acq_records);
+    if (errors == 0 && acq_records == 10) begin
+      $display("TEST PASSED acq_path_steps");
+    end else begin
+      $display("TEST FAILED acq_path_steps: %0d errors, %0d records", errors, acq_records);
+    end
+    $finish;
+  endtask
+
   initial begin
     acq_job_t job;
     host_job = '0;
@@ -517,6 +806,9 @@ module tb_acq_path;
     @(posedge clk);
     host_capture <= 1'b0;
     wait_cycles(2);
+    if ($test$plusargs("steps")) begin
+      run_steps();
+    end
     push_job(make_job(1, 2, 256, 2, 1, 2), 8'd1, 1'b0);
     push_job(make_job(2, 1, 300, 1, 0, 0), 8'd1, 1'b0);
     push_job(make_job(3, 3, 512, 1, 0, 4), 8'd1, 1'b0);

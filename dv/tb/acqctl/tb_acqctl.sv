@@ -162,7 +162,11 @@ module tb_acqctl;
     record[7:0] = REC_ACQ;
     record[23:16] = job.tag;
     record[71:64] = snapshot;
-    if (status == ACQ_DETECTED) begin
+    if (status == ACQ_DETECTED && job.mode == ACQ_MODE_TWO_STEP) begin
+      return two_step_record(job, snapshot);
+    end else if (status == ACQ_DETECTED && job.mode == ACQ_MODE_FOLD) begin
+      return fold_record(job, snapshot);
+    end else if (status == ACQ_DETECTED) begin
       for (int bin = 0; bin < int'(job.bin_count); bin++) begin
         for (int phase = 0; phase < 2046; phase++) begin
           peak_t entry;
@@ -184,6 +188,188 @@ module tb_acqctl;
     end else begin
       record[15:13] = 3'(status);
     end
+    return record;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference two-step and fold searches
+  // ---------------------------------------------------------------------------
+  // The steps follow the written rules: coarse factors 8 to 2 tested at every
+  // checkpoint against E5, fine and resolution steps against E3.
+  function automatic logic list_passes(ref peak_t list[$], input logic [15:0] threshold,
+                                       input int rank);
+    logic [63:0] left;
+    logic [63:0] right;
+    if (list.size() == 0 || list[0].energy == 0) begin
+      return 1'b0;
+    end
+    left  = 64'(list[0].energy) * 256;
+    right = list.size() > rank ? 64'(threshold) * 64'(list[rank].energy) : 0;
+    return left >= right;
+  endfunction
+
+  function automatic void fill_record(ref record_t record, ref peak_t list[$], input int status,
+                                      input int bin, input int segments, input int step,
+                                      input int factor);
+    record[15:13] = 3'(status);
+    if (list.size() != 0) begin
+      record[42:32] = 11'(list[0].phase);
+      record[50:43] = 8'(bin);
+    end
+    record[58:51] = 8'(segments);
+    record[60:59] = 2'(step);
+    record[63:61] = 3'(factor);
+    for (int rank = 0; rank < list.size(); rank++) begin
+      record[96+32*rank+:32] = list[rank].energy;
+    end
+  endfunction
+
+  function automatic record_t two_step_record(input acq_job_t job, input logic [7:0] snapshot);
+    record_t record;
+    peak_t   list            [$];
+    int      dwell;
+    int      segments_tested;
+    record = '0;
+    record[7:0] = REC_ACQ;
+    record[23:16] = job.tag;
+    record[71:64] = snapshot;
+    dwell = int'(job.segment_length) * int'(job.segment_count);
+    segments_tested = 0;
+    for (int half = 4; half >= 1; half--) begin
+      int          factor;
+      int          coarse_bins;
+      int          coarse_length;
+      int          coarse_count;
+      logic [31:0] first_centre;
+      logic        passed;
+      int          winner_phase;
+      int          winner_bin;
+      factor = 2 * half;
+      coarse_bins = (int'(job.bin_count) - 1 + half) / factor + 2;
+      coarse_length = (2046 + factor - 1) / factor;
+      coarse_count = (dwell + coarse_length - 1) / coarse_length;
+      first_centre = job.doppler_centre - 32'((coarse_bins - 1) * half) * job.doppler_step;
+      passed = 1'b0;
+      list.delete();
+      for (int bin = 0; bin < coarse_bins && !passed; bin++) begin
+        for (int block = 0; block < 8 && !passed; block++) begin
+          for (int segment = 0; segment < coarse_count && !passed; segment++) begin
+            if (segment != coarse_count - 1
+                && (job.checkpoint_spacing == 0 || (segment + 1) % int'(job.checkpoint_spacing) != 0)) begin
+              continue;
+            end
+            for (int lane = 0; lane < (block == 7 ? 254 : 256); lane++) begin
+              peak_t entry;
+              entry.phase = 256 * block + lane;
+              entry.bin = bin;
+              entry.energy = running_energy(
+                  cell_energy(
+                      job.g2_init,
+                      first_centre + 32'(bin * factor) * job.doppler_step,
+                      entry.phase,
+                      job.energy_shift
+                  ),
+                  segment,
+                  coarse_count
+              );
+              peak_insert(list, entry);
+            end
+            segments_tested = segment + 1;
+            passed = list_passes(list, job.threshold_coarse, 4);
+          end
+        end
+      end
+      if (!passed) begin
+        if (half == 1) begin
+          fill_record(record, list, ACQ_NOT_DETECTED,
+                      list.size() == 0 ? 0 : (2 * list[0].bin - coarse_bins + 1) * half,
+                      segments_tested, 1, half);
+          return record;
+        end
+        continue;
+      end
+
+      // Fine step around the first coarse peak
+      winner_phase = list[0].phase;
+      winner_bin   = list[0].bin;
+      list.delete();
+      for (int bin = 0; bin < factor + 3; bin++) begin
+        for (int lane = 0; lane < 256; lane++) begin
+          peak_t entry;
+          entry.phase = (winner_phase - 128 + lane + 2046) % 2046;
+          entry.bin = bin;
+          entry.energy = cell_energy(
+              job.g2_init,
+              first_centre + 32'(winner_bin * factor + bin - half - 1) * job.doppler_step,
+              entry.phase,
+              job.energy_shift
+          );
+          peak_insert(list, entry);
+        end
+      end
+      if (list_passes(list, job.threshold_fine, 2) || half == 1) begin
+        fill_record(record, list, list_passes(list, job.threshold_fine, 2
+                    ) ? ACQ_DETECTED : ACQ_NOT_DETECTED,
+                    (2 * winner_bin - coarse_bins + 1) * half + list[0].bin - half - 1,
+                    segments_tested, 2, half);
+        return record;
+      end
+    end
+    return record;
+  endfunction
+
+  function automatic record_t fold_record(input acq_job_t job, input logic [7:0] snapshot);
+    record_t record;
+    peak_t   list          [$];
+    int      ratio;
+    int      groups;
+    int      group;
+    int      winner_phase;
+    int      bins_in_group;
+    record = '0;
+    record[7:0] = REC_ACQ;
+    record[23:16] = job.tag;
+    record[71:64] = snapshot;
+    ratio = int'(job.fold_ratio);
+    groups = (int'(job.bin_count) + ratio - 1) / ratio;
+    for (int index = 0; index < groups; index++) begin
+      for (int phase = 0; phase < 2046; phase++) begin
+        peak_t entry;
+        entry.phase = phase;
+        entry.bin = index;
+        entry.energy = 0;
+        for (int nco = 0; nco < ratio && index * ratio + nco < int'(job.bin_count); nco++) begin
+          logic [31:0] value;
+          value = cell_energy(job.g2_init, bin_doppler(job, index * ratio + nco), phase,
+                              job.energy_shift);
+          entry.energy = value > entry.energy ? value : entry.energy;
+        end
+        peak_insert(list, entry);
+      end
+    end
+    if (!list_passes(list, job.threshold_coarse, 4)) begin
+      fill_record(record, list, ACQ_NOT_DETECTED, list[0].bin, job.segment_count, 1, ratio / 2);
+      return record;
+    end
+
+    // Resolution over the bins of the first group
+    group = list[0].bin;
+    winner_phase = list[0].phase;
+    bins_in_group = int'(job.bin_count) - group * ratio < ratio ? int'(job.bin_count) - group * ratio : ratio;
+    list.delete();
+    for (int bin = 0; bin < bins_in_group; bin++) begin
+      for (int lane = 0; lane < 256; lane++) begin
+        peak_t entry;
+        entry.phase = (winner_phase - 128 + lane + 2046) % 2046;
+        entry.bin = bin;
+        entry.energy = cell_energy(job.g2_init, bin_doppler(job, group * ratio + bin), entry.phase,
+                                   job.energy_shift);
+        peak_insert(list, entry);
+      end
+    end
+    fill_record(record, list, list_passes(list, job.threshold_fine, 2
+                ) ? ACQ_DETECTED : ACQ_NOT_DETECTED, group * ratio + list[0].bin, job.segment_count,
+                2, ratio / 2);
     return record;
   endfunction
 
@@ -371,6 +557,29 @@ module tb_acqctl;
   logic                  measure_gaps = 1'b0;
   logic                  stream_open;
 
+  // A folded pass takes the largest energy of its NCOs at the cell
+  function automatic logic [31:0] pass_energy(input acq_pass_t this_pass, input int phase);
+    logic [31:0] best;
+    logic [31:0] value;
+    best = 0;
+    for (int nco = 0; nco <= int'(this_pass.fold); nco++) begin
+      value = cell_energy(
+          this_pass.g2_init,
+          this_pass.doppler + 32'(nco) * this_pass.fold_step,
+          phase,
+          this_pass.energy_shift
+      );
+      best = value > best ? value : best;
+    end
+    return best;
+  endfunction
+
+  // Earlier checkpoints carry an even share of the final energy per segment
+  function automatic logic [31:0] running_energy(input logic [31:0] final_energy, input int segment,
+                                                 input int count);
+    return segment == count - 1 ? final_energy : (final_energy / 32'(count)) * 32'(segment + 1);
+  endfunction
+
   function automatic void schedule_checkpoint(input acq_pass_t this_pass, input int segment,
                                               input logic last);
     int lanes;
@@ -382,16 +591,13 @@ module tb_acqctl;
       entry.lane = 8'(lane);
       entry.checkpoint = 8'(segment);
       entry.last = last;
-      if (last) begin
-        entry.energy = cell_energy(
-            this_pass.g2_init,
-            this_pass.doppler,
-            256 * this_pass.code_block + lane,
-            this_pass.energy_shift
-        );
-      end else begin
-        entry.energy = mix32(32'(lane) ^ 32'hDEAD_0000);
-      end
+      entry.energy = running_energy(
+          pass_energy(
+              this_pass, (int'(this_pass.code_base) + lane) % 2046
+          ),
+          segment,
+          int'(this_pass.segment_count)
+      );
       drains.push_back(entry);
     end
   endfunction
@@ -462,13 +668,14 @@ module tb_acqctl;
             drains.delete(index);
           end
         end
-        code_loaded = 1'b0;
+        // The code registers keep their contents, so a later pass of the same
+        // job may reuse its code after a flush
         stream_open = 1'b0;
       end else begin
         // Descriptor handshake
         if (pass.valid && pass_ready) begin
-          if (pass.fold != '0 || pass.fold_step != '0) begin
-            fail("fold set in an exhaustive pass");
+          if (pass.code_block != '0 && int'(pass.code_base) != 256 * int'(pass.code_block)) begin
+            fail("block pass with a code base off its block");
           end
           held = pass;
           held_valid = 1'b1;
@@ -670,7 +877,8 @@ module tb_acqctl;
     expected[job.tag] = expected_record(job, snapshot, status);
     check_body[job.tag] = status != ACQ_ABORTED;
     pushed_at[job.tag] = cycle;
-    minimum_cycles[job.tag] = longint'(job.bin_count) * 8 * longint'(job.segment_length) * job.segment_count;
+    minimum_cycles[job.tag] = job.mode != ACQ_MODE_EXHAUSTIVE ? 0
+        : longint'(job.bin_count) * 8 * longint'(job.segment_length) * job.segment_count;
     host_job  <= job;
     host_push <= 1'b1;
     @(posedge clk);
@@ -750,6 +958,12 @@ module tb_acqctl;
     rst_n <= 1'b1;
     wait_cycles(10);
 
+    if ($test$plusargs("steps")) begin
+      run_steps();
+      finish_test();
+      @(posedge clk);
+    end
+
     // 1. No snapshot yet
     $display("[%0d] job without a snapshot", cycle);
     push_job(random_job(4'd0), ACQ_REJECTED);
@@ -783,10 +997,20 @@ module tb_acqctl;
     job.g2_init = 10'd0;
     push_job(job, ACQ_REJECTED);
     job = random_job(4'd0);
-    job.mode = ACQ_MODE_TWO_STEP;
+    job.mode = acq_mode_e'(2'd3);
     push_job(job, ACQ_REJECTED);
     job = random_job(4'd0);
     job.mode = ACQ_MODE_FOLD;
+    job.fold_ratio = 3'd3;
+    push_job(job, ACQ_REJECTED);
+    job = random_job(4'd0);
+    job.mode = ACQ_MODE_TWO_STEP;
+    job.bin_count = 8'd237;
+    push_job(job, ACQ_REJECTED);
+    job = random_job(4'd0);
+    job.mode = ACQ_MODE_TWO_STEP;
+    job.segment_length = 15'd20225;
+    job.segment_count = 8'd2;
     push_job(job, ACQ_REJECTED);
     job = random_job(4'd2);
     push_job(job, ACQ_DETECTED);
@@ -1015,14 +1239,96 @@ module tb_acqctl;
     push_job(random_job(4'd3), ACQ_DETECTED);
     wait_all_records();
 
+    finish_test();
+  end
+
+  task automatic finish_test();
+    string name;
+    if (!$value$plusargs("test=%s", name)) begin
+      name = "tb_acqctl";
+    end
     $display("passes started %0d, records %0d, captures %0d", passes_started, records_seen,
              captures_seen);
     if (errors == 0) begin
-      $display("TEST PASSED tb_acqctl");
+      $display("TEST PASSED %s", name);
     end else begin
-      $display("TEST FAILED tb_acqctl: %0d errors", errors);
+      $display("TEST FAILED %s: %0d errors", name, errors);
     end
     $finish;
-  end
+  endtask
+
+  // Two-step and fold jobs of every surface kind, thresholds that pass and
+  // fail, checkpoint spacings from none to every segment, and aborts in
+  // each step
+  task automatic run_steps();
+    acq_job_t job;
+    int       first_tag;
+    snap_cfg.retain <= 1'b1;
+    host_capture_now();
+    replay_ready_percent = 80;
+    sample_stall_percent = 5;
+
+    $display("[%0d] two-step searches", cycle);
+    for (int count = 0; count < 24; count++) begin
+      job = random_job(4'(count % 4));
+      job.mode = ACQ_MODE_TWO_STEP;
+      job.bin_count = 8'($urandom_range(15, 1));
+      job.segment_length = 15'($urandom_range(600, 256));
+      job.segment_count = 8'($urandom_range(2, 1));
+      job.checkpoint_spacing = 8'(count % 3);
+      job.threshold_coarse = 16'($urandom_range(1024, 200));
+      job.threshold_fine = 16'($urandom_range(1024, 200));
+      if (count % 4 == 3) begin
+        job.doppler_centre = signal_doppler(job.g2_init);
+      end
+      push_job(job, ACQ_DETECTED);
+    end
+    wait_all_records();
+
+    $display("[%0d] fold searches", cycle);
+    for (int count = 0; count < 16; count++) begin
+      job = random_job(4'(count % 4));
+      job.mode = ACQ_MODE_FOLD;
+      job.fold_ratio = count % 2 == 0 ? 3'd2 : 3'd4;
+      job.bin_count = 8'($urandom_range(9, 1));
+      job.threshold_coarse = 16'($urandom_range(1024, 200));
+      job.threshold_fine = 16'($urandom_range(1024, 200));
+      push_job(job, ACQ_DETECTED);
+    end
+    wait_all_records();
+
+    $display("[%0d] mixed modes back to back", cycle);
+    for (int count = 0; count < 9; count++) begin
+      job = random_job(4'd3);
+      job.mode = acq_mode_e'(count % 3);
+      job.fold_ratio = 3'd2;
+      job.bin_count = 8'($urandom_range(6, 1));
+      job.threshold_coarse = 16'd512;
+      job.threshold_fine = 16'd512;
+      push_job(job, ACQ_DETECTED);
+    end
+    wait_all_records();
+
+    $display("[%0d] aborts in the steps", cycle);
+    for (int count = 0; count < 6; count++) begin
+      job = random_job(4'd3);
+      job.mode = count < 4 ? ACQ_MODE_TWO_STEP : ACQ_MODE_FOLD;
+      job.fold_ratio = 3'd4;
+      job.bin_count = 8'd9;
+      job.segment_length = 15'd512;
+      job.segment_count = 8'd2;
+      job.checkpoint_spacing = 8'd1;
+      push_job(job, ACQ_DETECTED);
+      first_tag = tag_of_last_push();
+      push_job(random_job(4'd3), ACQ_DETECTED);
+      wait_first_pass(job.g2_init);
+      wait_cycles(200 + 3000 * count);
+      if (expected.exists(first_tag)) begin
+        expect_aborted(first_tag);
+        strobe_abort(1'b1, 1'b0);
+      end
+      wait_all_records();
+    end
+  endtask
 
 endmodule
