@@ -584,8 +584,8 @@ tests tau_j = 256k + j for code block k = 0 to 7, and phases 2046 and 2047
 of block 7 are masked and produce no cell. A *centred* pass tests
 tau_j = (P - 128 + j) modulo 2046 around a centre phase P, and none of its
 lanes is masked. Every pass replays snapshot samples 0 to S x N - 1.
-Passes follow one another with no idle cycle within a step, and across
-jobs after an exhaustive job.
+Passes follow one another with no idle cycle within a step, and from
+one exhaustive job to the next.
 
 An exhaustive job (mode 0) searches bins i = 0 to B - 1, where B is
 JOB_BINS, with Doppler word D_i = JOB_DOPPLER + (i - floor(B / 2)) x
@@ -814,9 +814,9 @@ every queued job also ends aborted, in queue order. The record of an
 aborted job gives the step and factor that were running and the list of
 that step as it stood when the abort took effect. Its phase, bin, energies
 and SEGMENTS depend on the cycle of the abort and are not predicted by
-the model. An abort that takes effect in the cycle of a test that would
-start another step ends the job aborted, with the step and factor from
-before the test.
+the model. An abort that arrives while a list is being tested waits for
+the test, at most three cycles, so that a test that starts another step
+takes effect first and the record gives the step that it started.
 
 8.11 Budget
 -----------
@@ -1217,16 +1217,16 @@ in the same cycle                 abort then applies to nothing and is
 abort with no job running         ignored (FLUSH still empties the queue)
 abort during a coarse, fine,      the job ends aborted within 64 cycles
 group or resolution step          with the step and factor running
-abort in the cycle of a test      the abort wins, and the record gives the
-that starts another step          step and factor from before the test
+abort during a test that starts   the test takes effect first, and the
+another step                      abort ends the job in the new step
 coarse test passing while later   the remaining segments and every later
 segments or passes are in flight  coarse pass are flushed by pass tag and
                                   none of their cells enters a list, and
                                   the first fine pass is offered in the
                                   following cycle
-job after a two-step or fold job  its passes start after the earlier job
-                                  has made its record, not while that job
-                                  drains
+a two-step or fold job next to    it starts after the earlier job has made
+any other job                     its record, and the next job starts
+                                  after its own record
 job queue full                    JOB_PUSH refused with ``pslverr``
 two records in one cycle          taken round robin, none lost
 ring full                         record dropped, counted, FULL_DROP set,

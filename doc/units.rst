@@ -75,7 +75,11 @@ Signal                           Rule
 ``snap_acqcorr_sample``,         valid/ready, one sample per cycle
 ``acqcorr_snap_ready``
 ``acqctl_acqcorr_pass``,         valid/ready, one descriptor per pass,
-``acqcorr_acqctl_pass_ready``    accepted before the previous pass ends
+``acqcorr_acqctl_pass_ready``    accepted before the previous pass ends;
+                                 lane j tests phase code_base + j modulo
+                                 2046, code_block 7 masks lanes 254 and
+                                 255, and fold + 1 NCOs at doppler +
+                                 l x fold_step wipe each sample
 ``acqctl_acqcorr_abort``,        strobe, flush lanes whose pass tag bit is
 ``acqctl_acqcorr_abort_mask``    set in the mask; the mask names every pass
                                  in flight and the descriptor being offered,
