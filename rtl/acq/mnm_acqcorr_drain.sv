@@ -18,36 +18,32 @@ module mnm_acqcorr_drain
 );
 
   localparam int unsigned STAGES = 8;
-  localparam int unsigned SUM_W = $bits(lane_sum_t);
   localparam logic [ACQ_ENERGY_W-1:0] ENERGY_MAX = '1;
 
   // ---------------------------------------------------------------------------
   // Lane capture
   // ---------------------------------------------------------------------------
-  logic                                      any_done;
-  logic          [ SUM_W-1:0][ACQ_LANES-1:0] sum_columns;
-  lane_sum_t                                 capture_sum;
-  segment_meta_t                             sweep_meta_q;
-  segment_meta_t                             capture_meta;
-  logic          [LANE_W-1:0]                next_lane_q;
-  logic          [LANE_W-1:0]                capture_lane;
-  logic                                      capture_masked;
+  logic                       any_done;
+  lane_sum_t                  capture_sum;
+  segment_meta_t              sweep_meta_q;
+  segment_meta_t              capture_meta;
+  logic          [LANE_W-1:0] next_lane_q;
+  logic          [LANE_W-1:0] capture_lane;
+  logic                       capture_masked;
 
-  logic          [STAGES-1:0]                valid_q;
-  logic          [STAGES-1:0]                stage_kill;
-  drain_info_t                               info_q         [STAGES];
+  logic          [STAGES-1:0] valid_q;
+  logic          [STAGES-1:0] stage_kill;
+  drain_info_t                info_q         [STAGES];
 
   assign any_done = |lane_done;
 
-  // Lanes other than the one ending hold zero, so a wide OR selects it
+  // Lanes other than the one ending hold zero, so a wide OR selects it.
+  // The OR is taken a whole word at a time, which simulates far faster than
+  // one bit at a time and gives the same gates.
   always_comb begin
+    capture_sum = '0;
     for (int lane = 0; lane < ACQ_LANES; lane++) begin
-      for (int bit_index = 0; bit_index < SUM_W; bit_index++) begin
-        sum_columns[bit_index][lane] = lane_sum[lane][bit_index];
-      end
-    end
-    for (int bit_index = 0; bit_index < SUM_W; bit_index++) begin
-      capture_sum[bit_index] = |sum_columns[bit_index];
+      capture_sum = capture_sum | lane_sum[lane];
     end
   end
 
