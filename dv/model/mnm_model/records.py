@@ -13,12 +13,20 @@ MEAS_HDR = 0x03
 MEAS = 0x04
 ACQ = 0x05
 EVENT = 0x06
+BITS = 0x07
 
-TYPE_NAMES = {DUMP: "DUMP", DISC: "DISC", MEAS_HDR: "MEAS_HDR", MEAS: "MEAS", ACQ: "ACQ", EVENT: "EVENT"}
+TYPE_NAMES = {DUMP: "DUMP", DISC: "DISC", MEAS_HDR: "MEAS_HDR", MEAS: "MEAS", ACQ: "ACQ", EVENT: "EVENT",
+              BITS: "BITS"}
 
 EVENT_TIMEMARK = 1
 EVENT_CAPTURE = 2
 EVENT_SKIPPED = 3
+EVENT_LOSS_LOCK = 4
+
+# MEAS word 0 flags
+MEAS_PHASE_LOCK = 1
+MEAS_CODE_LOCK = 2
+MEAS_BIT_SYNC = 4
 
 ACQ_DETECTED = 0
 ACQ_NOT_DETECTED = 1
@@ -169,17 +177,22 @@ def meas_hdr_record(latch_time, epoch_count, channel_mask, seq=0):
     ])
 
 
+def meas_flags(phase_lock, code_lock, bit_sync):
+    return (MEAS_PHASE_LOCK if phase_lock else 0) | (MEAS_CODE_LOCK if code_lock else 0) | (
+        MEAS_BIT_SYNC if bit_sync else 0)
+
+
 def meas_record(channel, generation, code_epochs, chip, code_frac, carrier_cycles, carr_phase, carr_freq,
-                epoch_count, seq=0):
+                epoch_count, seq=0, flags=0, cn0=0):
     return Record([
-        header(MEAS, channel, generation, seq=seq),
+        header(MEAS, channel, generation, flags=flags, seq=seq),
         code_epochs & MASK32,
         chip & 0x3FF,
         code_frac & MASK32,
         carrier_cycles & MASK32,
         carr_phase & MASK32,
         carr_freq & MASK32,
-        epoch_count & 0xFFFF,
+        (epoch_count & 0xFFFF) | ((cn0 & 0xFFFF) << 16),
     ])
 
 
@@ -224,7 +237,16 @@ def decode_meas(record):
         "carr_phase": record.words[5],
         "carr_freq": record.words[6],
         "epoch_count": record.words[7] & 0xFFFF,
+        "phase_lock": bool(record.flags & MEAS_PHASE_LOCK),
+        "code_lock": bool(record.flags & MEAS_CODE_LOCK),
+        "bit_sync": bool(record.flags & MEAS_BIT_SYNC),
+        "cn0": record.words[7] >> 16,
     }
+
+
+def meas_status_mask():
+    """MEAS bits that carry the loop status: word 0 bits 15:13, word 7 bits 31:16."""
+    return [0xE000, 0, 0, 0, 0, 0, 0, 0xFFFF0000]
 
 
 def decode_meas_hdr(record):
@@ -276,12 +298,58 @@ def event_record(code, time, phase=0, value=0, seq=0):
     ])
 
 
+def loss_lock_record(channel, generation, time, cn0, cn0_valid, phase_lock, reacq, seq=0):
+    return Record([
+        header(EVENT, channel, generation, seq=seq),
+        EVENT_LOSS_LOCK,
+        time & MASK32,
+        (time >> 32) & 0xFFFF,
+        (cn0 & 0xFFFF) | (int(bool(cn0_valid)) << 16) | (int(bool(phase_lock)) << 17) | (int(bool(reacq)) << 18),
+        0,
+        0,
+        0,
+    ])
+
+
 def decode_event(record):
-    return {
+    out = {
         "code": record.words[1] & 0xFF,
         "time": record.words[2] | ((record.words[3] & 0xFFFF) << 32),
         "phase": (record.words[3] >> 16) & 0x7,
         "value": record.words[4] & 0xFF,
+    }
+    if out["code"] == EVENT_LOSS_LOCK:
+        out.update(channel=record.channel, generation=record.generation, cn0=record.words[4] & 0xFFFF,
+                   cn0_valid=bool(record.words[4] >> 16 & 1), phase_lock=bool(record.words[4] >> 17 & 1),
+                   reacq=bool(record.words[4] >> 18 & 1))
+    return out
+
+
+# ------------------------------------------------------------------------------
+# Bit records
+# ------------------------------------------------------------------------------
+
+def bits_record(channel, generation, sbas, first_bit, time, bits, seq=0):
+    return Record([
+        header(BITS, channel, generation, flags=int(bool(sbas)), seq=seq),
+        first_bit & MASK32,
+        time & MASK32,
+        (time >> 32) & 0xFFFF,
+        bits & MASK32,
+        0,
+        0,
+        0,
+    ])
+
+
+def decode_bits(record):
+    return {
+        "channel": record.channel,
+        "generation": record.generation,
+        "sbas": bool(record.flags & 1),
+        "first_bit": record.words[1],
+        "time": record.words[2] | ((record.words[3] & 0xFFFF) << 32),
+        "bits": record.words[4],
     }
 
 
@@ -292,6 +360,7 @@ DECODERS = {
     MEAS: decode_meas,
     ACQ: decode_acq,
     EVENT: decode_event,
+    BITS: decode_bits,
 }
 
 

@@ -1,0 +1,1160 @@
+# ------------------------------------------------------------------------------
+# hwloop.py  Fixed-point hardware loops, lock detectors and C/N0
+# ------------------------------------------------------------------------------
+
+import dataclasses
+import heapq
+import math
+
+from . import loop
+from . import records
+from . import trk
+
+MASK32 = (1 << 32) - 1
+MASK48 = (1 << 48) - 1
+UPDATE_DELAY_BLOCKS = 10
+FREQ_STEP_LIMIT = 1 << 25
+
+MEAS_RING = "meas"
+BIT_RING = "bit"
+
+ACC_NAMES = trk.ACC_NAMES
+
+# Register name, offset and reset value
+LOOP_REGISTERS = {
+    "LOOP_CTRL": (0x400, 0x00060501),
+    "PLL_K1":    (0x404, 0x000DEAC9),
+    "PLL_K2":    (0x408, 0x0007D30D),
+    "PLL_K3":    (0x40C, 0x0000BC25),
+    "FLL_K1":    (0x410, 0x0007BAD4),
+    "FLL_K2":    (0x414, 0x0001DACE),
+    "DLL_K1":    (0x418, 0x00038333),
+    "DLL_K2":    (0x41C, 0x000EEF24),
+    "CODE_AID":  (0x420, 0x000AAA39),
+    "PLOCK_THR": (0x424, 0x004D0080),
+    "CLOCK_THR": (0x428, 0x019A0300),
+    "BSYNC_CFG":       (0x440, 0x00000408),
+    "LOSS_CFG":        (0x444, 0x00641900),
+    "REACQ_STEP":      (0x448, 0x00100400),
+    "REACQ_BINS":      (0x44C, 0x00000005),
+    "REACQ_SEGMENT":   (0x450, 0x000107FE),
+    "REACQ_CONTROL":   (0x454, 0x00000000),
+    "REACQ_THRESHOLD": (0x458, 0x02000200),
+}
+
+# round(256 x log2(1 + (f + 0.5) / 32))
+LOG_TABLE = (6, 17, 28, 38, 49, 59, 68, 78, 87, 96, 105, 113, 122, 130, 138, 146,
+             154, 161, 169, 176, 183, 190, 197, 203, 210, 216, 223, 229, 235, 241, 247, 253)
+CN0_LOG2_SCALE = 771
+CN0_PERIOD_OFFSET = 7680
+CN0_MAX = 65535
+
+GPS_BIT_DUMPS = 20
+GPS_BIT_SHIFT = 7
+SBAS_BIT_DUMPS = 2
+SBAS_BIT_SHIFT = 4
+
+
+def signed(value, bits):
+    return trk.signed(value, bits)
+
+
+# ------------------------------------------------------------------------------
+# Configuration
+# ------------------------------------------------------------------------------
+
+@dataclasses.dataclass(frozen=True)
+class Coefficient:
+    mantissa: int
+    shift: int
+
+    @classmethod
+    def from_register(cls, value):
+        return cls(mantissa=value & 0xFFFF, shift=(value >> 16) & 0x1F)
+
+    def register(self):
+        return (self.mantissa & 0xFFFF) | ((self.shift & 0x1F) << 16)
+
+    def __call__(self, x):
+        return (self.mantissa * x) >> self.shift
+
+    @property
+    def value(self):
+        return self.mantissa / float(1 << self.shift)
+
+
+@dataclasses.dataclass
+class LoopConfig:
+    fll_enable: bool
+    dll_order2: bool
+    bit_update: bool
+    lock_shift: int
+    cn0_log: int
+    pll_k1: Coefficient
+    pll_k2: Coefficient
+    pll_k3: Coefficient
+    fll_k1: Coefficient
+    fll_k2: Coefficient
+    dll_k1: Coefficient
+    dll_k2: Coefficient
+    code_aid: Coefficient
+    plock_on: int
+    plock_off: int
+    clock_on: int
+    clock_off: int
+    bsync_count: int = 8
+    bsync_margin: int = 4
+    bsync_plock_required: bool = False
+    loss_cn0_min: int = 0x1900
+    loss_count: int = 100
+    reacq_step: int = 0x00100400
+    reacq_bins: int = 5
+    reacq_length: int = 2046
+    reacq_segments: int = 1
+    reacq_energy_shift: int = 0
+    reacq_checkpoint: int = 0
+    reacq_coarse: int = 0x200
+    reacq_fine: int = 0x200
+    registers: dict = None
+
+    @classmethod
+    def from_registers(cls, values=None):
+        """values maps register names to 32-bit values, the rest at reset."""
+        values = dict(values or {})
+        unknown = set(values) - set(LOOP_REGISTERS)
+        if unknown:
+            raise ValueError(f"unknown loop registers {sorted(unknown)}")
+        regs = {name: values.get(name, reset) & MASK32 for name, (_, reset) in LOOP_REGISTERS.items()}
+        control = regs["LOOP_CTRL"]
+        cn0_log = (control >> 16) & 0xF
+        if cn0_log > 8:
+            raise ValueError("CN0_LOG above 8 is refused by the register")
+        plock_on, plock_off = regs["PLOCK_THR"] & 0xFF, (regs["PLOCK_THR"] >> 16) & 0xFF
+        clock_on, clock_off = regs["CLOCK_THR"] & 0xFFF, (regs["CLOCK_THR"] >> 16) & 0xFFF
+        if plock_off > plock_on or clock_off > clock_on:
+            raise ValueError("a lock threshold OFF above ON is refused by the register")
+        return cls(
+            fll_enable=bool(control & 1),
+            dll_order2=bool(control & 2),
+            bit_update=bool(control & 4),
+            lock_shift=(control >> 8) & 0xF,
+            cn0_log=cn0_log,
+            pll_k1=Coefficient.from_register(regs["PLL_K1"]),
+            pll_k2=Coefficient.from_register(regs["PLL_K2"]),
+            pll_k3=Coefficient.from_register(regs["PLL_K3"]),
+            fll_k1=Coefficient.from_register(regs["FLL_K1"]),
+            fll_k2=Coefficient.from_register(regs["FLL_K2"]),
+            dll_k1=Coefficient.from_register(regs["DLL_K1"]),
+            dll_k2=Coefficient.from_register(regs["DLL_K2"]),
+            code_aid=Coefficient.from_register(regs["CODE_AID"]),
+            plock_on=plock_on,
+            plock_off=plock_off,
+            clock_on=clock_on,
+            clock_off=clock_off,
+            bsync_count=regs["BSYNC_CFG"] & 0x3F,
+            bsync_margin=(regs["BSYNC_CFG"] >> 8) & 0x3F,
+            bsync_plock_required=bool((regs["BSYNC_CFG"] >> 16) & 1),
+            loss_cn0_min=regs["LOSS_CFG"] & 0xFFFF,
+            loss_count=(regs["LOSS_CFG"] >> 16) & 0xFFFF,
+            reacq_step=regs["REACQ_STEP"],
+            reacq_bins=regs["REACQ_BINS"] & 0xFF,
+            reacq_length=regs["REACQ_SEGMENT"] & 0x7FFF,
+            reacq_segments=(regs["REACQ_SEGMENT"] >> 16) & 0xFF,
+            reacq_energy_shift=(regs["REACQ_CONTROL"] >> 8) & 0xF,
+            reacq_checkpoint=(regs["REACQ_CONTROL"] >> 16) & 0xFF,
+            reacq_coarse=regs["REACQ_THRESHOLD"] & 0xFFFF,
+            reacq_fine=(regs["REACQ_THRESHOLD"] >> 16) & 0xFFFF,
+            registers=regs,
+        )
+
+
+def coefficient_register(value):
+    """Register word that holds value with the most mantissa bits."""
+    if value <= 0:
+        return 0
+    shift = 0
+    while shift < 31 and value * (1 << (shift + 1)) < 65535.5:
+        shift += 1
+    mantissa = int(round(value * (1 << shift)))
+    return Coefficient(min(mantissa, 0xFFFF), shift).register()
+
+
+def bandwidth_registers(pll_hz=15.0, fll_hz=10.0, dll_hz=1.0, dll_order2=False, period_s=1.0e-3):
+    """Coefficient registers for the noise bandwidths of the loop filters."""
+    scale = 2.0**32 / 4.092e6
+    w_p = pll_hz / 0.7845
+    w_f = fll_hz / 0.53
+    w_d = dll_hz / 0.53
+    values = {
+        "PLL_K1": w_p**3 * period_s**2 * scale,
+        "PLL_K2": 1.1 * w_p**2 * period_s * scale,
+        "PLL_K3": 2.4 * w_p * scale,
+        "FLL_K1": w_f**2 * period_s * scale,
+        "FLL_K2": 1.414 * w_f * scale,
+        "DLL_K1": (1.414 * w_d if dll_order2 else 4.0 * dll_hz) * scale,
+        "DLL_K2": w_d**2 * period_s * scale,
+    }
+    return {name: coefficient_register(value) for name, value in values.items()}
+
+
+# ------------------------------------------------------------------------------
+# Results
+# ------------------------------------------------------------------------------
+
+@dataclasses.dataclass
+class Interval:
+    length: int
+    inputs: tuple
+    e_p: float
+    e_f: float
+    fll_valid: bool
+    e_d: float
+
+
+@dataclasses.dataclass
+class LoopResult:
+    channel: int
+    generation: int
+    block: int
+    position: int
+    first: bool
+    host_loop: bool
+    update: dict = None
+    phase_lock: bool = False
+    code_lock: bool = False
+    cn0_valid: bool = False
+    cn0: int = 0
+    records: list = dataclasses.field(default_factory=list)
+    acq_job: dict = None
+    disc: object = None
+    interval: Interval = None
+    carr_freq: int = 0
+    bit_sync: bool = False
+    bits: list = dataclasses.field(default_factory=list)
+    loss_of_lock: bool = False
+    lost: bool = False
+
+
+# ------------------------------------------------------------------------------
+# Dumps
+# ------------------------------------------------------------------------------
+
+DUMP_KEYS = ("channel", "generation", "block", "position", "host_loop", "sbas", "reacq_enable", "carr_freq",
+             "code_rate") + ACC_NAMES
+
+
+def dump_dict(dump, carr_freq, code_rate, sbas=False, reacq_enable=False):
+    """Loop input from a trk.Dump and the rates in force at its epoch."""
+    out = {
+        "channel": dump.channel,
+        "generation": dump.generation,
+        "block": dump.block,
+        "position": dump.position,
+        "host_loop": bool(dump.host_loop),
+        "sbas": bool(sbas),
+        "reacq_enable": bool(reacq_enable),
+        "carr_freq": carr_freq & MASK32,
+        "code_rate": code_rate & MASK32,
+    }
+    out.update(zip(ACC_NAMES, (int(value) for value in dump.acc)))
+    return out
+
+
+def as_trk_dump(dump, acc=None):
+    values = tuple(dump[name] for name in ACC_NAMES) if acc is None else tuple(acc)
+    return trk.Dump(channel=dump["channel"], generation=dump["generation"],
+                    sample=dump["block"] * trk.BLOCK + dump["position"], acc=values, host_loop=dump["host_loop"])
+
+
+def log_value(x):
+    """L(x) of the C/N0 estimator, 256 x log2(x) by leading one and table."""
+    exponent = x.bit_length() - 1
+    if exponent >= 5:
+        fraction = (x >> (exponent - 5)) & 31
+    else:
+        fraction = (x << (5 - exponent)) & 31
+    return 256 * exponent + LOG_TABLE[fraction]
+
+
+def cn0_estimate(sum_p, sum_n):
+    total = sum_p - sum_n
+    if total <= 0 or sum_n == 0:
+        return 0
+    value = (((log_value(total) - log_value(sum_n)) * CN0_LOG2_SCALE) >> 8) + CN0_PERIOD_OFFSET
+    return min(CN0_MAX, max(0, value))
+
+
+def lock_powers(dump):
+    p = (dump["p_i"] ** 2 + dump["p_q"] ** 2) >> 12
+    q = (dump["p_i"] ** 2 - dump["p_q"] ** 2) >> 12
+    n = (dump["ve_i"] ** 2 + dump["ve_q"] ** 2 + dump["vl_i"] ** 2 + dump["vl_q"] ** 2) >> 13
+    return p, q, n
+
+
+def round_shift(value, shift):
+    return (value + (1 << (shift - 1))) >> shift
+
+
+# ------------------------------------------------------------------------------
+# Channel state
+# ------------------------------------------------------------------------------
+
+@dataclasses.dataclass
+class ChannelLoop:
+    generation: int = None
+    a: int = 0
+    b: int = 0
+    c: int = 0
+    f0: int = 0
+    v0: int = 0
+    previous_prompt: tuple = None
+    previous_length: int = 0
+    p_f: int = 0
+    q_f: int = 0
+    n_f: int = 0
+    phase_lock: bool = False
+    code_lock: bool = False
+    cn0_sum_p: int = 0
+    cn0_sum_n: int = 0
+    cn0_count: int = 0
+    cn0: int = 0
+    bit_sums: list = None
+    bit_count: int = 0
+
+
+class LoopUnit:
+    """mnm_loop, one dump at a time in the order the unit takes them."""
+
+    delay_blocks = UPDATE_DELAY_BLOCKS
+
+    def __init__(self, config=None, queue_accepts=None):
+        self.config = config if config is not None else LoopConfig.from_registers()
+        self.channels = {}
+        self.bit_stage = BitStage(self)
+        self.queue_accepts = queue_accepts if queue_accepts is not None else (lambda job: True)
+
+    def full_commit(self, channel, generation, g2_init):
+        """A FULL commit accepted over APB, with the generation it will start."""
+        self.bit_stage.full_commit(channel, generation, g2_init)
+
+    def status(self, channel):
+        """(PHASE_LOCK, CODE_LOCK, BIT_SYNC, C/N0) as the unit holds them."""
+        state = self.channel_state(channel)
+        return (state.phase_lock, state.code_lock, self.bit_stage.synced(channel), int(state.cn0))
+
+    def set_config(self, config):
+        self.config = config
+
+    def channel_state(self, channel):
+        return self.channels.setdefault(channel, ChannelLoop())
+
+    # Per-dump steps
+    def process_dump(self, dump):
+        missing = [key for key in DUMP_KEYS if key not in dump]
+        if missing:
+            raise ValueError(f"dump lacks {missing}")
+        config = self.config
+        state = self.channel_state(dump["channel"])
+        first = state.generation is None or state.generation != dump["generation"]
+        if first:
+            self.start_generation(state, dump)
+        result = LoopResult(channel=dump["channel"], generation=dump["generation"], block=dump["block"],
+                            position=dump["position"], first=first, host_loop=dump["host_loop"],
+                            carr_freq=dump["carr_freq"] & MASK32)
+
+        # Host-loop records
+        if dump["host_loop"]:
+            trk_dump = as_trk_dump(dump)
+            previous = None
+            if state.previous_prompt is not None and state.previous_length == 1:
+                previous = as_trk_dump(dump, state.previous_prompt + (0,) * 8)
+            result.disc = loop.discriminate(trk_dump, previous)
+            result.records.append((MEAS_RING, records.dump_record(trk_dump).words))
+            result.records.append((MEAS_RING, records.disc_record(trk_dump, result.disc).words))
+
+        # Loop filters
+        phase_lock_before = state.phase_lock
+        inputs, length = self.interval_inputs(state, dump)
+        if inputs is not None:
+            result.interval = self.discriminate(state, dump, inputs, length)
+            if not dump["host_loop"]:
+                carr_freq, code_rate = self.step_filters(state, result.interval, phase_lock_before)
+                result.update = {
+                    "channel": dump["channel"],
+                    "generation": dump["generation"],
+                    "target_block": dump["block"] + self.delay_blocks,
+                    "carr_freq": carr_freq,
+                    "code_rate": code_rate,
+                }
+                result.carr_freq = carr_freq
+
+        # Lock detectors and C/N0
+        self.lock_step(state, dump, first)
+        self.cn0_step(state, dump, result)
+        result.phase_lock = state.phase_lock
+        result.code_lock = state.code_lock
+        result.cn0 = state.cn0
+        self.after_dump(state, dump, result)
+        return result
+
+    def start_generation(self, state, dump):
+        freq = signed(dump["carr_freq"], 32)
+        state.generation = dump["generation"]
+        state.a = 0
+        state.c = 0
+        state.b = freq << 16
+        state.f0 = dump["carr_freq"] & MASK32
+        state.v0 = dump["code_rate"] & MASK32
+        state.previous_prompt = None
+        state.previous_length = 0
+        state.phase_lock = False
+        state.code_lock = False
+        state.cn0_sum_p = state.cn0_sum_n = state.cn0_count = 0
+        state.cn0 = 0
+        state.bit_sums = None
+        state.bit_count = 0
+        p, q, n = lock_powers(dump)
+        state.p_f, state.q_f, state.n_f = p << 8, q << 8, n << 8
+
+    def bit_phase(self, state, dump):
+        """Index of the dump in its bit once bit sync is found, else None."""
+        return self.bit_stage.next_phase(dump)
+
+    def interval_inputs(self, state, dump):
+        """Prompt, early and late inputs and N of the interval that this dump
+        closes, or (None, N) when it closes none."""
+        own = tuple(dump[name] for name in ACC_NAMES[:6])
+        phase = None
+        if self.config.bit_update and not dump["host_loop"]:
+            phase = self.bit_phase(state, dump)
+        if phase is None:
+            state.bit_sums = None
+            state.bit_count = 0
+            return own, 1
+
+        length, shift = (SBAS_BIT_DUMPS, SBAS_BIT_SHIFT) if dump["sbas"] else (GPS_BIT_DUMPS, GPS_BIT_SHIFT)
+        scaled = [round_shift(value, shift) for value in own]
+        if phase == 0:
+            state.bit_sums = scaled
+            state.bit_count = 1
+        elif state.bit_count == phase and state.bit_count != 0:
+            state.bit_sums = [signed(total + value, 16) for total, value in zip(state.bit_sums, scaled)]
+            state.bit_count += 1
+        else:
+            state.bit_sums = None
+            state.bit_count = 0
+            return own, 1
+        if state.bit_count < length:
+            return None, length
+        inputs = tuple(state.bit_sums)
+        state.bit_count = 0
+        state.bit_sums = None
+        return inputs, length
+
+    def discriminate(self, state, dump, inputs, length):
+        current = as_trk_dump(dump, inputs + (0,) * 4)
+        previous = None
+        if state.previous_prompt is not None and state.previous_length == length:
+            previous = as_trk_dump(dump, state.previous_prompt + (0,) * 8)
+        disc = loop.discriminate(current, previous)
+        state.previous_prompt = inputs[:2]
+        state.previous_length = length
+        return Interval(length=length, inputs=inputs, e_p=disc.pll, e_f=disc.fll if disc.fll_valid else 0,
+                        fll_valid=disc.fll_valid, e_d=disc.dll)
+
+    def step_filters(self, state, interval, phase_lock_before):
+        config = self.config
+        length = interval.length
+        u = length * interval.e_p
+        assist = config.fll_enable and not phase_lock_before
+        e_f = interval.e_f if assist else 0
+
+        # Carrier
+        a = state.a + config.pll_k1(u) + (config.fll_k1(e_f) if assist else 0)
+        state.a = signed(a, 32)
+        b = state.b + length * state.a + config.pll_k2(u) + (config.fll_k2(e_f) if assist else 0)
+        state.b = signed(b, 48)
+        carr_freq = ((state.b + config.pll_k3(interval.e_p)) & MASK48) >> 16
+
+        # Code
+        v = length * interval.e_d
+        if config.dll_order2:
+            state.c = signed(state.c + config.dll_k2(v), 32)
+        step = signed(carr_freq - state.f0, 32)
+        step = max(-FREQ_STEP_LIMIT, min(FREQ_STEP_LIMIT - 1, step))
+        total = (state.v0 << 16) + state.c + config.dll_k1(interval.e_d) + config.code_aid(step)
+        code_rate = (total & MASK48) >> 16
+        return carr_freq, code_rate
+
+    def lock_step(self, state, dump, first):
+        config = self.config
+        p, q, n = lock_powers(dump)
+        if not first:
+            shift = config.lock_shift
+            state.p_f += ((p << 8) - state.p_f) >> shift
+            state.q_f += ((q << 8) - state.q_f) >> shift
+            state.n_f += ((n << 8) - state.n_f) >> shift
+        phase_level = (state.p_f >> 8)
+        code_level = (state.n_f >> 8)
+        if not state.phase_lock:
+            state.phase_lock = state.q_f >= phase_level * config.plock_on
+        else:
+            state.phase_lock = not state.q_f < phase_level * config.plock_off
+        if not state.code_lock:
+            state.code_lock = state.p_f >= code_level * config.clock_on
+        else:
+            state.code_lock = not state.p_f < code_level * config.clock_off
+
+    def cn0_step(self, state, dump, result):
+        p, _, n = lock_powers(dump)
+        state.cn0_sum_p += p
+        state.cn0_sum_n += n
+        state.cn0_count += 1
+        if state.cn0_count >= 1 << self.config.cn0_log:
+            state.cn0 = cn0_estimate(state.cn0_sum_p, state.cn0_sum_n)
+            state.cn0_sum_p = state.cn0_sum_n = state.cn0_count = 0
+            result.cn0_valid = True
+
+    def after_dump(self, state, dump, result):
+        self.bit_stage.process(dump, result)
+
+
+# ------------------------------------------------------------------------------
+# Bit sync, bits, loss of lock and reacquisition
+# ------------------------------------------------------------------------------
+
+HISTOGRAM_MAX = 63
+LOSS_COUNT_MAX = 65535
+RXTIME_MASK = (1 << 48) - 1
+REACQ_TAG = 0x80
+
+
+def epoch_time(block, position):
+    """Receiver time of the epoch sample of a dump."""
+    return (4 * (trk.BLOCK * block + position)) & RXTIME_MASK
+
+
+@dataclasses.dataclass
+class BitChannel:
+    generation: int = None
+    count: int = 0
+    negative: bool = False
+    histogram: list = None
+    synced: bool = False
+    lead: int = 0
+    previous_time: int = 0
+    bit_number: int = 0
+    bit_sum: int = 0
+    bit_start: int = 0
+    word: int = 0
+    record_time: int = 0
+    bad_count: int = 0
+    lost: bool = False
+    reacq_pending: bool = False
+
+
+class BitStage:
+    """Bit and lock stage behind the loop datapath, fed with loop results."""
+
+    def __init__(self, unit):
+        self.unit = unit
+        self.channels = {}
+        self.commits = {}
+        self.counters = {"pushed": 0, "refused": 0, "cancelled": 0}
+        self.jobs = []
+
+    def full_commit(self, channel, generation, g2_init):
+        self.commits[channel] = (generation & 0xFF, g2_init & 0x3FF)
+
+    def channel(self, channel):
+        return self.channels.setdefault(channel, BitChannel())
+
+    def synced(self, channel):
+        return self.channel(channel).synced
+
+    def lost_channels(self):
+        return sum(1 << channel for channel, state in self.channels.items() if state.lost)
+
+    def pending_channels(self):
+        return sum(1 << channel for channel, state in self.channels.items() if state.reacq_pending)
+
+    def next_phase(self, dump):
+        """Index in its bit of the dump about to be handled, from the state
+        after the channel's previous dump of the same generation."""
+        state = self.channel(dump["channel"])
+        if state.generation != dump["generation"] or not state.synced:
+            return None
+        period = SBAS_BIT_DUMPS if dump["sbas"] else GPS_BIT_DUMPS
+        return (state.count - state.lead) % period
+
+    def process(self, dump, result):
+        config = self.unit.config
+        state = self.channel(dump["channel"])
+        if state.generation != dump["generation"]:
+            self.restart(state, dump)
+        period = SBAS_BIT_DUMPS if dump["sbas"] else GPS_BIT_DUMPS
+        time = epoch_time(dump["block"], dump["position"])
+        m = state.count
+        negative = dump["p_i"] < 0
+
+        # Histogram
+        if not state.synced and m >= 1 and negative != state.negative:
+            if result.phase_lock or not config.bsync_plock_required:
+                index = m % period
+                state.histogram[index] = min(HISTOGRAM_MAX, state.histogram[index] + 1)
+                ranked = sorted(state.histogram, reverse=True)
+                first, second = ranked[0], ranked[1]
+                if first >= config.bsync_count and first - second >= max(config.bsync_margin, 1):
+                    state.synced = True
+                    state.lead = state.histogram.index(first)
+
+        # Bits
+        if state.synced:
+            phase = (m - state.lead) % period
+            if phase == 0:
+                state.bit_sum = 0
+                state.bit_start = state.previous_time
+            state.bit_sum += dump["p_i"]
+            if phase == period - 1:
+                self.finish_bit(state, dump, result)
+
+        # Loss of lock
+        if dump["host_loop"]:
+            state.bad_count = 0
+        else:
+            bad = not result.code_lock or (result.cn0_valid and result.cn0 < config.loss_cn0_min)
+            if not bad:
+                state.bad_count = 0
+                state.lost = False
+            else:
+                state.bad_count = min(LOSS_COUNT_MAX, state.bad_count + 1)
+                if config.loss_count != 0 and state.bad_count == config.loss_count:
+                    self.declare_loss(state, dump, result, time)
+
+        # Reacquisition offer
+        if state.reacq_pending:
+            result.acq_job = self.offer(state, dump, result)
+
+        state.negative = negative
+        state.previous_time = time
+        state.count = m + 1
+        result.bit_sync = state.synced
+        result.lost = state.lost
+
+    def restart(self, state, dump):
+        if state.reacq_pending:
+            self.counters["cancelled"] += 1
+        state.generation = dump["generation"]
+        state.count = 0
+        state.histogram = [0] * (SBAS_BIT_DUMPS if dump["sbas"] else GPS_BIT_DUMPS)
+        state.synced = False
+        state.lead = 0
+        state.bit_number = 0
+        state.bit_sum = 0
+        state.word = 0
+        state.bad_count = 0
+        state.lost = False
+        state.reacq_pending = False
+
+    def finish_bit(self, state, dump, result):
+        position = state.bit_number % 32
+        if position == 0:
+            state.word = 0
+            state.record_time = state.bit_start
+        if state.bit_sum < 0:
+            state.word |= 1 << position
+        result.bits.append((state.bit_number, int(state.bit_sum < 0)))
+        if position == 31:
+            words = records.bits_record(dump["channel"], dump["generation"], dump["sbas"],
+                                        (state.bit_number - 31) & MASK32, state.record_time, state.word).words
+            result.records.append((BIT_RING, words))
+        state.bit_number = (state.bit_number + 1) & MASK32
+
+    def declare_loss(self, state, dump, result, time):
+        state.lost = True
+        result.loss_of_lock = True
+        made = False
+        if dump["reacq_enable"] and not state.reacq_pending:
+            state.reacq_pending = True
+            made = True
+        words = records.loss_lock_record(dump["channel"], dump["generation"], time, result.cn0, result.cn0_valid,
+                                         result.phase_lock, made).words
+        result.records.append((MEAS_RING, words))
+
+    def offer(self, state, dump, result):
+        config = self.unit.config
+        channel = dump["channel"]
+        generation, g2_init = self.commits.get(channel, (dump["generation"], dump.get("g2_init", 0)))
+        if generation != dump["generation"]:
+            return None
+        job = {
+            "channel": channel,
+            "g2_init": g2_init,
+            "tag": REACQ_TAG + channel,
+            "doppler_centre": (2 * result.carr_freq) & MASK32,
+            "doppler_step": config.reacq_step,
+            "bin_count": config.reacq_bins,
+            "segment_length": config.reacq_length,
+            "segment_count": config.reacq_segments,
+            "checkpoint_spacing": config.reacq_checkpoint,
+            "energy_shift": config.reacq_energy_shift,
+            "mode": 0,
+            "fresh_capture": 1,
+            "threshold_coarse": config.reacq_coarse,
+            "threshold_fine": config.reacq_fine,
+        }
+        job["accepted"] = bool(self.unit.queue_accepts(job))
+        if job["accepted"]:
+            state.reacq_pending = False
+            self.counters["pushed"] += 1
+        else:
+            self.counters["refused"] += 1
+        self.jobs.append(job)
+        return job
+
+
+# ------------------------------------------------------------------------------
+# Floating-point loop
+# ------------------------------------------------------------------------------
+
+TWO_PI = 2.0 * math.pi
+
+
+def float_angle(x, y):
+    """Two-quadrant angle of (x, y) in units of 2^-16 cycle."""
+    if x == 0:
+        return 0.0 if y == 0 else math.copysign(16384.0, y)
+    return math.atan(y / x) / TWO_PI * 65536.0
+
+
+@dataclasses.dataclass
+class FloatChannel:
+    generation: int = None
+    a: float = 0.0
+    b: float = 0.0
+    c: float = 0.0
+    f0: float = 0.0
+    v0: float = 0.0
+    previous_prompt: tuple = None
+    previous_length: int = 0
+    p_f: float = 0.0
+    q_f: float = 0.0
+    n_f: float = 0.0
+    phase_lock: bool = False
+    code_lock: bool = False
+    cn0_sum_p: float = 0.0
+    cn0_sum_n: float = 0.0
+    cn0_count: int = 0
+    cn0: float = 0.0
+    bit_sums: list = None
+    bit_count: int = 0
+    rates: tuple = (0.0, 0.0)
+
+
+class FloatLoop(LoopUnit):
+    """The same loops in double precision, with the gains M / 2^S and the
+    thresholds of the registers. Rates are rounded to NCO words only where
+    the engine takes them. No records are made."""
+
+    def channel_state(self, channel):
+        return self.channels.setdefault(channel, FloatChannel())
+
+    def process_dump(self, dump):
+        result = super().process_dump(dump)
+        result.records = []
+        if result.update is not None:
+            state = self.channels[dump["channel"]]
+            result.update["carr_freq_real"], result.update["code_rate_real"] = state.rates
+        return result
+
+    def start_generation(self, state, dump):
+        state.generation = dump["generation"]
+        state.a = 0.0
+        state.c = 0.0
+        state.b = float(signed(dump["carr_freq"], 32)) * 65536.0
+        state.f0 = float(signed(dump["carr_freq"], 32))
+        state.v0 = float(dump["code_rate"] & MASK32)
+        state.previous_prompt = None
+        state.previous_length = 0
+        state.phase_lock = False
+        state.code_lock = False
+        state.cn0_sum_p = state.cn0_sum_n = 0.0
+        state.cn0_count = 0
+        state.cn0 = 0.0
+        state.bit_sums = None
+        state.bit_count = 0
+        p, q, n = self.powers(dump)
+        state.p_f, state.q_f, state.n_f = p, q, n
+
+    @staticmethod
+    def powers(dump):
+        p = (float(dump["p_i"]) ** 2 + float(dump["p_q"]) ** 2) / 4096.0
+        q = (float(dump["p_i"]) ** 2 - float(dump["p_q"]) ** 2) / 4096.0
+        n = (float(dump["ve_i"]) ** 2 + float(dump["ve_q"]) ** 2 + float(dump["vl_i"]) ** 2
+             + float(dump["vl_q"]) ** 2) / 8192.0
+        return p, q, n
+
+    def interval_inputs(self, state, dump):
+        own = tuple(float(dump[name]) for name in ACC_NAMES[:6])
+        phase = None
+        if self.config.bit_update and not dump["host_loop"]:
+            phase = self.bit_phase(state, dump)
+        if phase is None:
+            state.bit_sums = None
+            state.bit_count = 0
+            return own, 1
+        length = SBAS_BIT_DUMPS if dump["sbas"] else GPS_BIT_DUMPS
+        if phase == 0:
+            state.bit_sums = list(own)
+            state.bit_count = 1
+        elif state.bit_count == phase and state.bit_count != 0:
+            state.bit_sums = [total + value for total, value in zip(state.bit_sums, own)]
+            state.bit_count += 1
+        else:
+            state.bit_sums = None
+            state.bit_count = 0
+            return own, 1
+        if state.bit_count < length:
+            return None, length
+        inputs = tuple(state.bit_sums)
+        state.bit_count = 0
+        state.bit_sums = None
+        return inputs, length
+
+    def discriminate(self, state, dump, inputs, length):
+        p_i, p_q, e_i, e_q, l_i, l_q = inputs
+        e_p = float_angle(p_i, p_q)
+        fll_valid = state.previous_prompt is not None and state.previous_length == length
+        e_f = 0.0
+        if fll_valid:
+            i_1, q_1 = state.previous_prompt
+            e_f = float_angle(i_1 * p_i + q_1 * p_q, i_1 * p_q - q_1 * p_i)
+        early = math.hypot(e_i, e_q)
+        late = math.hypot(l_i, l_q)
+        e_d = 0.0 if early + late == 0 else (early - late) / (early + late) * 32768.0
+        state.previous_prompt = (p_i, p_q)
+        state.previous_length = length
+        return Interval(length=length, inputs=inputs, e_p=e_p, e_f=e_f, fll_valid=fll_valid, e_d=e_d)
+
+    def step_filters(self, state, interval, phase_lock_before):
+        config = self.config
+        length = interval.length
+        u = length * interval.e_p
+        assist = config.fll_enable and not phase_lock_before
+        e_f = interval.e_f if assist else 0.0
+        state.a += config.pll_k1.value * u + config.fll_k1.value * e_f
+        state.b += length * state.a + config.pll_k2.value * u + config.fll_k2.value * e_f
+        carr_freq = (state.b + config.pll_k3.value * interval.e_p) / 65536.0
+        v = length * interval.e_d
+        if config.dll_order2:
+            state.c += config.dll_k2.value * v
+        step = max(-FREQ_STEP_LIMIT, min(FREQ_STEP_LIMIT - 1, carr_freq - state.f0))
+        code_rate = state.v0 + (state.c + config.dll_k1.value * interval.e_d
+                                + config.code_aid.value * step) / 65536.0
+        state.rates = (carr_freq, code_rate)
+        return int(math.floor(carr_freq + 0.5)) & MASK32, int(math.floor(code_rate + 0.5)) & MASK32
+
+    def lock_step(self, state, dump, first):
+        config = self.config
+        p, q, n = self.powers(dump)
+        if not first:
+            weight = 1.0 / (1 << config.lock_shift)
+            state.p_f += (p - state.p_f) * weight
+            state.q_f += (q - state.q_f) * weight
+            state.n_f += (n - state.n_f) * weight
+        if not state.phase_lock:
+            state.phase_lock = state.q_f >= state.p_f * config.plock_on / 256.0
+        else:
+            state.phase_lock = not state.q_f < state.p_f * config.plock_off / 256.0
+        if not state.code_lock:
+            state.code_lock = state.p_f >= state.n_f * config.clock_on / 256.0
+        else:
+            state.code_lock = not state.p_f < state.n_f * config.clock_off / 256.0
+
+    def cn0_step(self, state, dump, result):
+        p, _, n = self.powers(dump)
+        state.cn0_sum_p += p
+        state.cn0_sum_n += n
+        state.cn0_count += 1
+        if state.cn0_count >= 1 << self.config.cn0_log:
+            total = state.cn0_sum_p - state.cn0_sum_n
+            if total > 0 and state.cn0_sum_n > 0:
+                state.cn0 = (10.0 * math.log10(total / state.cn0_sum_n) + 30.0) * 256.0
+            else:
+                state.cn0 = 0.0
+            state.cn0_sum_p = state.cn0_sum_n = 0.0
+            state.cn0_count = 0
+            result.cn0_valid = True
+
+
+# ------------------------------------------------------------------------------
+# Closed loop with the engine model
+# ------------------------------------------------------------------------------
+
+@dataclasses.dataclass
+class NcoState:
+    """NCO of a channel at the first sample after a run, for truth checks."""
+    channel: int
+    generation: int
+    sample: int
+    carr_phase: int
+    chip: int
+    code_frac: int
+    carr_freq: int
+    code_rate: int
+
+
+class StatusHistory:
+    """Loop status as the loop unit holds it, per channel and dump."""
+
+    def __init__(self, results, delay_blocks=UPDATE_DELAY_BLOCKS):
+        self.delay_blocks = delay_blocks
+        self.by_channel = {}
+        for result in results:
+            self.by_channel.setdefault(result.channel, []).append(result)
+
+    def held(self, channel, block):
+        """Result of the channel's last dump with its epoch before block."""
+        last = None
+        for result in self.by_channel.get(channel, []):
+            if result.block >= block:
+                break
+            last = result
+        return last
+
+    def status_at(self, channel, block):
+        """(PHASE_LOCK, CODE_LOCK, C/N0) of the loop status at the start of
+        processing of block."""
+        last = self.held(channel, block - self.delay_blocks + 1)
+        return (False, False, 0) if last is None else (last.phase_lock, last.code_lock, int(last.cn0))
+
+    def meas_status(self, channel, latch_block):
+        """(MEAS flags, C/N0, certain) for a MEAS record of latch_block.
+
+        Dumps with their epoch up to D + 2 blocks before the latch block are
+        reflected. The fields are uncertain when the channel has a dump from
+        D + 1 blocks before the latch block up to the latch block itself.
+        """
+        settled = latch_block - self.delay_blocks - 1
+        last = self.held(channel, settled)
+        certain = not any(settled <= result.block <= latch_block for result in self.by_channel.get(channel, []))
+        if last is None:
+            return 0, 0, certain
+        return records.meas_flags(last.phase_lock, last.code_lock, last.bit_sync), int(last.cn0), certain
+
+
+def status_from_dumps(dumps, config=None, rates=None, sbas_channels=()):
+    """Loop results and status of trk.Dump objects (host-loop channels, or
+    any channel whose rates are given as a map of dump to (F, V))."""
+    unit = LoopUnit(config)
+    results = []
+    for dump in sorted(dumps, key=lambda item: (item.sample, item.channel)):
+        carr_freq, code_rate = (rates or {}).get(id(dump), (0, 0))
+        results.append(unit.process_dump(dump_dict(dump, carr_freq, code_rate, sbas=dump.channel in sbas_channels)))
+    return StatusHistory(results), results
+
+
+@dataclasses.dataclass
+class ClosedLoopResult:
+    dumps: list
+    results: list
+    updates: list
+    records: list
+    reports: list
+    latches: list
+    commits: list
+    nco: list
+    unit: object = None
+    delay_blocks: int = UPDATE_DELAY_BLOCKS
+
+    def results_of(self, channel):
+        return [result for result in self.results if result.channel == channel]
+
+    def records_of(self, ring):
+        return [words for name, words in self.records if name == ring]
+
+    def history(self):
+        return StatusHistory(self.results, self.delay_blocks)
+
+    def status_at(self, channel, block):
+        return self.history().status_at(channel, block)
+
+
+def enable_history(commits):
+    """Per channel, (block, enabled) after every FULL and DISABLE commit."""
+    history = {}
+    for commit in sorted(commits, key=lambda item: item.block):
+        if commit.kind == trk.FULL:
+            history.setdefault(commit.channel, []).append((commit.block, True))
+        elif commit.kind == trk.DISABLE:
+            history.setdefault(commit.channel, []).append((commit.block, False))
+    return history
+
+
+def scheduled_channels(history, block):
+    out = []
+    for channel, changes in history.items():
+        enabled = False
+        for start, state in changes:
+            if start > block:
+                break
+            enabled = state
+        if enabled:
+            out.append(channel)
+    return sorted(out)
+
+
+class ChannelRunner:
+    """One channel on the engine model, run from epoch to epoch so that every
+    loop update is known before its target block is processed."""
+
+    def __init__(self, stream, channel, commits, last_block, latches=(), host_loop=None):
+        self.stream = stream
+        self.state = trk.ChannelState(channel=channel)
+        self.pending = sorted(commits, key=lambda commit: commit.block)
+        self.updates = []
+        self.last_block = last_block
+        self.latches = latches
+        self.host_loop = host_loop
+        self.block = self.pending[0].block if self.pending else last_block + 1
+        self.applied = []
+        self.reports = []
+        self.latch_values = []
+        self.nco = []
+
+    def add_update(self, update):
+        self.updates.append(update)
+        self.updates.sort(key=lambda item: item["target_block"])
+
+    def take_updates(self, block):
+        """Merge the loop updates aimed at block, after the host commits."""
+        while self.updates and self.updates[0]["target_block"] <= block:
+            update = self.updates.pop(0)
+            state = self.state
+            update["applied"] = (update["target_block"] == block and state.enabled
+                                 and state.generation == update["generation"])
+            if update["applied"]:
+                state.freq = signed(update["carr_freq"], 32)
+                state.rate = update["code_rate"] & MASK32
+
+    def next_dumps(self):
+        state = self.state
+        while self.block <= self.last_block:
+            block = self.block
+            while self.pending and self.pending[0].block == block:
+                commit = self.pending.pop(0)
+                state.apply(commit)
+                self.applied.append(commit)
+            if self.pending and self.pending[0].block < block:
+                raise ValueError(f"commit for block {self.pending[0].block} comes after block {block}")
+            self.take_updates(block)
+
+            if not state.enabled:
+                self.block = self.pending[0].block if self.pending else self.last_block + 1
+                self.take_updates(self.block - 1)
+                continue
+
+            stop = min(self.last_block + 1, block + trk.MAX_RUN_BLOCKS)
+            if self.pending:
+                stop = min(stop, self.pending[0].block)
+            if self.updates:
+                stop = min(stop, self.updates[0]["target_block"])
+            epoch_sample = state.next_epoch_sample()
+            if epoch_sample is not None:
+                stop = min(stop, epoch_sample // trk.BLOCK + 1)
+            stop = max(stop, block + 1)
+
+            carr_freq, code_rate = state.freq & MASK32, state.rate & MASK32
+            dumps, reports, latch_values = trk.advance(state, self.stream, stop * trk.BLOCK, self.latches)
+            self.reports.extend(reports)
+            self.latch_values.extend(latch_values)
+            self.nco.append(NcoState(channel=state.channel, generation=state.generation, sample=state.sample,
+                                     carr_phase=state.phase, chip=state.chip, code_frac=state.frac,
+                                     carr_freq=state.freq & MASK32, code_rate=state.rate & MASK32))
+            self.block = stop
+            if dumps:
+                program = state.program
+                return [dump_dict(dump, carr_freq, code_rate, sbas=program.sbas,
+                                  reacq_enable=getattr(program, "reacq_enable", False)) for dump in dumps]
+        return []
+
+    def host_commits(self, dump):
+        """RATE commits of a host loop callback for a host-loop dump."""
+        if self.host_loop is None or not dump["host_loop"]:
+            return
+        for commit in self.host_loop(as_trk_dump(dump)):
+            if commit.block < self.block:
+                raise ValueError("host commit aimed before the end of the processed run")
+            self.pending.append(commit)
+        self.pending.sort(key=lambda commit: commit.block)
+
+
+def dump_order(history, dump):
+    """Arrival order in the loop's channel queue.
+
+    Within a block the engines take the scheduled channels alternately in
+    ascending order, 64 cycles each, and a dump leaves at its epoch position.
+    """
+    scheduled = scheduled_channels(history, dump["block"])
+    rank = scheduled.index(dump["channel"]) if dump["channel"] in scheduled else 0
+    return (dump["block"], (rank // 2) * trk.BLOCK + dump["position"], rank % 2, dump["channel"])
+
+
+def run_closed_loop(stream, commits, last_block, config=None, unit=None, latches=(), host_loops=None):
+    """Engines and loop together from the host commits up to last_block.
+
+    stream is a trk.Stream, commits the host commits as they take effect,
+    unit a LoopUnit or FloatLoop (a new LoopUnit from config by default),
+    latches the latch samples of measurement epochs and host_loops an
+    optional map of channel to a host loop callback (as for trk.run).
+    """
+    unit = unit if unit is not None else LoopUnit(config)
+    host_loops = host_loops or {}
+    history = enable_history(commits)
+    runners = {}
+    for channel in sorted({commit.channel for commit in commits}):
+        mine = [commit for commit in commits if commit.channel == channel]
+        runners[channel] = ChannelRunner(stream, channel, mine, last_block, latches, host_loops.get(channel))
+
+    queue = []
+    for channel, runner in runners.items():
+        for dump in runner.next_dumps():
+            heapq.heappush(queue, (dump_order(history, dump), channel, dump))
+
+    # FULL commits as accepted over APB, one block before they take effect
+    accepts = []
+    generations = {}
+    for commit in sorted(commits, key=lambda item: item.block):
+        if commit.kind == trk.FULL:
+            generations[commit.channel] = (generations.get(commit.channel, 0) + 1) & 0xFF
+            accepts.append((commit.block - 1, commit.channel, generations[commit.channel], commit.program.g2_init))
+
+    out = ClosedLoopResult(dumps=[], results=[], updates=[], records=[], reports=[], latches=[], commits=[], nco=[],
+                           unit=unit, delay_blocks=unit.delay_blocks)
+    while queue:
+        _, channel, dump = heapq.heappop(queue)
+        runner = runners[channel]
+        while accepts and accepts[0][0] <= dump["block"]:
+            unit.full_commit(*accepts.pop(0)[1:])
+        result = unit.process_dump(dump)
+        out.dumps.append(dump)
+        out.results.append(result)
+        out.records.extend(result.records)
+        if result.update is not None:
+            update = dict(result.update, applied=False)
+            out.updates.append(update)
+            runner.add_update(update)
+        runner.host_commits(dump)
+        if not any(item[1] == channel for item in queue):
+            for dump in runner.next_dumps():
+                heapq.heappush(queue, (dump_order(history, dump), channel, dump))
+
+    for runner in runners.values():
+        out.reports.extend(runner.reports)
+        out.latches.extend(runner.latch_values)
+        out.commits.extend(runner.applied)
+        out.nco.extend(runner.nco)
+    out.reports.sort(key=lambda report: (report.block, report.channel))
+    out.latches.sort(key=lambda value: (value.sample, value.channel))
+    out.commits.sort(key=lambda commit: (commit.block, commit.channel))
+    return out
