@@ -1,0 +1,301 @@
+# ------------------------------------------------------------------------------
+# test_hwloop.py  Hardware loops, lock, C/N0, bits and loss of lock
+# ------------------------------------------------------------------------------
+
+import math
+import sys
+
+import numpy as np
+
+from check import expect, finish, run
+import synthetic
+from mnm_model import fe, hwloop, records, sky, trk
+
+RATE = 0.4
+SEED_BITS = [int(bit) for bit in np.random.default_rng(71).integers(0, 2, size=400)]
+
+
+def steady(history, count):
+    tail = history[-count:]
+    carrier = np.array([row[2] for row in tail])
+    code = np.array([row[3] for row in tail])
+    locked = np.mean([row[1].phase_lock for row in tail])
+    return carrier, code, locked
+
+
+# ------------------------------------------------------------------------------
+# Register decoding and arithmetic
+# ------------------------------------------------------------------------------
+
+def check_registers():
+    config = hwloop.LoopConfig.from_registers()
+    expect(abs(config.pll_k1.value - 7.337) < 0.001 and abs(config.pll_k2.value - 422.1) < 0.1
+           and config.pll_k3.mantissa == 48165 and abs(config.fll_k1.value - 373.7) < 0.1
+           and abs(config.dll_k1.value - 4198.4) < 0.1 and abs(config.code_aid.value - 42.556) < 0.001,
+           "reset coefficients give the gains of the register table")
+    expect(config.fll_enable and not config.dll_order2 and not config.bit_update and config.lock_shift == 5
+           and config.cn0_log == 6 and (config.plock_on, config.plock_off) == (128, 77)
+           and (config.clock_on, config.clock_off) == (768, 410), "LOOP_CTRL and threshold reset fields")
+    expect((config.bsync_count, config.bsync_margin, config.loss_cn0_min, config.loss_count, config.reacq_bins,
+            config.reacq_length, config.reacq_segments) == (8, 4, 6400, 100, 5, 2046, 1),
+           "bit sync, loss and reacquisition reset fields")
+    computed = hwloop.bandwidth_registers()
+    expect(all(abs(hwloop.Coefficient.from_register(computed[name]).value
+                   - hwloop.Coefficient.from_register(hwloop.LOOP_REGISTERS[name][1]).value)
+               <= 1e-3 * hwloop.Coefficient.from_register(computed[name]).value for name in computed),
+           "reset coefficients are the formulas at 15, 10 and 1 Hz", computed)
+    expect(hwloop.Coefficient(3, 1)(-1) == -2 and hwloop.Coefficient(3, 1)(1) == 1,
+           "coefficient shift rounds toward minus infinity")
+    for bad in ({"LOOP_CTRL": 0x00090501}, {"PLOCK_THR": 0x00810080}, {"NO_SUCH": 1}):
+        try:
+            hwloop.LoopConfig.from_registers(bad)
+            expect(False, f"refused value {bad} rejected")
+        except ValueError:
+            expect(True, f"refused value {bad} rejected")
+
+
+def check_log_and_cn0():
+    worst = max(abs(hwloop.log_value(x) - 256 * math.log2(x)) for x in range(1, 1 << 16))
+    # Half a table step of 5.7 plus the rounding of the table
+    expect(worst < 6.5, "L(x) within 6.5/256 of 256 log2 x", worst)
+    expect(hwloop.cn0_estimate(1000, 1000) == 0 and hwloop.cn0_estimate(10, 0) == 0,
+           "C/N0 is 0 for S <= 0 or S_n = 0")
+    value = hwloop.cn0_estimate(64 * 100 * 11, 64 * 100)
+    expect(abs(value / 256 - 40.0) < 0.15, "signal to noise ratio of 10 per ms gives 40 dB-Hz", value / 256)
+    expect(hwloop.cn0_estimate(1 << 80, 1) == 65535, "C/N0 saturates at 65535")
+
+
+# ------------------------------------------------------------------------------
+# Loops on synthetic dumps
+# ------------------------------------------------------------------------------
+
+def pull_in_channel(seed, cn0=45.0, error_hz=40.0):
+    doppler = 1523.7
+    return synthetic.SyntheticChannel(
+        seed, cn0, doppler, synthetic.word(doppler + error_hz), synthetic.word(1.023e6 + doppler / 1540.0),
+        code_error_chips=0.2, phase_cycles=0.3, rate_hz_per_s=RATE, bits=SEED_BITS)
+
+
+def check_pull_in():
+    history = synthetic.run(pull_in_channel(11), synthetic.loop_unit(), 1500)
+    carrier, code, locked = steady(history, 300)
+    expect(abs(carrier.mean()) < 0.3 and carrier.std() < 1.5, "carrier pulls in from 40 Hz to within 0.3 Hz",
+           (carrier.mean(), carrier.std()))
+    expect(abs(code.mean()) < 0.03 and code.std() < 0.05, "code pulls in from 0.2 chip", (code.mean(), code.std()))
+    expect(locked > 0.95 and all(row[1].code_lock for row in history[-300:]), "phase and code lock held", locked)
+    first_lock = next(index for index, row in enumerate(history) if row[1].phase_lock)
+    expect(abs(history[first_lock][2]) < 10.0, "phase lock declared only once the carrier error is below 10 Hz",
+           history[first_lock][2])
+    updates = [row[1].update for row in history]
+    expect(all(update["target_block"] == row[0]["block"] + 10 for update, row in zip(updates, history)),
+           "every update aims at block k + 10")
+
+    no_fll = synthetic.run(pull_in_channel(11, error_hz=8.0), synthetic.loop_unit({"LOOP_CTRL": 0x00060500}), 1500)
+    carrier, _, locked = steady(no_fll, 300)
+    expect(abs(carrier.mean()) < 0.3 and locked > 0.95, "PLL alone pulls in from 8 Hz", (carrier.mean(), locked))
+
+
+def float_state(state):
+    """Float channel state equal to a fixed-point one."""
+    return hwloop.FloatChannel(
+        generation=state.generation, a=float(state.a), b=float(state.b), c=float(state.c),
+        f0=float(trk.signed(state.f0, 32)), v0=float(state.v0),
+        previous_prompt=None if state.previous_prompt is None else tuple(float(v) for v in state.previous_prompt),
+        previous_length=state.previous_length, p_f=state.p_f / 256.0, q_f=state.q_f / 256.0, n_f=state.n_f / 256.0,
+        phase_lock=state.phase_lock, code_lock=state.code_lock)
+
+
+def check_float_agreement():
+    # One step of each loop from the same state and dump
+    channel = pull_in_channel(12)
+    fixed = synthetic.loop_unit({"LOOP_CTRL": 0x00060503})
+    floating = synthetic.loop_unit({"LOOP_CTRL": 0x00060503}, float_loop=True)
+    worst_freq = worst_rate = 0
+    for index in range(1200):
+        dump = channel.next_dump()
+        if index:
+            floating.channels[0] = float_state(fixed.channels[0])
+        result = fixed.process_dump(dump)
+        other = floating.process_dump(dump)
+        channel.apply(result.update)
+        worst_freq = max(worst_freq, abs(trk.signed(result.update["carr_freq"] - other.update["carr_freq"], 32)))
+        worst_rate = max(worst_rate, abs(trk.signed(result.update["code_rate"] - other.update["code_rate"], 32)))
+    # Angles within 3 LSB of atan give 2.2 words through PLL_K3 and 1.3
+    # through FLL_K2, and the truncations of the terms add one word.
+    expect(worst_freq <= 6 and worst_rate <= 3, "fixed and float steps agree within 6 and 3 words",
+           (worst_freq, worst_rate))
+
+    # Both loops closed over the same noise
+    fixed = synthetic.run(pull_in_channel(12), synthetic.loop_unit(), 1200)
+    floating = synthetic.run(pull_in_channel(12), synthetic.loop_unit(float_loop=True), 1200)
+    fixed_carrier, fixed_code, _ = steady(fixed, 600)
+    float_carrier, float_code, _ = steady(floating, 600)
+    ratio_carrier = fixed_carrier.std() / float_carrier.std()
+    ratio_code = fixed_code.std() / float_code.std()
+    expect(abs(ratio_carrier - 1) < 0.1 and abs(ratio_code - 1) < 0.1,
+           "closed-loop error deviations of fixed and float within 10 percent", (ratio_carrier, ratio_code))
+
+
+def check_cn0_estimate():
+    for cn0 in (35.0, 45.0):
+        doppler = -2210.0
+        channel = synthetic.SyntheticChannel(int(cn0), cn0, doppler, synthetic.word(doppler),
+                                             synthetic.word(1.023e6 + doppler / 1540.0), bits=SEED_BITS)
+        unit = synthetic.loop_unit()
+        estimates = []
+        for _ in range(64 * 24):
+            result = unit.process_dump(channel.next_dump())
+            if result.update is not None:
+                channel.apply(result.update)
+            if result.cn0_valid:
+                estimates.append(result.cn0 / 256.0)
+        # The NCO error makes the prompt lose a little power, so the window
+        # after pull-in is used.
+        mean = float(np.mean(estimates[4:]))
+        expect(abs(mean - cn0) < 1.0, f"C/N0 estimate within 1 dB at {cn0:.0f} dB-Hz", (mean, estimates[:6]))
+
+
+def check_loss_of_lock():
+    doppler = 812.5
+    channel = synthetic.SyntheticChannel(21, 42.0, doppler, synthetic.word(doppler),
+                                         synthetic.word(1.023e6 + doppler / 1540.0), bits=SEED_BITS, channel=6)
+    offers = []
+
+    def queue(job):
+        offers.append(job)
+        return len(offers) > 2
+
+    unit = hwloop.LoopUnit(hwloop.LoopConfig.from_registers({"LOSS_CFG": (60 << 16) | 0x1900}), queue_accepts=queue)
+    unit.full_commit(6, 1, 0x3A5)
+    events = []
+    removed = 600
+    for index in range(1000):
+        if index == removed:
+            channel.signal_on = False
+        dump = channel.next_dump()
+        dump["reacq_enable"] = True
+        result = unit.process_dump(dump)
+        if result.update is not None:
+            channel.apply(result.update)
+        for ring, words in result.records:
+            record = records.Record(words)
+            if record.type == records.EVENT:
+                events.append((index, result, record, dump))
+    expect(len(events) == 1 and removed < events[0][0] < removed + 200,
+           "one LOSS_LOCK event within 200 dumps of removing the signal", [event[0] for event in events])
+    if not events:
+        return
+    index, result, record, dump = events[0]
+    decoded = records.decode_event(record)
+    expect(decoded["code"] == records.EVENT_LOSS_LOCK and decoded["channel"] == 6 and decoded["generation"] == 1
+           and decoded["time"] == 4 * (64 * dump["block"] + dump["position"]) and decoded["reacq"]
+           and decoded["cn0"] == result.cn0 and decoded["cn0_valid"] == result.cn0_valid,
+           "LOSS_LOCK record fields", decoded)
+    expect(not result.code_lock and result.lost, "loss declared with code lock clear")
+    expect(len(offers) == 3 and [job["accepted"] for job in offers] == [False, False, True],
+           "job offered at the declaring dump and the next two, taken at the third", len(offers))
+    job = offers[0]
+    expect(job["tag"] == 0x86 and job["g2_init"] == 0x3A5 and job["fresh_capture"] == 1 and job["mode"] == 0
+           and job["doppler_centre"] == (2 * result.carr_freq) & 0xFFFFFFFF and job["bin_count"] == 5
+           and job["doppler_step"] == 0x00100400 and job["segment_length"] == 2046,
+           "reacquisition job fields", job)
+    counters = unit.bit_stage.counters
+    expect(counters == {"pushed": 1, "refused": 2, "cancelled": 0}, "job counters", counters)
+
+
+def check_bit_update():
+    channel = pull_in_channel(31, cn0=48.0, error_hz=5.0)
+    unit = synthetic.loop_unit()
+    history = synthetic.run(channel, unit, 600)
+
+    # Software lowers the bandwidths before it sets BIT_UPDATE. The change
+    # of PLL_K3 steps F, and the loop rings for about a second after it.
+    values = hwloop.bandwidth_registers(pll_hz=5.0, fll_hz=2.0)
+    values["LOOP_CTRL"] = 0x00060505
+    unit.set_config(hwloop.LoopConfig.from_registers(values))
+    history += synthetic.run(channel, unit, 3000)
+    sync_index = next(index for index, row in enumerate(history) if row[1].bit_sync)
+    after = [index for index, row in enumerate(history) if row[1].update is not None and index > 640]
+    spacing = set(np.diff(after).tolist())
+    expect(sync_index < 600 and spacing == {20}, "after bit sync one update per 20 dumps", (sync_index, sorted(spacing)[:5]))
+    intervals = [history[index][1].interval.length for index in after]
+    expect(set(intervals) == {20}, "bit intervals have N = 20")
+    starts = {history[index - 19][1].bits == [] for index in after}
+    expect(all(history[index][1].bits for index in after), "each interval closes at the dump that completes a bit", starts)
+    carrier, code, locked = steady(history, 600)
+    expect(locked > 0.95 and abs(carrier.mean()) < 0.3, "lock held with bit-period updates",
+           (locked, carrier.mean()))
+
+
+# ------------------------------------------------------------------------------
+# Closed loop on a sky
+# ------------------------------------------------------------------------------
+
+def sky_run(preset, seed, ms, satellite, sbas=False, doppler_error=25.0):
+    made = sky.make_preset(preset, seed, int(sky.SLOTS_PER_MS * ms))
+    sat = made.satellites[satellite]
+    path = fe.stream_from_sky(made, fe.FeConfig(), 0, made.slots)
+    stream = trk.Stream(path.tracking, path.tracking_first)
+    program = trk.program_from_truth(made, sat, 20, 0, 0, host_loop=False, code_error=0.1,
+                                     doppler_error=doppler_error)
+    program.sbas = sbas
+    commits = [trk.Commit(block=20, channel=2, kind=trk.FULL, program=program)]
+    out = hwloop.run_closed_loop(stream, commits, path.tracking.size // trk.BLOCK - 1)
+    return made, sat, out
+
+
+def check_bits_on_sky():
+    for preset, seed, ms, satellite, sbas in (("single_strong", "hwloop_bits", 1400, 0, False),
+                                              ("sbas", "hwloop_sbas", 500, 1, True)):
+        made, sat, out = sky_run(preset, seed, ms, satellite, sbas)
+        bit_records = [records.decode(records.Record(words)) for words in out.records_of(hwloop.BIT_RING)]
+        name = "SBAS" if sbas else "GPS"
+        expect(len(bit_records) >= 1, f"{name}: BITS records made", len(bit_records))
+        if not bit_records:
+            continue
+        period = sat.nav_period
+        matched = True
+        for index, record in enumerate(bit_records):
+            epoch = int(sat.code_epoch_at(record["time"] + 8))
+            first = int(sat.symbol_index(epoch))
+            truth = sat.symbols[first:first + 32]
+            got = [(record["bits"] >> bit) & 1 for bit in range(32)]
+            aligned = (epoch + sat.symbol_offset) % period == 0
+            same = got == truth or got == [1 - bit for bit in truth]
+            matched = matched and aligned and same and record["first_bit"] == 32 * index
+            matched = matched and record["sbas"] == sbas and record["channel"] == 2
+        expect(matched, f"{name}: every BITS record starts on a symbol edge and equals the sky's symbols")
+        # An epoch falls on a whole tracking sample, so the step moves by one
+        steps = {b["time"] - a["time"] - 32 * period * sky.SLOTS_PER_MS for a, b in zip(bit_records, bit_records[1:])}
+        expect(steps <= {-4, 0, 4}, f"{name}: records 32 symbols apart", steps)
+
+
+def check_loss_on_sky():
+    made = sky.make_preset("single_strong", "hwloop_loss", int(sky.SLOTS_PER_MS * 300))
+    quiet = sky.make_preset("noise_only", "hwloop_loss_quiet", int(sky.SLOTS_PER_MS * 600))
+    sat = made.satellites[0]
+    signal = fe.stream_from_sky(made, fe.FeConfig(), 0, made.slots)
+    noise = fe.stream_from_sky(quiet, fe.FeConfig(), 0, quiet.slots)
+    cut = 300 * 4092 // 64 * 64
+    tracking = np.concatenate([signal.tracking[:cut], noise.tracking[cut:noise.tracking.size]])
+    stream = trk.Stream(tracking, 0)
+    program = trk.program_from_truth(made, sat, 20, 0, 0, host_loop=False)
+    program.reacq_enable = True
+    commits = [trk.Commit(block=20, channel=9, kind=trk.FULL, program=program)]
+    config = hwloop.LoopConfig.from_registers({"LOSS_CFG": (50 << 16) | 0x1900})
+    out = hwloop.run_closed_loop(stream, commits, tracking.size // trk.BLOCK - 1, config=config)
+    events = [(index, result) for index, result in enumerate(out.results) if result.loss_of_lock]
+    cut_block = cut // trk.BLOCK
+    expect(len(events) == 1 and events[0][1].block > cut_block, "one loss of lock, after the signal is removed",
+           [result.block for _, result in events])
+    expect(out.results[0].acq_job is None and any(result.acq_job for result in out.results),
+           "reacquisition job offered")
+    status = out.history().status_at(9, cut_block)
+    expect(status[0] and status[1] and status[2] > 256 * 45, "locked with C/N0 above 45 dB-Hz before the cut",
+           status)
+
+
+if __name__ == "__main__":
+    run([check_registers, check_log_and_cn0, check_pull_in, check_float_agreement, check_cn0_estimate,
+         check_loss_of_lock, check_bit_update, check_bits_on_sky, check_loss_on_sky])
+    sys.exit(finish())
