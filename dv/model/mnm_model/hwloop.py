@@ -8,6 +8,7 @@ import math
 
 from . import loop
 from . import records
+from . import tbase
 from . import trk
 
 MASK32 = (1 << 32) - 1
@@ -978,6 +979,22 @@ class ClosedLoopResult:
 
     def status_at(self, channel, block):
         return self.history().status_at(channel, block)
+
+    def tracking(self):
+        """The engine side as a trk.TrackResult, as trk.run gives it."""
+        dumps = sorted((as_trk_dump(dump) for dump in self.dumps), key=lambda item: (item.sample, item.channel))
+        schedule = {}
+        for report in self.reports:
+            schedule.setdefault(report.block, []).append(report.channel)
+        return trk.TrackResult(dumps=dumps, reports=self.reports, latches=self.latches, commits=self.commits,
+                               schedule=schedule)
+
+    def measurements(self, epochs, epoch_count_base=0):
+        """MEAS_HDR and MEAS records with the loop status, and the set of
+        MEAS record indices whose status fields are uncertain."""
+        uncertain = []
+        out = tbase.measurements(self.reports, epochs, epoch_count_base, self.history().meas_status, uncertain)
+        return out, set(uncertain)
 
 
 def enable_history(commits):

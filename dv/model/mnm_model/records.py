@@ -244,9 +244,12 @@ def decode_meas(record):
     }
 
 
-def meas_status_mask():
-    """MEAS bits that carry the loop status: word 0 bits 15:13, word 7 bits 31:16."""
-    return [0xE000, 0, 0, 0, 0, 0, 0, 0xFFFF0000]
+MEAS_STATUS_MASK = (0xE000, 0, 0, 0, 0, 0, 0, 0xFFFF0000)
+
+
+def without_status(words):
+    """MEAS words with the lock flags and C/N0 cleared."""
+    return [word & ~mask & MASK32 for word, mask in zip(words, MEAS_STATUS_MASK)]
 
 
 def decode_meas_hdr(record):

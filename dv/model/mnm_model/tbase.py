@@ -37,12 +37,24 @@ class Counts:
     carrier_cycles: int = 0
 
 
-def measurements(reports, epochs, epoch_count_base=0):
+def meas_status(status, channel, block, uncertain, index):
+    """Lock flags and C/N0 of a MEAS record from a status callback."""
+    if status is None:
+        return 0, 0
+    flags, cn0, certain = status(channel, block)
+    if not certain and uncertain is not None:
+        uncertain.append(index)
+    return flags, cn0
+
+
+def measurements(reports, epochs, epoch_count_base=0, status=None, uncertain=None):
     """MEAS_HDR and MEAS records from block reports, as mnm_tbase builds them.
 
     Counts follow the reports block by block. A restart clears a channel's
     counts before its block is added, and in a latch block the part up to
-    the latch sample is added before the record is formed.
+    the latch sample is added before the record is formed. status(channel,
+    latch block) gives the lock flags, C/N0 and whether they are certain,
+    and the indices of uncertain records are appended to uncertain.
     """
     by_block = {}
     for report in reports:
@@ -76,6 +88,7 @@ def measurements(reports, epochs, epoch_count_base=0):
             mask |= 1 << report.channel
         out.append(records.meas_hdr_record(slot, epoch_count, mask))
         for report, code_epochs, carrier_cycles in entries:
+            flags, cn0 = meas_status(status, report.channel, block, uncertain, len(out))
             out.append(records.meas_record(
                 channel=report.channel,
                 generation=report.generation,
@@ -86,11 +99,13 @@ def measurements(reports, epochs, epoch_count_base=0):
                 carr_phase=report.latch_carr_phase,
                 carr_freq=report.latch_carr_freq,
                 epoch_count=epoch_count,
+                flags=flags,
+                cn0=cn0,
             ))
     return out
 
 
-def measurements_direct(latch_values, epochs, schedule, epoch_count_base=0):
+def measurements_direct(latch_values, epochs, schedule, epoch_count_base=0, status=None, uncertain=None):
     """The same records from the sample-level latch values of trk."""
     out = []
     by_sample = {}
@@ -106,6 +121,7 @@ def measurements_direct(latch_values, epochs, schedule, epoch_count_base=0):
         epoch_count = index + epoch_count_base
         out.append(records.meas_hdr_record(slot, epoch_count, mask))
         for value in values:
+            flags, cn0 = meas_status(status, value.channel, sample // trk.BLOCK, uncertain, len(out))
             out.append(records.meas_record(
                 channel=value.channel,
                 generation=value.generation,
@@ -116,6 +132,8 @@ def measurements_direct(latch_values, epochs, schedule, epoch_count_base=0):
                 carr_phase=value.carr_phase,
                 carr_freq=value.carr_freq,
                 epoch_count=epoch_count,
+                flags=flags,
+                cn0=cn0,
             ))
     return out
 

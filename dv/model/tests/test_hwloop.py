@@ -9,7 +9,7 @@ import numpy as np
 
 from check import expect, finish, run
 import synthetic
-from mnm_model import fe, hwloop, records, sky, trk
+from mnm_model import fe, hwloop, records, sky, tbase, trk
 
 RATE = 0.4
 SEED_BITS = [int(bit) for bit in np.random.default_rng(71).integers(0, 2, size=400)]
@@ -63,6 +63,31 @@ def check_log_and_cn0():
     value = hwloop.cn0_estimate(64 * 100 * 11, 64 * 100)
     expect(abs(value / 256 - 40.0) < 0.15, "signal to noise ratio of 10 per ms gives 40 dB-Hz", value / 256)
     expect(hwloop.cn0_estimate(1 << 80, 1) == 65535, "C/N0 saturates at 65535")
+
+
+def check_meas_status():
+    def result(block, phase_lock, code_lock, cn0, bit_sync=False):
+        return hwloop.LoopResult(channel=4, generation=1, block=block, position=5, first=False, host_loop=True,
+                                 phase_lock=phase_lock, code_lock=code_lock, cn0=cn0, bit_sync=bit_sync)
+
+    history = hwloop.StatusHistory([result(100, True, True, 9000, True), result(164, False, True, 8000)])
+    expect(history.meas_status(4, 99) == (0, 0, True) and history.meas_status(4, 111) == (0, 0, False)
+           and history.meas_status(4, 112) == (7, 9000, True), "MEAS status settles D + 2 blocks after the epoch",
+           [history.meas_status(4, block) for block in (99, 111, 112)])
+    expect(history.meas_status(4, 164) == (7, 9000, False) and history.meas_status(4, 176) == (2, 8000, True)
+           and history.meas_status(5, 176) == (0, 0, True), "MEAS status uncertain from D + 1 blocks before",
+           [history.meas_status(4, block) for block in (164, 176)])
+    expect(history.status_at(4, 109) == (False, False, 0) and history.status_at(4, 110) == (True, True, 9000),
+           "loop status takes a dump at block k + D")
+
+    report = trk.BlockReport(channel=4, block=112, generation=1, restart=False, wraps=0, epoch=False, latch=True)
+    uncertain = []
+    out = tbase.measurements([report], [112 * 256 + 4], status=history.meas_status, uncertain=uncertain)
+    decoded = records.decode_meas(out[1])
+    expect(decoded["phase_lock"] and decoded["code_lock"] and decoded["bit_sync"] and decoded["cn0"] == 9000
+           and out[1].words[7] & 0xFFFF == 0 and not uncertain, "MEAS record carries flags and C/N0", decoded)
+    expect(records.without_status(out[1].words)[0] & 0xE000 == 0 and records.without_status(out[1].words)[7] == 0,
+           "status fields masked for uncertain records")
 
 
 # ------------------------------------------------------------------------------
@@ -296,6 +321,6 @@ def check_loss_on_sky():
 
 
 if __name__ == "__main__":
-    run([check_registers, check_log_and_cn0, check_pull_in, check_float_agreement, check_cn0_estimate,
+    run([check_registers, check_log_and_cn0, check_meas_status, check_pull_in, check_float_agreement, check_cn0_estimate,
          check_loss_of_lock, check_bit_update, check_bits_on_sky, check_loss_on_sky])
     sys.exit(finish())
