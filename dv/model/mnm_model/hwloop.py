@@ -1175,3 +1175,45 @@ def run_closed_loop(stream, commits, last_block, config=None, unit=None, latches
     out.latches.sort(key=lambda value: (value.sample, value.channel))
     out.commits.sort(key=lambda commit: (commit.block, commit.channel))
     return out
+
+
+# ------------------------------------------------------------------------------
+# Expected ring records of a run
+# ------------------------------------------------------------------------------
+
+def expected_records(stream, commits, last_block, epochs, offsets=None, config=None, host_loops=None):
+    """Ring records that a run of the whole block must write.
+
+    offsets maps a channel to the number to add to the model's generation
+    (an RTL channel that had FULL commits before the run). The result holds
+    per channel the DUMP and DISC records and the BITS and LOSS_LOCK
+    records, the MEAS_HDR and MEAS records in epoch order, the indices of
+    MEAS records whose status fields are uncertain, and the closed-loop run.
+    """
+    offsets = offsets or {}
+    latches = [tbase.latch_sample(slot) for slot in epochs]
+    closed = run_closed_loop(stream, commits, last_block, config=config, latches=latches, host_loops=host_loops)
+
+    def shifted(words):
+        record = records.Record(words)
+        offset = offsets.get(record.channel, 0)
+        if record.type in (records.DUMP, records.DISC, records.BITS, records.EVENT, records.MEAS):
+            generation = (record.generation + offset) & 0xFF
+            record.words[0] = (record.words[0] & ~0x00FF0000) | (generation << 16)
+        return record
+
+    loop_records = {}
+    bit_records = {}
+    events = {}
+    for ring, words in closed.records:
+        record = shifted(words)
+        if record.type in (records.DUMP, records.DISC):
+            loop_records.setdefault(record.channel, []).append(record)
+        elif record.type == records.BITS:
+            bit_records.setdefault(record.channel, []).append(record)
+        else:
+            events.setdefault(record.channel, []).append(record)
+    tbase_records, uncertain = closed.measurements(epochs)
+    tbase_records = [shifted(record.words) for record in tbase_records]
+    return {"loop": loop_records, "bits": bit_records, "events": events, "tbase": tbase_records,
+            "uncertain": uncertain, "closed": closed}
