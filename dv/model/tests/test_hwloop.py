@@ -65,6 +65,106 @@ def check_log_and_cn0():
     expect(hwloop.cn0_estimate(1 << 80, 1) == 65535, "C/N0 saturates at 65535")
 
 
+def make_dump(acc, carr_freq=0x00123456, code_rate=0x40000000, generation=3, block=500, position=17,
+              host_loop=False, channel=5):
+    dump = {"channel": channel, "generation": generation, "block": block, "position": position,
+            "host_loop": host_loop, "sbas": False, "reacq_enable": False, "carr_freq": carr_freq & 0xFFFFFFFF,
+            "code_rate": code_rate}
+    dump.update(zip(trk.ACC_NAMES, acc))
+    return dump
+
+
+def check_first_steps():
+    # Prompt on the I axis and equal early and late give zero errors, so the
+    # first update returns the dump's own rates.
+    unit = hwloop.LoopUnit()
+    result = unit.process_dump(make_dump([20000, 0, 9000, 0, 9000, 0, 300, -200, 100, 50], carr_freq=-5000))
+    expect(result.first and result.update == {"channel": 5, "generation": 3, "target_block": 510,
+                                              "carr_freq": (-5000) & 0xFFFFFFFF, "code_rate": 0x40000000},
+           "first dump with zero errors keeps F and V", result.update)
+    expect(result.interval.fll_valid is False and result.records == [], "no FLL and no records on a hardware loop")
+
+    # Two dumps worked by hand from the register values at reset. The first
+    # prompt lies at 45 degrees, so phase lock is not declared and the FLL
+    # assists at the second.
+    unit = hwloop.LoopUnit()
+    first = unit.process_dump(make_dump([14000, 14000, 9000, 0, 9000, 0, 300, -200, 100, 50], carr_freq=-5000))
+    acc = [16000, 9000, 9500, 1000, 8000, -500, 100, 300, -200, 100]
+    second = unit.process_dump(make_dump(acc, carr_freq=first.update["carr_freq"], block=564, position=16))
+    e_p1 = first.interval.e_p
+    e_p, e_f, e_d = second.interval.e_p, second.interval.e_f, second.interval.e_d
+    a = 60105 * e_p1 >> 13
+    b = ((-5000) << 16) + a + (54029 * e_p1 >> 7)
+    a += (60105 * e_p >> 13) + (47828 * e_f >> 7)
+    b += a + (54029 * e_p >> 7) + (56014 * e_f >> 1)
+    carr_freq = ((b + 48165 * e_p) & ((1 << 48) - 1)) >> 16
+    step = max(-(1 << 25), min((1 << 25) - 1, trk.signed(carr_freq - ((-5000) & 0xFFFFFFFF), 32)))
+    code = (((0x40000000 << 16) + (33587 * e_d >> 3) + (43577 * step >> 10)) & ((1 << 48) - 1)) >> 16
+    expect(not first.phase_lock and second.interval.fll_valid and e_f != 0 and e_d != 0
+           and (second.update["carr_freq"], second.update["code_rate"]) == (carr_freq, code),
+           "second update equals the hand-worked steps of Sections 7.4 and 7.5",
+           (second.update, carr_freq, code, e_p, e_f, e_d))
+
+    # Lock filters and C/N0 window from the first dump of a generation
+    unit = hwloop.LoopUnit(hwloop.LoopConfig.from_registers({"LOOP_CTRL": 0x00010501}))
+    first = unit.process_dump(make_dump([20000, 0, 0, 0, 0, 0, 300, -200, 100, 50], host_loop=True))
+    p = 20000 ** 2 >> 12
+    n = (300 ** 2 + 200 ** 2 + 100 ** 2 + 50 ** 2) >> 13
+    state = unit.channels[5]
+    expect((state.p_f, state.q_f, state.n_f) == (p << 8, p << 8, n << 8) and first.phase_lock and first.code_lock
+           and not first.cn0_valid, "filters set from the first dump and both locks declared", (state.p_f, n))
+    second = unit.process_dump(make_dump([0, 20000, 0, 0, 0, 0, 300, -200, 100, 50], host_loop=True, block=564))
+    q_f = (p << 8) + ((((-20000 ** 2) >> 12) << 8) - (p << 8) >> 5)
+    expect(second.cn0_valid and state.q_f == q_f and second.phase_lock,
+           "second dump filters with h = 5 and completes a window of two", (state.q_f, q_f))
+    expect(second.cn0 == hwloop.cn0_estimate(2 * p - 2 * n, 2 * n), "window C/N0 from S_p and S_n")
+    kinds = [records.Record(words).type for _, words in second.records]
+    expect(kinds == [records.DUMP, records.DISC] and second.update is None, "host-loop dump gives DUMP and DISC only")
+
+
+def check_update_application():
+    made = sky.make_preset("four_sats", "hwloop_updates", int(sky.SLOTS_PER_MS * 60))
+    path = fe.stream_from_sky(made, fe.FeConfig(), 0, made.slots)
+    stream = trk.Stream(path.tracking, path.tracking_first)
+    last_block = path.tracking.size // trk.BLOCK - 1
+    sat = made.satellites[1]
+    start = [trk.Commit(block=20, channel=1, kind=trk.FULL,
+                        program=trk.program_from_truth(made, sat, 20, 0, 0, host_loop=False))]
+    blocks = [dump["block"] for dump in hwloop.run_closed_loop(stream, start, last_block).dumps]
+
+    # A RATE commit, then a FULL commit and a DISABLE while updates are in flight
+    restart = blocks[5] + 4
+    commits = start + [
+        trk.Commit(block=blocks[2] + 20, channel=1, kind=trk.RATE, carr_freq=12345, code_rate=0x40000100),
+        trk.Commit(block=restart, channel=1, kind=trk.FULL,
+                   program=trk.program_from_truth(made, sat, restart, 0, 0, host_loop=False, doppler_error=30.0))]
+    first_run = hwloop.run_closed_loop(stream, commits, last_block)
+    stop = first_run.dumps[-3]["block"] + 6
+    commits.append(trk.Commit(block=stop, channel=1, kind=trk.DISABLE))
+    out = hwloop.run_closed_loop(stream, commits, last_block)
+    dumps = out.dumps
+    rate_block = blocks[2] + 20
+    carried = all(later["carr_freq"] == update["carr_freq"] and later["code_rate"] == update["code_rate"]
+                  for update, earlier, later in zip(out.updates, dumps, dumps[1:])
+                  if update["applied"] and later["generation"] == earlier["generation"]
+                  and not earlier["block"] < rate_block <= later["block"])
+    expect(carried, "the next dump of a generation carries the applied update")
+    dropped = [(update["generation"], update["target_block"]) for update in out.updates if not update["applied"]]
+    expect(len(dropped) == 2 and dropped[0][0] == 1 and restart <= dropped[0][1] and dropped[1][1] >= stop,
+           "updates of an old generation and after DISABLE are dropped", (dropped, restart, stop))
+    after_rate = next(index for index, dump in enumerate(dumps) if dump["block"] > rate_block)
+    expect(dumps[after_rate]["generation"] == 1 and not out.results[after_rate].first
+           and out.results[after_rate].interval.fll_valid, "a RATE commit keeps the generation and the loop state")
+    update = out.results[after_rate].update
+    expect((dumps[after_rate]["carr_freq"], dumps[after_rate]["code_rate"]) == (12345, 0x40000100)
+           and abs(trk.signed(update["carr_freq"] - out.updates[after_rate - 1]["carr_freq"], 32)) < 20000
+           and dumps[after_rate + 1]["carr_freq"] == update["carr_freq"],
+           "the loop ignores the rates of a RATE commit and its next update overrides them")
+    restarted = next(index for index, dump in enumerate(dumps) if dump["generation"] == 2)
+    expect(out.results[restarted].first and dumps[restarted]["carr_freq"] == commits[2].program.carr_freq & 0xFFFFFFFF,
+           "the first dump after a FULL commit restarts the loop from the committed rates")
+
+
 def check_meas_status():
     def result(block, phase_lock, code_lock, cn0, bit_sync=False):
         return hwloop.LoopResult(channel=4, generation=1, block=block, position=5, first=False, host_loop=True,
@@ -321,6 +421,6 @@ def check_loss_on_sky():
 
 
 if __name__ == "__main__":
-    run([check_registers, check_log_and_cn0, check_meas_status, check_pull_in, check_float_agreement, check_cn0_estimate,
+    run([check_registers, check_log_and_cn0, check_first_steps, check_update_application, check_meas_status, check_pull_in, check_float_agreement, check_cn0_estimate,
          check_loss_of_lock, check_bit_update, check_bits_on_sky, check_loss_on_sky])
     sys.exit(finish())
