@@ -1217,3 +1217,28 @@ def expected_records(stream, commits, last_block, epochs, offsets=None, config=N
     tbase_records = [shifted(record.words) for record in tbase_records]
     return {"loop": loop_records, "bits": bit_records, "events": events, "tbase": tbase_records,
             "uncertain": uncertain, "closed": closed}
+
+
+# ------------------------------------------------------------------------------
+# Tracking errors against the sky truth
+# ------------------------------------------------------------------------------
+
+def truth_errors(nco_states, sky_model, sat, time_start=0, mix=0):
+    """Carrier phase error (cycles, modulo a half cycle because of the data
+    sign), carrier frequency error (Hz) and code error (chips) of NCO states
+    against a satellite's truth, one row per state.
+
+    A tracking sample is read at its centre, 1.5 slots into its four slots,
+    as trk.program_from_truth programs it.
+    """
+    rows = []
+    for state in nco_states:
+        slot = state.sample * 4 + 1.5 - time_start
+        code_truth = float(sat.code_phase_at(slot))
+        code_nco = state.chip + state.code_frac / 2.0**32
+        code_error = (code_truth - code_nco + 511.5) % 1023.0 - 511.5
+        carrier = float(sat.carrier_cycles_at(slot)) + trk.carrier_offset(sky_model, mix, time_start, slot)
+        phase_error = (carrier - state.carr_phase / 2.0**32 + 0.25) % 0.5 - 0.25
+        freq_error = float(sat.doppler_at(slot)) - signed(state.carr_freq, 32) * trk.TRACKING_RATE_HZ / 2.0**32
+        rows.append((state.sample, phase_error, freq_error, code_error))
+    return rows

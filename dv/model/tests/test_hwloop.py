@@ -395,6 +395,31 @@ def check_bits_on_sky():
         expect(steps <= {-4, 0, 4}, f"{name}: records 32 symbols apart", steps)
 
 
+def check_accuracy_on_sky():
+    made = sky.make_preset("four_sats", "hwloop_accuracy", int(sky.SLOTS_PER_MS * 1000))
+    path = fe.stream_from_sky(made, fe.FeConfig(), 0, made.slots)
+    stream = trk.Stream(path.tracking, path.tracking_first)
+    strong = made.satellites[:2]
+    commits = [trk.Commit(block=20 + index, channel=index, kind=trk.FULL,
+                          program=trk.program_from_truth(made, sat, 20 + index, 0, 0, host_loop=False,
+                                                         code_error=0.05, doppler_error=10.0))
+               for index, sat in enumerate(strong)]
+    last_block = path.tracking.size // trk.BLOCK - 1
+    deviations = {}
+    for name, unit in (("fixed", hwloop.LoopUnit()), ("float", hwloop.FloatLoop())):
+        out = hwloop.run_closed_loop(stream, commits, last_block, unit=unit)
+        for index, sat in enumerate(strong):
+            rows = np.array(hwloop.truth_errors([state for state in out.nco if state.channel == index], made, sat))
+            tail = rows[len(rows) // 2:]
+            deviations[name, index] = (tail[:, 1].std(), tail[:, 3].std())
+    for index, sat in enumerate(strong):
+        fixed, floating = deviations["fixed", index], deviations["float", index]
+        ratios = (fixed[0] / floating[0], fixed[1] / floating[1])
+        expect(all(abs(ratio - 1) < 0.1 for ratio in ratios) and fixed[0] < 0.05 and fixed[1] < 0.03,
+               f"{sat.cn0:.0f} dB-Hz: carrier and code error deviations of fixed and float within 10 percent",
+               (fixed, floating))
+
+
 def check_loss_on_sky():
     made = sky.make_preset("single_strong", "hwloop_loss", int(sky.SLOTS_PER_MS * 300))
     quiet = sky.make_preset("noise_only", "hwloop_loss_quiet", int(sky.SLOTS_PER_MS * 600))
@@ -422,5 +447,6 @@ def check_loss_on_sky():
 
 if __name__ == "__main__":
     run([check_registers, check_log_and_cn0, check_first_steps, check_update_application, check_meas_status, check_pull_in, check_float_agreement, check_cn0_estimate,
-         check_loss_of_lock, check_bit_update, check_bits_on_sky, check_loss_on_sky])
+         check_loss_of_lock, check_bit_update, check_bits_on_sky, check_accuracy_on_sky,
+         check_loss_on_sky])
     sys.exit(finish())
