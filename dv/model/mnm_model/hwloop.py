@@ -338,6 +338,19 @@ class LoopUnit:
         """A FULL commit accepted over APB, with the generation it will start."""
         self.bit_stage.full_commit(channel, generation, g2_init)
 
+    def registers(self):
+        """Read-only registers 0x460 to 0x478 of the bit and lock stage."""
+        stage = self.bit_stage
+        return {
+            "BSYNC_STATUS": sum(1 << channel for channel, state in stage.channels.items() if state.synced),
+            "LOST_STATUS": stage.lost_channels(),
+            "REACQ_PENDING": stage.pending_channels(),
+            "REACQ_PUSHED": min(stage.counters["pushed"], MASK32),
+            "REACQ_REFUSED": min(stage.counters["refused"], MASK32),
+            "REACQ_CANCELLED": min(stage.counters["cancelled"], MASK32),
+            "POST_DROPS": 0,
+        }
+
     def status(self, channel):
         """(PHASE_LOCK, CODE_LOCK, BIT_SYNC, C/N0) as the unit holds them."""
         state = self.channel_state(channel)
@@ -1091,8 +1104,8 @@ class ChannelRunner:
             self.block = stop
             if dumps:
                 program = state.program
-                return [dump_dict(dump, carr_freq, code_rate, sbas=program.sbas,
-                                  reacq_enable=getattr(program, "reacq_enable", False)) for dump in dumps]
+                return [dump_dict(dump, carr_freq, code_rate, sbas=program.sbas, reacq_enable=program.reacq_enable)
+                        for dump in dumps]
         return []
 
     def host_commits(self, dump):

@@ -54,6 +54,7 @@ class Program:
     very_early: int = 0x100
     host_loop: bool = True
     sbas: bool = False
+    reacq_enable: bool = False
 
     def __post_init__(self):
         self.g2_init &= 0x3FF
@@ -70,7 +71,7 @@ class Program:
         return self.early | (self.very_early << 16)
 
     def mode(self):
-        return int(self.host_loop) | (int(self.sbas) << 1)
+        return int(self.host_loop) | (int(self.sbas) << 1) | (int(self.reacq_enable) << 2)
 
     def registers(self):
         """Shadow registers in write order, as (offset, value)."""
@@ -98,6 +99,7 @@ class Program:
             very_early=(spacing >> 16) & 0x1FF,
             host_loop=bool(mode & 1),
             sbas=bool(mode & 2),
+            reacq_enable=bool(mode & 4),
         )
 
 

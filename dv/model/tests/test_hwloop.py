@@ -324,8 +324,10 @@ def check_loss_of_lock():
            and job["doppler_centre"] == (2 * result.carr_freq) & 0xFFFFFFFF and job["bin_count"] == 5
            and job["doppler_step"] == 0x00100400 and job["segment_length"] == 2046,
            "reacquisition job fields", job)
-    counters = unit.bit_stage.counters
-    expect(counters == {"pushed": 1, "refused": 2, "cancelled": 0}, "job counters", counters)
+    registers = unit.registers()
+    expect((registers["REACQ_PUSHED"], registers["REACQ_REFUSED"], registers["REACQ_CANCELLED"],
+            registers["REACQ_PENDING"], registers["LOST_STATUS"]) == (1, 2, 0, 0, 1 << 6),
+           "job counters and status registers", registers)
 
 
 def check_bit_update():
