@@ -165,6 +165,114 @@ def check_update_application():
            "the first dump after a FULL commit restarts the loop from the committed rates")
 
 
+def sign_dumps(signs, channel=3, sbas=False, generation=1, first_block=1000):
+    """Host-loop dumps 64 blocks apart with the given prompt signs."""
+    out = []
+    for index, sign in enumerate(signs):
+        dump = make_dump([20000 * sign, 500, 0, 0, 0, 0, 300, -200, 100, 50], host_loop=True, channel=channel,
+                         generation=generation, block=first_block + 64 * index, position=index % 64)
+        dump["sbas"] = sbas
+        out.append(dump)
+    return out
+
+
+def check_bit_sync_rules():
+    # Bit edges at dumps with m mod 20 = 7, and one stray sign flip at m = 50
+    bits = [int(bit) for bit in np.random.default_rng(5).integers(0, 2, size=80)]
+    signs = [1 - 2 * bits[(m + 13) // 20] for m in range(1200)]
+    signs[50] = -signs[49]
+    signs[51] = signs[49]
+    edges = [m for m in range(1, 1200) if signs[m] != signs[m - 1] and m % 20 == 7]
+    unit = hwloop.LoopUnit()
+    results = [unit.process_dump(dump) for dump in sign_dumps(signs)]
+    sync = next(index for index, result in enumerate(results) if result.bit_sync)
+    # Bins 10 and 11 hold one each, so bin 7 needs 8 counts and a lead of 4
+    expect(sync == edges[7], "bit sync at the eighth edge in bin 7", (sync, edges[:9]))
+    state = unit.bit_stage.channel(3)
+    expect(state.lead == 7 and state.histogram[10] == 1 and state.histogram[11] == 1 and sum(state.histogram) == 10,
+           "histogram bins", state.histogram)
+    bit_records = [records.decode(records.Record(words)) for result in results for ring, words in result.records
+                   if ring == hwloop.BIT_RING]
+    first_bit = (sync + 13) // 20
+    want = sum(bits[first_bit + index] << index for index in range(32))
+    dump = sign_dumps(signs)[sync - 1]
+    expect(len(bit_records) >= 1 and bit_records[0]["bits"] == want and bit_records[0]["first_bit"] == 0
+           and bit_records[0]["time"] == 4 * (64 * dump["block"] + dump["position"]),
+           "first BITS record from the synchronizing bit, timed at the epoch before it")
+    expect(all(record["first_bit"] == 32 * index for index, record in enumerate(bit_records)) and
+           [record["bits"] for record in bit_records[1:]] == [sum(bits[first_bit + 32 * k + i] << i for i in range(32))
+                                                             for k in range(1, len(bit_records))],
+           "later BITS records", len(bit_records))
+
+    # A MARGIN of 0 is taken as 1, so the tie of dump 2 does not synchronize
+    unit = hwloop.LoopUnit(hwloop.LoopConfig.from_registers({"BSYNC_CFG": 0x00000002}))
+    results = [unit.process_dump(dump) for dump in sign_dumps([1, -1, 1, -1, -1, 1], sbas=True)]
+    expect([result.bit_sync for result in results] == [False, False, False, True, True, True],
+           "SBAS with COUNT 2 and MARGIN 0 synchronizes at the third transition",
+           [result.bit_sync for result in results])
+
+    # PLOCK_REQ skips a transition of a dump without phase lock (h = 0 makes
+    # the lock detector follow each dump)
+    config = hwloop.LoopConfig.from_registers({"BSYNC_CFG": 0x00010101, "LOOP_CTRL": 0x00060001})
+    unit = hwloop.LoopUnit(config)
+    dumps = sign_dumps([1, -1, 1])
+    dumps[0]["p_q"] = dumps[1]["p_q"] = 20000
+    results = [unit.process_dump(dump) for dump in dumps]
+    expect([result.bit_sync for result in results] == [False, False, True] and unit.bit_stage.channel(3).lead == 2,
+           "PLOCK_REQ skips a transition without phase lock", [result.phase_lock for result in results])
+
+    # SBAS symbols of two code periods
+    unit = hwloop.LoopUnit()
+    symbols = [int(bit) for bit in np.random.default_rng(6).integers(0, 2, size=200)]
+    signs = [1 - 2 * symbols[(m + 1) // 2] for m in range(380)]
+    results = [unit.process_dump(dump) for dump in sign_dumps(signs, sbas=True)]
+    sbas_records = [records.decode(records.Record(words)) for result in results for ring, words in result.records
+                    if ring == hwloop.BIT_RING]
+    sync = next(index for index, result in enumerate(results) if result.bit_sync)
+    first = (sync + 1) // 2
+    expect(sync % 2 == 1 and sbas_records and sbas_records[0]["sbas"]
+           and sbas_records[0]["bits"] == sum(symbols[first + i] << i for i in range(32)),
+           "SBAS symbol sync and record", sync)
+
+    # A new generation restarts bit sync
+    more = sign_dumps([1, -1] * 5, generation=2, first_block=200000)
+    results = [unit.process_dump(dump) for dump in more]
+    expect(not any(result.bit_sync for result in results[:1]) and unit.bit_stage.channel(3).count == 10,
+           "a new generation clears bit sync")
+
+
+def check_loss_rules():
+    strong = [20000, 500, 0, 0, 0, 0, 300, -200, 100, 50]
+    weak = [200, 50, 0, 0, 0, 0, 3000, -2000, 1000, 500]
+
+    def run_pattern(pattern, host_loop=False, values=None):
+        unit = hwloop.LoopUnit(hwloop.LoopConfig.from_registers(values or {"LOSS_CFG": 3 << 16,
+                                                                           "LOOP_CTRL": 0x00060001}),
+                               queue_accepts=lambda job: False)
+        out = []
+        for index, good in enumerate(pattern):
+            dump = make_dump(strong if good else weak, host_loop=host_loop, block=1000 + 64 * index)
+            dump["reacq_enable"] = True
+            out.append(unit.process_dump(dump))
+        return unit, out
+
+    pattern = [1, 0, 0, 0, 0, 1, 0, 0, 0]
+    unit, out = run_pattern(pattern)
+    expect([result.loss_of_lock for result in out] == [False, False, False, True, False, False, False, False, True]
+           and [result.lost for result in out] == [False, False, False, True, True, False, False, False, True],
+           "loss declared at the third bad dump in a row, cleared by a good one",
+           [(result.code_lock, result.loss_of_lock) for result in out])
+    events = [records.decode(records.Record(words)) for result in out for ring, words in result.records]
+    expect(len(events) == 2 and events[0]["reacq"] and not events[1]["reacq"]
+           and unit.registers()["REACQ_REFUSED"] == 6 and unit.registers()["REACQ_PENDING"] == 1 << 5,
+           "the second loss finds the refused job still pending and makes none", (events, unit.registers()))
+    _, out = run_pattern(pattern, host_loop=True)
+    expect(not any(result.loss_of_lock or result.lost for result in out), "no loss of lock in host-loop mode")
+    _, out = run_pattern([1] * 4, values={"LOSS_CFG": (2 << 16) | 0x5000, "LOOP_CTRL": 0x00000001})
+    expect([result.loss_of_lock for result in out] == [False, True, False, False] and out[0].code_lock,
+           "C/N0 below CN0_MIN on every window of one dump makes dumps bad", [result.cn0 for result in out])
+
+
 def check_meas_status():
     def result(block, phase_lock, code_lock, cn0, bit_sync=False):
         return hwloop.LoopResult(channel=4, generation=1, block=block, position=5, first=False, host_loop=True,
@@ -448,7 +556,8 @@ def check_loss_on_sky():
 
 
 if __name__ == "__main__":
-    run([check_registers, check_log_and_cn0, check_first_steps, check_update_application, check_meas_status, check_pull_in, check_float_agreement, check_cn0_estimate,
+    run([check_registers, check_log_and_cn0, check_first_steps, check_update_application, check_bit_sync_rules, check_loss_rules,
+         check_meas_status, check_pull_in, check_float_agreement, check_cn0_estimate,
          check_loss_of_lock, check_bit_update, check_bits_on_sky, check_accuracy_on_sky,
          check_loss_on_sky])
     sys.exit(finish())
