@@ -376,15 +376,8 @@ class LoopUnit:
                             position=dump["position"], first=first, host_loop=dump["host_loop"],
                             carr_freq=dump["carr_freq"] & MASK32)
 
-        # Host-loop records
         if dump["host_loop"]:
-            trk_dump = as_trk_dump(dump)
-            previous = None
-            if state.previous_prompt is not None and state.previous_length == 1:
-                previous = as_trk_dump(dump, state.previous_prompt + (0,) * 8)
-            result.disc = loop.discriminate(trk_dump, previous)
-            result.records.append((MEAS_RING, records.dump_record(trk_dump).words))
-            result.records.append((MEAS_RING, records.disc_record(trk_dump, result.disc).words))
+            self.host_records(state, dump, result)
 
         # Loop filters
         phase_lock_before = state.phase_lock
@@ -410,6 +403,16 @@ class LoopUnit:
         result.cn0 = state.cn0
         self.after_dump(state, dump, result)
         return result
+
+    def host_records(self, state, dump, result):
+        """DUMP and DISC records of a host-loop dump."""
+        trk_dump = as_trk_dump(dump)
+        previous = None
+        if state.previous_prompt is not None and state.previous_length == 1:
+            previous = as_trk_dump(dump, state.previous_prompt + (0,) * 8)
+        result.disc = loop.discriminate(trk_dump, previous)
+        result.records.append((MEAS_RING, records.dump_record(trk_dump).words))
+        result.records.append((MEAS_RING, records.disc_record(trk_dump, result.disc).words))
 
     def start_generation(self, state, dump):
         freq = signed(dump["carr_freq"], 32)
@@ -772,6 +775,9 @@ class FloatLoop(LoopUnit):
 
     def channel_state(self, channel):
         return self.channels.setdefault(channel, FloatChannel())
+
+    def host_records(self, state, dump, result):
+        """The float loop writes no records."""
 
     def process_dump(self, dump):
         result = super().process_dump(dump)

@@ -120,6 +120,11 @@ def check_first_steps():
     expect(second.cn0 == hwloop.cn0_estimate(2 * p - 2 * n, 2 * n), "window C/N0 from S_p and S_n")
     kinds = [records.Record(words).type for _, words in second.records]
     expect(kinds == [records.DUMP, records.DISC] and second.update is None, "host-loop dump gives DUMP and DISC only")
+    floating = hwloop.FloatLoop()
+    results = [floating.process_dump(make_dump(acc, host_loop=True, block=block)) for acc, block in
+               (([20000, 0, 0, 0, 0, 0, 300, -200, 100, 50], 500), ([0, 20000, 0, 0, 0, 0, 300, -200, 100, 50], 564))]
+    expect(results[1].interval.fll_valid and results[1].records == [] and results[1].update is None,
+           "float loop runs host-loop dumps without records")
 
 
 def check_update_application():
