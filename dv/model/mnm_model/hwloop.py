@@ -949,18 +949,14 @@ class StatusHistory:
         return (False, False, 0) if last is None else (last.phase_lock, last.code_lock, int(last.cn0))
 
     def meas_status(self, channel, latch_block):
-        """(MEAS flags, C/N0, certain) for a MEAS record of latch_block.
-
-        Dumps with their epoch up to D + 2 blocks before the latch block are
-        reflected. The fields are uncertain when the channel has a dump from
-        D + 1 blocks before the latch block up to the latch block itself.
-        """
-        settled = latch_block - self.delay_blocks - 1
-        last = self.held(channel, settled)
-        certain = not any(settled <= result.block <= latch_block for result in self.by_channel.get(channel, []))
+        """(MEAS flags, C/N0, certain) for a MEAS record of latch_block: the
+        loop status and bit sync flag in force at the start of processing
+        of the latch block. The specification fixes them, so certain is
+        always true."""
+        last = self.held(channel, latch_block - self.delay_blocks + 1)
         if last is None:
-            return 0, 0, certain
-        return records.meas_flags(last.phase_lock, last.code_lock, last.bit_sync), int(last.cn0), certain
+            return 0, 0, True
+        return records.meas_flags(last.phase_lock, last.code_lock, last.bit_sync), int(last.cn0), True
 
 
 def status_from_dumps(dumps, config=None, rates=None, sbas_channels=()):

@@ -284,12 +284,9 @@ def check_meas_status():
                                  phase_lock=phase_lock, code_lock=code_lock, cn0=cn0, bit_sync=bit_sync)
 
     history = hwloop.StatusHistory([result(100, True, True, 9000, True), result(164, False, True, 8000)])
-    expect(history.meas_status(4, 99) == (0, 0, True) and history.meas_status(4, 111) == (0, 0, False)
-           and history.meas_status(4, 112) == (7, 9000, True), "MEAS status settles D + 2 blocks after the epoch",
-           [history.meas_status(4, block) for block in (99, 111, 112)])
-    expect(history.meas_status(4, 164) == (7, 9000, False) and history.meas_status(4, 176) == (2, 8000, True)
-           and history.meas_status(5, 176) == (0, 0, True), "MEAS status uncertain from D + 1 blocks before",
-           [history.meas_status(4, block) for block in (164, 176)])
+    expect([history.meas_status(4, block) for block in (109, 110, 173, 174)]
+           == [(0, 0, True), (7, 9000, True), (7, 9000, True), (2, 8000, True)] and history.meas_status(5, 176) == (0, 0, True),
+           "MEAS status takes a dump at block k + D", [history.meas_status(4, block) for block in (109, 110, 173, 174)])
     expect(history.status_at(4, 109) == (False, False, 0) and history.status_at(4, 110) == (True, True, 9000),
            "loop status takes a dump at block k + D")
 
