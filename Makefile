@@ -22,7 +22,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl/
 SLANG_LINT     = slang --quiet --top $(TOP) -Wunassigned-variable -Wundriven-port -Werror \
                  -f rtl/lint/slang.f
 
-.PHONY: all lint elab test test-long ci mutants synth pnr clean
+.PHONY: all lint elab test test-long accuracy ci mutants synth pnr clean
 
 all: ci
 
@@ -50,6 +50,10 @@ test:
 # The cold-search budget and the 300 ms tracking proof, outside CI
 test-long:
 	$(PYTHON) dv/run_tests.py --list dv/tests/long/long.list $(if $(JOBS),--jobs $(JOBS)) --timeout 7200
+
+# RTL tracking error against the floating-point loop, outside CI
+accuracy:
+	$(PYTHON) dv/tb/trk_path/accuracy.py $(if $(JOBS),--jobs $(JOBS))
 
 ci: lint elab test mutants
 

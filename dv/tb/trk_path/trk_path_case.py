@@ -1,0 +1,496 @@
+#!/usr/bin/env python3
+# ==============================================================================
+# trk_path_case.py : closed-loop tracking stimulus and checks from the model
+# ==============================================================================
+
+import argparse
+import dataclasses
+import json
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(HERE)))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "tb", "trkeng"))
+
+import trk_case  # noqa: E402
+from mnm_model import gold, hwloop, sky, trk  # noqa: E402
+
+BLOCK = trk.BLOCK
+SLOTS_PER_BLOCK = 256
+SLOTS_PER_MS = sky.SLOTS_PER_MS
+MASK32 = trk.MASK32
+NUM_CHANNELS = trk.NUM_CHANNELS
+UPDATE_DELAY = 10
+
+# Loop registers by name, with their offsets and reset values
+REGISTERS = {
+    "LOOP_CTRL":       (0x400, 0x00060501),
+    "PLL_K1":          (0x404, 0x000DEAC9),
+    "PLL_K2":          (0x408, 0x0007D30D),
+    "PLL_K3":          (0x40C, 0x0000BC25),
+    "FLL_K1":          (0x410, 0x0007BAD4),
+    "FLL_K2":          (0x414, 0x0001DACE),
+    "DLL_K1":          (0x418, 0x00038333),
+    "DLL_K2":          (0x41C, 0x000EEF24),
+    "CODE_AID":        (0x420, 0x000AAA39),
+    "PLOCK_THR":       (0x424, 0x004D0080),
+    "CLOCK_THR":       (0x428, 0x019A0300),
+    "BSYNC_CFG":       (0x440, 0x00000408),
+    "LOSS_CFG":        (0x444, 0x00641900),
+    "REACQ_STEP":      (0x448, 0x00100400),
+    "REACQ_BINS":      (0x44C, 0x00000005),
+    "REACQ_SEGMENT":   (0x450, 0x000107FE),
+    "REACQ_CONTROL":   (0x454, 0x00000000),
+    "REACQ_THRESHOLD": (0x458, 0x02000200),
+}
+
+MODE_HOST_LOOP = 1
+MODE_SBAS = 2
+MODE_REACQ = 4
+
+ACC_KEYS = ("p_i", "p_q", "e_i", "e_q", "l_i", "l_q", "ve_i", "ve_q", "vl_i", "vl_q")
+RECORD_NAMES = {0x01: "DUMP", 0x02: "DISC", 0x06: "EVENT", 0x07: "BITS"}
+
+
+# ------------------------------------------------------------------------------
+# Case
+# ------------------------------------------------------------------------------
+
+@dataclasses.dataclass
+class HostCommit:
+    """A host commit at the block where it is meant to take effect."""
+    block: int
+    channel: int
+    kind: int
+    slot: int
+    program: trk.Program = None
+    reacq: bool = False
+    carr_freq: int = 0
+    code_rate: int = 0
+
+    def mode(self):
+        if self.program is None:
+            return 0
+        return self.program.mode() | (MODE_REACQ if self.reacq else 0)
+
+    def row(self):
+        if self.kind == trk.FULL:
+            registers = trk_case.register_row(self.program)
+            registers[7] = self.mode()
+            return registers
+        if self.kind == trk.RATE:
+            return [0, 0, 0, self.code_rate, 0, self.carr_freq, 0, 0]
+        return [0] * 8
+
+
+def register_values(entries):
+    values = {name: reset for name, (_, reset) in REGISTERS.items()}
+    for kind, fields in entries:
+        if kind != "reg":
+            continue
+        for name, value in fields.items():
+            if name not in REGISTERS:
+                raise ValueError(f"unknown loop register {name}")
+            values[name] = int(value) & MASK32
+    return values
+
+
+def removal_block(entries):
+    spec = trk_case.first(entries, "remove")
+    return None if spec is None else int(spec["block"])
+
+
+def case_stream(entries, needed, time_start):
+    """Tracking stream of the sky, with the removed satellites gone from the
+    stated block on. Both skies share one seed, so their noise is the same."""
+    made = trk_case.sky_from_case(entries)
+    _, tracking = trk_case.tracking_stream(made, time_start)
+    spec = trk_case.first(entries, "remove")
+    if spec is not None:
+        gone = {int(index) for index in str(spec["sats"]).split(",")}
+        kept = [sat for index, sat in enumerate(made.satellites) if index not in gone]
+        quiet = sky.Sky(seed=made.seed, slots=made.slots, satellites=kept, bits=made.bits)
+        _, silent = trk_case.tracking_stream(quiet, time_start)
+        start = int(spec["block"]) * BLOCK
+        tracking = np.concatenate([tracking[:start], silent[start:]])
+    if tracking.size < needed:
+        raise ValueError(f"stream holds {tracking.size} samples, {needed} needed")
+    return made, tracking[:needed]
+
+
+def plan_commits(entries, made, stream, time_start, config, rng):
+    """Host commits in issue order. A commit placed against a dump
+    (at_dump) is put in the block after that dump's epoch, found by running
+    the closed loop over the commits planned before it."""
+    commits = []
+    for kind, values in entries:
+        if kind == "auto":
+            channels = trk_case.channel_list(values["channels"])
+            positions = [int(p) for p in str(values.get("epoch_positions", "0")).split(",")]
+            target = int(values["epoch_block"]) if "epoch_block" in values else None
+            step = int(values.get("step", 2))
+            for index, channel in enumerate(channels):
+                block = int(values["block"]) + index * step
+                line = dict(values)
+                line.pop("channels")
+                if "sats" in values:
+                    line["sat"] = index % int(values["sats"])
+                if target is not None:
+                    line["epoch_position"] = positions[index % len(positions)]
+                    line["epoch_blocks"] = target - block
+                commits.append(full_commit(line, channel, block, made, time_start, rng))
+            continue
+        if kind not in ("full", "rate", "disable"):
+            continue
+        channel = int(values["ch"])
+        if "at_dump" in values:
+            dumps = closed_loop(stream, commits, int(values["at_dump"]) + 200, config).dumps
+            after = [dump for dump in dumps if dump["channel"] == channel and dump["block"] >= int(values["at_dump"])]
+            if not after:
+                raise ValueError(f"channel {channel} has no dump after block {values['at_dump']}")
+            block = after[0]["block"] + int(values.get("delta", 1))
+        else:
+            block = int(values["block"])
+        if kind == "full":
+            commits.append(full_commit(values, channel, block, made, time_start, rng))
+        elif kind == "rate":
+            freq, rate = trk_case.rate_words(values, made, values.get("sat"), block, time_start)
+            commits.append(HostCommit(block=block, channel=channel, kind=trk.RATE, slot=commit_slot(values, block, rng),
+                                      carr_freq=freq, code_rate=rate))
+        else:
+            commits.append(HostCommit(block=block, channel=channel, kind=trk.DISABLE,
+                                      slot=commit_slot(values, block, rng)))
+    return commits
+
+
+def commit_slot(values, block, rng):
+    at = int(values["at"]) if "at" in values else int(rng.integers(0, 200))
+    return block * SLOTS_PER_BLOCK + at
+
+
+def full_commit(values, channel, block, made, time_start, rng):
+    line = dict(values)
+    program = trk_case.program_for(line, made, block, time_start, rng)
+    program.sbas = bool(int(values.get("sbas", 0)))
+    return HostCommit(block=block, channel=channel, kind=trk.FULL, slot=commit_slot(values, block, rng),
+                      program=program, reacq=bool(int(values.get("reacq", 0))))
+
+
+# ------------------------------------------------------------------------------
+# Closed loop: the engine model driven by the fixed-point loop model
+# ------------------------------------------------------------------------------
+
+RINGS = {hwloop.MEAS_RING: 0, hwloop.BIT_RING: 1}
+
+
+def config_of(registers):
+    return hwloop.LoopConfig.from_registers(dict(registers))
+
+
+def model_commits(commits):
+    out = []
+    for commit in commits:
+        program = commit.program
+        if program is not None:
+            program = dataclasses.replace(program)
+            program.reacq_enable = commit.reacq
+        out.append(trk.Commit(block=commit.block, channel=commit.channel, kind=commit.kind, program=program,
+                              carr_freq=commit.carr_freq, code_rate=commit.code_rate))
+    return out
+
+
+def closed_loop(stream, commits, last_block, config, latches=(), unit=None):
+    """Engines and loop of the model from the host commits to last_block."""
+    return hwloop.run_closed_loop(stream, model_commits(commits), last_block, config=config, unit=unit,
+                                  latches=latches)
+
+
+# ------------------------------------------------------------------------------
+# Expected values
+# ------------------------------------------------------------------------------
+
+def expected_from(loop):
+    """Per channel: dumps, updates, records by type, status changes, jobs."""
+    dumps = {}
+    for fields in loop.dumps:
+        dumps.setdefault(fields["channel"], []).append(
+            [int(fields[key]) for key in ("generation", "block", "position", "host_loop", "sbas", "reacq_enable",
+                                          "carr_freq", "code_rate")] + [int(fields[key]) for key in ACC_KEYS])
+    updates = {}
+    for update in loop.updates:
+        updates.setdefault(update["channel"], []).append(
+            [int(update[key]) for key in ("generation", "target_block", "carr_freq", "code_rate")])
+    records = {}
+    status = {}
+    jobs = []
+    for result in loop.results:
+        for ring, words in result.records:
+            words = [int(word) & MASK32 for word in words]
+            records.setdefault(str(words[0] & 0xFF), []).append([RINGS[ring]] + words)
+        status.setdefault(result.channel, []).append([result.block + loop.delay_blocks, result.block,
+                                                      result.position, int(result.phase_lock),
+                                                      int(result.code_lock), int(result.cn0) & 0xFFFF,
+                                                      int(result.cn0_valid)])
+        if result.acq_job is not None:
+            jobs.append({"channel": result.channel, "block": result.block,
+                         "fields": {key: int(value) for key, value in dict(result.acq_job).items()}})
+    return {"dumps": dumps, "updates": updates, "records": records, "status": status, "jobs": jobs}
+
+
+# ------------------------------------------------------------------------------
+# Preparation
+# ------------------------------------------------------------------------------
+
+def prepare(case_path, out_dir, overrides=None):
+    entries = trk_case.read_case(case_path)
+    if overrides:
+        entries = overrides(entries)
+    os.makedirs(out_dir, exist_ok=True)
+    run = trk_case.first(entries, "run")
+    horizon = int(run["blocks"])
+    time_start = int(run.get("time_start", 4096))
+    needed = (horizon + 8) * BLOCK
+    rng = trk_case.case_rng(entries, 1)
+
+    made, tracking = case_stream(entries, needed, time_start)
+    trk_case.write_stream(out_dir, tracking)
+    stream = trk.Stream(tracking, 0)
+    registers = register_values(entries)
+    config = config_of(registers)
+    commits = plan_commits(entries, made, stream, time_start, config, rng)
+    loop = closed_loop(stream, commits, horizon, config)
+    expected = expected_from(loop)
+    applied = [update for update in loop.updates if update.get("applied")]
+    dropped = [update for update in loop.updates if not update.get("applied") and update["target_block"] <= horizon]
+
+    sink = trk_case.first(entries, "sink") or {}
+    lines = [f"R {REGISTERS[name][0]} {value}" for name, value in registers.items()]
+    lines.append(f"K {int(sink.get('ready', 100))}")
+    for commit in sorted(commits, key=lambda commit: commit.slot):
+        lines.append(f"C {commit.slot} {commit.channel} {commit.kind} " + " ".join(str(int(v)) for v in commit.row()))
+    lines.append(f"E {(horizon + 4) * SLOTS_PER_BLOCK}")
+    with open(os.path.join(out_dir, "stimulus.txt"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+    plan = {
+        "case": os.path.basename(case_path),
+        "horizon": horizon,
+        "time_start": time_start,
+        "registers": registers,
+        "commits": [[commit.block, commit.channel, commit.kind] for commit in commits],
+        "covers": [values.get("name") for kind, values in entries if kind == "cover"],
+        "truth": [dataclasses.asdict(sat) for sat in made.satellites],
+        "removed": removal_block(entries),
+        "expected": expected,
+        "applied": len(applied),
+        "dropped": [[update["channel"], update["target_block"]] for update in dropped],
+    }
+    with open(os.path.join(out_dir, "plan.json"), "w") as handle:
+        json.dump(plan, handle)
+    print(f"trk_path_case: {len(commits)} commits, {len(loop.dumps)} dumps, {len(loop.updates)} updates, "
+          f"{sum(len(value) for value in expected['records'].values())} records, {len(expected['jobs'])} jobs "
+          f"over {horizon} blocks")
+    return plan, loop
+
+
+def prep_command(args):
+    prepare(args.case, args.out)
+    return 0
+
+
+# ------------------------------------------------------------------------------
+# Checks
+# ------------------------------------------------------------------------------
+
+def read_rows(path):
+    if not os.path.exists(path):
+        return []
+    with open(path) as handle:
+        return [[int(value) for value in line.split()] for line in handle if line.strip()]
+
+
+def generation_offsets(rtl_dumps, expected):
+    """Per channel, the RTL generation of its first dump minus the model's.
+    The generation after reset is not specified, only its steps."""
+    offsets = {}
+    for row in rtl_dumps:
+        channel = row[1]
+        want = expected["dumps"].get(str(channel)) or expected["dumps"].get(channel)
+        if channel not in offsets and want:
+            offsets[channel] = (row[2] - want[0][0]) & 0xFF
+    return offsets
+
+
+def shifted(generation, channel, offsets):
+    return (generation + offsets.get(channel, 0)) & 0xFF
+
+
+def check_command(args):
+    tally = trk_case.Tally()
+    with open(os.path.join(args.dir, "plan.json")) as handle:
+        plan = json.load(handle)
+    expected = plan["expected"]
+    horizon = plan["horizon"]
+    by_channel = lambda table: {int(key): value for key, value in table.items()}
+    want_dumps = by_channel(expected["dumps"])
+    want_updates = by_channel(expected["updates"])
+    want_status = by_channel(expected["status"])
+
+    commits = read_rows(os.path.join(args.dir, "commits.log"))
+    rtl_dumps = [row for row in read_rows(os.path.join(args.dir, "dumps.log")) if row[3] <= horizon]
+    rtl_updates = read_rows(os.path.join(args.dir, "updates.log"))
+    rtl_records = read_rows(os.path.join(args.dir, "records.log"))
+    rtl_status = read_rows(os.path.join(args.dir, "status.log"))
+    rtl_jobs = read_rows(os.path.join(args.dir, "jobs.log"))
+
+    # Commits took effect where the model put them
+    got_blocks = [[row[0], row[1], row[2]] for row in commits]
+    trk_case.compare_lists(tally, "commit blocks (block, channel, kind)", got_blocks, plan["commits"])
+
+    offsets = generation_offsets(rtl_dumps, expected)
+
+    # Dumps, with the rates in force, per channel in epoch order
+    got = {}
+    for row in rtl_dumps:
+        got.setdefault(row[1], []).append(row[2:20])
+    total = 0
+    for channel in sorted(set(want_dumps) | set(got)):
+        want = [[shifted(row[0], channel, offsets)] + row[1:] for row in want_dumps.get(channel, [])]
+        total += len(want)
+        trk_case.compare_lists(tally, f"channel {channel} dumps (generation, block, position, host_loop, sbas, "
+                               "reacq_enable, carr_freq, code_rate, P E L VE VL)", got.get(channel, []), want)
+    tally.note(f"{total} dumps compared")
+
+    # Loop updates, and each one before the processing of its target block
+    got = {}
+    for row in rtl_updates:
+        channel, generation, target, freq, rate, processed = row[:6]
+        if target > horizon + UPDATE_DELAY:
+            continue
+        got.setdefault(channel, []).append([generation, target, freq, rate])
+        tally.check(processed < target, f"channel {channel} update for block {target} arrived while block "
+                    f"{processed} was processed")
+    total = 0
+    for channel in sorted(set(want_updates) | set(got)):
+        want = [[shifted(row[0], channel, offsets)] + row[1:] for row in want_updates.get(channel, [])]
+        total += len(want)
+        trk_case.compare_lists(tally, f"channel {channel} updates (generation, target, carr_freq, code_rate)",
+                               got.get(channel, []), want)
+    tally.note(f"{total} loop updates compared, {plan['applied']} applied in the model, "
+               f"{len(plan['dropped'])} dropped")
+
+    # Records by type and channel, in the order of their source
+    want_records = {}
+    for type_key, entries in expected["records"].items():
+        for entry in entries:
+            ring, words = entry[0], list(entry[1:])
+            channel = (words[0] >> 8) & 0x1F
+            generation = shifted((words[0] >> 16) & 0xFF, channel, offsets)
+            words[0] = (words[0] & 0x0000FFFF) | (generation << 16)
+            want_records.setdefault((int(type_key), channel), []).append([ring] + words)
+    got_records = {}
+    for row in rtl_records:
+        ring, words = row[1], row[2:10]
+        words[0] &= 0x00FFFFFF
+        got_records.setdefault((words[0] & 0xFF, (words[0] >> 8) & 0x1F), []).append([ring] + words)
+    total = 0
+    for key in sorted(set(want_records) | set(got_records)):
+        name = RECORD_NAMES.get(key[0], f"type 0x{key[0]:02x}")
+        want = want_records.get(key, [])
+        total += len(want)
+        trk_case.compare_lists(tally, f"channel {key[1]} {name} records (ring, words)", got_records.get(key, []), want)
+    tally.note(f"{total} records compared")
+
+    # Loop status in every processed block
+    changes = {channel: sorted(rows) for channel, rows in want_status.items()}
+    bad = 0
+    for row in rtl_status:
+        block, phase_mask, code_mask = row[:3]
+        cn0 = row[3:3 + NUM_CHANNELS]
+        if block > horizon:
+            continue
+        for channel in range(NUM_CHANNELS):
+            want = (0, 0, 0)
+            known = [entry for entry in changes.get(channel, []) if entry[0] <= block]
+            if known:
+                want = tuple(known[-1][3:6])
+            have = ((phase_mask >> channel) & 1, (code_mask >> channel) & 1, cn0[channel])
+            if have != want:
+                bad += 1
+                tally.check(False, f"loop status of channel {channel} in block {block} (phase_lock, code_lock, cn0)",
+                            f"got {have} want {want}")
+    tally.check(len(rtl_status) > 0, "no loop status sampled")
+    tally.note(f"loop status compared in {len(rtl_status)} blocks, {bad} differ")
+
+    # Reacquisition jobs in order
+    keys = sorted(expected["jobs"][0]["fields"]) if expected["jobs"] else []
+    want = [[job["fields"][key] for key in keys] for job in expected["jobs"]]
+    have = [job_row(row, keys) for row in rtl_jobs]
+    trk_case.compare_lists(tally, f"reacquisition jobs ({', '.join(keys)})", have, want)
+
+    covers(tally, plan, rtl_dumps, expected)
+    return tally.done()
+
+
+JOB_FIELDS = ("bin_count", "checkpoint_spacing", "doppler_centre", "doppler_step", "energy_shift", "fresh_capture",
+              "g2_init", "mode", "segment_count", "segment_length", "tag", "threshold_coarse", "threshold_fine")
+
+
+def job_row(row, keys):
+    """jobs.log holds the acq_job_t fields in JOB_FIELDS order. A field that
+    the model names and the port lacks reads as None, so it differs."""
+    values = dict(zip(JOB_FIELDS, row))
+    return [values.get(key) for key in keys]
+
+
+def covers(tally, plan, rtl_dumps, expected):
+    """Situations the case must reach, from the model's expected values."""
+    status = [row for rows in expected["status"].values() for row in rows]
+    blocks = {}
+    for rows in expected["dumps"].values():
+        for row in rows:
+            blocks[row[1]] = blocks.get(row[1], 0) + 1
+    records = expected["records"]
+    gaps = [later[1] - earlier[1] for rows in expected["updates"].values() for earlier, later in zip(rows, rows[1:])]
+    facts = {
+        "phase_lock": any(row[3] for row in status),
+        "code_lock": any(row[4] for row in status),
+        "cn0": any(row[6] for row in status),
+        "bits": bool(records.get(str(0x07))),
+        "loss_of_lock": bool(records.get(str(0x06))),
+        "reacq_job": bool(expected["jobs"]),
+        "update_dropped": bool(plan["dropped"]),
+        "bit_update": any(gap > 4 * BLOCK for gap in gaps),
+        "epochs24": any(count >= NUM_CHANNELS for count in blocks.values()),
+        "host_and_hw": any(len({row[3] for row in rows}) == 2 for rows in expected["dumps"].values()),
+        "sbas": any(row[4] for rows in expected["dumps"].values() for row in rows),
+    }
+    for name in plan["covers"]:
+        tally.check(facts.get(name, False), f"cover {name} not reached")
+
+
+# ------------------------------------------------------------------------------
+# Entry
+# ------------------------------------------------------------------------------
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="trk_path_case.py")
+    commands = parser.add_subparsers(dest="command", required=True)
+    command = commands.add_parser("prep")
+    command.add_argument("--case", required=True)
+    command.add_argument("--out", required=True)
+    command.set_defaults(handler=prep_command)
+    command = commands.add_parser("check")
+    command.add_argument("--dir", required=True)
+    command.set_defaults(handler=check_command)
+    args = parser.parse_args(argv)
+    sky.tune_allocator()
+    return args.handler(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
