@@ -262,6 +262,7 @@ module tb_trk_path;
   } commit_event_t;
 
   commit_event_t   commit_events[$];
+  commit_event_t   latch_events[$];
   longint unsigned end_slot;
   logic [31:0]     loop_registers[int unsigned];
   int unsigned     record_ready_percent = 100;
@@ -282,6 +283,7 @@ module tb_trk_path;
       case (tag)
         "R": count = $sscanf(line, "%c %d %d", tag, v[0], v[1]);
         "K": count = $sscanf(line, "%c %d", tag, v[0]);
+        "L": count = $sscanf(line, "%c %d %d %d", tag, v[0], v[1], v[2]);
         "C": count = $sscanf(line, "%c %d %d %d %d %d %d %d %d %d %d %d", tag, v[0], v[1], v[2], v[3], v[4], v[5],
                              v[6], v[7], v[8], v[9], v[10]);
         default: count = 2;
@@ -302,6 +304,13 @@ module tb_trk_path;
           item.kind    = int'(v[2]);
           for (int i = 0; i < 8; i++) item.values[i] = v[3+i];
           commit_events.push_back(item);
+        end
+        "L": begin
+          check(count == 4, {"bad latch line ", line});
+          item.slot    = v[0];
+          item.channel = int'(v[1]);
+          item.kind    = int'(v[2]);
+          latch_events.push_back(item);
         end
         "E": end_slot = v[0];
         default: check(0, {"bad stimulus line ", line});
@@ -390,6 +399,7 @@ module tb_trk_path;
   int log_records;
   int log_status;
   int log_jobs;
+  int log_latches;
 
   function automatic int open_log(input string name);
     int fd;
@@ -466,11 +476,38 @@ module tb_trk_path;
     end
   end
 
-  assign acq_post_job_ready = core_rst_n;
+  // ---------------------------------------------------------------------------
+  // Latch at update target blocks, moved on three blocks after each
+  // ---------------------------------------------------------------------------
+  task automatic drive_latches();
+    while (latch_events.size() != 0) begin
+      commit_event_t item;
+      item = latch_events.pop_front();
+      do @(posedge core_clk); while (now() < item.slot);
+      tbase_trk_latch.valid    <= (item.channel >= 0);
+      tbase_trk_latch.block    <= item.channel < 0 ? '0 : block_t'(item.channel);
+      tbase_trk_latch.position <= BLOCK_POS_W'(item.kind);
+    end
+  endtask
+
+  always @(posedge core_clk) begin
+    if (core_rst_n) begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        block_report_t r;
+        r = trk_tbase_report[e];
+        if (r.valid && r.latch) begin
+          $fdisplay(log_latches, "%0d %0d %0d %0d %0d %0d %0d %0d", r.block, r.channel, r.generation,
+                    r.latch_carr_phase, r.latch_chip, r.latch_code_frac, r.latch_carr_freq, cycle);
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Record and job sinks
   // ---------------------------------------------------------------------------
+  assign acq_post_job_ready = core_rst_n;
+
   // Ready is drawn each cycle, and forced once a record has waited
   // HOST_LATENCY - 1 cycles, as the host promises.
   int unsigned     record_wait[2];
@@ -622,6 +659,7 @@ module tb_trk_path;
     log_records = open_log("records.log");
     log_status  = open_log("status.log");
     log_jobs    = open_log("jobs.log");
+    log_latches = open_log("latches.log");
 
     host_trk_commit = '0;
     tbase_trk_latch = '0;
@@ -637,6 +675,7 @@ module tb_trk_path;
 
     fork
       drive_commits();
+      drive_latches();
     join_none
 
     do @(posedge core_clk); while (now() < end_slot);
@@ -648,6 +687,7 @@ module tb_trk_path;
     $fclose(log_records);
     $fclose(log_status);
     $fclose(log_jobs);
+    $fclose(log_latches);
     run_model({"check --dir ", work_dir}, "comparison with the model");
 
     if (check_count == 0) mnm_tb_pkg::fail("no check ran");

@@ -25,6 +25,8 @@ SLOTS_PER_MS = sky.SLOTS_PER_MS
 MASK32 = trk.MASK32
 NUM_CHANNELS = trk.NUM_CHANNELS
 UPDATE_DELAY = 10
+LATCH_SPACING = 6
+LATCH_HOLD_BLOCKS = 3
 
 # Loop registers by name, with their offsets and reset values
 REGISTERS = {
@@ -209,6 +211,16 @@ def closed_loop(stream, commits, last_block, config, latches=(), unit=None):
                                   latches=latches)
 
 
+def latch_blocks(updates, horizon):
+    """Target blocks of loop updates, at least LATCH_SPACING apart, where the
+    engines capture the NCO state at the first sample of the block."""
+    out = []
+    for target in sorted({update["target_block"] for update in updates}):
+        if target <= horizon - 2 and (not out or target >= out[-1] + LATCH_SPACING):
+            out.append(target)
+    return out
+
+
 # ------------------------------------------------------------------------------
 # Expected values
 # ------------------------------------------------------------------------------
@@ -238,7 +250,10 @@ def expected_from(loop):
         if result.acq_job is not None:
             jobs.append({"channel": result.channel, "block": result.block,
                          "fields": {key: int(value) for key, value in dict(result.acq_job).items()}})
-    return {"dumps": dumps, "updates": updates, "records": records, "status": status, "jobs": jobs}
+    latched = [[value.sample // BLOCK, value.channel, value.generation, value.carr_phase, value.chip,
+                value.code_frac, value.carr_freq] for value in loop.latches]
+    return {"dumps": dumps, "updates": updates, "records": records, "status": status, "jobs": jobs,
+            "latches": latched}
 
 
 # ------------------------------------------------------------------------------
@@ -262,7 +277,10 @@ def prepare(case_path, out_dir, overrides=None):
     registers = register_values(entries)
     config = config_of(registers)
     commits = plan_commits(entries, made, stream, time_start, config, rng)
-    loop = closed_loop(stream, commits, horizon, config)
+    # A first pass finds the update targets, and the second captures the NCO
+    # state there. Latches change no result of the loop.
+    latches = latch_blocks(closed_loop(stream, commits, horizon, config).updates, horizon)
+    loop = closed_loop(stream, commits, horizon, config, [block * BLOCK for block in latches])
     expected = expected_from(loop)
     applied = [update for update in loop.updates if update.get("applied")]
     dropped = [update for update in loop.updates if not update.get("applied") and update["target_block"] <= horizon]
@@ -272,6 +290,11 @@ def prepare(case_path, out_dir, overrides=None):
     lines.append(f"K {int(sink.get('ready', 100))}")
     for commit in sorted(commits, key=lambda commit: commit.slot):
         lines.append(f"C {commit.slot} {commit.channel} {commit.kind} " + " ".join(str(int(v)) for v in commit.row()))
+    switch = 0
+    for block in latches:
+        lines.append(f"L {switch} {block} 0")
+        switch = (block + LATCH_HOLD_BLOCKS) * SLOTS_PER_BLOCK
+    lines.append(f"L {switch} -1 0")
     lines.append(f"E {(horizon + 4) * SLOTS_PER_BLOCK}")
     with open(os.path.join(out_dir, "stimulus.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
@@ -285,6 +308,7 @@ def prepare(case_path, out_dir, overrides=None):
         "covers": [values.get("name") for kind, values in entries if kind == "cover"],
         "truth": [dataclasses.asdict(sat) for sat in made.satellites],
         "removed": removal_block(entries),
+        "latches": latches,
         "expected": expected,
         "applied": len(applied),
         "dropped": [[update["channel"], update["target_block"]] for update in dropped],
@@ -346,6 +370,7 @@ def check_command(args):
     rtl_records = read_rows(os.path.join(args.dir, "records.log"))
     rtl_status = read_rows(os.path.join(args.dir, "status.log"))
     rtl_jobs = read_rows(os.path.join(args.dir, "jobs.log"))
+    rtl_latches = read_rows(os.path.join(args.dir, "latches.log"))
 
     # Commits took effect where the model put them
     got_blocks = [[row[0], row[1], row[2]] for row in commits]
@@ -382,6 +407,14 @@ def check_command(args):
                                got.get(channel, []), want)
     tally.note(f"{total} loop updates compared, {plan['applied']} applied in the model, "
                f"{len(plan['dropped'])} dropped")
+
+    # NCO state at the first sample of update target blocks, which shows
+    # each update merged at its target block and not a block early or late
+    want = sorted([row[0], row[1], shifted(row[2], row[1], offsets)] + row[3:] for row in expected["latches"])
+    have = sorted(row[:7] for row in rtl_latches if row[0] <= horizon)
+    trk_case.compare_lists(tally, "latched NCO state (block, channel, generation, carr_phase, chip, code_frac, "
+                           "carr_freq)", have, want)
+    tally.note(f"NCO state latched at {len(plan['latches'])} update target blocks, {len(want)} channel values")
 
     # Records by type and channel, in the order of their source
     want_records = {}
