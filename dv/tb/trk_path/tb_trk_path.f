@@ -5,5 +5,7 @@
 -F ../../../rtl/trk/trk_chk.f
 -F ../../../rtl/loop/loop.f
 -F ../../../rtl/loop/loop_chk.f
+-F ../../../rtl/loop/loop_post.f
+-F ../../../rtl/loop/loop_post_chk.f
 ../../tests/common/mnm_tb_pkg.sv
 tb_trk_path.sv

@@ -52,6 +52,7 @@ module tb_trk_path;
   acq_job_req_t                           post_acq_job;
   logic                                   acq_post_job_ready;
   post_cfg_t                              host_post_cfg;
+  channel_mask_t                          post_tbase_sync;
   post_status_t                           post_host_status;
 
   // Registered enables, as the power unit gives them with GATE_EN set
@@ -144,6 +145,9 @@ module tb_trk_path;
     .core_rst_n            (core_rst_n),
     .loop_post_result      (loop_post_result),
     .post_loop_bits        (post_loop_bits),
+    .trk_post_mask         (trk_tbase_mask),
+    .post_tbase_sync       (post_tbase_sync),
+    .host_trk_commit       (host_trk_commit),
     .host_post_cfg         (host_post_cfg),
     .post_host_status      (post_host_status),
     .post_host_record      (post_host_record),

@@ -460,8 +460,10 @@ def check_command(args):
     tally.note(f"loop status compared in {len(rtl_status)} blocks, {bad} differ")
 
     # Reacquisition jobs in order
-    keys = sorted(expected["jobs"][0]["fields"]) if expected["jobs"] else []
+    keys = [key for key in JOB_FIELDS if expected["jobs"] and key in expected["jobs"][0]["fields"]]
     want = [[job["fields"][key] for key in keys] for job in expected["jobs"]]
+    tally.check(not expected["jobs"] or len(keys) == len(JOB_FIELDS), "the model's job lacks acq_job_t fields",
+                f"has {sorted(expected['jobs'][0]['fields']) if expected['jobs'] else []}")
     have = [job_row(row, keys) for row in rtl_jobs]
     trk_case.compare_lists(tally, f"reacquisition jobs ({', '.join(keys)})", have, want)
 
@@ -474,10 +476,9 @@ JOB_FIELDS = ("bin_count", "checkpoint_spacing", "doppler_centre", "doppler_step
 
 
 def job_row(row, keys):
-    """jobs.log holds the acq_job_t fields in JOB_FIELDS order. A field that
-    the model names and the port lacks reads as None, so it differs."""
+    """jobs.log holds the acq_job_t fields in JOB_FIELDS order."""
     values = dict(zip(JOB_FIELDS, row))
-    return [values.get(key) for key in keys]
+    return [values[key] for key in keys]
 
 
 def covers(tally, plan, rtl_dumps, expected):
