@@ -160,7 +160,10 @@ def main():
     if binary is None:
         print("FAIL tracking accuracy: the bench did not build")
         return 1
+    return measure(binary, args)
 
+
+def measure(binary, args):
     points = [float(value) for value in args.cn0.split(",")]
     runs = []
     for cn0 in points:
