@@ -31,6 +31,9 @@ TIME_START = 4096
 # lock, so the FLL would stay engaged and slip cycles in both loops.
 LOOP_CTRL = 0x00060500
 
+# Loss of lock is off, because near 30 dB-Hz code lock is never declared
+LOSS_CFG = 0x00001900
+
 
 # ------------------------------------------------------------------------------
 # Runs
@@ -42,7 +45,7 @@ def write_case(path, cn0, seed, run_ms):
         f"sky   seed=accuracy_{cn0:g}_{seed}  ms={run_ms + 10:g}",
         f"sats  count={CHANNELS}  cn0={cn0:g}:{cn0:g}",
         f"run   blocks={blocks}  time_start={TIME_START}",
-        f"reg   LOOP_CTRL=0x{LOOP_CTRL:08x}",
+        f"reg   LOOP_CTRL=0x{LOOP_CTRL:08x}  LOSS_CFG=0x{LOSS_CFG:08x}",
     ]
     for channel in range(CHANNELS):
         lines.append(f"full  ch={channel}  block={4 + 2 * channel}  sat={channel}  doppler_error=0  "
@@ -56,9 +59,10 @@ def simulate(binary, work, name, blocks, seed):
     cycles = (blocks + 16) * 1280
     command = [str(binary), f"+test={name}", f"+case={work}/case.txt", f"+work={work}", f"+max_cycles={cycles}",
                "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
-    with open(os.path.join(work, "sim.log"), "w") as log:
+    # The bench empties its work folder of logs, so this one goes beside it
+    with open(f"{work}.log", "w") as log:
         result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
-    with open(os.path.join(work, "sim.log")) as log:
+    with open(f"{work}.log") as log:
         passed = any(line.strip() == f"TEST PASSED {name}" for line in log)
     return result.returncode == 0 and passed
 
@@ -182,7 +186,7 @@ def measure(binary, args):
         for future in concurrent.futures.as_completed(futures):
             cn0, name, work = futures[future]
             outcome[name] = future.result()
-            print(f"{'PASS' if outcome[name] else 'FAIL'} {name} (log {work}/sim.log)", flush=True)
+            print(f"{'PASS' if outcome[name] else 'FAIL'} {name} (log {work}.log)", flush=True)
     if not all(outcome.values()):
         print("FAIL tracking accuracy: a run did not pass its bit-exact checks")
         failed = True
