@@ -827,7 +827,10 @@ synchronization, which holds for the rest of the generation.
 The code period index of dump m within its bit is p = (m - b) mod P. The
 loop unit gives, for every channel, the synchronization flag and the index
 p of the channel's next dump (``bit_state_t``). Both are 0 while the
-channel is not synchronized. BSYNC_STATUS shows the flags.
+channel is not synchronized. BSYNC_STATUS shows the flags. The flag given
+to the receiver time unit for MEAS records changes later, at the start of
+processing of block k_e + D for a dump with its epoch in block k_e, as the
+loop status does (Section 7.7.1).
 
 The state of a channel restarts at its first dump of a new generation: m
 returns to 0, the histogram is cleared, synchronization is lost, and a
@@ -1414,14 +1417,13 @@ MEAS (0x04). Word 0 bits [15:13] are the lock flags of the channel:
   7    [15:0] epoch count [15:0], as in MEAS_HDR [31:16] C/N0
   ==== ========================================================================
 
-The lock flags and the C/N0 (in units of 2^-8 dB-Hz) are those that the
-loop unit holds for the channel when the record is formed (Section 7 and
-Section 7.8). A flag or C/N0 changes only when a dump of the channel is
-processed, and the loop processes a dump within D blocks of its epoch, so
-the record reflects every dump whose epoch sample lies more than D + 1
-blocks before the latch block. A dump whose epoch lies within those D + 1
-blocks or in the latch block itself may or may not be reflected, and a
-model should compare the fields only when the channel had no such dump.
+The lock flags and the C/N0 (in units of 2^-8 dB-Hz) are those of the
+loop status (Section 7.7.1) in force at the start of processing of the
+latch block L. They reflect every dump of the channel whose epoch lies in
+block L - D or earlier and no later dump. BIT_SYNC follows the same rule,
+because the bit synchronization flag of a dump with its epoch in block
+k_e is also taken into the status at the start of processing of block
+k_e + D (Section 7.8).
 
 ACQ (0x05). Word 0 bits [15:13] are the status: 0 detected, 1 not
 detected, 2 aborted, 3 rejected.
