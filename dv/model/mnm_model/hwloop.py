@@ -8,6 +8,7 @@ import math
 
 from . import loop
 from . import records
+from . import tbase
 from . import trk
 
 MASK32 = (1 << 32) - 1
@@ -337,6 +338,19 @@ class LoopUnit:
         """A FULL commit accepted over APB, with the generation it will start."""
         self.bit_stage.full_commit(channel, generation, g2_init)
 
+    def registers(self):
+        """Read-only registers 0x460 to 0x478 of the bit and lock stage."""
+        stage = self.bit_stage
+        return {
+            "BSYNC_STATUS": sum(1 << channel for channel, state in stage.channels.items() if state.synced),
+            "LOST_STATUS": stage.lost_channels(),
+            "REACQ_PENDING": stage.pending_channels(),
+            "REACQ_PUSHED": min(stage.counters["pushed"], MASK32),
+            "REACQ_REFUSED": min(stage.counters["refused"], MASK32),
+            "REACQ_CANCELLED": min(stage.counters["cancelled"], MASK32),
+            "POST_DROPS": 0,
+        }
+
     def status(self, channel):
         """(PHASE_LOCK, CODE_LOCK, BIT_SYNC, C/N0) as the unit holds them."""
         state = self.channel_state(channel)
@@ -362,15 +376,8 @@ class LoopUnit:
                             position=dump["position"], first=first, host_loop=dump["host_loop"],
                             carr_freq=dump["carr_freq"] & MASK32)
 
-        # Host-loop records
         if dump["host_loop"]:
-            trk_dump = as_trk_dump(dump)
-            previous = None
-            if state.previous_prompt is not None and state.previous_length == 1:
-                previous = as_trk_dump(dump, state.previous_prompt + (0,) * 8)
-            result.disc = loop.discriminate(trk_dump, previous)
-            result.records.append((MEAS_RING, records.dump_record(trk_dump).words))
-            result.records.append((MEAS_RING, records.disc_record(trk_dump, result.disc).words))
+            self.host_records(state, dump, result)
 
         # Loop filters
         phase_lock_before = state.phase_lock
@@ -396,6 +403,16 @@ class LoopUnit:
         result.cn0 = state.cn0
         self.after_dump(state, dump, result)
         return result
+
+    def host_records(self, state, dump, result):
+        """DUMP and DISC records of a host-loop dump."""
+        trk_dump = as_trk_dump(dump)
+        previous = None
+        if state.previous_prompt is not None and state.previous_length == 1:
+            previous = as_trk_dump(dump, state.previous_prompt + (0,) * 8)
+        result.disc = loop.discriminate(trk_dump, previous)
+        result.records.append((MEAS_RING, records.dump_record(trk_dump).words))
+        result.records.append((MEAS_RING, records.disc_record(trk_dump, result.disc).words))
 
     def start_generation(self, state, dump):
         freq = signed(dump["carr_freq"], 32)
@@ -759,6 +776,9 @@ class FloatLoop(LoopUnit):
     def channel_state(self, channel):
         return self.channels.setdefault(channel, FloatChannel())
 
+    def host_records(self, state, dump, result):
+        """The float loop writes no records."""
+
     def process_dump(self, dump):
         result = super().process_dump(dump)
         result.records = []
@@ -929,18 +949,14 @@ class StatusHistory:
         return (False, False, 0) if last is None else (last.phase_lock, last.code_lock, int(last.cn0))
 
     def meas_status(self, channel, latch_block):
-        """(MEAS flags, C/N0, certain) for a MEAS record of latch_block.
-
-        Dumps with their epoch up to D + 2 blocks before the latch block are
-        reflected. The fields are uncertain when the channel has a dump from
-        D + 1 blocks before the latch block up to the latch block itself.
-        """
-        settled = latch_block - self.delay_blocks - 1
-        last = self.held(channel, settled)
-        certain = not any(settled <= result.block <= latch_block for result in self.by_channel.get(channel, []))
+        """(MEAS flags, C/N0, certain) for a MEAS record of latch_block: the
+        loop status and bit sync flag in force at the start of processing
+        of the latch block. The specification fixes them, so certain is
+        always true."""
+        last = self.held(channel, latch_block - self.delay_blocks + 1)
         if last is None:
-            return 0, 0, certain
-        return records.meas_flags(last.phase_lock, last.code_lock, last.bit_sync), int(last.cn0), certain
+            return 0, 0, True
+        return records.meas_flags(last.phase_lock, last.code_lock, last.bit_sync), int(last.cn0), True
 
 
 def status_from_dumps(dumps, config=None, rates=None, sbas_channels=()):
@@ -978,6 +994,22 @@ class ClosedLoopResult:
 
     def status_at(self, channel, block):
         return self.history().status_at(channel, block)
+
+    def tracking(self):
+        """The engine side as a trk.TrackResult, as trk.run gives it."""
+        dumps = sorted((as_trk_dump(dump) for dump in self.dumps), key=lambda item: (item.sample, item.channel))
+        schedule = {}
+        for report in self.reports:
+            schedule.setdefault(report.block, []).append(report.channel)
+        return trk.TrackResult(dumps=dumps, reports=self.reports, latches=self.latches, commits=self.commits,
+                               schedule=schedule)
+
+    def measurements(self, epochs, epoch_count_base=0):
+        """MEAS_HDR and MEAS records with the loop status, and the set of
+        MEAS record indices whose status fields are uncertain."""
+        uncertain = []
+        out = tbase.measurements(self.reports, epochs, epoch_count_base, self.history().meas_status, uncertain)
+        return out, set(uncertain)
 
 
 def enable_history(commits):
@@ -1074,8 +1106,8 @@ class ChannelRunner:
             self.block = stop
             if dumps:
                 program = state.program
-                return [dump_dict(dump, carr_freq, code_rate, sbas=program.sbas,
-                                  reacq_enable=getattr(program, "reacq_enable", False)) for dump in dumps]
+                return [dump_dict(dump, carr_freq, code_rate, sbas=program.sbas, reacq_enable=program.reacq_enable)
+                        for dump in dumps]
         return []
 
     def host_commits(self, dump):
@@ -1158,3 +1190,70 @@ def run_closed_loop(stream, commits, last_block, config=None, unit=None, latches
     out.latches.sort(key=lambda value: (value.sample, value.channel))
     out.commits.sort(key=lambda commit: (commit.block, commit.channel))
     return out
+
+
+# ------------------------------------------------------------------------------
+# Expected ring records of a run
+# ------------------------------------------------------------------------------
+
+def expected_records(stream, commits, last_block, epochs, offsets=None, config=None, host_loops=None):
+    """Ring records that a run of the whole block must write.
+
+    offsets maps a channel to the number to add to the model's generation
+    (an RTL channel that had FULL commits before the run). The result holds
+    per channel the DUMP and DISC records and the BITS and LOSS_LOCK
+    records, the MEAS_HDR and MEAS records in epoch order, the indices of
+    MEAS records whose status fields are uncertain, and the closed-loop run.
+    """
+    offsets = offsets or {}
+    latches = [tbase.latch_sample(slot) for slot in epochs]
+    closed = run_closed_loop(stream, commits, last_block, config=config, latches=latches, host_loops=host_loops)
+
+    def shifted(words):
+        record = records.Record(words)
+        offset = offsets.get(record.channel, 0)
+        if record.type in (records.DUMP, records.DISC, records.BITS, records.EVENT, records.MEAS):
+            generation = (record.generation + offset) & 0xFF
+            record.words[0] = (record.words[0] & ~0x00FF0000) | (generation << 16)
+        return record
+
+    loop_records = {}
+    bit_records = {}
+    events = {}
+    for ring, words in closed.records:
+        record = shifted(words)
+        if record.type in (records.DUMP, records.DISC):
+            loop_records.setdefault(record.channel, []).append(record)
+        elif record.type == records.BITS:
+            bit_records.setdefault(record.channel, []).append(record)
+        else:
+            events.setdefault(record.channel, []).append(record)
+    tbase_records, uncertain = closed.measurements(epochs)
+    tbase_records = [shifted(record.words) for record in tbase_records]
+    return {"loop": loop_records, "bits": bit_records, "events": events, "tbase": tbase_records,
+            "uncertain": uncertain, "closed": closed}
+
+
+# ------------------------------------------------------------------------------
+# Tracking errors against the sky truth
+# ------------------------------------------------------------------------------
+
+def truth_errors(nco_states, sky_model, sat, time_start=0, mix=0):
+    """Carrier phase error (cycles, modulo a half cycle because of the data
+    sign), carrier frequency error (Hz) and code error (chips) of NCO states
+    against a satellite's truth, one row per state.
+
+    A tracking sample is read at its centre, 1.5 slots into its four slots,
+    as trk.program_from_truth programs it.
+    """
+    rows = []
+    for state in nco_states:
+        slot = state.sample * 4 + 1.5 - time_start
+        code_truth = float(sat.code_phase_at(slot))
+        code_nco = state.chip + state.code_frac / 2.0**32
+        code_error = (code_truth - code_nco + 511.5) % 1023.0 - 511.5
+        carrier = float(sat.carrier_cycles_at(slot)) + trk.carrier_offset(sky_model, mix, time_start, slot)
+        phase_error = (carrier - state.carr_phase / 2.0**32 + 0.25) % 0.5 - 0.25
+        freq_error = float(sat.doppler_at(slot)) - signed(state.carr_freq, 32) * trk.TRACKING_RATE_HZ / 2.0**32
+        rows.append((state.sample, phase_error, freq_error, code_error))
+    return rows

@@ -9,7 +9,7 @@ import numpy as np
 
 from check import expect, finish, run
 import synthetic
-from mnm_model import fe, hwloop, records, sky, trk
+from mnm_model import fe, hwloop, records, sky, tbase, trk
 
 RATE = 0.4
 SEED_BITS = [int(bit) for bit in np.random.default_rng(71).integers(0, 2, size=400)]
@@ -63,6 +63,241 @@ def check_log_and_cn0():
     value = hwloop.cn0_estimate(64 * 100 * 11, 64 * 100)
     expect(abs(value / 256 - 40.0) < 0.15, "signal to noise ratio of 10 per ms gives 40 dB-Hz", value / 256)
     expect(hwloop.cn0_estimate(1 << 80, 1) == 65535, "C/N0 saturates at 65535")
+
+
+def make_dump(acc, carr_freq=0x00123456, code_rate=0x40000000, generation=3, block=500, position=17,
+              host_loop=False, channel=5):
+    dump = {"channel": channel, "generation": generation, "block": block, "position": position,
+            "host_loop": host_loop, "sbas": False, "reacq_enable": False, "carr_freq": carr_freq & 0xFFFFFFFF,
+            "code_rate": code_rate}
+    dump.update(zip(trk.ACC_NAMES, acc))
+    return dump
+
+
+def check_first_steps():
+    # Prompt on the I axis and equal early and late give zero errors, so the
+    # first update returns the dump's own rates.
+    unit = hwloop.LoopUnit()
+    result = unit.process_dump(make_dump([20000, 0, 9000, 0, 9000, 0, 300, -200, 100, 50], carr_freq=-5000))
+    expect(result.first and result.update == {"channel": 5, "generation": 3, "target_block": 510,
+                                              "carr_freq": (-5000) & 0xFFFFFFFF, "code_rate": 0x40000000},
+           "first dump with zero errors keeps F and V", result.update)
+    expect(result.interval.fll_valid is False and result.records == [], "no FLL and no records on a hardware loop")
+
+    # Two dumps worked by hand from the register values at reset. The first
+    # prompt lies at 45 degrees, so phase lock is not declared and the FLL
+    # assists at the second.
+    unit = hwloop.LoopUnit()
+    first = unit.process_dump(make_dump([14000, 14000, 9000, 0, 9000, 0, 300, -200, 100, 50], carr_freq=-5000))
+    acc = [16000, 9000, 9500, 1000, 8000, -500, 100, 300, -200, 100]
+    second = unit.process_dump(make_dump(acc, carr_freq=first.update["carr_freq"], block=564, position=16))
+    e_p1 = first.interval.e_p
+    e_p, e_f, e_d = second.interval.e_p, second.interval.e_f, second.interval.e_d
+    a = 60105 * e_p1 >> 13
+    b = ((-5000) << 16) + a + (54029 * e_p1 >> 7)
+    a += (60105 * e_p >> 13) + (47828 * e_f >> 7)
+    b += a + (54029 * e_p >> 7) + (56014 * e_f >> 1)
+    carr_freq = ((b + 48165 * e_p) & ((1 << 48) - 1)) >> 16
+    step = max(-(1 << 25), min((1 << 25) - 1, trk.signed(carr_freq - ((-5000) & 0xFFFFFFFF), 32)))
+    code = (((0x40000000 << 16) + (33587 * e_d >> 3) + (43577 * step >> 10)) & ((1 << 48) - 1)) >> 16
+    expect(not first.phase_lock and second.interval.fll_valid and e_f != 0 and e_d != 0
+           and (second.update["carr_freq"], second.update["code_rate"]) == (carr_freq, code),
+           "second update equals the hand-worked steps of Sections 7.4 and 7.5",
+           (second.update, carr_freq, code, e_p, e_f, e_d))
+
+    # Lock filters and C/N0 window from the first dump of a generation
+    unit = hwloop.LoopUnit(hwloop.LoopConfig.from_registers({"LOOP_CTRL": 0x00010501}))
+    first = unit.process_dump(make_dump([20000, 0, 0, 0, 0, 0, 300, -200, 100, 50], host_loop=True))
+    p = 20000 ** 2 >> 12
+    n = (300 ** 2 + 200 ** 2 + 100 ** 2 + 50 ** 2) >> 13
+    state = unit.channels[5]
+    expect((state.p_f, state.q_f, state.n_f) == (p << 8, p << 8, n << 8) and first.phase_lock and first.code_lock
+           and not first.cn0_valid, "filters set from the first dump and both locks declared", (state.p_f, n))
+    second = unit.process_dump(make_dump([0, 20000, 0, 0, 0, 0, 300, -200, 100, 50], host_loop=True, block=564))
+    q_f = (p << 8) + ((((-20000 ** 2) >> 12) << 8) - (p << 8) >> 5)
+    expect(second.cn0_valid and state.q_f == q_f and second.phase_lock,
+           "second dump filters with h = 5 and completes a window of two", (state.q_f, q_f))
+    expect(second.cn0 == hwloop.cn0_estimate(2 * p - 2 * n, 2 * n), "window C/N0 from S_p and S_n")
+    kinds = [records.Record(words).type for _, words in second.records]
+    expect(kinds == [records.DUMP, records.DISC] and second.update is None, "host-loop dump gives DUMP and DISC only")
+    floating = hwloop.FloatLoop()
+    results = [floating.process_dump(make_dump(acc, host_loop=True, block=block)) for acc, block in
+               (([20000, 0, 0, 0, 0, 0, 300, -200, 100, 50], 500), ([0, 20000, 0, 0, 0, 0, 300, -200, 100, 50], 564))]
+    expect(results[1].interval.fll_valid and results[1].records == [] and results[1].update is None,
+           "float loop runs host-loop dumps without records")
+
+
+def check_update_application():
+    made = sky.make_preset("four_sats", "hwloop_updates", int(sky.SLOTS_PER_MS * 60))
+    path = fe.stream_from_sky(made, fe.FeConfig(), 0, made.slots)
+    stream = trk.Stream(path.tracking, path.tracking_first)
+    last_block = path.tracking.size // trk.BLOCK - 1
+    sat = made.satellites[1]
+    start = [trk.Commit(block=20, channel=1, kind=trk.FULL,
+                        program=trk.program_from_truth(made, sat, 20, 0, 0, host_loop=False))]
+    blocks = [dump["block"] for dump in hwloop.run_closed_loop(stream, start, last_block).dumps]
+
+    # A RATE commit, then a FULL commit and a DISABLE while updates are in flight
+    restart = blocks[5] + 4
+    commits = start + [
+        trk.Commit(block=blocks[2] + 20, channel=1, kind=trk.RATE, carr_freq=12345, code_rate=0x40000100),
+        trk.Commit(block=restart, channel=1, kind=trk.FULL,
+                   program=trk.program_from_truth(made, sat, restart, 0, 0, host_loop=False, doppler_error=30.0))]
+    first_run = hwloop.run_closed_loop(stream, commits, last_block)
+    stop = first_run.dumps[-3]["block"] + 6
+    commits.append(trk.Commit(block=stop, channel=1, kind=trk.DISABLE))
+    out = hwloop.run_closed_loop(stream, commits, last_block)
+    dumps = out.dumps
+    rate_block = blocks[2] + 20
+    carried = all(later["carr_freq"] == update["carr_freq"] and later["code_rate"] == update["code_rate"]
+                  for update, earlier, later in zip(out.updates, dumps, dumps[1:])
+                  if update["applied"] and later["generation"] == earlier["generation"]
+                  and not earlier["block"] < rate_block <= later["block"])
+    expect(carried, "the next dump of a generation carries the applied update")
+    dropped = [(update["generation"], update["target_block"]) for update in out.updates if not update["applied"]]
+    expect(len(dropped) == 2 and dropped[0][0] == 1 and restart <= dropped[0][1] and dropped[1][1] >= stop,
+           "updates of an old generation and after DISABLE are dropped", (dropped, restart, stop))
+    after_rate = next(index for index, dump in enumerate(dumps) if dump["block"] > rate_block)
+    expect(dumps[after_rate]["generation"] == 1 and not out.results[after_rate].first
+           and out.results[after_rate].interval.fll_valid, "a RATE commit keeps the generation and the loop state")
+    update = out.results[after_rate].update
+    expect((dumps[after_rate]["carr_freq"], dumps[after_rate]["code_rate"]) == (12345, 0x40000100)
+           and abs(trk.signed(update["carr_freq"] - out.updates[after_rate - 1]["carr_freq"], 32)) < 20000
+           and dumps[after_rate + 1]["carr_freq"] == update["carr_freq"],
+           "the loop ignores the rates of a RATE commit and its next update overrides them")
+    restarted = next(index for index, dump in enumerate(dumps) if dump["generation"] == 2)
+    expect(out.results[restarted].first and dumps[restarted]["carr_freq"] == commits[2].program.carr_freq & 0xFFFFFFFF,
+           "the first dump after a FULL commit restarts the loop from the committed rates")
+
+
+def sign_dumps(signs, channel=3, sbas=False, generation=1, first_block=1000):
+    """Host-loop dumps 64 blocks apart with the given prompt signs."""
+    out = []
+    for index, sign in enumerate(signs):
+        dump = make_dump([20000 * sign, 500, 0, 0, 0, 0, 300, -200, 100, 50], host_loop=True, channel=channel,
+                         generation=generation, block=first_block + 64 * index, position=index % 64)
+        dump["sbas"] = sbas
+        out.append(dump)
+    return out
+
+
+def check_bit_sync_rules():
+    # Bit edges at dumps with m mod 20 = 7, and one stray sign flip at m = 50
+    bits = [int(bit) for bit in np.random.default_rng(5).integers(0, 2, size=80)]
+    signs = [1 - 2 * bits[(m + 13) // 20] for m in range(1200)]
+    signs[50] = -signs[49]
+    signs[51] = signs[49]
+    edges = [m for m in range(1, 1200) if signs[m] != signs[m - 1] and m % 20 == 7]
+    unit = hwloop.LoopUnit()
+    results = [unit.process_dump(dump) for dump in sign_dumps(signs)]
+    sync = next(index for index, result in enumerate(results) if result.bit_sync)
+    # Bins 10 and 11 hold one each, so bin 7 needs 8 counts and a lead of 4
+    expect(sync == edges[7], "bit sync at the eighth edge in bin 7", (sync, edges[:9]))
+    state = unit.bit_stage.channel(3)
+    expect(state.lead == 7 and state.histogram[10] == 1 and state.histogram[11] == 1 and sum(state.histogram) == 10,
+           "histogram bins", state.histogram)
+    bit_records = [records.decode(records.Record(words)) for result in results for ring, words in result.records
+                   if ring == hwloop.BIT_RING]
+    first_bit = (sync + 13) // 20
+    want = sum(bits[first_bit + index] << index for index in range(32))
+    dump = sign_dumps(signs)[sync - 1]
+    expect(len(bit_records) >= 1 and bit_records[0]["bits"] == want and bit_records[0]["first_bit"] == 0
+           and bit_records[0]["time"] == 4 * (64 * dump["block"] + dump["position"]),
+           "first BITS record from the synchronizing bit, timed at the epoch before it")
+    expect(all(record["first_bit"] == 32 * index for index, record in enumerate(bit_records)) and
+           [record["bits"] for record in bit_records[1:]] == [sum(bits[first_bit + 32 * k + i] << i for i in range(32))
+                                                             for k in range(1, len(bit_records))],
+           "later BITS records", len(bit_records))
+
+    # A MARGIN of 0 is taken as 1, so the tie of dump 2 does not synchronize
+    unit = hwloop.LoopUnit(hwloop.LoopConfig.from_registers({"BSYNC_CFG": 0x00000002}))
+    results = [unit.process_dump(dump) for dump in sign_dumps([1, -1, 1, -1, -1, 1], sbas=True)]
+    expect([result.bit_sync for result in results] == [False, False, False, True, True, True],
+           "SBAS with COUNT 2 and MARGIN 0 synchronizes at the third transition",
+           [result.bit_sync for result in results])
+
+    # PLOCK_REQ skips a transition of a dump without phase lock (h = 0 makes
+    # the lock detector follow each dump)
+    config = hwloop.LoopConfig.from_registers({"BSYNC_CFG": 0x00010101, "LOOP_CTRL": 0x00060001})
+    unit = hwloop.LoopUnit(config)
+    dumps = sign_dumps([1, -1, 1])
+    dumps[0]["p_q"] = dumps[1]["p_q"] = 20000
+    results = [unit.process_dump(dump) for dump in dumps]
+    expect([result.bit_sync for result in results] == [False, False, True] and unit.bit_stage.channel(3).lead == 2,
+           "PLOCK_REQ skips a transition without phase lock", [result.phase_lock for result in results])
+
+    # SBAS symbols of two code periods
+    unit = hwloop.LoopUnit()
+    symbols = [int(bit) for bit in np.random.default_rng(6).integers(0, 2, size=200)]
+    signs = [1 - 2 * symbols[(m + 1) // 2] for m in range(380)]
+    results = [unit.process_dump(dump) for dump in sign_dumps(signs, sbas=True)]
+    sbas_records = [records.decode(records.Record(words)) for result in results for ring, words in result.records
+                    if ring == hwloop.BIT_RING]
+    sync = next(index for index, result in enumerate(results) if result.bit_sync)
+    first = (sync + 1) // 2
+    expect(sync % 2 == 1 and sbas_records and sbas_records[0]["sbas"]
+           and sbas_records[0]["bits"] == sum(symbols[first + i] << i for i in range(32)),
+           "SBAS symbol sync and record", sync)
+
+    # A new generation restarts bit sync
+    more = sign_dumps([1, -1] * 5, generation=2, first_block=200000)
+    results = [unit.process_dump(dump) for dump in more]
+    expect(not any(result.bit_sync for result in results[:1]) and unit.bit_stage.channel(3).count == 10,
+           "a new generation clears bit sync")
+
+
+def check_loss_rules():
+    strong = [20000, 500, 0, 0, 0, 0, 300, -200, 100, 50]
+    weak = [200, 50, 0, 0, 0, 0, 3000, -2000, 1000, 500]
+
+    def run_pattern(pattern, host_loop=False, values=None):
+        unit = hwloop.LoopUnit(hwloop.LoopConfig.from_registers(values or {"LOSS_CFG": 3 << 16,
+                                                                           "LOOP_CTRL": 0x00060001}),
+                               queue_accepts=lambda job: False)
+        out = []
+        for index, good in enumerate(pattern):
+            dump = make_dump(strong if good else weak, host_loop=host_loop, block=1000 + 64 * index)
+            dump["reacq_enable"] = True
+            out.append(unit.process_dump(dump))
+        return unit, out
+
+    pattern = [1, 0, 0, 0, 0, 1, 0, 0, 0]
+    unit, out = run_pattern(pattern)
+    expect([result.loss_of_lock for result in out] == [False, False, False, True, False, False, False, False, True]
+           and [result.lost for result in out] == [False, False, False, True, True, False, False, False, True],
+           "loss declared at the third bad dump in a row, cleared by a good one",
+           [(result.code_lock, result.loss_of_lock) for result in out])
+    events = [records.decode(records.Record(words)) for result in out for ring, words in result.records]
+    expect(len(events) == 2 and events[0]["reacq"] and not events[1]["reacq"]
+           and unit.registers()["REACQ_REFUSED"] == 6 and unit.registers()["REACQ_PENDING"] == 1 << 5,
+           "the second loss finds the refused job still pending and makes none", (events, unit.registers()))
+    _, out = run_pattern(pattern, host_loop=True)
+    expect(not any(result.loss_of_lock or result.lost for result in out), "no loss of lock in host-loop mode")
+    _, out = run_pattern([1] * 4, values={"LOSS_CFG": (2 << 16) | 0x5000, "LOOP_CTRL": 0x00000001})
+    expect([result.loss_of_lock for result in out] == [False, True, False, False] and out[0].code_lock,
+           "C/N0 below CN0_MIN on every window of one dump makes dumps bad", [result.cn0 for result in out])
+
+
+def check_meas_status():
+    def result(block, phase_lock, code_lock, cn0, bit_sync=False):
+        return hwloop.LoopResult(channel=4, generation=1, block=block, position=5, first=False, host_loop=True,
+                                 phase_lock=phase_lock, code_lock=code_lock, cn0=cn0, bit_sync=bit_sync)
+
+    history = hwloop.StatusHistory([result(100, True, True, 9000, True), result(164, False, True, 8000)])
+    expect([history.meas_status(4, block) for block in (109, 110, 173, 174)]
+           == [(0, 0, True), (7, 9000, True), (7, 9000, True), (2, 8000, True)] and history.meas_status(5, 176) == (0, 0, True),
+           "MEAS status takes a dump at block k + D", [history.meas_status(4, block) for block in (109, 110, 173, 174)])
+    expect(history.status_at(4, 109) == (False, False, 0) and history.status_at(4, 110) == (True, True, 9000),
+           "loop status takes a dump at block k + D")
+
+    report = trk.BlockReport(channel=4, block=112, generation=1, restart=False, wraps=0, epoch=False, latch=True)
+    uncertain = []
+    out = tbase.measurements([report], [112 * 256 + 4], status=history.meas_status, uncertain=uncertain)
+    decoded = records.decode_meas(out[1])
+    expect(decoded["phase_lock"] and decoded["code_lock"] and decoded["bit_sync"] and decoded["cn0"] == 9000
+           and out[1].words[7] & 0xFFFF == 0 and not uncertain, "MEAS record carries flags and C/N0", decoded)
+    expect(records.without_status(out[1].words)[0] & 0xE000 == 0 and records.without_status(out[1].words)[7] == 0,
+           "status fields masked for uncertain records")
 
 
 # ------------------------------------------------------------------------------
@@ -199,8 +434,10 @@ def check_loss_of_lock():
            and job["doppler_centre"] == (2 * result.carr_freq) & 0xFFFFFFFF and job["bin_count"] == 5
            and job["doppler_step"] == 0x00100400 and job["segment_length"] == 2046,
            "reacquisition job fields", job)
-    counters = unit.bit_stage.counters
-    expect(counters == {"pushed": 1, "refused": 2, "cancelled": 0}, "job counters", counters)
+    registers = unit.registers()
+    expect((registers["REACQ_PUSHED"], registers["REACQ_REFUSED"], registers["REACQ_CANCELLED"],
+            registers["REACQ_PENDING"], registers["LOST_STATUS"]) == (1, 2, 0, 0, 1 << 6),
+           "job counters and status registers", registers)
 
 
 def check_bit_update():
@@ -270,6 +507,31 @@ def check_bits_on_sky():
         expect(steps <= {-4, 0, 4}, f"{name}: records 32 symbols apart", steps)
 
 
+def check_accuracy_on_sky():
+    made = sky.make_preset("four_sats", "hwloop_accuracy", int(sky.SLOTS_PER_MS * 1000))
+    path = fe.stream_from_sky(made, fe.FeConfig(), 0, made.slots)
+    stream = trk.Stream(path.tracking, path.tracking_first)
+    strong = made.satellites[:2]
+    commits = [trk.Commit(block=20 + index, channel=index, kind=trk.FULL,
+                          program=trk.program_from_truth(made, sat, 20 + index, 0, 0, host_loop=False,
+                                                         code_error=0.05, doppler_error=10.0))
+               for index, sat in enumerate(strong)]
+    last_block = path.tracking.size // trk.BLOCK - 1
+    deviations = {}
+    for name, unit in (("fixed", hwloop.LoopUnit()), ("float", hwloop.FloatLoop())):
+        out = hwloop.run_closed_loop(stream, commits, last_block, unit=unit)
+        for index, sat in enumerate(strong):
+            rows = np.array(hwloop.truth_errors([state for state in out.nco if state.channel == index], made, sat))
+            tail = rows[len(rows) // 2:]
+            deviations[name, index] = (tail[:, 1].std(), tail[:, 3].std())
+    for index, sat in enumerate(strong):
+        fixed, floating = deviations["fixed", index], deviations["float", index]
+        ratios = (fixed[0] / floating[0], fixed[1] / floating[1])
+        expect(all(abs(ratio - 1) < 0.1 for ratio in ratios) and fixed[0] < 0.05 and fixed[1] < 0.03,
+               f"{sat.cn0:.0f} dB-Hz: carrier and code error deviations of fixed and float within 10 percent",
+               (fixed, floating))
+
+
 def check_loss_on_sky():
     made = sky.make_preset("single_strong", "hwloop_loss", int(sky.SLOTS_PER_MS * 300))
     quiet = sky.make_preset("noise_only", "hwloop_loss_quiet", int(sky.SLOTS_PER_MS * 600))
@@ -296,6 +558,8 @@ def check_loss_on_sky():
 
 
 if __name__ == "__main__":
-    run([check_registers, check_log_and_cn0, check_pull_in, check_float_agreement, check_cn0_estimate,
-         check_loss_of_lock, check_bit_update, check_bits_on_sky, check_loss_on_sky])
+    run([check_registers, check_log_and_cn0, check_first_steps, check_update_application, check_bit_sync_rules, check_loss_rules,
+         check_meas_status, check_pull_in, check_float_agreement, check_cn0_estimate,
+         check_loss_of_lock, check_bit_update, check_bits_on_sky, check_accuracy_on_sky,
+         check_loss_on_sky])
     sys.exit(finish())
