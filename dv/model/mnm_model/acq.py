@@ -30,9 +30,21 @@ PLACE_SEARCH = 256
 PLACE_HEAD = 256
 
 MODE_EXHAUSTIVE = 0
+MODE_TWO_STEP = 1
+MODE_FOLD = 2
+FACTORS = (8, 6, 4, 2)
+TWO_STEP_DWELL_MAX = 40448
+TWO_STEP_BINS_MAX = 236
+FOLD_RATIOS = (2, 4)
+
+# STEP field of the ACQ record
+STEP_SEARCH = 0
+STEP_COARSE = 1
+STEP_FINE = 2
 
 DETECTED = records.ACQ_DETECTED
 NOT_DETECTED = records.ACQ_NOT_DETECTED
+ABORTED = records.ACQ_ABORTED
 REJECTED = records.ACQ_REJECTED
 
 COS = np.array([4, 3, 2, 1, -1, -2, -3, -4, -4, -3, -2, -1, 1, 2, 3, 4], dtype=np.int64)
@@ -180,10 +192,30 @@ class Pass:
     segment_count: int
     checkpoint: int = 0
     energy_shift: int = 0
+    code_base: int = None
+    fold: int = 0
+    fold_step: int = 0
 
     @property
     def samples(self):
         return self.segment_length * self.segment_count
+
+    @property
+    def base(self):
+        """Code phase of lane 0: the block start, or the start of a centred pass."""
+        return LANES * self.code_block if self.code_base is None else self.code_base % PHASES
+
+    @property
+    def dopplers(self):
+        """Doppler word of each NCO in use, fold + 1 of them."""
+        return [(self.doppler + nco * self.fold_step) & MASK32 for nco in range(self.fold + 1)]
+
+    def lanes(self):
+        """Code phase of every live lane. Block 7 masks lanes 254 and 255."""
+        lane = np.arange(LANES)
+        if self.code_block == BLOCKS - 1:
+            lane = lane[:PHASES - LANES * (BLOCKS - 1)]
+        return lane, (self.base + lane) % PHASES
 
 
 @dataclasses.dataclass
@@ -194,20 +226,62 @@ class DrainEntry:
     energy: int
 
 
-def pass_drain(pass_, nibbles):
+class SumCache:
+    """Coherent sums per Doppler word for one code, segment length and count."""
+
+    def __init__(self, nibbles, g2_init, segment_length, segment_count):
+        self.nibbles = nibbles
+        self.key = (g2_init, segment_length, segment_count)
+        self.sums = {}
+
+    def get(self, dopplers):
+        missing = [word for word in dict.fromkeys(dopplers) if word not in self.sums]
+        if missing:
+            i_sums, q_sums = coherent_sums(self.nibbles, missing, *self.key)
+            for row, word in enumerate(missing):
+                self.sums[word] = (i_sums[row], q_sums[row])
+        i_total = sum(self.sums[word][0] for word in dopplers)
+        q_total = sum(self.sums[word][1] for word in dopplers)
+        return i_total, q_total
+
+
+_CACHES = {}
+
+
+def sum_cache(nibbles, g2_init, segment_length, segment_count):
+    key = (id(nibbles), g2_init, segment_length, segment_count)
+    if key not in _CACHES:
+        if len(_CACHES) > 64:
+            _CACHES.clear()
+        _CACHES[key] = SumCache(nibbles, g2_init, segment_length, segment_count)
+    return _CACHES[key]
+
+
+def pass_energy(pass_, nibbles):
+    """Running energies (segments, 2046) of a pass, folded NCOs summed first.
+
+    The wiped sample of a folded pass is the sum of the wiped values of its
+    NCOs, and correlation is linear, so the folded lane sums are the sums of
+    the single-NCO lane sums.
+    """
+    cache = sum_cache(nibbles, pass_.g2_init, pass_.segment_length, pass_.segment_count)
+    i_sums, q_sums = cache.get(pass_.dopplers)
+    return running_energy(i_sums, q_sums, pass_.energy_shift)
+
+
+def pass_drain(pass_, nibbles, energy=None):
     """Drain entries of one pass in output order: checkpoints, then lanes.
 
     The two masked lanes of block 7 give no entry.
     """
-    i_sums, q_sums = coherent_sums(nibbles, [pass_.doppler], pass_.g2_init, pass_.segment_length,
-                                   pass_.segment_count)
-    energy = running_energy(i_sums[0], q_sums[0], pass_.energy_shift)
-    tau, live = lane_phases(pass_.code_block)
+    if energy is None:
+        energy = pass_energy(pass_, nibbles)
+    lanes, phases = pass_.lanes()
     out = []
     for segment in checkpoints(pass_.segment_count, pass_.checkpoint):
-        for lane in np.flatnonzero(live):
-            out.append(DrainEntry(segment, segment == pass_.segment_count - 1, int(lane),
-                                  int(energy[segment, tau[lane]])))
+        last = segment == pass_.segment_count - 1
+        for lane, phase in zip(lanes, phases):
+            out.append(DrainEntry(segment, last, int(lane), int(energy[segment, phase])))
     return out
 
 
@@ -270,6 +344,24 @@ class PeakList:
                     self.offer(cell % PHASES, cell // PHASES, int(flat[cell]))
             position += int(above[min(63, above.size - 1)]) + 1
 
+    def offer_cells(self, phases, bin_index, energies):
+        """Offer one checkpoint of a pass, lanes in order, all in one bin."""
+        energies = np.asarray(energies)
+        position = 0
+        while position < energies.size and not self.full():
+            self.offer(int(phases[position]), bin_index, energies[position].item())
+            position += 1
+        if position < energies.size:
+            for index in np.flatnonzero(energies[position:] > self.floor()):
+                cell = position + int(index)
+                if energies[cell] > self.floor():
+                    self.offer(int(phases[cell]), bin_index, energies[cell].item())
+
+    def passes(self, threshold, rank):
+        """E1 not 0 and E1 x 256 >= threshold x E(rank)."""
+        energies = self.energies()
+        return energies[0] != 0 and energies[0] * 256 >= threshold * energies[rank - 1]
+
 
 # ------------------------------------------------------------------------------
 # Jobs
@@ -290,8 +382,9 @@ class Job:
     fresh: bool = False
     threshold_coarse: int = 0x200
     threshold_fine: int = 0x200
+    fold_ratio: int = 2
 
-    # Register images, in the JOB_* layout
+    # Register images, in the JOB_* layout, JOB_FOLD last
     def registers(self):
         return [
             (self.g2_init & 0x3FF) | ((self.tag & 0xFF) << 16),
@@ -302,6 +395,7 @@ class Job:
             (self.mode & 3) | (int(self.fresh) << 2) | ((self.energy_shift & 0xF) << 8)
             | ((self.checkpoint & 0xFF) << 16),
             (self.threshold_coarse & 0xFFFF) | ((self.threshold_fine & 0xFFFF) << 16),
+            self.fold_ratio & 0x7,
         ]
 
     def bin_words(self):
@@ -310,14 +404,40 @@ class Job:
                 for index in range(self.bins)]
 
     def rejected(self, snapshot_valid=True):
-        return (self.segment_length < SEGMENT_MIN or self.segment_length > SEGMENT_MAX
+        if (self.segment_length < SEGMENT_MIN or self.segment_length > SEGMENT_MAX
                 or self.segment_count == 0 or self.bins == 0
                 or self.segment_length * self.segment_count > SNAPSHOT_SAMPLES
-                or self.g2_init == 0 or self.mode != MODE_EXHAUSTIVE or not snapshot_valid)
+                or self.g2_init == 0 or self.mode == 3 or not snapshot_valid):
+            return True
+        if self.mode == MODE_TWO_STEP:
+            return (self.bins > TWO_STEP_BINS_MAX
+                    or any(coarse_length(factor) * self.coarse_count(factor) > SNAPSHOT_SAMPLES
+                           for factor in FACTORS))
+        if self.mode == MODE_FOLD:
+            return self.fold_ratio not in FOLD_RATIOS
+        return False
 
     @property
     def pass_samples(self):
         return self.segment_length * self.segment_count
+
+    # Two-step coarse grid
+    def coarse_bins(self, factor):
+        return (self.bins - 1 + factor // 2) // factor + 2
+
+    def coarse_count(self, factor):
+        return -(-self.pass_samples // coarse_length(factor))
+
+    def coarse_offset(self, factor, coarse_bin):
+        """Coarse bin centre in steps of JOB_STEP from JOB_DOPPLER."""
+        return (2 * coarse_bin - (self.coarse_bins(factor) - 1)) * (factor // 2)
+
+    def offset_word(self, offset):
+        return (self.doppler_centre + offset * signed32(self.doppler_step)) & MASK32
+
+
+def coarse_length(factor):
+    return -(-PHASES // factor)
 
 
 @dataclasses.dataclass
@@ -330,31 +450,249 @@ class Result:
     segments: int = 0
     energies: list = dataclasses.field(default_factory=lambda: [0] * PEAKS)
     peaks: list = dataclasses.field(default_factory=list)
+    step: int = STEP_SEARCH
+    factor: int = 0
 
     def record(self, cycles=0):
-        return records.acq_record(self.status, self.tag, self.phase, self.bin_index, self.segments, 0,
-                                  self.snapshot, cycles, self.energies)
+        made = records.acq_record(self.status, self.tag, self.phase, self.bin_index & 0xFF, self.segments,
+                                  self.step, self.snapshot, cycles, self.energies)
+        made.words[1] |= (self.factor & 0x7) << 29
+        return made
+
+
+# ------------------------------------------------------------------------------
+# Search steps
+# ------------------------------------------------------------------------------
+
+PASS_RUN = 0
+PASS_DECIDING = 1
+PASS_SPECULATIVE = 2
+
+
+@dataclasses.dataclass
+class SearchPass:
+    """A pass as the control issues it, with the step it belongs to.
+
+    A deciding pass ends a coarse step at its checkpoint number entered, and
+    a speculative pass follows one in the same step, so it may be issued and
+    then flushed, or never issued.
+    """
+    spec: Pass
+    step: int
+    factor: int
+    bin_index: int
+    coarse: bool
+    kind: int = PASS_RUN
+    entered: int = None
+
+
+@dataclasses.dataclass
+class ListTest:
+    step: int
+    factor: int
+    pass_index: int
+    segment: int
+    passed: bool
+    energies: list
+
+
+@dataclasses.dataclass
+class Search:
+    result: Result
+    passes: list
+    tests: list
+
+
+def fixed_energy(nibbles):
+    return lambda pass_: pass_energy(pass_, nibbles)
+
+
+def result_from(peak_list, status, job, snapshot, step, factor, bin_index, segments):
+    phase, _, _ = peak_list.peaks[0]
+    return Result(status, job.tag, snapshot, phase, bin_index, segments, peak_list.energies(),
+                  list(peak_list.peaks), step, factor)
+
+
+def block_passes(job, doppler, segment_length, segment_count, fold=0):
+    return [Pass(doppler, block, job.g2_init, segment_length, segment_count, job.checkpoint, job.energy_shift,
+                 fold=fold, fold_step=job.doppler_step if fold else 0)
+            for block in range(BLOCKS)]
+
+
+def centred_pass(job, doppler, centre):
+    return Pass(doppler, 0, job.g2_init, job.segment_length, job.segment_count, job.checkpoint, job.energy_shift,
+                code_base=(centre - LANES // 2) % PHASES)
+
+
+def enter_last(peak_list, search_pass, energy):
+    lanes, phases = search_pass.spec.lanes()
+    peak_list.offer_cells(phases, search_pass.bin_index, energy[search_pass.spec.segment_count - 1, phases])
+
+
+def exhaustive(job, energy_of, snapshot):
+    passes = []
+    peak_list = PeakList()
+    for index, word in enumerate(job.bin_words()):
+        for spec in block_passes(job, word, job.segment_length, job.segment_count):
+            passes.append(SearchPass(spec, STEP_SEARCH, 0, index, False))
+            enter_last(peak_list, passes[-1], energy_of(spec))
+    energies = peak_list.energies()
+    status = DETECTED if energies[0] * 256 >= job.threshold_coarse * energies[PEAKS - 1] else NOT_DETECTED
+    _, first_bin, _ = peak_list.peaks[0]
+    tests = [ListTest(STEP_SEARCH, 0, len(passes) - 1, job.segment_count - 1, status == DETECTED, energies)]
+    return Search(result_from(peak_list, status, job, snapshot, STEP_SEARCH, 0, first_bin, job.segment_count),
+                  passes, tests)
+
+
+def two_step(job, energy_of, snapshot):
+    passes = []
+    tests = []
+    segments = 0
+    for factor in FACTORS:
+        length = coarse_length(factor)
+        count = job.coarse_count(factor)
+        step_passes = []
+        for coarse_bin in range(job.coarse_bins(factor)):
+            word = job.offset_word(job.coarse_offset(factor, coarse_bin))
+            for spec in block_passes(job, word, length, count):
+                step_passes.append(SearchPass(spec, STEP_COARSE, factor, coarse_bin, True))
+
+        # Coarse step, tested at every checkpoint
+        coarse_list = PeakList()
+        decided = False
+        for number, search_pass in enumerate(step_passes):
+            passes.append(search_pass)
+            energy = energy_of(search_pass.spec)
+            _, phases = search_pass.spec.lanes()
+            for entered, segment in enumerate(checkpoints(count, job.checkpoint), 1):
+                coarse_list.offer_cells(phases, search_pass.bin_index, energy[segment, phases])
+                segments = segment + 1
+                decided = coarse_list.passes(job.threshold_coarse, PEAKS)
+                tests.append(ListTest(STEP_COARSE, factor, len(passes) - 1, segment, decided,
+                                      coarse_list.energies()))
+                if decided:
+                    search_pass.kind = PASS_DECIDING
+                    search_pass.entered = entered
+                    break
+            if decided:
+                for later in step_passes[number + 1:]:
+                    later.kind = PASS_SPECULATIVE
+                    passes.append(later)
+                break
+        if not decided:
+            if factor == FACTORS[-1]:
+                phase, coarse_bin, _ = coarse_list.peaks[0]
+                bin_offset = job.coarse_offset(factor, coarse_bin)
+                return Search(result_from(coarse_list, NOT_DETECTED, job, snapshot, STEP_COARSE, factor // 2,
+                                          bin_offset, segments), passes, tests)
+            continue
+
+        # Fine step around the first coarse peak
+        centre, coarse_bin, _ = coarse_list.peaks[0]
+        centre_offset = job.coarse_offset(factor, coarse_bin)
+        fine_list = PeakList()
+        for fine_bin in range(factor + 3):
+            word = job.offset_word(centre_offset + fine_bin - factor // 2 - 1)
+            passes.append(SearchPass(centred_pass(job, word, centre), STEP_FINE, factor, fine_bin, False))
+            enter_last(fine_list, passes[-1], energy_of(passes[-1].spec))
+        detected = fine_list.passes(job.threshold_fine, 3)
+        tests.append(ListTest(STEP_FINE, factor, len(passes) - 1, job.segment_count - 1, detected,
+                              fine_list.energies()))
+        if detected or factor == FACTORS[-1]:
+            _, fine_bin, _ = fine_list.peaks[0]
+            bin_offset = centre_offset + fine_bin - factor // 2 - 1
+            return Search(result_from(fine_list, DETECTED if detected else NOT_DETECTED, job, snapshot, STEP_FINE,
+                                      factor // 2, bin_offset, segments), passes, tests)
+    raise AssertionError("two-step search ended without a result")
+
+
+def fold(job, energy_of, snapshot):
+    ratio = job.fold_ratio
+    words = job.bin_words()
+    groups = -(-job.bins // ratio)
+    passes = []
+    tests = []
+    group_list = PeakList()
+    for group in range(groups):
+        members = range(group * ratio, min(job.bins, group * ratio + ratio))
+        for spec in block_passes(job, words[members[0]], job.segment_length, job.segment_count, len(members) - 1):
+            passes.append(SearchPass(spec, STEP_COARSE, ratio, group, False))
+            enter_last(group_list, passes[-1], energy_of(spec))
+    found = group_list.passes(job.threshold_coarse, PEAKS)
+    tests.append(ListTest(STEP_COARSE, ratio, len(passes) - 1, job.segment_count - 1, found, group_list.energies()))
+    if not found:
+        _, group, _ = group_list.peaks[0]
+        return Search(result_from(group_list, NOT_DETECTED, job, snapshot, STEP_COARSE, ratio // 2, group,
+                                  job.segment_count), passes, tests)
+
+    # Resolution step, one unfolded pass per bin of the group
+    centre, group, _ = group_list.peaks[0]
+    resolution_list = PeakList()
+    for index in range(group * ratio, min(job.bins, group * ratio + ratio)):
+        passes.append(SearchPass(centred_pass(job, words[index], centre), STEP_FINE, ratio, index, False))
+        enter_last(resolution_list, passes[-1], energy_of(passes[-1].spec))
+    detected = resolution_list.passes(job.threshold_fine, 3)
+    tests.append(ListTest(STEP_FINE, ratio, len(passes) - 1, job.segment_count - 1, detected,
+                          resolution_list.energies()))
+    _, index, _ = resolution_list.peaks[0]
+    return Search(result_from(resolution_list, DETECTED if detected else NOT_DETECTED, job, snapshot, STEP_FINE,
+                              ratio // 2, index, job.segment_count), passes, tests)
+
+
+def search(job, nibbles, snapshot=0, snapshot_valid=True, energy_of=None):
+    """Every pass, every list test and the result of one job."""
+    if job.rejected(snapshot_valid):
+        return Search(Result(REJECTED, job.tag, snapshot), [], [])
+    energy_of = energy_of or fixed_energy(nibbles)
+    runner = {MODE_EXHAUSTIVE: exhaustive, MODE_TWO_STEP: two_step, MODE_FOLD: fold}[job.mode]
+    return runner(job, energy_of, snapshot)
+
+
+def run_job(job, nibbles, snapshot=0, snapshot_valid=True):
+    return search(job, nibbles, snapshot, snapshot_valid).result
+
+
+def aborted_result(job, search_pass, snapshot):
+    """Record fields that an abort during search_pass predicts."""
+    factor = search_pass.factor // 2 if search_pass.step != STEP_SEARCH else 0
+    return Result(ABORTED, job.tag, snapshot, step=search_pass.step, factor=factor)
 
 
 def job_surface(job, nibbles):
-    """Cell energies (bins, 2046) at the end of the dwell."""
+    """Cell energies (bins, 2046) at the end of the dwell of an exhaustive job."""
     i_sums, q_sums = coherent_sums(nibbles, job.bin_words(), job.g2_init, job.segment_length, job.segment_count)
     return running_energy(i_sums, q_sums, job.energy_shift)[:, -1, :]
 
 
-def decide(peak_list, threshold_coarse):
-    energies = peak_list.energies()
-    return DETECTED if energies[0] * 256 >= threshold_coarse * energies[PEAKS - 1] else NOT_DETECTED
+# ------------------------------------------------------------------------------
+# Floating-point search
+# ------------------------------------------------------------------------------
 
+def float_energy(nibbles):
+    """Energies of a pass with an exact complex wipeoff and no shift or limit."""
+    i_value, q_value = nibble_values(nibbles)
+    value = i_value.astype(np.float64) + 1j * q_value.astype(np.float64)
+    cache = {}
 
-def run_job(job, nibbles, snapshot=0, snapshot_valid=True):
-    if job.rejected(snapshot_valid):
-        return Result(REJECTED, job.tag, snapshot)
-    peak_list = PeakList()
-    peak_list.feed(job_surface(job, nibbles))
-    first_phase, first_bin, _ = peak_list.peaks[0]
-    return Result(decide(peak_list, job.threshold_coarse), job.tag, snapshot, first_phase, first_bin,
-                  job.segment_count, peak_list.energies(), list(peak_list.peaks))
+    def sums(word, pass_):
+        key = (word, pass_.g2_init, pass_.segment_length, pass_.segment_count)
+        if key not in cache:
+            total = pass_.samples
+            m = np.arange(total, dtype=np.float64)
+            cycles = np.mod(m * word, 2.0**32) / 2.0**32
+            wiped = value[:total] * np.exp(-2j * np.pi * cycles)
+            segment = np.arange(total) // pass_.segment_length
+            folded = np.zeros((pass_.segment_count, PHASES), dtype=np.complex128)
+            np.add.at(folded, (segment, np.arange(total) % PHASES), wiped)
+            matrix = circulant(pass_.g2_init)
+            cache[key] = (matrix @ folded.real.T + 1j * (matrix @ folded.imag.T)).T
+        return cache[key]
+
+    def energy_of(pass_):
+        total = sum(sums(word, pass_) for word in pass_.dopplers)
+        return np.cumsum(np.abs(total) ** 2, axis=0)
+
+    return energy_of
 
 
 # ------------------------------------------------------------------------------
@@ -434,7 +772,14 @@ def job_from(fields, tag):
         fresh=bool(int(fields.get("fresh", 0))),
         threshold_coarse=parse_number(fields.get("coarse", "0x200")),
         threshold_fine=parse_number(fields.get("fine", "0x200")),
+        fold_ratio=int(fields.get("fold", 2)),
     )
+
+
+def job_controls(fields):
+    """Testbench controls of a job: abort after a pass of its own, and flush."""
+    return {"abort": int(fields.get("abort", -1)), "delay": int(fields.get("delay", 0)),
+            "flush": int(fields.get("flush", 0)), "want": int(fields.get("want", -1))}
 
 
 @dataclasses.dataclass
@@ -444,6 +789,7 @@ class Case:
     passes: list
     pass_controls: list
     jobs: list
+    job_controls: list
 
 
 def load_case(path):
@@ -453,6 +799,7 @@ def load_case(path):
     passes = []
     controls = []
     jobs = []
+    job_control = []
     for kind, fields, where in read_case(path):
         if kind == "sky":
             sky_fields = fields
@@ -469,11 +816,15 @@ def load_case(path):
                 segment_count=int(fields.get("count", 1)),
                 checkpoint=int(fields.get("checkpoint", 0)),
                 energy_shift=int(fields.get("shift", 0)),
+                code_base=int(fields["base"]) if "base" in fields else None,
+                fold=int(fields.get("fold", 0)),
+                fold_step=doppler_of(fields, "fold_step", "fold_step_hz"),
             ))
             controls.append({key: int(fields.get(key, 0)) for key in
                              ("stall", "wait", "run", "abort", "abort_next", "reset")})
         elif kind == "job":
             jobs.append(job_from(fields, len(jobs) + 1))
+            job_control.append(job_controls(fields))
         else:
             raise ValueError(f"{where}: unknown line kind {kind}")
     if sky_fields is None:
@@ -488,7 +839,7 @@ def load_case(path):
         noise=bool(int(sky_fields.get("noise", 1))),
     )
     config = fe.FeConfig.from_registers(fe_ctrl)
-    return Case(made, config, passes, controls, jobs)
+    return Case(made, config, passes, controls, jobs, job_control)
 
 
 # ------------------------------------------------------------------------------
@@ -560,6 +911,105 @@ def command_corr(args):
     print(f"{args.case}: {len(pass_lines)} passes, {len(entry_lines)} drain entries, "
           f"{sum(p.samples for p in case.passes)} samples in {args.out}")
     return 0
+
+
+# ------------------------------------------------------------------------------
+# Job testbench files
+# ------------------------------------------------------------------------------
+
+def pass_entries(search_pass, nibbles):
+    """Drain entries of a search pass, each with an optional flag.
+
+    Only coarse passes use their earlier checkpoints. Whether the others
+    stream them as well is left open, so those entries are optional.
+    """
+    entries = pass_drain(search_pass.spec, nibbles)
+    last_only = not search_pass.coarse
+    return [(entry, last_only and not entry.last) for entry in entries]
+
+
+def required_entries(search_pass, entries):
+    if search_pass.kind == PASS_SPECULATIVE:
+        return 0
+    if search_pass.kind == PASS_DECIDING:
+        lanes = len(search_pass.spec.lanes()[0])
+        return search_pass.entered * lanes
+    return sum(1 for _, optional in entries if not optional)
+
+
+# How much of an expected record the testbench compares
+EXPECT_FULL = 0
+EXPECT_ABORTED = 1
+EXPECT_STATUS = 2
+
+
+def write_lines(path, lines):
+    with open(path, "w") as handle:
+        for line in lines:
+            handle.write(" ".join(str(value) for value in line) + "\n")
+
+
+def command_job(args):
+    from . import fft
+
+    case = load_case(args.case)
+    os.makedirs(args.out, exist_ok=True)
+    nibbles = snapshot_stream(sky.all_slots(case.sky), case.fe_config, 0, SNAPSHOT_SAMPLES)
+    write_hex_nibbles(os.path.join(args.out, "samples.hex"), nibbles)
+
+    job_lines = []
+    pass_lines = []
+    entry_lines = []
+    expected_lines = []
+    status = 0
+    flushed = False
+    for job_index, (job, control) in enumerate(zip(case.jobs, case.job_controls)):
+        found = search(job, nibbles, snapshot=1)
+        result = found.result
+        kind = EXPECT_FULL
+        if flushed:
+            result = Result(ABORTED, job.tag, 1)
+            kind = EXPECT_STATUS
+        elif control["abort"] >= 0:
+            result = aborted_result(job, found.passes[control["abort"]], 1)
+            kind = EXPECT_ABORTED
+            flushed = bool(control["flush"])
+        job_lines.append([f"{word:08x}" for word in job.registers()]
+                         + [control["abort"], control["delay"], control["flush"], len(found.passes)])
+        for search_pass in found.passes:
+            entries = pass_entries(search_pass, nibbles)
+            spec = search_pass.spec
+            pass_lines.append([job_index, search_pass.step, search_pass.factor, search_pass.bin_index,
+                               search_pass.kind, int(search_pass.coarse), spec.doppler, spec.base, spec.code_block,
+                               spec.segment_length, spec.segment_count, spec.checkpoint, spec.energy_shift,
+                               spec.fold, spec.fold_step, len(entries), required_entries(search_pass, entries)])
+            for entry, optional in entries:
+                entry_lines.append([len(pass_lines) - 1, entry.checkpoint, int(entry.last), entry.lane,
+                                    entry.energy, int(optional)])
+        expected_lines.append([job_index, kind]
+                              + [f"{word:08x}" for word in result.record().words])
+
+        if control["want"] >= 0 and result.status != control["want"]:
+            print(f"job {job_index}: the model gives status {result.status}, the case wants {control['want']}")
+            status = 1
+
+        # Independent check of every surface the search used
+        compared, mismatched, worst = fft.check_search(found, nibbles)
+        if mismatched or worst > 1e-3:
+            print(f"job {job_index}: FFT check found {mismatched} of {compared} sums differing")
+            status = 1
+        passed = [test for test in found.tests if test.passed]
+        print(f"job {job_index}: tag {job.tag} mode {job.mode} status {result.status} step {result.step} "
+              f"factor {result.factor} phase {result.phase} bin {result.bin_index} segments {result.segments}, "
+              f"{len(found.passes)} passes, {len(found.tests)} tests, {len(passed)} passed, "
+              f"FFT {compared} sums equal")
+
+    write_lines(os.path.join(args.out, "jobs.txt"), job_lines)
+    write_lines(os.path.join(args.out, "passes.txt"), pass_lines)
+    write_lines(os.path.join(args.out, "drain.txt"), entry_lines)
+    write_lines(os.path.join(args.out, "expected.txt"), expected_lines)
+    print(f"{args.case}: {len(job_lines)} jobs, {len(pass_lines)} passes, {len(entry_lines)} drain entries")
+    return status
 
 
 # ------------------------------------------------------------------------------
@@ -682,6 +1132,11 @@ def build_parser():
     top.add_argument("--case", required=True, help="case file")
     top.add_argument("--out", required=True, help="output folder")
     top.set_defaults(handler=command_top)
+
+    job = commands.add_parser("job", help="samples, passes, drain entries and records for the job testbench")
+    job.add_argument("--case", required=True, help="case file")
+    job.add_argument("--out", required=True, help="output folder")
+    job.set_defaults(handler=command_job)
 
     expect = commands.add_parser("expect", help="ACQ records for the snapshots a top-level test captured")
     expect.add_argument("--case", required=True, help="case file")

@@ -70,3 +70,41 @@ def check_job(job, nibbles):
             mismatched += int(np.count_nonzero(i_fft != i_model[row, segment]))
             mismatched += int(np.count_nonzero(q_fft != q_model[row, segment]))
     return compared, mismatched, worst
+
+
+def check_search(found, nibbles):
+    """Compare the sums behind every pass of a search, folded or not.
+
+    A folded pass is checked on the sum of its NCOs' FFT sums, so the fold
+    of the model is checked against a sum formed here on its own.
+    """
+    compared = mismatched = 0
+    worst = 0.0
+    computed = {}
+    codes = {}
+    for search_pass in found.passes:
+        spec = search_pass.spec
+        if spec.g2_init not in codes:
+            codes[spec.g2_init] = upsampled_code(spec.g2_init)
+        total = np.zeros((spec.segment_count, PHASES), dtype=np.complex128)
+        for nco in range(spec.fold + 1):
+            doppler = (spec.doppler + nco * spec.fold_step) & MASK32
+            key = (doppler, spec.g2_init, spec.segment_length, spec.segment_count)
+            if key not in computed:
+                wiped = wiped_samples(nibbles[:spec.samples], doppler)
+                computed[key] = np.array([segment_sums(wiped, codes[spec.g2_init], segment * spec.segment_length,
+                                                       spec.segment_length)
+                                          for segment in range(spec.segment_count)])
+            total += computed[key]
+        fold_key = ("pass", tuple(spec.dopplers), spec.g2_init, spec.segment_length, spec.segment_count)
+        if fold_key in computed:
+            continue
+        computed[fold_key] = True
+        cache = acq.sum_cache(nibbles, spec.g2_init, spec.segment_length, spec.segment_count)
+        i_model, q_model = cache.get(spec.dopplers)
+        i_fft = np.rint(total.real).astype(np.int64)
+        q_fft = np.rint(total.imag).astype(np.int64)
+        worst = max(worst, float(np.max(np.abs(total - (i_fft + 1j * q_fft)))))
+        compared += 2 * total.size
+        mismatched += int(np.count_nonzero(i_fft != i_model)) + int(np.count_nonzero(q_fft != q_model))
+    return compared, mismatched, worst

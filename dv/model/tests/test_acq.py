@@ -85,7 +85,19 @@ def check_rejections():
     expect(acq.Job(segment_length=20460, segment_count=2, **base).rejected() is False, "whole snapshot accepted")
     expect(acq.Job(segment_length=10231, segment_count=4, **base).rejected(), "dwell beyond the snapshot rejected")
     expect(acq.Job(g2_init=0).rejected(), "zero G2_INIT rejected")
-    expect(acq.Job(mode=1, **base).rejected(), "two-step mode rejected in this version")
+    expect(not acq.Job(mode=1, **base).rejected(), "two-step mode accepted")
+    expect(acq.Job(mode=3, **base).rejected(), "mode 3 rejected")
+    expect(acq.Job(mode=2, fold_ratio=3, **base).rejected() and acq.Job(mode=2, fold_ratio=0, **base).rejected()
+           and not acq.Job(mode=2, fold_ratio=4, **base).rejected(), "fold ratio 2 or 4 only")
+    expect(acq.Job(mode=1, bins=237, **base).rejected() and not acq.Job(mode=1, bins=236, **base).rejected(),
+           "two-step bin limit of 236")
+    limit_ok = True
+    for length in range(256, 20461, 97):
+        for count in range(1, 41920 // length + 1):
+            job = acq.Job(mode=1, segment_length=length, segment_count=count, **base)
+            if length * count <= acq.SNAPSHOT_SAMPLES and job.rejected() != (length * count > 40448):
+                limit_ok = False
+    expect(limit_ok, "a coarse dwell exceeds the snapshot exactly when S x N is above 40448")
     expect(acq.Job(**base).rejected(snapshot_valid=False), "invalid snapshot rejected")
     result = acq.run_job(acq.Job(g2_init=0, tag=9), snapshot(), 4)
     fields = records.decode_acq(result.record())
@@ -202,6 +214,91 @@ def check_pass_drain():
            "drain energies are the running energies of the lanes")
 
 
+def check_two_step_grid():
+    job = acq.Job(g2_init=1, bins=41)
+    table = [(factor, job.coarse_bins(factor), acq.coarse_length(factor), job.coarse_count(factor))
+             for factor in acq.FACTORS]
+    expect(table == [(8, 7, 256, 8), (6, 9, 341, 6), (4, 12, 512, 4), (2, 22, 1023, 2)],
+           "coarse bins, segments and counts for 41 bins and 2046 samples", table)
+    centres = [(job.coarse_offset(factor, 0) * 500, job.coarse_offset(factor, job.coarse_bins(factor) - 1) * 500)
+               for factor in acq.FACTORS]
+    expect(centres == [(-12000, 12000), (-12000, 12000), (-11000, 11000), (-10500, 10500)],
+           "coarse centres for 500 Hz steps", centres)
+    expect(all((job.coarse_offset(factor, 1) - job.coarse_offset(factor, 0)) == factor for factor in acq.FACTORS),
+           "coarse bins F steps apart")
+    folded = acq.Job(g2_init=1, bins=41, mode=2, fold_ratio=4)
+    passes = acq.search(folded, snapshot(), energy_of=lambda spec: np.zeros((1, acq.PHASES), dtype=np.int64)).passes
+    groups = [spec.spec.fold for spec in passes[::8]][:11]
+    expect(groups == [3] * 10 + [0], "eleven groups of four NCOs, the last with one", groups)
+    expect(all(spec.spec.fold_step == folded.doppler_step for spec in passes[:80]), "fold step is JOB_STEP")
+
+
+def check_result_fields():
+    result = acq.Result(acq.DETECTED, 3, 1, phase=17, bin_index=-5, segments=6, step=acq.STEP_FINE, factor=3)
+    word = result.record().words[1]
+    expect(word & 0x7FF == 17 and (word >> 11) & 0xFF == 0xFB and (word >> 19) & 0xFF == 6
+           and (word >> 27) & 3 == 2 and word >> 29 == 3, "ACQ word 1 with a signed bin, STEP and FACTOR",
+           hex(word))
+
+
+def check_offer_cells():
+    rng = np.random.default_rng(11)
+    for trial in range(3):
+        energies = rng.integers(0, 50 if trial else 5000, size=(6, acq.LANES))
+        phases = (rng.integers(0, acq.PHASES) + np.arange(acq.LANES)) % acq.PHASES
+        fast = acq.PeakList()
+        plain = acq.PeakList()
+        for bin_index, row in enumerate(energies):
+            fast.offer_cells(phases, bin_index, row)
+            for phase, energy in zip(phases, row):
+                plain.offer(int(phase), bin_index, int(energy))
+        expect(fast.peaks == plain.peaks, f"checkpoint offers equal single offers, trial {trial}")
+
+
+def check_searches():
+    nibbles = snapshot()
+    sat = SATELLITES[0]
+    for mode, ratio in ((acq.MODE_TWO_STEP, 2), (acq.MODE_FOLD, 2)):
+        job = acq.Job(g2_init=sat.g2_init, bins=41, mode=mode, fold_ratio=ratio, checkpoint=2)
+        found = acq.search(job, nibbles)
+        result = found.result
+        doppler = result.bin_index * 500 if mode == acq.MODE_TWO_STEP else (result.bin_index - 20) * 500
+        expect(result.status == acq.DETECTED and result.step == acq.STEP_FINE and phase_error(result.phase, sat) <= 1.0
+               and doppler == sat.doppler, f"mode {mode} finds PRN {sat.prn}",
+               (result.status, result.step, result.phase, result.bin_index))
+        compared, mismatched, worst = fft.check_search(found, nibbles)
+        expect(compared > 0 and mismatched == 0 and worst < 1e-3, f"FFT sums equal the sums of every mode {mode} pass",
+               f"{mismatched} of {compared}")
+        floating = acq.search(job, nibbles, energy_of=acq.float_energy(nibbles)).result
+        expect(floating.status == acq.DETECTED and phase_error(floating.phase, sat) <= 1.0,
+               f"floating-point search of mode {mode} agrees", (floating.status, floating.phase))
+
+    # Early decision flushes the rest of the coarse step
+    job = acq.Job(g2_init=sat.g2_init, bins=41, mode=acq.MODE_TWO_STEP, checkpoint=2)
+    found = acq.search(job, nibbles)
+    kinds = [search_pass.kind for search_pass in found.passes if search_pass.step == acq.STEP_COARSE]
+    deciding = kinds.index(acq.PASS_DECIDING)
+    expect(kinds.count(acq.PASS_DECIDING) == 1 and set(kinds[deciding + 1:]) <= {acq.PASS_SPECULATIVE}
+           and set(kinds[:deciding]) <= {acq.PASS_RUN}, "one deciding pass, then only speculative passes")
+    fine = [search_pass for search_pass in found.passes if search_pass.step == acq.STEP_FINE]
+    expect(len(fine) == fine[0].factor + 3 and all(search_pass.spec.base == fine[0].spec.base for search_pass in fine),
+           "F + 3 fine passes centred on one phase")
+
+    absent = acq.search(acq.Job(g2_init=gold.g2_init(17), bins=9, mode=acq.MODE_TWO_STEP), nibbles).result
+    expect(absent.status == acq.NOT_DETECTED and absent.factor == 1, "absent PRN runs to factor 2",
+           (absent.status, absent.step, absent.factor))
+
+
+def check_border():
+    """A strong signal on a coarse border, a quarter chip from a cell (DR8)."""
+    sat = sky.Satellite(prn=7, code_phase=400.03125, doppler=2000.0, cn0=54.0, nav="none")
+    made = sky.Sky(seed="test_acq_border", slots=22 * MS, satellites=[sat])
+    nibbles = acq.snapshot_stream(sky.all_slots(made), fe.FeConfig(), 0, acq.SNAPSHOT_SAMPLES)
+    result = acq.run_job(acq.Job(g2_init=sat.g2_init, bins=41, mode=acq.MODE_TWO_STEP), nibbles)
+    expect(result.status == acq.DETECTED and result.bin_index == 4 and phase_error(result.phase, sat) <= 1.0,
+           "two-step detection on a coarse-bin border", (result.status, result.phase, result.bin_index))
+
+
 def check_truth():
     nibbles = snapshot()
     for sat in SATELLITES[:2]:
@@ -225,5 +322,6 @@ def check_truth():
 
 if __name__ == "__main__":
     run([check_words, check_checkpoints, check_energy, check_rejections, check_record_layout, check_peak_rules,
-         check_peak_prefilter, check_fft, check_pass_drain, check_truth])
+         check_peak_prefilter, check_fft, check_pass_drain, check_truth, check_two_step_grid, check_result_fields,
+         check_offer_cells, check_searches, check_border])
     raise SystemExit(finish())

@@ -18,11 +18,13 @@ localparam logic [11:0] ACQ_ABORT         = 12'h124;
 localparam logic [11:0] ACQ_SNAP_CTRL     = 12'h128;
 localparam logic [11:0] ACQ_SNAP_T0_LO    = 12'h134;
 localparam logic [11:0] ACQ_SNAP_T0_HI    = 12'h138;
+localparam logic [11:0] ACQ_JOB_FOLD      = 12'h140;
 localparam logic [11:0] ACQ_MRING_WPTR    = 12'h30C;
 
 localparam logic [31:0] ACQ_RING_BASE     = 32'h1000_0000;
 localparam int unsigned ACQ_RING_SIZE     = 256;
-localparam int unsigned ACQ_JOB_WORDS     = 7;
+localparam int unsigned ACQ_JOB_WORDS     = 8;
+localparam int unsigned ACQ_JOB_FOLD_WORD = 7;
 localparam int unsigned ACQ_QUEUE         = 8;
 localparam int unsigned ACQ_SNAP_SAMPLES  = 40920;
 localparam int unsigned ACQ_PASS_BLOCKS   = 8;
@@ -90,8 +92,8 @@ task automatic acq_prepare(input string name);
   if (fd == 0) return;
   while (!$feof(fd)) begin
     acq_job_words_t words;
-    count = $fscanf(fd, "%h %h %h %h %h %h %h\n", words[0], words[1], words[2], words[3], words[4], words[5],
-                    words[6]);
+    count = $fscanf(fd, "%h %h %h %h %h %h %h %h\n", words[0], words[1], words[2], words[3], words[4], words[5],
+                    words[6], words[7]);
     if (count != ACQ_JOB_WORDS) break;
     acq_jobs.push_back(words);
   end
@@ -168,8 +170,11 @@ endtask
 // ---------------------------------------------------------------------------
 // Jobs and records
 // ---------------------------------------------------------------------------
+// JOB_FOLD is written for fold jobs alone, so other jobs run on a block
+// without the register
 task automatic acq_write_job(input int index);
-  for (int word = 0; word < ACQ_JOB_WORDS; word++) reg_write(ACQ_JOB_PRN + 12'(4 * word), acq_jobs[index][word]);
+  for (int word = 0; word < ACQ_JOB_FOLD_WORD; word++) reg_write(ACQ_JOB_PRN + 12'(4 * word), acq_jobs[index][word]);
+  if (acq_jobs[index][5][1:0] == 2'd2) reg_write(ACQ_JOB_FOLD, acq_jobs[index][ACQ_JOB_FOLD_WORD]);
 endtask
 
 task automatic acq_push(input int index, output bit refused);
@@ -331,7 +336,7 @@ task automatic acq_compare(input bit aborted[$]);
     end
     check_eq(seen[1], want[1], {name, " word 1 (phase, bin, segments, step)"});
     check_eq(seen[2][7:0], want[2][7:0], {name, " snapshot"});
-    check(seen[2][31:8] >= acq_job_samples(job) || acq_job_samples(job) > 24'hFFFFFF,
+    check(seen[2][31:8] >= acq_job_samples(job) || acq_job_samples(job) > 24'hFFFFFF || acq_jobs[job][5][1:0] != 0,
           $sformatf("%s: %0d cycles used, at least %0d pass samples", name, seen[2][31:8], acq_job_samples(job)));
     for (int word = 3; word < 8; word++) check_eq(seen[word], want[word], $sformatf("%s E%0d", name, word - 2));
   end
@@ -550,12 +555,51 @@ task automatic test_top_acq_budget();
   acq_compare(aborted);
 endtask
 
+// ---------------------------------------------------------------------------
+// Two-step and fold jobs on a four-satellite sky
+// ---------------------------------------------------------------------------
+task automatic test_top_acq_modes();
+  longint unsigned write_cycle, t0;
+  int unsigned number;
+  int unsigned snapshots[$];
+  longint unsigned times[$];
+  bit aborted[$];
+  int order[$];
+
+  acq_prepare("top_acq_modes");
+  acq_start_front_end();
+  acq_capture(32'h1, write_cycle, number, t0);
+  check_eq(number, 1, "first snapshot after reset is number 1");
+
+  foreach (acq_jobs[index]) begin
+    acq_push_ok(index);
+    acq_obs_jobs.push_back(index);
+    acq_obs_snap.push_back(number);
+    aborted.push_back(1'b0);
+  end
+  acq_wait_records(acq_jobs.size(), 3_000_000);
+  core_cycles(ACQ_POLL_CYCLES);
+  acq_collect();
+  acq_probe_on = 1'b0;
+
+  acq_check_capture_event(number, t0);
+  snapshots.push_back(number);
+  times.push_back(t0);
+  acq_expect(snapshots, times, aborted);
+  acq_compare(aborted);
+
+  foreach (acq_records[i]) if (acq_records[i][0][7:0] == 8'h05) order.push_back(acq_records[i][0][23:16]);
+  foreach (order[i]) if (i < acq_jobs.size()) check_eq(order[i], acq_job_tag(i), "ACQ records in push order");
+  check_eq(acq_count(8'h05), acq_jobs.size(), "ACQ records in the ring");
+endtask
+
 task automatic run_acq_test(input string name, output bit known);
   known = 1'b1;
   case (name)
     "top_acq_search": test_top_acq_search();
     "top_acq_queue":  test_top_acq_queue();
     "top_acq_budget": test_top_acq_budget();
+    "top_acq_modes":  test_top_acq_modes();
     default: known = 1'b0;
   endcase
 endtask
