@@ -82,3 +82,21 @@ sta:
 	@status=0; for unit in $(STA_UNITS); do \
 	  BUILD=$(CURDIR)/$(BUILD)/sta FLOW_HOME=$(FLOW_HOME) bash syn/sta/run.sh $$unit || status=1; \
 	done; exit $$status
+
+# -----------------------------------------------------------------------------
+# Detection and false alarms on the acquisition units, outside CI
+# -----------------------------------------------------------------------------
+DETECT_DIR       ?= $(BUILD)/detection
+DETECT_POINTS    ?= 40,43,46,49
+DETECT_SNAPSHOTS ?= 200
+DETECT_RUNS      ?= 6
+DETECT_BENCH      = $(DETECT_DIR)/bench/Vtb_acq_job
+
+.PHONY: detection
+detection:
+	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.detect prepare --out $(DETECT_DIR) --points $(DETECT_POINTS) \
+	  --snapshots $(DETECT_SNAPSHOTS) --jobs $(DETECT_RUNS)
+	verilator --binary --timing --assert -j 2 --timescale 1ns/1ps -MAKEFLAGS OPT_FAST=-O2 -Wno-WIDTHEXPAND \
+	  --top-module tb_acq_job --Mdir $(DETECT_DIR)/bench -o Vtb_acq_job -F dv/tb/acqctl/tb_acq_job.f > $(DETECT_DIR)/build.log
+	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.detect run --dir $(DETECT_DIR) --bench $(DETECT_BENCH) --runs $(DETECT_RUNS)
+	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.detect score --dir $(DETECT_DIR)

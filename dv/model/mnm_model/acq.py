@@ -86,6 +86,7 @@ def wipe(i_value, q_value, doppler):
 # ------------------------------------------------------------------------------
 
 _CIRCULANT = {}
+CIRCULANT_CACHE = 2
 
 
 def half_chip_code(g2_init):
@@ -98,7 +99,8 @@ def circulant(g2_init):
     if g2_init not in _CIRCULANT:
         code = half_chip_code(g2_init).astype(np.float64)
         index = (np.arange(PHASES)[:, None] + np.arange(PHASES)[None, :]) % PHASES
-        _CIRCULANT.clear()
+        if len(_CIRCULANT) >= CIRCULANT_CACHE:
+            del _CIRCULANT[next(iter(_CIRCULANT))]
         _CIRCULANT[g2_init] = code[index]
     return _CIRCULANT[g2_init]
 
@@ -681,9 +683,11 @@ def float_energy(nibbles):
             m = np.arange(total, dtype=np.float64)
             cycles = np.mod(m * word, 2.0**32) / 2.0**32
             wiped = value[:total] * np.exp(-2j * np.pi * cycles)
-            segment = np.arange(total) // pass_.segment_length
-            folded = np.zeros((pass_.segment_count, PHASES), dtype=np.complex128)
-            np.add.at(folded, (segment, np.arange(total) % PHASES), wiped)
+            key_index = (np.arange(total) // pass_.segment_length) * PHASES + np.arange(total) % PHASES
+            size = pass_.segment_count * PHASES
+            folded = (np.bincount(key_index, weights=wiped.real, minlength=size)
+                      + 1j * np.bincount(key_index, weights=wiped.imag, minlength=size))
+            folded = folded.reshape(pass_.segment_count, PHASES)
             matrix = circulant(pass_.g2_init)
             cache[key] = (matrix @ folded.real.T + 1j * (matrix @ folded.imag.T)).T
         return cache[key]

@@ -1,0 +1,872 @@
+// =============================================================================
+// tb_acq_job.sv : jobs of every mode through mnm_acqctl and mnm_acqcorr
+// =============================================================================
+
+module tb_acq_job;
+
+  import mnm_pkg::*;
+
+  localparam int unsigned REPLAY_DEPTH = 2;
+  localparam int unsigned CAPTURE_DELAY = 40;
+  localparam int unsigned ABORT_LIMIT = 64;
+  localparam int unsigned STEADY_CYCLES = 600;
+  localparam int unsigned MAX_JOBS = 64;
+  localparam int unsigned PASS_SPECULATIVE = 2;
+  localparam int unsigned PASS_DECIDING = 1;
+  localparam int unsigned KIND_FULL = 0;
+  localparam int unsigned KIND_ABORTED = 1;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and budget
+  // ---------------------------------------------------------------------------
+  logic            clk = 1'b0;
+  logic            rst_n = 1'b1;
+  longint unsigned cycle = 0;
+
+  always #6.11 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  mnm_tb_watchdog watchdog (
+      .clk   (clk),
+      .enable(1'b1)
+  );
+
+  function automatic void check(input bit condition, input string message);
+    mnm_tb_pkg::check(condition, $sformatf("[%0d] %s", cycle, message));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Units
+  // ---------------------------------------------------------------------------
+  acq_job_t              host_job;
+  logic                  host_push;
+  logic                  host_full;
+  logic                  host_abort;
+  logic                  host_flush;
+  logic                  host_capture;
+  snap_cfg_t             snap_cfg;
+  logic                  capture_refuse;
+  acq_status_t           status;
+  acq_pass_t             pass;
+  logic                  pass_ready;
+  logic                  pass_ready_raw;
+  logic                  abort;
+  logic           [15:0] abort_mask;
+  acq_drain_t            drain;
+  acq_drain_t            drain_raw;
+  logic                  corr_idle;
+  logic                  corr_idle_raw;
+  capture_req_t          capture_req;
+  snap_status_t          snap_status;
+  replay_req_t           replay_req;
+  logic                  replay_ready;
+  logic                  snap_flush;
+  logic                  snap_hold;
+  replay_sample_t        replay_sample;
+  logic                  sample_ready;
+  logic                  sample_ready_raw;
+  logic                  acq_want;
+  logic                  acq_ready;
+  logic                  acq_rst_n;
+  record_req_t           record;
+  logic                  record_ready;
+
+  mnm_acqcorr u_acqcorr (
+      .acq_clk                  (clk),
+      .acq_rst_n                (acq_rst_n),
+      .acqctl_acqcorr_pass      (pass),
+      .acqcorr_acqctl_pass_ready(pass_ready_raw),
+      .acqctl_acqcorr_abort     (abort),
+      .acqctl_acqcorr_abort_mask(abort_mask),
+      .snap_acqcorr_sample      (replay_sample),
+      .acqcorr_snap_ready       (sample_ready_raw),
+      .acqcorr_acqctl_drain     (drain_raw),
+      .acqcorr_acqctl_idle      (corr_idle_raw)
+  );
+
+  // ACQ outputs are clamped while the domain is off
+  assign pass_ready   = acq_ready && pass_ready_raw;
+  assign sample_ready = acq_ready && sample_ready_raw;
+  assign drain        = acq_ready ? drain_raw : '0;
+  assign corr_idle    = acq_ready ? corr_idle_raw : 1'b1;
+
+  mnm_acqctl u_acqctl (
+      .core_clk                 (clk),
+      .core_rst_n               (rst_n),
+      .host_acq_job             (host_job),
+      .host_acq_push            (host_push),
+      .acq_host_full            (host_full),
+      .host_acq_abort           (host_abort),
+      .host_acq_flush           (host_flush),
+      .host_acq_capture         (host_capture),
+      .host_snap_cfg            (snap_cfg),
+      .acq_host_capture_refuse  (capture_refuse),
+      .acq_host_status          (status),
+      .acqctl_acqcorr_pass      (pass),
+      .acqcorr_acqctl_pass_ready(pass_ready),
+      .acqctl_acqcorr_abort     (abort),
+      .acqctl_acqcorr_abort_mask(abort_mask),
+      .acqcorr_acqctl_drain     (drain),
+      .acqcorr_acqctl_idle      (corr_idle),
+      .acqctl_snap_capture      (capture_req),
+      .snap_acqctl_status       (snap_status),
+      .acqctl_snap_replay       (replay_req),
+      .snap_acqctl_replay_ready (replay_ready),
+      .acqctl_snap_flush        (snap_flush),
+      .acqctl_snap_hold         (snap_hold),
+      .acqctl_pwr_acq_want      (acq_want),
+      .pwr_acq_ready            (acq_ready),
+      .acq_host_record          (record),
+      .host_acq_record_ready    (record_ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // ACQ power, reset held for four cycles before the clamps open
+  // ---------------------------------------------------------------------------
+  int unsigned acq_delay;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_ready <= 1'b0;
+      acq_rst_n <= 1'b0;
+      acq_delay <= 0;
+    end else if (acq_want && !acq_ready) begin
+      acq_delay <= acq_delay + 1;
+      if (acq_delay == 10) acq_rst_n <= 1'b1;
+      if (acq_delay == 14) begin
+        acq_ready <= 1'b1;
+        acq_delay <= 0;
+      end
+    end else if (!acq_want && acq_ready) begin
+      acq_ready <= 1'b0;
+      acq_rst_n <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Snapshot, loaded by backdoor, replayed at one sample per cycle
+  // ---------------------------------------------------------------------------
+  logic        [3:0] snapshot       [SNAP_SAMPLES];
+  replay_req_t       requests       [           $];
+  bit                stream_active;
+  int                stream_index;
+  int                stream_end;
+  int unsigned       capture_count;
+  int unsigned       sample_run = 0;
+  logic              abort_q = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_status   <= '0;
+      replay_ready  <= 1'b0;
+      replay_sample <= '0;
+      capture_count <= 0;
+      stream_active = 1'b0;
+      requests.delete();
+    end else begin
+      if (replay_sample.valid && sample_ready) stream_index++;
+      if (stream_active && stream_index == stream_end) stream_active = 1'b0;
+
+      // Like the snapshot unit, a flush drops the request offered with it
+      if (snap_flush) begin
+        requests.delete();
+        stream_active = 1'b0;
+      end else if (replay_req.valid && replay_ready) begin
+        check(requests.size() < REPLAY_DEPTH, "replay request beyond the queue depth");
+        requests.push_back(replay_req);
+      end
+      if (!stream_active && requests.size() != 0) begin
+        replay_req_t request;
+        request = requests.pop_front();
+        check(int'(request.start) + int'(request.count) <= SNAP_SAMPLES,
+              "replay beyond the snapshot");
+        stream_index  = int'(request.start);
+        stream_end    = int'(request.start) + int'(request.count);
+        stream_active = request.count != 0;
+      end
+      replay_ready <= requests.size() < REPLAY_DEPTH;
+      replay_sample <= stream_active ?
+      '{valid: 1'b1, sample : sample_t'(snapshot[stream_index])}
+      : '0;
+
+      // The capture is complete once it is valid
+      if (capture_req.valid) begin
+        snap_status.capturing   <= 1'b1;
+        snap_status.valid       <= 1'b0;
+        snap_status.snapshot_id <= capture_req.snapshot_id;
+        capture_count           <= CAPTURE_DELAY;
+      end else if (capture_count == 1) begin
+        snap_status.capturing <= 1'b0;
+        snap_status.valid     <= 1'b1;
+        snap_status.written   <= 16'(SNAP_SAMPLES);
+        capture_count         <= 0;
+      end else if (capture_count != 0) begin
+        capture_count <= capture_count - 1;
+      end
+    end
+  end
+
+  // Samples offered in every one of the last cycles
+  always @(posedge clk) begin
+    sample_run <= replay_sample.valid ? sample_run + 1 : 0;
+    abort_q    <= abort;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Model files
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    acq_job_t job;
+    int       abort_pass;
+    int       abort_delay;
+    bit       flush;
+    int       first_pass;
+    int       pass_count;
+  } job_info_t;
+
+  typedef struct {
+    int          job;
+    int          step;
+    int          factor;
+    int          bin;
+    int          kind;
+    bit          coarse;
+    logic [31:0] doppler;
+    int          base;
+    int          block;
+    int          length;
+    int          count;
+    int          checkpoint;
+    int          shift;
+    int          fold;
+    logic [31:0] fold_step;
+    int          entries;
+    int          required;
+    int          first_entry;
+  } pass_info_t;
+
+  typedef struct {
+    int              checkpoint;
+    bit              last;
+    int              lane;
+    longint unsigned energy;
+    bit              optional;
+  } entry_t;
+
+  typedef struct {
+    int      kind;
+    record_t record;
+  } expect_t;
+
+  string      test;
+  string      case_name;
+  string      work_dir;
+  job_info_t  jobs      [$];
+  pass_info_t passes    [$];
+  entry_t     entries   [$];
+  expect_t    expected  [$];
+
+  function automatic acq_job_t job_from(input logic [31:0] words[8]);
+    acq_job_t job;
+    job                    = '0;
+    job.g2_init            = CHIP_W'(words[0][9:0]);
+    job.tag                = words[0][23:16];
+    job.doppler_centre     = words[1];
+    job.doppler_step       = words[2];
+    job.bin_count          = words[3][7:0];
+    job.segment_length     = words[4][14:0];
+    job.segment_count      = words[4][23:16];
+    job.mode               = acq_mode_e'(words[5][1:0]);
+    job.fresh_capture      = words[5][2];
+    job.energy_shift       = words[5][11:8];
+    job.checkpoint_spacing = words[5][23:16];
+    job.threshold_coarse   = words[6][15:0];
+    job.threshold_fine     = words[6][31:16];
+    job.fold_ratio         = words[7][2:0];
+    return job;
+  endfunction
+
+  task automatic model(input string command_name, input string arguments);
+    int status;
+    status = $system(
+        $sformatf(
+            "mkdir -p %s && PYTHONPATH=dv/model python3 -m mnm_model.acq %s %s > %s/model.log 2>&1",
+            work_dir,
+            command_name,
+            arguments,
+            work_dir
+        )
+    );
+    if (status != 0)
+      mnm_tb_pkg::fail($sformatf("model failed (%0d), see %s/model.log", status, work_dir));
+  endtask
+
+  // Jobs of one folder, and with them passes, entries and records if present
+  task automatic read_jobs(input string folder, input bit with_passes);
+    int fd;
+    int fields;
+    int first;
+    jobs.delete();
+    fd = $fopen({folder, "/jobs.txt"}, "r");
+    if (fd == 0) mnm_tb_pkg::fail({"no jobs.txt in ", folder});
+    while (!$feof(
+        fd
+    )) begin
+      logic      [31:0] words [8];
+      job_info_t        info;
+      int               flush;
+      fields = $fscanf(
+          fd,
+          "%h %h %h %h %h %h %h %h %d %d %d %d\n",
+          words[0],
+          words[1],
+          words[2],
+          words[3],
+          words[4],
+          words[5],
+          words[6],
+          words[7],
+          info.abort_pass,
+          info.abort_delay,
+          flush,
+          info.pass_count
+      );
+      if (fields != 12) break;
+      info.job   = job_from(words);
+      info.flush = flush != 0;
+      jobs.push_back(info);
+    end
+    $fclose(fd);
+    if (jobs.size() == 0 || jobs.size() > MAX_JOBS) mnm_tb_pkg::fail({"bad job list in ", folder});
+    if (!with_passes) return;
+
+    fd = $fopen({folder, "/passes.txt"}, "r");
+    if (fd == 0) mnm_tb_pkg::fail("no passes.txt");
+    while (!$feof(
+        fd
+    )) begin
+      pass_info_t info;
+      int coarse;
+      fields = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+          info.job,
+          info.step,
+          info.factor,
+          info.bin,
+          info.kind,
+          coarse,
+          info.doppler,
+          info.base,
+          info.block,
+          info.length,
+          info.count,
+          info.checkpoint,
+          info.shift,
+          info.fold,
+          info.fold_step,
+          info.entries,
+          info.required
+      );
+      if (fields != 17) break;
+      info.coarse      = coarse != 0;
+      info.first_entry = passes.size() == 0 ? 0 : passes[$].first_entry + passes[$].entries;
+      passes.push_back(info);
+    end
+    $fclose(fd);
+
+    fd = $fopen({folder, "/drain.txt"}, "r");
+    if (fd == 0) mnm_tb_pkg::fail("no drain.txt");
+    while (!$feof(
+        fd
+    )) begin
+      entry_t entry;
+      int pass_index, last, optional;
+      fields = $fscanf(
+          fd,
+          "%d %d %d %d %d %d\n",
+          pass_index,
+          entry.checkpoint,
+          last,
+          entry.lane,
+          entry.energy,
+          optional
+      );
+      if (fields != 6) break;
+      entry.last     = last != 0;
+      entry.optional = optional != 0;
+      entries.push_back(entry);
+    end
+    $fclose(fd);
+    if (passes.size() != 0 && entries.size() != passes[$].first_entry + passes[$].entries)
+      mnm_tb_pkg::fail("drain.txt does not hold the entries of passes.txt");
+
+    fd = $fopen({folder, "/expected.txt"}, "r");
+    if (fd == 0) mnm_tb_pkg::fail("no expected.txt");
+    while (!$feof(
+        fd
+    )) begin
+      expect_t        want;
+      int             index;
+      logic    [31:0] words [8];
+      fields = $fscanf(
+          fd,
+          "%d %d %h %h %h %h %h %h %h %h\n",
+          index,
+          want.kind,
+          words[0],
+          words[1],
+          words[2],
+          words[3],
+          words[4],
+          words[5],
+          words[6],
+          words[7]
+      );
+      if (fields != 10) break;
+      for (int word = 0; word < 8; word++) want.record[32*word+:32] = words[word];
+      expected.push_back(want);
+    end
+    $fclose(fd);
+    if (expected.size() != jobs.size()) mnm_tb_pkg::fail("expected.txt does not match jobs.txt");
+
+    first = 0;
+    foreach (jobs[index]) begin
+      jobs[index].first_pass = first;
+      first += jobs[index].pass_count;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Pass descriptors against the model's passes
+  // ---------------------------------------------------------------------------
+  bit              check_passes;
+  int              next_pass = 0;
+  int              tag_pass          [      16];
+  bit              tag_masked        [      16];
+  bit              pass_matched      [      ];
+  bit              pass_skip_optional[      ];
+  int              pass_seen         [      ];
+  bit              job_aborted       [MAX_JOBS];
+  int              current_job = 0;
+  longint unsigned abort_at = 0;
+  bit              abort_flush;
+  int              abort_job = -1;
+  longint unsigned abort_cycle       [MAX_JOBS];
+
+  function automatic bit descriptor_matches(input acq_pass_t desc, input pass_info_t want);
+    bit spacing_ok;
+    spacing_ok = want.coarse ? int'(desc.checkpoint_spacing) == want.checkpoint
+        : desc.checkpoint_spacing == '0 || int'(desc.checkpoint_spacing) == want.checkpoint;
+    return desc.doppler == want.doppler && int'(desc.code_base) == want.base
+        && (desc.code_block == 3'd7) == (want.block == 7) && int'(desc.segment_length) == want.length
+        && int'(desc.segment_count) == want.count && int'(desc.energy_shift) == want.shift
+        && int'(desc.fold) == want.fold && (want.fold == 0 || desc.fold_step == want.fold_step)
+        && desc.g2_init == jobs[want.job].job.g2_init && spacing_ok;
+  endfunction
+
+  function automatic string describe(input acq_pass_t desc);
+    return $sformatf(
+        "doppler %08h base %0d block %0d length %0d count %0d checkpoint %0d shift %0d fold %0d step %08h g2 %03h",
+        desc.doppler,
+        desc.code_base,
+        desc.code_block,
+        desc.segment_length,
+        desc.segment_count,
+        desc.checkpoint_spacing,
+        desc.energy_shift,
+        desc.fold,
+        desc.fold_step,
+        desc.g2_init
+    );
+  endfunction
+
+  function automatic void take_descriptor(input acq_pass_t desc);
+    int index;
+    index = next_pass;
+    while (index < passes.size() && !descriptor_matches(
+        desc, passes[index]
+    )) begin
+      if (passes[index].kind != PASS_SPECULATIVE && !job_aborted[passes[index].job]) break;
+      index++;
+    end
+    if (index >= passes.size() || !descriptor_matches(desc, passes[index])) begin
+      check(1'b0, $sformatf(
+            "descriptor %s, expected pass %0d: doppler %08h base %0d block %0d length %0d count %0d fold %0d",
+            describe(
+                desc
+            ),
+            next_pass,
+            passes[next_pass].doppler,
+            passes[next_pass].base,
+            passes[next_pass].block,
+            passes[next_pass].length,
+            passes[next_pass].count,
+            passes[next_pass].fold
+            ));
+      tag_pass[desc.pass_tag] = -1;
+      return;
+    end
+    tag_pass[desc.pass_tag]   = index;
+    tag_masked[desc.pass_tag] = desc.code_block == 3'd7;
+    pass_matched[index]       = 1'b1;
+    pass_skip_optional[index] = desc.checkpoint_spacing == '0;
+    next_pass                 = index + 1;
+
+    // An abort counts from a pass of the job
+    if (passes[index].job < jobs.size() && jobs[passes[index].job].abort_pass >= 0
+        && index == jobs[passes[index].job].first_pass + jobs[passes[index].job].abort_pass) begin
+      abort_at    = cycle + longint'(jobs[passes[index].job].abort_delay);
+      abort_flush = jobs[passes[index].job].flush;
+      abort_job   = passes[index].job;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (check_passes && rst_n && pass.valid && pass_ready && !abort) take_descriptor(pass);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drain entries against the model
+  // ---------------------------------------------------------------------------
+  int unsigned drain_count = 0;
+  logic [7:0] drain_final_lane;
+
+  assign drain_final_lane = tag_masked[drain.pass_tag] ? 8'd253 : 8'd255;
+
+  function automatic void take_entry();
+    int     index;
+    int     position;
+    entry_t want;
+    index = tag_pass[drain.pass_tag];
+    if (index < 0) begin
+      check(1'b0, $sformatf("drain entry of tag %0d, which has no pass", drain.pass_tag));
+      return;
+    end
+    position = pass_seen[index];
+    while (pass_skip_optional[index] && position < passes[index].entries
+           && entries[passes[index].first_entry + position].optional) begin
+      position++;
+    end
+    if (position >= passes[index].entries) begin
+      check(1'b0, $sformatf(
+            "pass %0d: drain entry lane %0d checkpoint %0d beyond the %0d expected",
+            index,
+            drain.lane,
+            drain.checkpoint,
+            passes[index].entries
+            ));
+      return;
+    end
+    want = entries[passes[index].first_entry+position];
+    check(
+        int'(drain.lane) == want.lane && int'(drain.checkpoint) == want.checkpoint && drain.last == want.last
+          && longint'(drain.energy) == want.energy,
+        $sformatf(
+        "pass %0d (job %0d step %0d factor %0d bin %0d): expected lane %0d checkpoint %0d last %0d energy %0d, seen lane %0d checkpoint %0d last %0d energy %0d",
+        index,
+        passes[index].job,
+        passes[index].step,
+        passes[index].factor,
+        passes[index].bin,
+        want.lane,
+        want.checkpoint,
+        want.last,
+        want.energy,
+        drain.lane,
+        drain.checkpoint,
+        drain.last,
+        drain.energy
+        ));
+    pass_seen[index] = position + 1;
+    drain_count++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (check_passes && rst_n && drain.valid) take_entry();
+  end
+
+  // A checkpoint drains lane after lane in consecutive cycles while samples
+  // stream, so no lane of it meets another segment end in the drain
+  assert property (@(posedge clk) disable iff (!acq_rst_n || abort || abort_q || sample_run < STEADY_CYCLES)
+                   drain.valid && drain.lane != drain_final_lane |=> drain.valid
+                   && drain.pass_tag == $past(
+      drain.pass_tag
+  ) && drain.lane == $past(
+      drain.lane
+  ) + 8'd1 && drain.checkpoint == $past(
+      drain.checkpoint
+  ));
+
+  // The property must have been tried, or it proves nothing
+  int unsigned steady_entries = 0;
+
+  always @(posedge clk) begin
+    if (acq_rst_n && !abort && !abort_q && sample_run >= STEADY_CYCLES && drain.valid
+        && drain.lane != drain_final_lane) begin
+      steady_entries <= steady_entries + 1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Records
+  // ---------------------------------------------------------------------------
+  record_t         records_seen[       $];
+  longint unsigned record_cycle[       $];
+  longint unsigned pushed_at   [MAX_JOBS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_ready <= 1'b0;
+    end else begin
+      record_ready <= $urandom_range(3, 0) == 0;
+      if (record.valid && record_ready) begin
+        check(record.ring == RING_MEAS && record.record[7:0] == REC_ACQ, "record type or ring");
+        records_seen.push_back(record.record);
+        record_cycle.push_back(cycle);
+      end
+    end
+  end
+
+  // Bit fields of one record against the expected one
+  function automatic void compare_record(input int index, input record_t got, input expect_t want,
+                                         input longint unsigned used_min,
+                                         input longint unsigned used_max);
+    record_t mask;
+    longint unsigned used;
+    string name;
+    logic signed [7:0] bin;
+    name = $sformatf("job %0d (tag %0d)", index, jobs[index].job.tag);
+    used = longint'(got[95:72]);
+    mask = '1;
+    mask[95:72] = '0;
+    if (want.kind == KIND_ABORTED) begin
+      // Status, tag, snapshot, step and factor
+      mask = '0;
+      mask[23:0] = '1;
+      mask[71:64] = '1;
+      mask[63:59] = '1;
+    end else if (want.kind != KIND_FULL) begin
+      mask = '0;
+      mask[23:0] = '1;
+      mask[71:64] = '1;
+    end
+    check((got & mask) == (want.record & mask), $sformatf(
+          "%s record\n   got  %h\n   want %h\n   mask %h", name, got, want.record, mask));
+    if (want.kind == KIND_FULL && want.record[15:13] <= 3'd1) begin
+      check(used >= used_min && used <= used_max, $sformatf(
+            "%s used %0d cycles, expected %0d to %0d", name, used, used_min, used_max));
+    end
+    bin = got[50:43];
+    $display("[%0d] %s: status %0d step %0d factor %0d phase %0d bin %0d segments %0d, %0d cycles",
+             cycle, name, got[15:13], got[60:59], got[63:61], got[42:32], bin, got[58:51], used);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Host
+  // ---------------------------------------------------------------------------
+  task automatic strobe_capture();
+    @(posedge clk);
+    check(!capture_refuse, "capture refused with nothing queued");
+    snap_cfg.retain <= 1'b1;
+    host_capture    <= 1'b1;
+    @(posedge clk);
+    host_capture <= 1'b0;
+    wait (snap_status.valid);
+    @(posedge clk);
+  endtask
+
+  task automatic push(input int index);
+    @(posedge clk);
+    while (host_full) @(posedge clk);
+    host_job  <= jobs[index].job;
+    host_push <= 1'b1;
+    pushed_at[index] = cycle;
+    @(posedge clk);
+    host_push <= 1'b0;
+  endtask
+
+  // Aborts at the cycle that the pass monitor set
+  always @(posedge clk) begin
+    host_abort <= 1'b0;
+    host_flush <= 1'b0;
+    if (abort_job >= 0 && cycle >= abort_at) begin
+      host_abort <= 1'b1;
+      host_flush <= abort_flush;
+      for (int job = abort_job; job < MAX_JOBS; job++) begin
+        if (job == abort_job || abort_flush) job_aborted[job] = 1'b1;
+      end
+      abort_cycle[abort_job] = cycle + 1;
+      $display("[%0d] abort of job %0d%s", cycle + 1, abort_job, abort_flush ? " with flush" : "");
+      abort_job = -1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Job test: every descriptor, drain entry and record against the model
+  // ---------------------------------------------------------------------------
+  task automatic run_case();
+    longint unsigned least[MAX_JOBS];
+    model("job", $sformatf("--case dv/tests/cases/%s.txt --out %s", case_name, work_dir));
+    $readmemh({work_dir, "/samples.hex"}, snapshot);
+    read_jobs(work_dir, 1'b1);
+    pass_matched       = new[passes.size()];
+    pass_skip_optional = new[passes.size()];
+    pass_seen          = new[passes.size()];
+    foreach (tag_pass[tag]) tag_pass[tag] = -1;
+    $display("%s: %0d jobs, %0d passes, %0d drain entries", case_name, jobs.size(), passes.size(),
+             entries.size());
+
+    strobe_capture();
+    check_passes = 1'b1;
+    fork
+      for (int index = 0; index < jobs.size(); index++) push(index);
+    join_none
+    wait (records_seen.size() == jobs.size());
+    repeat (STEADY_CYCLES) @(posedge clk);
+    check(records_seen.size() == jobs.size(), "one record per job");
+    check(corr_idle && !status.busy, "idle after the last record");
+
+    // Passes issued and fully drained
+    foreach (least[index]) least[index] = 0;
+    foreach (passes[index]) begin
+      pass_info_t info;
+      info = passes[index];
+      if (job_aborted[info.job]) continue;
+      if (info.kind != PASS_SPECULATIVE) begin
+        check(pass_matched[index], $sformatf(
+              "pass %0d (job %0d step %0d factor %0d bin %0d) never issued",
+              index,
+              info.job,
+              info.step,
+              info.factor,
+              info.bin
+              ));
+        if (info.kind != PASS_DECIDING) least[info.job] += longint'(info.length) * info.count;
+      end
+      if (pass_matched[index] && info.kind != PASS_SPECULATIVE) begin
+        int complete;
+        complete = pass_seen[index];
+        while (complete < info.entries && pass_skip_optional[index]
+               && entries[info.first_entry + complete].optional)
+        complete++;
+        check(
+            info.kind == PASS_DECIDING ? pass_seen[index] >= info.required : complete == info.entries,
+            $sformatf(
+            "pass %0d (job %0d step %0d) gave %0d of its %0d entries (%0d required)",
+            index,
+            info.job,
+            info.step,
+            pass_seen[index],
+            info.entries,
+            info.required
+            ));
+      end
+    end
+
+    // Records in job order
+    foreach (records_seen[index]) begin
+      if (index >= jobs.size()) break;
+      check(records_seen[index][23:16] == jobs[index].job.tag, $sformatf(
+            "record %0d has tag %0d, expected job tag %0d",
+            index,
+            records_seen[index][23:16],
+            jobs[index].job.tag
+            ));
+      compare_record(index, records_seen[index], expected[index], least[index],
+                     record_cycle[index] - pushed_at[index]);
+      if (job_aborted[index] && abort_cycle[index] != 0 && expected[index].kind == KIND_ABORTED) begin
+        check(record_cycle[index] >= abort_cycle[index], "aborted job recorded before its abort");
+      end
+    end
+    $display("%0d drain entries checked, %0d of them against the next lane in the next cycle",
+             drain_count, steady_entries);
+    check(drain_count != 0 && steady_entries != 0, "drain entries seen while samples stream");
+  endtask
+
+  // The aborted job offers its record within the abort limit. The record
+  // port may then wait for the host.
+  longint unsigned abort_since = 0;
+  bit              abort_waiting = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && host_abort) begin
+      abort_since   <= cycle;
+      abort_waiting <= 1'b1;
+    end else if (abort_waiting && record.valid) begin
+      abort_waiting <= 1'b0;
+    end else if (abort_waiting && cycle - abort_since > ABORT_LIMIT) begin
+      check(1'b0, "no record within 64 cycles of an abort");
+      abort_waiting <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Detection runs: snapshots swapped by backdoor, records written out
+  // ---------------------------------------------------------------------------
+  task automatic run_detection(input string folder, input int first, input int count);
+    int fd;
+    int done;
+    fd = $fopen({folder, $sformatf("/records_%0d.txt", first)}, "w");
+    if (fd == 0) mnm_tb_pkg::fail({"cannot write records in ", folder});
+    strobe_capture();
+    done = 0;
+    for (int number = first; number < first + count; number++) begin
+      string snap_folder;
+      snap_folder = $sformatf("%s/snap_%0d", folder, number);
+      read_jobs(snap_folder, 1'b0);
+      wait (!status.busy && status.queue_level == 0 && corr_idle);
+      $readmemh({snap_folder, "/samples.hex"}, snapshot);
+      for (int index = 0; index < jobs.size(); index++) push(index);
+      wait (records_seen.size() == done + jobs.size());
+      for (int index = 0; index < jobs.size(); index++) begin
+        $fwrite(fd, "%0d %0d", number, index);
+        for (int word = 0; word < 8; word++)
+        $fwrite(fd, " %08h", records_seen[done+index][32*word+:32]);
+        $fwrite(fd, "\n");
+      end
+      $fflush(fd);
+      done += jobs.size();
+    end
+    $fclose(fd);
+    check(done != 0, "detection records written");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    string detect_dir;
+    int    detect_first;
+    int    detect_count;
+    host_job     = '0;
+    host_push    = 1'b0;
+    host_abort   = 1'b0;
+    host_flush   = 1'b0;
+    host_capture = 1'b0;
+    snap_cfg     = '0;
+    check_passes = 1'b0;
+    foreach (abort_cycle[job]) abort_cycle[job] = 0;
+    test = mnm_tb_pkg::test_name();
+    if (!$value$plusargs("case=%s", case_name)) case_name = test;
+    if (!$value$plusargs("work=%s", work_dir)) work_dir = {"build/tests/acq/", test};
+
+    // Reset from random state
+    #1 rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (20) @(posedge clk);
+
+    if ($value$plusargs("detect=%s", detect_dir)) begin
+      if (!$value$plusargs("first=%d", detect_first)) detect_first = 0;
+      if (!$value$plusargs("count=%d", detect_count)) detect_count = 1;
+      run_detection(detect_dir, detect_first, detect_count);
+    end else begin
+      run_case();
+    end
+    $display("%0d cycles", cycle);
+    mnm_tb_pkg::finish();
+  end
+
+endmodule
