@@ -858,6 +858,7 @@ class host_tests;
     host_reg(12'h130, "SNAP_TIME_HI",    HOST_RW,  32'h0000_0000, 32'h0000_FFFF);
     host_reg(12'h134, "SNAP_T0_LO",      HOST_RO,  32'h0000_0000, 32'h0000_0000);
     host_reg(12'h138, "SNAP_T0_HI",      HOST_RO,  32'h0000_0000, 32'h0000_0000);
+    host_reg(12'h140, "JOB_FOLD",        HOST_RW,  32'h0000_0002, 32'h0000_0007);
     host_reg(12'h200, "CH_PRN",          HOST_RW,  32'h0000_0000, 32'h0000_03FF);
     host_reg(12'h204, "CH_CODE_CHIP",    HOST_RW,  32'h0000_0000, 32'h0000_03FF);
     host_reg(12'h208, "CH_CODE_FRAC",    HOST_RW,  32'h0000_0000, 32'hFFFF_FFFF);
