@@ -567,7 +567,9 @@ interval: N = 20 with a shift s = 7 for GPS, and N = 2 with s = 4 for
 SBAS (CH_MODE.SBAS = 1). Bit sync supplies the index ph of the dump
 within its bit (0 to N - 1). The loop counts the dumps summed so far in
 the current bit as *k*, which is 0 at the first dump of a generation.
-Each bit-mode dump is handled by the first rule below that matches.
+At the first dump of a generation the bit sync state still describes the
+previous generation, so that dump is taken as not synchronized. Each
+bit-mode dump is handled by the first rule below that matches.
 
 =========================== ================================================
 Condition                   Action

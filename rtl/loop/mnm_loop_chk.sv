@@ -11,6 +11,7 @@ module mnm_loop_chk
     input dump_t                           trk_loop_dump         [NUM_ENGINES],
     input block_mask_t                     trk_loop_mask,
     input loop_update_t                    loop_trk_update,
+    input loop_result_t                    loop_post_result,
     input logic                            loop_pwr_busy,
     input record_req_t                     loop_host_record,
     input logic                            host_loop_record_ready,
@@ -27,6 +28,7 @@ module mnm_loop_chk
 );
 
   localparam int unsigned DUMP_SPACING = BLOCK_SAMPLES;
+  localparam int unsigned DUMP_CYCLE_LIMIT = 320;
   localparam logic [STORE_WORD_W-1:0] LAST_WORD = STORE_WORD_W'(SLOT_USED_WORDS - 1);
 
   logic        [NUM_CHANNELS-1:0] slot_pending_q;
@@ -60,11 +62,23 @@ module mnm_loop_chk
       || dp_ctrl.cordic_save != SAVE_NONE || dp_ctrl.div_setup || dp_ctrl.div_step
       || dp_ctrl.div_finish || dp_ctrl.filter_issue;
 
-  logic   processing_valid_q;
+  logic processing_valid_q;
   block_t processing_block_q;
+  int unsigned dump_cycles_q;
 
-  logic   unused_inputs;
-  assign unused_inputs = ^{loop_trk_update, dp_ctrl, trk_loop_mask.channels};
+  logic unused_inputs;
+  assign unused_inputs = ^{loop_trk_update, dp_ctrl, trk_loop_mask.channels, loop_post_result};
+
+  // Cycles since the loop took its current dump from the queue
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      dump_cycles_q <= 0;
+    end else if (queue_pop) begin
+      dump_cycles_q <= 1;
+    end else begin
+      dump_cycles_q <= dump_cycles_q + 1;
+    end
+  end
 
   // Block whose processing the engines have started last
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -225,6 +239,13 @@ module mnm_loop_chk
         processing_block_q
     );
 
+  // A hardware-loop dump waits on no record, so its time is the microprogram
+  // alone, which the update delay was chosen for
+  a_dump_cycles :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      loop_post_result.valid && !loop_post_result.host_loop |-> dump_cycles_q <= DUMP_CYCLE_LIMIT)
+  else $error("%m: dump of channel %0d took %0d cycles", loop_post_result.channel, dump_cycles_q);
+
   a_update_known :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       loop_trk_update.valid |-> !$isunknown(
@@ -240,6 +261,7 @@ bind mnm_loop mnm_loop_chk u_loop_chk (
     .trk_loop_dump         (trk_loop_dump),
     .trk_loop_mask         (trk_loop_mask),
     .loop_trk_update       (loop_trk_update),
+    .loop_post_result      (loop_post_result),
     .loop_pwr_busy         (loop_pwr_busy),
     .loop_host_record      (loop_host_record),
     .host_loop_record_ready(host_loop_record_ready),

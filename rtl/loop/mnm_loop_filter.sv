@@ -212,12 +212,13 @@ module mnm_loop_filter
   // Bit-period intervals
   // ---------------------------------------------------------------------------
   // F_BIT reads the channel's bit state word and decides whether this dump
-  // starts, extends or completes a bit, or is an interval of its own
+  // starts, extends or completes a bit, or is an interval of its own. The
+  // bit state still describes the old generation at a first dump.
   assign bit_old = first ? '0 : operand_a[BIT_COUNT_W-1:0];
   assign bit_prev_valid = !first && operand_a[BIT_PREV_VALID];
   assign bit_prev_long = !first && operand_a[BIT_PREV_LONG];
   assign bit_periods = dp_operands.sbas ? BIT_COUNT_W'(SBAS_BIT_PERIODS) : BIT_COUNT_W'(GPS_BIT_PERIODS);
-  assign bit_mode = !dp_operands.host_loop && dp_operands.cfg.bit_update && dp_operands.synced;
+  assign bit_mode = !dp_operands.host_loop && dp_operands.cfg.bit_update && dp_operands.synced && !first;
   assign bit_restart = bit_mode && dp_operands.bit_phase == '0;
   assign bit_accumulate = bit_mode && !bit_restart && bit_old != '0 && bit_old == dp_operands.bit_phase;
   assign bit_next = bit_restart ? BIT_COUNT_W'(1) : bit_old + BIT_COUNT_W'(1);

@@ -285,7 +285,7 @@ package mnm_loop_model_pkg;
       raw      = '{sums.p_i, sums.p_q, sums.e_i, sums.e_q, sums.l_i, sums.l_q};
       periods  = sbas ? 2 : 20;
       shift    = sbas ? 4 : 7;
-      bit_mode = !host_loop && settings.bit_update && synced;
+      bit_mode = !host_loop && settings.bit_update && synced && !out.first;
       count_before = st.bit_count;
       restart  = bit_mode && bit_phase == 0;
       extend   = bit_mode && !restart && count_before != 0 && count_before == bit_phase;

@@ -692,7 +692,7 @@ module tb_loop;
     bits.synced[7] = 1'b1;
     bits.synced[8] = 1'b1;
     channel_phase[7] = 12;
-    channel_phase[8] = 0;
+    channel_phase[8] = 1;
     for (int k = 0; k < dumps; k++) begin
       send(7, strong_sums(), 8, strong_sums(), 2000 + 64 * longint'(k));
       idle(2 * DUMP_CYCLES);
