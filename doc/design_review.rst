@@ -83,7 +83,7 @@ and the test or run that covers it.
      - medium
      - Each loop update carries its target block and is merged only at the
        fetch for that block.
-     - ``trkeng_updates``, ``trkeng_delay1`` (updates merged only at their target block); ``trkeng_update_disable`` and ``trkeng_random`` fail, see the README
+     - ``trkeng_updates``, ``trkeng_delay1`` (updates merged only at their target block); ``tb_loop`` (24 epochs in one block, every update issued before its target block starts and equal to the bench's fixed-point loop); ``trkeng_update_disable`` and ``trkeng_random`` fail, see the README
    * - DR8
      - A strong signal on a fine-bin border fills four list entries with
        one peak, so the ratio of largest to third largest is 1 and the job
