@@ -633,8 +633,9 @@ when FLL_VALID is 0) and N the interval length, an interval steps the
 loop as follows:
 
 1. u = N x e_p.
-2. The FLL assists when LOOP_CTRL.FLL_EN = 1 and PHASE_LOCK of the
-   channel was 0 before this dump. Set g = 1 then, g = 0 otherwise.
+2. The FLL assists when LOOP_CTRL.FLL_EN = 1 and the PHASE_LOCK flag
+   that the channel's previous dump left is 0 (the flag itself, not the
+   delayed status of Section 7.7.1). Set g = 1 then, g = 0 otherwise.
 3. A = A + PLL_K1(u) + g x FLL_K1(e_f), modulo 2^32.
 4. B = B + N x A + PLL_K2(u) + g x FLL_K2(e_f), modulo 2^48, using the
    new A sign-extended.
@@ -738,8 +739,8 @@ lock the code at a power ratio of 3.0 (about 33 dB-Hz) and release it at
 The estimator sums p and n of Section 7.6 over a window of W =
 2^LOOP_CTRL.CN0_LOG dumps into S_p and S_n. The window starts empty at
 the first dump of a generation, which is its first member, and starts
-empty again after each estimate. At the
-dump that completes a window, with S = S_p - S_n,
+empty again after each estimate. At the dump that completes a window,
+with S = S_p - S_n,
 
     cn0 = min(65535, max(0, (((L(S) - L(S_n)) x 771) >>> 8) + 7680)),
 
