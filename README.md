@@ -106,7 +106,7 @@ after buffering to the Liberty limits, from `make sta`:
 | `mnm_acqctl` | 21,366 | 3,299 | 4.103 |
 | `mnm_codegen` | 2,169 | 197 | 5.073 |
 | `mnm_trkeng` | 38,429 | 7,043 | 4.629 |
-| `mnm_loop` | 11,410 | 1,292 | 5.240 |
+| `mnm_loop` | 35,962 | 4,073 | 3.844 |
 | `mnm_host` | 32,967 | 5,873 | 2.968 |
 | `mnm_top` | 577,237 | 36,204 | 0.974 |
 
@@ -114,8 +114,9 @@ The `mnm_top` figure comes from a netlist of an earlier tree, before the
 last changes to `mnm_pwr` and the timemark capture, which were timed again
 as units only.
 
-The `mnm_loop` row predates the loop filters, lock detectors and C/N0,
-which have not been timed yet.
+The `mnm_loop` row was measured with `make sta STA_UNITS=mnm_loop` after
+the loop filters, lock detectors, C/N0 and bit-period intervals were
+added. The other rows and `mnm_top` predate them.
 
 `make synth` and `make pnr` (the OpenROAD flow on the whole block) were not
 run to completion, so there is no routed result, no hold figure and no
