@@ -145,7 +145,7 @@ and the test or run that covers it.
      - Each job is tagged at push with the snapshot it searches. Jobs of
        the current snapshot overtake a job waiting for a capture, and each
        result gives its snapshot number.
-     - ``top_acq_queue``, ``tb_acqctl``; from APB alone a fresh-capture job is never overtaken, so the overtaking path waits for the loop's reacquisition jobs
+     - ``top_acq_queue``, ``tb_acqctl``, ``acq_intake`` (reacquisition jobs overtaken by host jobs of the current snapshot, captures in push order)
    * - R3
      - Sleep entry stops the core clock while an AXI response is
        outstanding or a W beat is valid, so the ring hangs after wake or a
