@@ -196,6 +196,7 @@ module tb_acq_intake;
     int         tag;
     bit         fresh;
     logic [7:0] snapshot;
+    bit         aborted;
   } model_job_t;
 
   model_job_t       queued           [$];
@@ -207,8 +208,9 @@ module tb_acq_intake;
 
   function automatic void model_push(int tag, bit fresh, bit from_loop);
     model_job_t job;
-    job.tag   = tag;
-    job.fresh = fresh;
+    job.tag     = tag;
+    job.fresh   = fresh;
+    job.aborted = 1'b0;
     if (fresh) begin
       requested++;
       job.snapshot = requested;
@@ -272,6 +274,8 @@ module tb_acq_intake;
                           ));
         mnm_tb_pkg::check(record.record[15:13] != 3'(ACQ_REJECTED), $sformatf(
                           "job %0h rejected", tag));
+        mnm_tb_pkg::check((record.record[15:13] == 3'(ACQ_ABORTED)) == want.aborted, $sformatf(
+                          "job %0h status %0d", tag, record.record[15:13]));
       end
     end
   end
@@ -421,7 +425,40 @@ module tb_acq_intake;
     model_dispatch_all(0);
     wait_records();
 
-    mnm_tb_pkg::check(records_seen == 27, $sformatf("%0d records, want 27", records_seen));
+    // A flush ends the queued jobs of both sources in queue order while the
+    // running one goes on, and no offer is taken while it is carried out
+    host_capture_now();
+    host_push_job(8'h50, 1'b0);
+    repeat (200) @(negedge clk);
+    host_push_job(8'h51, 1'b0);
+    offer(8'hB0, 1'b1);
+    @(negedge clk);
+    host_flush = 1'b1;
+    @(negedge clk);
+    host_flush = 1'b0;
+    post_job.valid = 1'b1;
+    post_job.job = make_job(8'hB1, 1'b1);
+    #1;
+    mnm_tb_pkg::check(!post_ready, "offer taken during a flush");
+    @(negedge clk);
+    post_job = '0;
+    foreach (queued[index]) begin
+      if (queued[index].tag != 8'h50) begin
+        queued[index].aborted = 1'b1;
+        expected.push_back(queued[index]);
+      end
+    end
+    foreach (queued[index]) begin
+      if (queued[index].tag == 8'h50) begin
+        expected.push_back(queued[index]);
+      end
+    end
+    queued.delete();
+    requested   = current;
+    host_newest = current;
+    wait_records();
+
+    mnm_tb_pkg::check(records_seen == 30, $sformatf("%0d records, want 30", records_seen));
     $display("tb_acq_intake: %0d records, %0d captures", records_seen, captures_seen);
     mnm_tb_pkg::finish();
   end

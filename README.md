@@ -154,7 +154,8 @@ Each unit also has its own testbench (`tb_fe`, `tb_tbase`, `tb_pwr`,
 reference of its specification in `loop_post` and `loop_post_stall` (bit
 sync, BITS and EVENT records, reacquisition offers, counts and the record
 buffer under a stalled host), and the two job sources of the acquisition
-queue in `acq_intake` (overtaking, snapshot numbers, free places). Every run uses a fixed seed, random initial state and
+queue in `acq_intake` (overtaking, snapshot numbers, free places,
+refusals during a host capture and a flush, flushed jobs of both sources). Every run uses a fixed seed, random initial state and
 the bound checkers. The mutant table `dv/mutants/table.tsv` holds 30
 deliberate one-line faults, three per unit, each run against its test by
 `make mutants`. Coverage and formal proofs are not set up yet.
