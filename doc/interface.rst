@@ -811,7 +811,7 @@ positive otherwise.
 
 Every dump with m of at least 1 whose sign differs from that of dump m - 1
 is a *transition*. When BSYNC_CFG.PLOCK_REQ is 1, a transition counts only
-if the dump's phase lock flag (Section 7) is set. Each counted transition
+if the dump's phase lock flag (Section 7.6) is set. Each counted transition
 adds 1 to bin m mod P of the channel's histogram of P bins. Bins start at
 0 and saturate at 63.
 
