@@ -43,8 +43,11 @@ module mnm_acqctl_chk
     input logic                           step_flush,
     input logic                           pass_busy,
     input logic                           coarse_next,
-    input logic                           setup_waiting
+    input logic                           setup_waiting,
+    input logic                           abort_pending
 );
+
+  localparam int unsigned ABORT_LIMIT = 64;
 
   // Jobs pushed and jobs ended, for the one-record-per-job count
   logic [31:0] pushes_q;
@@ -164,6 +167,21 @@ module mnm_acqctl_chk
   assert property (@(posedge clk) disable iff (!rst_n) cell_take |-> run_valid && !final_stage && !decide_stage)
   else $error("%m: cell with no search to take it");
 
+  // An abort takes effect, or finds its job ended, within the stated bound
+  logic [7:0] abort_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_wait_q <= '0;
+    end else begin
+      abort_wait_q <= abort_pending ? abort_wait_q + 1'b1 : '0;
+    end
+  end
+
+  a_abort_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_wait_q < 8'(ABORT_LIMIT))
+  else $error("%m: abort pending for %0d cycles", abort_wait_q);
+
   // A step follows only a step whose passes have all been issued, except
   // after a coarse test that passes, which flushes them
   a_step_after_passes :
@@ -223,7 +241,8 @@ bind mnm_acqctl mnm_acqctl_chk u_acqctl_chk (
     .step_flush               (step_flush),
     .pass_busy                (pass_busy),
     .coarse_next              (u_step.enter_coarse_next),
-    .setup_waiting            (u_step.setup_wait_q != '0)
+    .setup_waiting            (u_step.setup_wait_q != '0),
+    .abort_pending            (abort_pending_q)
 );
 
 `endif

@@ -685,7 +685,8 @@ module tb_acq_path;
           if (got != expected[tag]) begin
             fail($sformatf("job %0d record\n   got  %h\n   want %h", tag, got, expected[tag]));
           end else begin
-            $display("[%0d] job %0d record matches (status %0d)", cycle, tag, got[15:13]);
+            $display("[%0d] job %0d record matches (status %0d, step %0d, factor %0d)", cycle, tag,
+                     got[15:13], got[60:59], got[63:61]);
           end
           expected.delete(tag);
         end
@@ -776,10 +777,22 @@ module tb_acq_path;
       job.threshold_fine = 16'($urandom_range(420, 256));
       push_job(job, 8'd1, 1'b0);
     end
+
+    // Every coarse factor without a fine step, then every factor with a
+    // fine step that fails
+    job = make_job(111, 3, 256, 1, 0, 0);
+    job.mode = ACQ_MODE_TWO_STEP;
+    job.threshold_coarse = 16'hFFFF;
+    push_job(job, 8'd1, 1'b0);
+    job = make_job(112, 3, 256, 1, 1, 0);
+    job.mode = ACQ_MODE_TWO_STEP;
+    job.threshold_coarse = 16'd256;
+    job.threshold_fine = 16'hFFFF;
+    push_job(job, 8'd1, 1'b0);
     wait (expected.size() == 0);
     wait_cycles(50);
     $display("ACQ records %0d", acq_records);
-    if (errors == 0 && acq_records == 10) begin
+    if (errors == 0 && acq_records == 12) begin
       $display("TEST PASSED acq_path_steps");
     end else begin
       $display("TEST FAILED acq_path_steps: %0d errors, %0d records", errors, acq_records);

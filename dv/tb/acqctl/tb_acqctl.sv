@@ -1285,6 +1285,20 @@ module tb_acqctl;
     end
     wait_all_records();
 
+    job = random_job(4'd3);
+    job.mode = ACQ_MODE_TWO_STEP;
+    job.bin_count = 8'd3;
+    job.threshold_coarse = 16'hFFFF;
+    push_job(job, ACQ_DETECTED);
+    job = random_job(4'd3);
+    job.mode = ACQ_MODE_TWO_STEP;
+    job.bin_count = 8'd3;
+    job.checkpoint_spacing = 8'd1;
+    job.threshold_coarse = 16'd256;
+    job.threshold_fine = 16'hFFFF;
+    push_job(job, ACQ_DETECTED);
+    wait_all_records();
+
     $display("[%0d] fold searches", cycle);
     for (int count = 0; count < 16; count++) begin
       job = random_job(4'(count % 4));
