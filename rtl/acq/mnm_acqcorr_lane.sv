@@ -25,11 +25,15 @@ module mnm_acqcorr_lane
   logic        live;
   logic        consume;
   logic        finish;
-  logic        chip;
+  logic        negate;
+  logic        clear;
   lane_acc_t   base_i;
   lane_acc_t   base_q;
   lane_acc_t   term_i;
   lane_acc_t   term_q;
+  lane_acc_t   flip;
+  lane_acc_t   addend_i;
+  lane_acc_t   addend_q;
 
   // ---------------------------------------------------------------------------
   // Delay stage
@@ -55,21 +59,40 @@ module mnm_acqcorr_lane
   // ---------------------------------------------------------------------------
   // Accumulate
   // ---------------------------------------------------------------------------
+  // Ripple carry on purpose. The add has several nanoseconds of slack, and
+  // the flow maps a plain add to a parallel-prefix tree that costs far more
+  // cells in each of the 256 lanes.
+  function automatic lane_acc_t ripple_add(lane_acc_t left, lane_acc_t right, logic carry_in);
+    logic      carry;
+    lane_acc_t sum;
+    carry = carry_in;
+    for (int bit_index = 0; bit_index < $bits(lane_acc_t); bit_index++) begin
+      sum[bit_index] = left[bit_index] ^ right[bit_index] ^ carry;
+      carry = (left[bit_index] & right[bit_index]) | (carry & (left[bit_index] ^ right[bit_index]));
+    end
+    return sum;
+  endfunction
+
   // A killed entry may still be added, because its lane clears at the next
   // segment start. Only the segment end must see the kill.
-  assign consume = shift_en && valid_q;
-  assign finish  = shift_en && live && data_q.seg_end;
-  assign chip    = line_chip[data_q.line];
-  assign base_i  = data_q.seg_start ? '0 : acc_i_q;
-  assign base_q  = data_q.seg_start ? '0 : acc_q_q;
-  assign term_i  = lane_acc_t'($signed(data_q.wiped_i));
-  assign term_q  = lane_acc_t'($signed(data_q.wiped_q));
+  assign consume  = shift_en && valid_q;
+  assign finish   = shift_en && live && data_q.seg_end;
+  assign negate   = consume && line_chip[data_q.line];
+  assign clear    = consume && data_q.seg_start;
+
+  // The accumulators hold by adding zero, which folds the enable into the
+  // adder inputs. A chip of one subtracts as the inverted term plus one.
+  assign term_i   = lane_acc_t'($signed(data_q.wiped_i));
+  assign term_q   = lane_acc_t'($signed(data_q.wiped_q));
+  assign flip     = negate ? '1 : '0;
+  assign base_i   = clear ? '0 : acc_i_q;
+  assign base_q   = clear ? '0 : acc_q_q;
+  assign addend_i = consume ? term_i ^ flip : '0;
+  assign addend_q = consume ? term_q ^ flip : '0;
 
   always_ff @(posedge acq_clk) begin
-    if (consume) begin
-      acc_i_q <= chip ? base_i - term_i : base_i + term_i;
-      acc_q_q <= chip ? base_q - term_q : base_q + term_q;
-    end
+    acc_i_q <= ripple_add(base_i, addend_i, negate);
+    acc_q_q <= ripple_add(base_q, addend_q, negate);
   end
 
   // ---------------------------------------------------------------------------
