@@ -24,41 +24,38 @@ module mnm_acqcorr
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  logic                                        pass_ready_q;
-  logic                                        latest_sel_q;
-  logic                                        held_valid_q;
-  pass_desc_t                                  held_q;
+  logic                                      pass_ready_q;
+  logic                                      latest_sel_q;
+  logic                                      held_valid_q;
+  pass_desc_t                                held_q;
 
-  logic                                        active_valid_q;
-  logic                                        active_started_q;
-  pass_desc_t                                  active_q;
-  logic                                        active_line_q;
-  logic          [      NCO_W-1:0]             theta_q;
-  logic          [  ACQ_SEG_W-1:0]             sample_left_q;
-  logic          [  SEGMENT_W-1:0]             segment_index_q;
-  logic          [  SEGMENT_W-1:0]             checkpoint_left_q;
-  logic                                        segment_first_q;
+  logic                                      active_valid_q;
+  logic                                      active_started_q;
+  pass_desc_t                                active_q;
+  logic                                      active_line_q;
+  logic          [    NCO_W-1:0]             theta_q;
+  logic          [ACQ_SEG_W-1:0]             sample_left_q;
+  logic          [SEGMENT_W-1:0]             segment_index_q;
+  logic          [SEGMENT_W-1:0]             checkpoint_left_q;
+  logic                                      segment_first_q;
 
-  logic          [      LINES-1:0][ TAG_W-1:0] line_tag_q;
-  logic          [      LINES-1:0][TAIL_W-1:0] tail_q;
+  logic          [    LINES-1:0][ TAG_W-1:0] line_tag_q;
+  logic          [    LINES-1:0][TAIL_W-1:0] tail_q;
 
-  logic                                        in_valid_q;
-  entry_data_t                                 in_data_q;
-  logic                                        shift_q;
-  segment_meta_t                               segment_meta_q;
-
-  // One copy of the shift enable per lane group, kept apart in synthesis to
-  // bound its fan-out
-  (* keep *)
-  logic          [LANE_GROUPS-1:0]             group_shift_q;
+  logic                                      in_valid_q;
+  entry_data_t                               in_data_q;
+  // One flop drives the shift enable of every lane. Copies per lane group
+  // are merged by synthesis, so the fan-out is left to the buffer tree.
+  logic                                      shift_q;
+  segment_meta_t                             segment_meta_q;
 
   // ---------------------------------------------------------------------------
   // Abort
   // ---------------------------------------------------------------------------
-  logic                                        held_kill;
-  logic                                        active_kill;
-  logic                                        transfer_kill;
-  logic          [      LINES-1:0]             line_kill;
+  logic                                      held_kill;
+  logic                                      active_kill;
+  logic                                      transfer_kill;
+  logic          [    LINES-1:0]             line_kill;
 
   assign held_kill = acqctl_acqcorr_abort && acqctl_acqcorr_abort_mask[held_q.tag];
   assign active_kill = acqctl_acqcorr_abort && acqctl_acqcorr_abort_mask[active_q.tag];
@@ -145,7 +142,7 @@ module mnm_acqcorr
       .line_load_block(active_q.code_block),
       .line_shift     (shift_q),
       .line_code_sel  (line_code_sel),
-      .group_shift    (group_shift_q),
+      .group_shift    ({LANE_GROUPS{shift_q}}),
       .group_chip     (group_chip)
   );
 
@@ -314,13 +311,11 @@ module mnm_acqcorr
   // ---------------------------------------------------------------------------
   always_ff @(posedge acq_clk or negedge acq_rst_n) begin
     if (!acq_rst_n) begin
-      in_valid_q    <= 1'b0;
-      shift_q       <= 1'b0;
-      group_shift_q <= '0;
+      in_valid_q <= 1'b0;
+      shift_q    <= 1'b0;
     end else begin
-      in_valid_q    <= accept;
-      shift_q       <= shift;
-      group_shift_q <= {LANE_GROUPS{shift}};
+      in_valid_q <= accept;
+      shift_q    <= shift;
     end
   end
 
@@ -389,7 +384,7 @@ module mnm_acqcorr
     mnm_acqcorr_lane u_lane (
         .acq_clk  (acq_clk),
         .acq_rst_n(acq_rst_n),
-        .shift_en (group_shift_q[lane/GROUP_LANES]),
+        .shift_en (shift_q),
         .line_kill(line_kill),
         .line_chip(group_chip[lane/GROUP_LANES]),
         .entry_in (chain[lane]),

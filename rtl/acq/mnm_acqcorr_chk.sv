@@ -26,7 +26,6 @@ module mnm_acqcorr_chk
     input logic           [       LINES-1:0]             line_load,
     input logic           [       LINES-1:0][TAIL_W-1:0] tail_q,
     input logic                                          shift_q,
-    input logic           [ LANE_GROUPS-1:0]             group_shift_q,
     input logic           [       LINES-1:0]             line_kill,
     input logic           [ LANE_GROUPS-1:0][ LINES-1:0] group_chip,
     input entry_t                                        chain                    [ACQ_LANES+1],
@@ -119,10 +118,6 @@ module mnm_acqcorr_chk
   assert property (shift && !accept |-> !midpass)
   else $error("%m: empty shift inside a pass");
 
-  a_group_shift_copies :
-  assert property (group_shift_q == {LANE_GROUPS{shift_q}})
-  else $error("%m: group shift copies disagree");
-
   logic [ACQ_LANES-1:0] segment_end_entries;
   logic [ACQ_LANES-1:0] orphan_entries;
   logic [    LINES-1:0] line_live;
@@ -189,7 +184,7 @@ module mnm_acqcorr_chk
     logic [CHIP_W-1:0] chip_index;
 
     assign line = chain[lane+1].data.line;
-    assign consume = group_shift_q[lane/GROUP_LANES] && chain[lane+1].valid && !line_kill[line];
+    assign consume = shift_q && chain[lane+1].valid && !line_kill[line];
     assign chip_index = CHIP_W'(((entry_index[lane+1] + line_base[line] + lane) / 2)
                                 % CHIPS_PER_CODE);
 
@@ -301,7 +296,6 @@ bind mnm_acqcorr mnm_acqcorr_chk u_chk (
     .line_load(line_load),
     .tail_q(tail_q),
     .shift_q(shift_q),
-    .group_shift_q(group_shift_q),
     .line_kill(line_kill),
     .group_chip(group_chip),
     .chain(chain),
