@@ -29,13 +29,21 @@ export SYNTH_ARGS         = -noabc
 export ABC_CLOCK_PERIOD_IN_PS = 12219
 export SYNTH_SLANG_ARGS   = --unroll-limit 1000000
 
+# ABC buffers and sizes against the Liberty wire-load model that the library
+# selects by the area of the module being mapped. For the flat block that is
+# the 500k model, about 0.4 pF on a net of fanout one, and ABC put a buffer on
+# nearly every net. Modules above the size below (in NAND2 equivalents) are
+# therefore mapped on their own, each lane among them, so that every module
+# gets the model of its own size.
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 500
+
 # -----------------------------------------------------------------------------
 # SRAM macros
 # -----------------------------------------------------------------------------
 SRAM_DIR    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 SRAM_MACROS = RM_IHPSG13_1P_1024x32_c2_bm_bist RM_IHPSG13_1P_512x32_c2_bm_bist \
               RM_IHPSG13_2P_256x32_c2_bm_bist RM_IHPSG13_2P_512x32_c2_bm_bist \
-              RM_IHPSG13_2P_1024x32_c2_bm_bist \
               RM_IHPSG13_2P_1024x32_c2_bm_bist
 
 export ADDITIONAL_LEFS       = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
