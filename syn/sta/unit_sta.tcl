@@ -95,7 +95,8 @@ set counts [count_cells]
 set summary [open $out_dir/$top.sta.txt w]
 puts $summary "$top: slow corner 1.08 V 125 C, ideal clocks, Liberty default wire load, pre-layout"
 puts $summary ""
-puts $summary [format "cells            %d" [dict get $raw_counts cells]]
+puts $summary [format "cells            %d synthesized, %d after repair" \
+  [dict get $raw_counts cells] [dict get $counts cells]]
 puts $summary [format "flops            %d" [dict get $raw_counts flops]]
 puts $summary [format "srams            %d" [dict get $raw_counts srams]]
 puts $summary [format "buffers          %d synthesized, %d after repair" \
