@@ -44,7 +44,6 @@ module mnm_tbase_count
   logic signed   [           7:0] sum_wraps_after_q[ NUM_ENGINES];
   logic                           sum_epoch_after_q[ NUM_ENGINES];
   logic                           sum_capture_q    [ NUM_ENGINES];
-  block_report_t                  sum_report_q     [ NUM_ENGINES];
 
   count_t                         done_cycles      [ NUM_ENGINES];
   count_t                         done_epochs      [ NUM_ENGINES];
@@ -103,7 +102,6 @@ module mnm_tbase_count
         sum_wraps_after_q[engine] <= wraps_after;
         sum_epoch_after_q[engine] <= epoch_after;
         sum_capture_q[engine]     <= in_capture_q[engine];
-        sum_report_q[engine]      <= in_report_q[engine];
       end
     end
 
@@ -111,20 +109,22 @@ module mnm_tbase_count
     assign done_cycles[engine] = sum_cycles_q[engine] + COUNT_W'(sum_wraps_after_q[engine]);
     assign done_epochs[engine] = sum_epochs_q[engine] + COUNT_W'(sum_epoch_after_q[engine]);
 
-    // Record staging, drained into the capture RAM one word per cycle
+    // Record staging, drained into the capture RAM one word per cycle. The
+    // latch fields are taken from the input register, which holds the same
+    // report here because reports of one engine are at least four cycles apart.
     assign stage_load[engine]  = sum_valid_q[engine] && sum_capture_q[engine];
 
     always_ff @(posedge clk) begin
       if (stage_load[engine]) begin
         stage_channel_q[engine] <= sum_channel_q[engine];
         stage_words_q[engine][0] <= {
-          8'd0, sum_report_q[engine].generation, 6'd0, sum_report_q[engine].latch_chip
+          8'd0, in_report_q[engine].generation, 6'd0, in_report_q[engine].latch_chip
         };
         stage_words_q[engine][1] <= sum_epochs_q[engine];
-        stage_words_q[engine][2] <= sum_report_q[engine].latch_code_frac;
+        stage_words_q[engine][2] <= in_report_q[engine].latch_code_frac;
         stage_words_q[engine][3] <= sum_cycles_q[engine];
-        stage_words_q[engine][4] <= sum_report_q[engine].latch_carr_phase;
-        stage_words_q[engine][5] <= sum_report_q[engine].latch_carr_freq;
+        stage_words_q[engine][4] <= in_report_q[engine].latch_carr_phase;
+        stage_words_q[engine][5] <= in_report_q[engine].latch_carr_freq;
       end
     end
   end
