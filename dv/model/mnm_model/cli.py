@@ -328,7 +328,7 @@ def command_case(args):
         write_lines(os.path.join(out, "reports.txt"), report_rows(result))
         write_lines(os.path.join(out, "epochs.txt"), [[slot] for slot in epochs])
         loop_records = expected_records(result)
-        tbase_records, _ = result.closed.measurements(epochs)
+        tbase_records = result.closed.measurements(epochs)
         records.write_hex(os.path.join(out, "records_loop.hex"), loop_records)
         records.write_hex(os.path.join(out, "records_tbase.hex"), tbase_records)
         info.update(commits=len(applied), dumps=len(result.dumps), loop_records=len(loop_records),
@@ -404,17 +404,15 @@ def command_compare(args):
             required = sum(1 for record in want if (record.words[1] & 0xFFFF) <= (through & 0xFFFF))
             compare_stream(tally, f"channel {channel} DUMP and DISC", [r.without_seq() for r in got],
                            [r.without_seq() for r in want], required)
-        want_tbase, uncertain = result.closed.measurements(epochs)
+        want_tbase = result.closed.measurements(epochs)
         required = 0
         for index, record in enumerate(want_tbase):
             if record.type == records.MEAS_HDR and records.decode_meas_hdr(record)["latch_time"] < through * 256:
                 required = index + 1
             elif record.type == records.MEAS and required == index:
                 required = index + 1
-        # Lock flags and C/N0 are compared only where the specification fixes them
-        settle = lambda index, words: records.without_status(words) if index in uncertain else words
-        compare_stream(tally, "MEAS_HDR and MEAS", [settle(i, r.without_seq()) for i, r in enumerate(actual_tbase)],
-                       [settle(i, r.without_seq()) for i, r in enumerate(want_tbase)], required)
+        compare_stream(tally, "MEAS_HDR and MEAS", [r.without_seq() for r in actual_tbase],
+                       [r.without_seq() for r in want_tbase], required)
         if args.seq and actual:
             steps = {(b.seq - a.seq) & 0xFF for a, b in zip(actual, actual[1:])}
             tally.check(steps <= {1}, "SEQ increments by one from record to record", steps)

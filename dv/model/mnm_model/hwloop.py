@@ -949,14 +949,13 @@ class StatusHistory:
         return (False, False, 0) if last is None else (last.phase_lock, last.code_lock, int(last.cn0))
 
     def meas_status(self, channel, latch_block):
-        """(MEAS flags, C/N0, certain) for a MEAS record of latch_block: the
-        loop status and bit sync flag in force at the start of processing
-        of the latch block. The specification fixes them, so certain is
-        always true."""
+        """(MEAS flags, C/N0) for a MEAS record of latch_block: the loop
+        status and bit sync flag in force at the start of processing of the
+        latch block."""
         last = self.held(channel, latch_block - self.delay_blocks + 1)
         if last is None:
-            return 0, 0, True
-        return records.meas_flags(last.phase_lock, last.code_lock, last.bit_sync), int(last.cn0), True
+            return 0, 0
+        return records.meas_flags(last.phase_lock, last.code_lock, last.bit_sync), int(last.cn0)
 
 
 def status_from_dumps(dumps, config=None, rates=None, sbas_channels=()):
@@ -1005,11 +1004,8 @@ class ClosedLoopResult:
                                schedule=schedule)
 
     def measurements(self, epochs, epoch_count_base=0):
-        """MEAS_HDR and MEAS records with the loop status, and the set of
-        MEAS record indices whose status fields are uncertain."""
-        uncertain = []
-        out = tbase.measurements(self.reports, epochs, epoch_count_base, self.history().meas_status, uncertain)
-        return out, set(uncertain)
+        """MEAS_HDR and MEAS records with the loop status."""
+        return tbase.measurements(self.reports, epochs, epoch_count_base, self.history().meas_status)
 
 
 def enable_history(commits):
@@ -1202,8 +1198,8 @@ def expected_records(stream, commits, last_block, epochs, offsets=None, config=N
     offsets maps a channel to the number to add to the model's generation
     (an RTL channel that had FULL commits before the run). The result holds
     per channel the DUMP and DISC records and the BITS and LOSS_LOCK
-    records, the MEAS_HDR and MEAS records in epoch order, the indices of
-    MEAS records whose status fields are uncertain, and the closed-loop run.
+    records, the MEAS_HDR and MEAS records in epoch order, and the
+    closed-loop run.
     """
     offsets = offsets or {}
     latches = [tbase.latch_sample(slot) for slot in epochs]
@@ -1228,10 +1224,8 @@ def expected_records(stream, commits, last_block, epochs, offsets=None, config=N
             bit_records.setdefault(record.channel, []).append(record)
         else:
             events.setdefault(record.channel, []).append(record)
-    tbase_records, uncertain = closed.measurements(epochs)
-    tbase_records = [shifted(record.words) for record in tbase_records]
-    return {"loop": loop_records, "bits": bit_records, "events": events, "tbase": tbase_records,
-            "uncertain": uncertain, "closed": closed}
+    tbase_records = [shifted(record.words) for record in closed.measurements(epochs)]
+    return {"loop": loop_records, "bits": bit_records, "events": events, "tbase": tbase_records, "closed": closed}
 
 
 # ------------------------------------------------------------------------------

@@ -244,14 +244,6 @@ def decode_meas(record):
     }
 
 
-MEAS_STATUS_MASK = (0xE000, 0, 0, 0, 0, 0, 0, 0xFFFF0000)
-
-
-def without_status(words):
-    """MEAS words with the lock flags and C/N0 cleared."""
-    return [word & ~mask & MASK32 for word, mask in zip(words, MEAS_STATUS_MASK)]
-
-
 def decode_meas_hdr(record):
     return {
         "latch_time": record.words[1] | ((record.words[2] & 0xFFFF) << 32),

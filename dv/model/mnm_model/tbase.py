@@ -37,25 +37,15 @@ class Counts:
     carrier_cycles: int = 0
 
 
-def meas_status(status, channel, block, uncertain, index):
-    """Lock flags and C/N0 of a MEAS record from a status callback."""
-    if status is None:
-        return 0, 0
-    flags, cn0, certain = status(channel, block)
-    if not certain and uncertain is not None:
-        uncertain.append(index)
-    return flags, cn0
-
-
-def measurements(reports, epochs, epoch_count_base=0, status=None, uncertain=None):
+def measurements(reports, epochs, epoch_count_base=0, status=None):
     """MEAS_HDR and MEAS records from block reports, as mnm_tbase builds them.
 
     Counts follow the reports block by block. A restart clears a channel's
     counts before its block is added, and in a latch block the part up to
     the latch sample is added before the record is formed. status(channel,
-    latch block) gives the lock flags, C/N0 and whether they are certain,
-    and the indices of uncertain records are appended to uncertain.
+    latch block) gives the lock flags and C/N0, which are 0 without it.
     """
+    status = status or (lambda channel, block: (0, 0))
     by_block = {}
     for report in reports:
         by_block.setdefault(report.block, []).append(report)
@@ -88,7 +78,7 @@ def measurements(reports, epochs, epoch_count_base=0, status=None, uncertain=Non
             mask |= 1 << report.channel
         out.append(records.meas_hdr_record(slot, epoch_count, mask))
         for report, code_epochs, carrier_cycles in entries:
-            flags, cn0 = meas_status(status, report.channel, block, uncertain, len(out))
+            flags, cn0 = status(report.channel, block)
             out.append(records.meas_record(
                 channel=report.channel,
                 generation=report.generation,
@@ -105,8 +95,9 @@ def measurements(reports, epochs, epoch_count_base=0, status=None, uncertain=Non
     return out
 
 
-def measurements_direct(latch_values, epochs, schedule, epoch_count_base=0, status=None, uncertain=None):
+def measurements_direct(latch_values, epochs, schedule, epoch_count_base=0, status=None):
     """The same records from the sample-level latch values of trk."""
+    status = status or (lambda channel, block: (0, 0))
     out = []
     by_sample = {}
     for value in latch_values:
@@ -121,7 +112,7 @@ def measurements_direct(latch_values, epochs, schedule, epoch_count_base=0, stat
         epoch_count = index + epoch_count_base
         out.append(records.meas_hdr_record(slot, epoch_count, mask))
         for value in values:
-            flags, cn0 = meas_status(status, value.channel, sample // trk.BLOCK, uncertain, len(out))
+            flags, cn0 = status(value.channel, sample // trk.BLOCK)
             out.append(records.meas_record(
                 channel=value.channel,
                 generation=value.generation,

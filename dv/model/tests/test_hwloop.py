@@ -285,19 +285,19 @@ def check_meas_status():
 
     history = hwloop.StatusHistory([result(100, True, True, 9000, True), result(164, False, True, 8000)])
     expect([history.meas_status(4, block) for block in (109, 110, 173, 174)]
-           == [(0, 0, True), (7, 9000, True), (7, 9000, True), (2, 8000, True)] and history.meas_status(5, 176) == (0, 0, True),
+           == [(0, 0), (7, 9000), (7, 9000), (2, 8000)] and history.meas_status(5, 176) == (0, 0),
            "MEAS status takes a dump at block k + D", [history.meas_status(4, block) for block in (109, 110, 173, 174)])
     expect(history.status_at(4, 109) == (False, False, 0) and history.status_at(4, 110) == (True, True, 9000),
            "loop status takes a dump at block k + D")
 
     report = trk.BlockReport(channel=4, block=112, generation=1, restart=False, wraps=0, epoch=False, latch=True)
-    uncertain = []
-    out = tbase.measurements([report], [112 * 256 + 4], status=history.meas_status, uncertain=uncertain)
+    out = tbase.measurements([report], [112 * 256 + 4], status=history.meas_status)
     decoded = records.decode_meas(out[1])
     expect(decoded["phase_lock"] and decoded["code_lock"] and decoded["bit_sync"] and decoded["cn0"] == 9000
-           and out[1].words[7] & 0xFFFF == 0 and not uncertain, "MEAS record carries flags and C/N0", decoded)
-    expect(records.without_status(out[1].words)[0] & 0xE000 == 0 and records.without_status(out[1].words)[7] == 0,
-           "status fields masked for uncertain records")
+           and out[1].words[7] & 0xFFFF == 0, "MEAS record carries flags and C/N0", decoded)
+    plain = tbase.measurements([report], [112 * 256 + 4])[1].words
+    expect(plain[0] == out[1].words[0] & ~0xE000 and plain[1:7] == out[1].words[1:7] and plain[7] == 0,
+           "MEAS status fields are 0 without a loop status", plain)
 
 
 # ------------------------------------------------------------------------------
