@@ -22,7 +22,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl/
 SLANG_LINT     = slang --quiet --top $(TOP) -Wunassigned-variable -Wundriven-port -Werror \
                  -f rtl/lint/slang.f
 
-.PHONY: all lint elab test test-long ci mutants synth pnr clean
+.PHONY: all lint elab test test-long accuracy ci mutants synth pnr clean
 
 all: ci
 
@@ -50,6 +50,10 @@ test:
 # The cold-search budget and the 300 ms tracking proof, outside CI
 test-long:
 	$(PYTHON) dv/run_tests.py --list dv/tests/long/long.list $(if $(JOBS),--jobs $(JOBS)) --timeout 7200
+
+# RTL tracking error against the floating-point loop, outside CI
+accuracy:
+	$(PYTHON) dv/tb/trk_path/accuracy.py $(if $(JOBS),--jobs $(JOBS))
 
 ci: lint elab test mutants
 
@@ -82,3 +86,21 @@ sta:
 	@status=0; for unit in $(STA_UNITS); do \
 	  BUILD=$(CURDIR)/$(BUILD)/sta FLOW_HOME=$(FLOW_HOME) bash syn/sta/run.sh $$unit || status=1; \
 	done; exit $$status
+
+# -----------------------------------------------------------------------------
+# Detection and false alarms on the acquisition units, outside CI
+# -----------------------------------------------------------------------------
+DETECT_DIR       ?= $(BUILD)/detection
+DETECT_POINTS    ?= 40,43,46,49
+DETECT_SNAPSHOTS ?= 200
+DETECT_RUNS      ?= 6
+DETECT_BENCH      = $(DETECT_DIR)/bench/Vtb_acq_job
+
+.PHONY: detection
+detection:
+	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.detect prepare --out $(DETECT_DIR) --points $(DETECT_POINTS) \
+	  --snapshots $(DETECT_SNAPSHOTS) --jobs $(DETECT_RUNS)
+	verilator --binary --timing --assert -j 2 --timescale 1ns/1ps -MAKEFLAGS OPT_FAST=-O2 -Wno-WIDTHEXPAND \
+	  --top-module tb_acq_job --Mdir $(DETECT_DIR)/bench -o Vtb_acq_job -F dv/tb/acqctl/tb_acq_job.f > $(DETECT_DIR)/build.log
+	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.detect run --dir $(DETECT_DIR) --bench $(DETECT_BENCH) --runs $(DETECT_RUNS)
+	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.detect score --dir $(DETECT_DIR)

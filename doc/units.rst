@@ -57,16 +57,21 @@ Signal                           Rule
 ``host_loop_cfg``                loop register fields, static between
                                  writes, sampled once per dump
 ``loop_post_result``             strobe, one per processed dump, in the
-                                 order in which the loop processes them;
-                                 FIRST marks the first dump of a generation
-``post_loop_bits``               per channel bit sync flag and bit index of
-                                 the next dump, stable from the previous
-                                 result of the channel until the channel's
-                                 next dump is processed; it describes the
-                                 last generation seen, so the loop ignores
-                                 it for a dump with FIRST set
+                                 order in which the loop processes them,
+                                 at least 32 cycles apart; FIRST marks the
+                                 first dump of a generation
+``post_loop_bits``               bit state per channel, stable from the
+                                 previous result of the channel until the
+                                 channel's next dump is processed, and
+                                 describing the last generation seen, so
+                                 the loop ignores it for a first dump
 ``loop_status``                  registered, changes only in the cycle after
                                  a ``trk_loop_mask`` strobe
+``post_tbase_sync``              per channel bit sync flag, changed at the
+                                 ``trk_tbase_mask`` strobe of block k_e + D
+                                 as ``loop_status`` is; the receiver time
+                                 unit copies both four cycles after the
+                                 strobe of the latch block
 ``post_acq_job``,                one-cycle offer: ``valid`` is high for one
 ``acq_post_job_ready``           cycle and the job is queued if ready is
                                  high in that cycle, otherwise refused and
@@ -101,7 +106,11 @@ Signal                           Rule
 ``snap_acqcorr_sample``,         valid/ready, one sample per cycle
 ``acqcorr_snap_ready``
 ``acqctl_acqcorr_pass``,         valid/ready, one descriptor per pass,
-``acqcorr_acqctl_pass_ready``    accepted before the previous pass ends
+``acqcorr_acqctl_pass_ready``    accepted before the previous pass ends;
+                                 lane j tests phase code_base + j modulo
+                                 2046, code_block 7 masks lanes 254 and
+                                 255, and fold + 1 NCOs at doppler +
+                                 l x fold_step wipe each sample
 ``acqctl_acqcorr_abort``,        strobe, flush lanes whose pass tag bit is
 ``acqctl_acqcorr_abort_mask``    set in the mask; the mask names every pass
                                  in flight and the descriptor being offered,
