@@ -568,6 +568,7 @@ class BitChannel:
     bad_count: int = 0
     lost: bool = False
     reacq_pending: bool = False
+    cn0_estimated: bool = False
 
 
 class BitStage:
@@ -636,10 +637,11 @@ class BitStage:
                 self.finish_bit(state, dump, result)
 
         # Loss of lock
+        state.cn0_estimated = state.cn0_estimated or result.cn0_valid
         if dump["host_loop"]:
             state.bad_count = 0
         else:
-            bad = not result.code_lock or (result.cn0_valid and result.cn0 < config.loss_cn0_min)
+            bad = not result.code_lock or (state.cn0_estimated and result.cn0 < config.loss_cn0_min)
             if not bad:
                 state.bad_count = 0
                 state.lost = False
@@ -672,6 +674,7 @@ class BitStage:
         state.bad_count = 0
         state.lost = False
         state.reacq_pending = False
+        state.cn0_estimated = False
 
     def finish_bit(self, state, dump, result):
         position = state.bit_number % 32
@@ -694,7 +697,7 @@ class BitStage:
         if dump["reacq_enable"] and not state.reacq_pending:
             state.reacq_pending = True
             made = True
-        words = records.loss_lock_record(dump["channel"], dump["generation"], time, result.cn0, result.cn0_valid,
+        words = records.loss_lock_record(dump["channel"], dump["generation"], time, result.cn0, state.cn0_estimated,
                                          result.phase_lock, made).words
         result.records.append((MEAS_RING, words))
 

@@ -277,6 +277,13 @@ def check_loss_rules():
     expect([result.loss_of_lock for result in out] == [False, True, False, False] and out[0].code_lock,
            "C/N0 below CN0_MIN on every window of one dump makes dumps bad", [result.cn0 for result in out])
 
+    # Windows of four dumps: the C/N0 rule applies from the first estimate on
+    unit, out = run_pattern([1] * 8, values={"LOSS_CFG": (3 << 16) | 0x5000, "LOOP_CTRL": 0x00020001})
+    events = [records.decode(records.Record(words)) for result in out for ring, words in result.records]
+    expect([result.loss_of_lock for result in out] == [False] * 5 + [True, False, False]
+           and len(events) == 1 and events[0]["cn0_valid"] and events[0]["cn0"] == out[5].cn0,
+           "bad by C/N0 from the first estimate of the generation on, with CN0_VALID set", events)
+
 
 def check_meas_status():
     def result(block, phase_lock, code_lock, cn0, bit_sync=False):
@@ -424,7 +431,7 @@ def check_loss_of_lock():
     decoded = records.decode_event(record)
     expect(decoded["code"] == records.EVENT_LOSS_LOCK and decoded["channel"] == 6 and decoded["generation"] == 1
            and decoded["time"] == 4 * (64 * dump["block"] + dump["position"]) and decoded["reacq"]
-           and decoded["cn0"] == result.cn0 and decoded["cn0_valid"] == result.cn0_valid,
+           and decoded["cn0"] == result.cn0 and decoded["cn0_valid"],
            "LOSS_LOCK record fields", decoded)
     expect(not result.code_lock and result.lost, "loss declared with code lock clear")
     expect(len(offers) == 3 and [job["accepted"] for job in offers] == [False, False, True],
