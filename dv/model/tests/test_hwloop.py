@@ -539,6 +539,27 @@ def check_accuracy_on_sky():
                (fixed, floating))
 
 
+def check_expected_records():
+    made = sky.make_preset("four_sats", "hwloop_expected", int(sky.SLOTS_PER_MS * 40))
+    path = fe.stream_from_sky(made, fe.FeConfig(), 0, made.slots)
+    stream = trk.Stream(path.tracking, path.tracking_first)
+    commits = [trk.Commit(block=20 + channel, channel=channel, kind=trk.FULL,
+                          program=trk.program_from_truth(made, made.satellites[index], 20 + channel, 0, 0,
+                                                         host_loop=host_loop))
+               for index, (channel, host_loop) in enumerate(((4, True), (7, False)))]
+    last_block = path.tracking.size // trk.BLOCK - 1
+    epochs = tbase.epoch_slots(2000, 5, last_block * 256)
+    expected = hwloop.expected_records(stream, commits, last_block, epochs, offsets={4: 2, 7: 255})
+    loop_records = expected["loop"]
+    meas = [record for record in expected["tbase"] if record.type == records.MEAS]
+    expect(set(loop_records) == {4} and {record.generation for record in loop_records[4]} == {3}
+           and {(record.channel, record.generation) for record in meas} == {(4, 3), (7, 0)},
+           "DUMP, DISC and MEAS generations shifted by the offsets", {(r.channel, r.generation) for r in meas})
+    closed = expected["closed"]
+    expect(len(loop_records[4]) == 2 * len(closed.results_of(4)) and len(meas) == 2 * len(epochs)
+           and any(record.flags for record in meas), "one DUMP and DISC per host-loop dump, flags in MEAS records")
+
+
 def check_loss_on_sky():
     made = sky.make_preset("single_strong", "hwloop_loss", int(sky.SLOTS_PER_MS * 300))
     quiet = sky.make_preset("noise_only", "hwloop_loss_quiet", int(sky.SLOTS_PER_MS * 600))
@@ -567,6 +588,6 @@ def check_loss_on_sky():
 if __name__ == "__main__":
     run([check_registers, check_log_and_cn0, check_first_steps, check_update_application, check_bit_sync_rules, check_loss_rules,
          check_meas_status, check_pull_in, check_float_agreement, check_cn0_estimate,
-         check_loss_of_lock, check_bit_update, check_bits_on_sky, check_accuracy_on_sky,
+         check_loss_of_lock, check_bit_update, check_bits_on_sky, check_accuracy_on_sky, check_expected_records,
          check_loss_on_sky])
     sys.exit(finish())
