@@ -26,6 +26,7 @@ MASK32 = trk.MASK32
 NUM_CHANNELS = trk.NUM_CHANNELS
 UPDATE_DELAY = 10
 LATCH_SPACING = 6
+DRAIN_BLOCKS = 12
 LATCH_HOLD_BLOCKS = 3
 
 # Loop registers by name, with their offsets and reset values
@@ -268,7 +269,7 @@ def prepare(case_path, out_dir, overrides=None):
     run = trk_case.first(entries, "run")
     horizon = int(run["blocks"])
     time_start = int(run.get("time_start", 4096))
-    needed = (horizon + 8) * BLOCK
+    needed = (horizon + DRAIN_BLOCKS + 4) * BLOCK
     rng = trk_case.case_rng(entries, 1)
 
     made, tracking = case_stream(entries, needed, time_start)
@@ -295,7 +296,7 @@ def prepare(case_path, out_dir, overrides=None):
         lines.append(f"L {switch} {block} 0")
         switch = (block + LATCH_HOLD_BLOCKS) * SLOTS_PER_BLOCK
     lines.append(f"L {switch} -1 0")
-    lines.append(f"E {(horizon + 4) * SLOTS_PER_BLOCK}")
+    lines.append(f"E {(horizon + DRAIN_BLOCKS) * SLOTS_PER_BLOCK}")
     with open(os.path.join(out_dir, "stimulus.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
 
@@ -365,7 +366,8 @@ def check_command(args):
     want_status = by_channel(expected["status"])
 
     commits = read_rows(os.path.join(args.dir, "commits.log"))
-    rtl_dumps = [row for row in read_rows(os.path.join(args.dir, "dumps.log")) if row[3] <= horizon]
+    rtl_dumps_all = read_rows(os.path.join(args.dir, "dumps.log"))
+    rtl_dumps = [row for row in rtl_dumps_all if row[3] <= horizon]
     rtl_updates = read_rows(os.path.join(args.dir, "updates.log"))
     rtl_records = read_rows(os.path.join(args.dir, "records.log"))
     rtl_status = read_rows(os.path.join(args.dir, "status.log"))
@@ -428,6 +430,8 @@ def check_command(args):
     got_records = {}
     for row in rtl_records:
         ring, words = row[1], row[2:10]
+        if record_block(words, horizon) > horizon:
+            continue
         words[0] &= 0x00FFFFFF
         got_records.setdefault((words[0] & 0xFF, (words[0] >> 8) & 0x1F), []).append([ring] + words)
     total = 0
@@ -460,6 +464,8 @@ def check_command(args):
     tally.note(f"loop status compared in {len(rtl_status)} blocks, {bad} differ")
 
     # Reacquisition jobs in order
+    late = min((row[-1] for row in rtl_dumps_all if row[3] > horizon), default=None)
+    rtl_jobs = [row for row in rtl_jobs if late is None or row[-1] < late]
     keys = [key for key in JOB_FIELDS if expected["jobs"] and key in expected["jobs"][0]["fields"]]
     want = [[job["fields"][key] for key in keys] for job in expected["jobs"]]
     tally.check(not expected["jobs"] or len(keys) == len(JOB_FIELDS), "the model's job lacks acq_job_t fields",
@@ -469,6 +475,22 @@ def check_command(args):
 
     covers(tally, plan, rtl_dumps, expected)
     return tally.done()
+
+
+def record_block(words, horizon):
+    """Block of the dump that made a record. The testbench runs past the
+    horizon so that everything due from earlier dumps is out, and records of
+    later dumps are left out of the comparison."""
+    kind = words[0] & 0xFF
+    if kind in (0x01, 0x02):
+        low = words[1] & 0xFFFF
+        block = (horizon & ~0xFFFF) | low
+        return block - 0x10000 if block > horizon + 0x8000 else block
+    time = words[2] | ((words[3] & 0xFFFF) << 32)
+    if kind == 0x07:
+        period = 2 if (words[0] >> 13) & 1 else 20
+        time += 32 * period * SLOTS_PER_MS
+    return time // SLOTS_PER_BLOCK
 
 
 JOB_FIELDS = ("bin_count", "checkpoint_spacing", "doppler_centre", "doppler_step", "energy_shift", "fresh_capture",
