@@ -386,6 +386,7 @@ package mnm_pkg;
     logic                 fresh_capture;
     logic [15:0]          threshold_coarse;
     logic [15:0]          threshold_fine;
+    logic [2:0]           fold_ratio;
   } acq_job_t;
 
   // Job from a second source into the queue (valid/ready)
@@ -438,20 +439,23 @@ package mnm_pkg;
     sample_t sample;
   } replay_sample_t;
 
-  // One pass of 256 lanes: one Doppler bin and one code block
+  // One pass of 256 lanes at one Doppler hypothesis. Lane 0 tests the
+  // half-chip phase code_base, and code_block 7 masks lanes 254 and 255. A
+  // folded pass wipes with fold + 1 NCOs spaced by fold_step.
   typedef struct packed {
-    logic                 valid;
-    logic [NCO_W-1:0]     doppler;
-    logic [2:0]           code_block;
-    logic [CHIP_W-1:0]    g2_init;
-    logic                 new_code;
-    logic [ACQ_SEG_W-1:0] segment_length;
-    logic [7:0]           segment_count;
-    logic [7:0]           checkpoint_spacing;
-    logic [3:0]           energy_shift;
-    logic [1:0]           fold;
-    logic [NCO_W-1:0]     fold_step;
-    logic [3:0]           pass_tag;
+    logic                   valid;
+    logic [NCO_W-1:0]       doppler;
+    logic [2:0]             code_block;
+    logic [ACQ_PHASE_W-1:0] code_base;
+    logic [CHIP_W-1:0]      g2_init;
+    logic                   new_code;
+    logic [ACQ_SEG_W-1:0]   segment_length;
+    logic [7:0]             segment_count;
+    logic [7:0]             checkpoint_spacing;
+    logic [3:0]             energy_shift;
+    logic [1:0]             fold;
+    logic [NCO_W-1:0]       fold_step;
+    logic [3:0]             pass_tag;
   } acq_pass_t;
 
   // Drain output: one lane energy per cycle at checkpoints and the dwell end
@@ -463,6 +467,37 @@ package mnm_pkg;
     logic                    last;
     logic [ACQ_ENERGY_W-1:0] energy;
   } acq_drain_t;
+
+  // ---------------------------------------------------------------------------
+  // Bit and lock stage of the loop
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [5:0]           bsync_count;
+    logic [5:0]           bsync_margin;
+    logic                 bsync_plock_req;
+    cn0_t                 loss_cn0_min;
+    logic [15:0]          loss_count;
+    logic [NCO_W-1:0]     reacq_step;
+    logic [ACQ_BIN_W-1:0] reacq_bins;
+    logic [ACQ_SEG_W-1:0] reacq_segment_length;
+    logic [7:0]           reacq_segment_count;
+    logic [3:0]           reacq_energy_shift;
+    logic [7:0]           reacq_checkpoint;
+    logic [15:0]          reacq_threshold_coarse;
+    logic [15:0]          reacq_threshold_fine;
+    logic                 count_clear;
+  } post_cfg_t;
+
+  typedef struct packed {
+    channel_mask_t synced;
+    channel_mask_t lost;
+    channel_mask_t reacq_pending;
+    logic [31:0]   reacq_pushed;
+    logic [31:0]   reacq_refused;
+    logic [31:0]   reacq_cancelled;
+    logic [31:0]   record_drops;
+    logic          loss_event;
+  } post_status_t;
 
   // ---------------------------------------------------------------------------
   // Power
