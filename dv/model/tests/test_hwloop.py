@@ -277,6 +277,13 @@ def check_loss_rules():
     expect([result.loss_of_lock for result in out] == [False, True, False, False] and out[0].code_lock,
            "C/N0 below CN0_MIN on every window of one dump makes dumps bad", [result.cn0 for result in out])
 
+    # Windows of four dumps: the C/N0 rule applies from the first estimate on
+    unit, out = run_pattern([1] * 8, values={"LOSS_CFG": (3 << 16) | 0x5000, "LOOP_CTRL": 0x00020001})
+    events = [records.decode(records.Record(words)) for result in out for ring, words in result.records]
+    expect([result.loss_of_lock for result in out] == [False] * 5 + [True, False, False]
+           and len(events) == 1 and events[0]["cn0_valid"] and events[0]["cn0"] == out[5].cn0,
+           "bad by C/N0 from the first estimate of the generation on, with CN0_VALID set", events)
+
 
 def check_meas_status():
     def result(block, phase_lock, code_lock, cn0, bit_sync=False):
@@ -285,19 +292,19 @@ def check_meas_status():
 
     history = hwloop.StatusHistory([result(100, True, True, 9000, True), result(164, False, True, 8000)])
     expect([history.meas_status(4, block) for block in (109, 110, 173, 174)]
-           == [(0, 0, True), (7, 9000, True), (7, 9000, True), (2, 8000, True)] and history.meas_status(5, 176) == (0, 0, True),
+           == [(0, 0), (7, 9000), (7, 9000), (2, 8000)] and history.meas_status(5, 176) == (0, 0),
            "MEAS status takes a dump at block k + D", [history.meas_status(4, block) for block in (109, 110, 173, 174)])
     expect(history.status_at(4, 109) == (False, False, 0) and history.status_at(4, 110) == (True, True, 9000),
            "loop status takes a dump at block k + D")
 
     report = trk.BlockReport(channel=4, block=112, generation=1, restart=False, wraps=0, epoch=False, latch=True)
-    uncertain = []
-    out = tbase.measurements([report], [112 * 256 + 4], status=history.meas_status, uncertain=uncertain)
+    out = tbase.measurements([report], [112 * 256 + 4], status=history.meas_status)
     decoded = records.decode_meas(out[1])
     expect(decoded["phase_lock"] and decoded["code_lock"] and decoded["bit_sync"] and decoded["cn0"] == 9000
-           and out[1].words[7] & 0xFFFF == 0 and not uncertain, "MEAS record carries flags and C/N0", decoded)
-    expect(records.without_status(out[1].words)[0] & 0xE000 == 0 and records.without_status(out[1].words)[7] == 0,
-           "status fields masked for uncertain records")
+           and out[1].words[7] & 0xFFFF == 0, "MEAS record carries flags and C/N0", decoded)
+    plain = tbase.measurements([report], [112 * 256 + 4])[1].words
+    expect(plain[0] == out[1].words[0] & ~0xE000 and plain[1:7] == out[1].words[1:7] and plain[7] == 0,
+           "MEAS status fields are 0 without a loop status", plain)
 
 
 # ------------------------------------------------------------------------------
@@ -424,7 +431,7 @@ def check_loss_of_lock():
     decoded = records.decode_event(record)
     expect(decoded["code"] == records.EVENT_LOSS_LOCK and decoded["channel"] == 6 and decoded["generation"] == 1
            and decoded["time"] == 4 * (64 * dump["block"] + dump["position"]) and decoded["reacq"]
-           and decoded["cn0"] == result.cn0 and decoded["cn0_valid"] == result.cn0_valid,
+           and decoded["cn0"] == result.cn0 and decoded["cn0_valid"],
            "LOSS_LOCK record fields", decoded)
     expect(not result.code_lock and result.lost, "loss declared with code lock clear")
     expect(len(offers) == 3 and [job["accepted"] for job in offers] == [False, False, True],
