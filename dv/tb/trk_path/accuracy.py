@@ -20,7 +20,8 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 
 import run_tests  # noqa: E402
 import trk_path_case as case  # noqa: E402
-from trk_path_case import gold, hwloop, trk, trk_case  # noqa: E402
+from mnm_model import gold, hwloop, trk  # noqa: E402
+from trk_path_case import trk_case  # noqa: E402
 
 TARGET = 1.10
 CHANNELS = 8

@@ -17,7 +17,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 sys.path.insert(0, os.path.join(ROOT, "dv", "tb", "trkeng"))
 
 import trk_case  # noqa: E402
-from mnm_model import gold, hwloop, sky, trk  # noqa: E402
+from mnm_model import hwloop, sky, trk  # noqa: E402
 
 BLOCK = trk.BLOCK
 SLOTS_PER_BLOCK = 256
@@ -51,8 +51,6 @@ REGISTERS = {
     "REACQ_THRESHOLD": (0x458, 0x02000200),
 }
 
-MODE_HOST_LOOP = 1
-MODE_SBAS = 2
 MODE_REACQ = 4
 
 ACC_KEYS = ("p_i", "p_q", "e_i", "e_q", "l_i", "l_q", "ve_i", "ve_q", "vl_i", "vl_q")
