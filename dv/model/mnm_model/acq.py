@@ -897,7 +897,7 @@ def command_corr(args):
         pass_lines.append([pass_.doppler, pass_.code_block, pass_.g2_init, new_code, pass_.segment_length,
                            pass_.segment_count, pass_.checkpoint, pass_.energy_shift, control["stall"],
                            control["wait"], control["run"], control["abort"], control["abort_next"],
-                           control["reset"], len(entries)])
+                           control["reset"], len(entries), pass_.base, pass_.fold, pass_.fold_step])
         for entry in entries:
             entry_lines.append([index, entry.checkpoint, int(entry.last), entry.lane, entry.energy])
 

@@ -30,11 +30,13 @@ PHASE_TOLERANCE = 2
 BIN_TOLERANCE = 1
 DETECTION_MARGIN = 0.05
 FALSE_ALARM_LIMIT = 0.01
-CYCLES_PER_SNAPSHOT = 800000
+CYCLES_PER_SNAPSHOT = 1000000
 
 # Jobs of every snapshot, in push order: (PRN kind, mode)
-JOBS = (("present", acq.MODE_EXHAUSTIVE), ("present", acq.MODE_TWO_STEP),
-        ("absent", acq.MODE_EXHAUSTIVE), ("absent", acq.MODE_TWO_STEP))
+JOBS = (("present", acq.MODE_EXHAUSTIVE), ("present", acq.MODE_TWO_STEP), ("present", acq.MODE_FOLD),
+        ("absent", acq.MODE_EXHAUSTIVE), ("absent", acq.MODE_TWO_STEP), ("absent", acq.MODE_FOLD))
+FOLD_RATIO = 4
+TARGET_MODES = (acq.MODE_EXHAUSTIVE, acq.MODE_TWO_STEP)
 MODE_NAMES = {acq.MODE_EXHAUSTIVE: "exhaustive", acq.MODE_TWO_STEP: "two-step", acq.MODE_FOLD: "fold"}
 
 
@@ -62,7 +64,7 @@ def snapshot_jobs(truth):
     for index, (kind, mode) in enumerate(JOBS):
         jobs.append(acq.Job(g2_init=gold.g2_init(truth[kind]), tag=index + 1,
                             doppler_centre=acq.doppler_word(truth["centre_hz"]), doppler_step=acq.doppler_word(STEP_HZ),
-                            bins=BINS, checkpoint=CHECKPOINT, mode=mode))
+                            bins=BINS, checkpoint=CHECKPOINT, mode=mode, fold_ratio=FOLD_RATIO))
     return jobs
 
 
@@ -75,6 +77,8 @@ def doppler_of_result(result, job):
     """Doppler in Hz of the first peak, from the BIN field of its mode."""
     if job.mode == acq.MODE_TWO_STEP:
         offset = result.bin_index
+    elif job.mode == acq.MODE_FOLD and result.step == acq.STEP_COARSE:
+        offset = result.bin_index * job.fold_ratio - job.bins // 2
     else:
         offset = result.bin_index - job.bins // 2
     return acq.signed32(job.doppler_centre) * acq.SNAPSHOT_RATE_HZ / 2.0**32 + offset * STEP_HZ
@@ -194,7 +198,7 @@ def result_of(words):
     fields = acq.records.decode_acq(record)
     bin_index = fields["bin"] - 256 if fields["bin"] & 0x80 else fields["bin"]
     return acq.Result(fields["status"], fields["tag"], fields["snapshot"], fields["code_phase"], bin_index,
-                      fields["segments"], fields["energies"]), fields["cycles"]
+                      fields["segments"], fields["energies"], step=fields["step"]), fields["cycles"]
 
 
 def command_score(args):
@@ -247,10 +251,14 @@ def command_score(args):
         false_rate = entry["false"] / max(1, entry["absent"])
         float_false = entry["float_false"] / max(1, entry["absent"])
         ok = abs(rtl - floating) <= DETECTION_MARGIN and false_rate <= FALSE_ALARM_LIMIT
-        failed |= not ok
+        verdict = "pass" if ok else "FAIL"
+        if mode in TARGET_MODES:
+            failed |= not ok
+        else:
+            verdict = "figure only"
         print(f"{cn0:6.1f} {MODE_NAMES[mode]:>10} {entry['trials']:6d} {100 * rtl:6.1f}% {100 * floating:6.1f}% "
               f"{100 * (rtl - floating):+5.1f} {100 * false_rate:6.1f}% {100 * float_false:6.1f}%  "
-              f"{'pass' if ok else 'FAIL'}")
+              f"{verdict}")
     exhaustive = cycles[acq.MODE_EXHAUSTIVE]
     for mode in sorted(cycles):
         if mode != acq.MODE_EXHAUSTIVE and exhaustive:

@@ -64,6 +64,9 @@ module tb_acqcorr;
     bit          abort_next;
     int          reset_at;
     int          entries;
+    int          base;
+    int          fold;
+    logic [31:0] fold_step;
   } pass_info_t;
 
   typedef struct {
@@ -108,11 +111,11 @@ module tb_acqcorr;
     while (!$feof(fd)) begin
       pass_info_t info;
       int new_code, wait_idle, abort_next;
-      fields = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n", info.doppler, info.code_block,
-                       info.g2_init, new_code, info.length, info.count, info.checkpoint, info.shift,
-                       info.stall, wait_idle, info.run, info.abort_at, abort_next, info.reset_at,
-                       info.entries);
-      if (fields != 15) break;
+      fields = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n", info.doppler,
+                       info.code_block, info.g2_init, new_code, info.length, info.count, info.checkpoint,
+                       info.shift, info.stall, wait_idle, info.run, info.abort_at, abort_next, info.reset_at,
+                       info.entries, info.base, info.fold, info.fold_step);
+      if (fields != 18) break;
       info.new_code   = new_code != 0;
       info.wait_idle  = wait_idle != 0;
       info.abort_next = abort_next != 0;
@@ -178,13 +181,15 @@ module tb_acqcorr;
     desc.valid              = 1'b1;
     desc.doppler            = passes[index].doppler;
     desc.code_block         = 3'(passes[index].code_block);
-    desc.code_base          = ACQ_PHASE_W'(256 * passes[index].code_block);
+    desc.code_base          = ACQ_PHASE_W'(passes[index].base);
     desc.g2_init            = CHIP_W'(passes[index].g2_init);
     desc.new_code           = passes[index].new_code;
     desc.segment_length     = ACQ_SEG_W'(passes[index].length);
     desc.segment_count      = 8'(passes[index].count);
     desc.checkpoint_spacing = 8'(passes[index].checkpoint);
     desc.energy_shift       = 4'(passes[index].shift);
+    desc.fold               = 2'(passes[index].fold);
+    desc.fold_step          = passes[index].fold_step;
     desc.pass_tag           = 4'(tags[index]);
     return desc;
   endfunction

@@ -68,7 +68,7 @@ module tb_acq_job;
   logic                  sample_ready_raw;
   logic                  acq_want;
   logic                  acq_ready;
-  logic                  acq_rst_n;
+  logic                  acq_rst_n = 1'b1;
   record_req_t           record;
   logic                  record_ready;
 
@@ -124,6 +124,8 @@ module tb_acq_job;
   // ---------------------------------------------------------------------------
   // ACQ power, reset held for four cycles before the clamps open
   // ---------------------------------------------------------------------------
+  // The ACQ reset starts high so that the core reset at 1 ns gives it a
+  // falling edge, which a reset held from time 0 would not.
   int unsigned acq_delay;
 
   always @(posedge clk or negedge rst_n) begin
