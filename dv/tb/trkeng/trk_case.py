@@ -15,7 +15,7 @@ import numpy as np
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
-from mnm_model import fe, gold, loop, records, samples, sky, tbase, trk  # noqa: E402
+from mnm_model import fe, gold, hwloop, loop, records, samples, sky, tbase, trk  # noqa: E402
 
 _model_discriminate = loop.discriminate
 
@@ -840,19 +840,6 @@ def top_prep(args):
 # Top level: checks
 # ------------------------------------------------------------------------------
 
-def model_records(result, epochs, offsets):
-    """Expected loop and time-base records, generations shifted to the RTL's."""
-    loop_records = {}
-    for dump, disc in loop.discriminate_all(result.dumps):
-        if dump.host_loop:
-            dump = dataclasses.replace(dump, generation=(dump.generation + offsets.get(dump.channel, 0)) & 0xFF)
-            loop_records.setdefault(dump.channel, []).extend(
-                [records.dump_record(dump), records.disc_record(dump, disc)])
-    reports = [dataclasses.replace(report, generation=(report.generation + offsets.get(report.channel, 0)) & 0xFF)
-               for report in result.reports]
-    return loop_records, tbase.measurements(reports, epochs)
-
-
 def record_offsets(commits, got, horizon):
     """Per channel, the RTL generation of its first record minus the model's."""
     offsets = {}
@@ -892,7 +879,6 @@ def top_check(args):
                     "MEAS_EN write too close to an epoch boundary")
         tally.check(bool(epochs) and epochs[0] == settings["first_epoch"], "first measurement epoch",
                     f"{epochs[:1]} want {settings['first_epoch']}")
-    latches = [tbase.latch_sample(slot) for slot in epochs]
 
     # SEQ steps by one over the whole ring
     steps = {(b.seq - a.seq) & 0xFF for a, b in zip(got, got[1:])}
@@ -903,8 +889,9 @@ def top_check(args):
         if offset:
             tally.note(f"channel {channel} starts at generation {(offset + 1) & 0xFF} after its first FULL commit")
     in_range = [commit for commit in commits if commit.block <= horizon]
-    result = trk.run(stream, in_range, horizon, latches)
-    want_loop, want_tbase = model_records(result, epochs, offsets)
+    expected = hwloop.expected_records(stream, in_range, horizon, epochs, offsets)
+    result = expected["closed"].tracking()
+    want_loop, want_tbase = expected["loop"], expected["tbase"]
 
     # DUMP and DISC per channel, in epoch order and exactly once
     got_loop = {}
