@@ -22,7 +22,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl/
 SLANG_LINT     = slang --quiet --top $(TOP) -Wunassigned-variable -Wundriven-port -Werror \
                  -f rtl/lint/slang.f
 
-.PHONY: all lint elab test test-long accuracy ci mutants synth pnr clean
+.PHONY: all lint elab model test test-long accuracy ci mutants synth pnr clean
 
 all: ci
 
@@ -51,11 +51,15 @@ test:
 test-long:
 	$(PYTHON) dv/run_tests.py --list dv/tests/long/long.list $(if $(JOBS),--jobs $(JOBS)) --timeout 7200
 
+# Reference model self-checks against physics and hand-worked values
+model:
+	$(PYTHON) dv/model/tests/run_all.py
+
 # RTL tracking error against the floating-point loop, outside CI
 accuracy:
 	$(PYTHON) dv/tb/trk_path/accuracy.py $(if $(JOBS),--jobs $(JOBS))
 
-ci: lint elab test mutants
+ci: lint elab model test mutants
 
 mutants:
 	bash dv/mutants/run.sh dv/mutants/table.tsv
