@@ -827,7 +827,10 @@ synchronization, which holds for the rest of the generation.
 The code period index of dump m within its bit is p = (m - b) mod P. The
 loop unit gives, for every channel, the synchronization flag and the index
 p of the channel's next dump (``bit_state_t``). Both are 0 while the
-channel is not synchronized. BSYNC_STATUS shows the flags. The flag given
+channel is not synchronized, and from the acceptance of a FULL commit for
+the channel until the first dump of the new generation has been handled,
+so the first dump of a generation never meets the bit edges of the old
+one. BSYNC_STATUS shows the flags. The flag given
 to the receiver time unit for MEAS records changes later, at the start of
 processing of block k_e + D for a dump with its epoch in block k_e, as the
 loop status does (Section 7.7.1).

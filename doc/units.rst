@@ -61,9 +61,10 @@ Signal                           Rule
                                  at least 32 cycles apart
 ``post_loop_bits``               bit state per channel, stable from the
                                  previous result of the channel until the
-                                 channel's next dump is processed, and
-                                 describing the last generation seen, so
-                                 the loop ignores it for a first dump
+                                 channel's next dump is processed, and 0
+                                 from an accepted FULL commit of the
+                                 channel until the first result of the new
+                                 generation
 ``loop_status``                  registered, changes only in the cycle after
                                  a ``trk_loop_mask`` strobe
 ``post_tbase_sync``              per channel bit sync flag, changed at the

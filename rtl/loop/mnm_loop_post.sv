@@ -120,6 +120,7 @@ module mnm_loop_post
   channel_mask_t                              sync_value_q;
   logic          [              TARGET_W-1:0] sync_target_q  [NUM_CHANNELS];
   channel_mask_t                              sync_status_q;
+  channel_mask_t                              stale_q;
 
   // Row update
   channel_t                                   channel;
@@ -461,9 +462,25 @@ module mnm_loop_post
 
   assign post_tbase_sync = sync_status_q;
 
-  assign post_loop_bits.synced = synced_q;
+  // The loop sees no bit sync from an accepted FULL commit until the first
+  // result of the new generation, because the first dump of that generation
+  // would otherwise meet the flags of the old one.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      stale_q <= '0;
+    end else begin
+      if (apply && result_q.generation == g2_generation_q[channel]) begin
+        stale_q[channel] <= 1'b0;
+      end
+      if (host_trk_commit.valid && host_trk_commit.kind == COMMIT_FULL) begin
+        stale_q[host_trk_commit.channel] <= 1'b1;
+      end
+    end
+  end
+
+  assign post_loop_bits.synced = synced_q & ~stale_q;
   for (genvar index = 0; index < NUM_CHANNELS; index++) begin : g_phase
-    assign post_loop_bits.phase[index] = phase_q[index];
+    assign post_loop_bits.phase[index] = stale_q[index] ? '0 : phase_q[index];
   end
 
   // ---------------------------------------------------------------------------

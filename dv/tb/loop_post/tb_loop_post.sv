@@ -91,6 +91,7 @@ module tb_loop_post;
   bit               sync_value             [NUM_CHANNELS];
   longint           sync_target            [NUM_CHANNELS];
   bit               sync_status            [NUM_CHANNELS];
+  bit               stale                  [NUM_CHANNELS];
   int               g2_init                [NUM_CHANNELS];
   int               g2_generation          [NUM_CHANNELS];
   expected_record_t expected_records       [           $];
@@ -271,11 +272,14 @@ module tb_loop_post;
 
     model[channel].generation = value.generation;
     model[channel].live       = 1'b1;
+    if (int'(value.generation) == g2_generation[channel]) begin
+      stale[channel] = 1'b0;
+    end
 
     // Flag for the MEAS records, taken at the start of block k_e + D
-    sync_due[channel]         = 1'b1;
-    sync_value[channel]       = model[channel].synced;
-    sync_target[channel]      = longint'(value.block) + 10;
+    sync_due[channel]    = 1'b1;
+    sync_value[channel]  = model[channel].synced;
+    sync_target[channel] = longint'(value.block) + 10;
   endfunction
 
   function automatic void model_block_start(longint block);
@@ -306,7 +310,7 @@ module tb_loop_post;
   function automatic int expected_phase(int channel, bit sbas);
     int period;
     period = sbas ? 2 : 20;
-    if (!model[channel].synced) begin
+    if (!model[channel].synced || stale[channel]) begin
       return 0;
     end
     return int'((model[channel].m + 1 - model[channel].leader) % period);
@@ -385,6 +389,7 @@ module tb_loop_post;
     commit.shadow.g2_init = 10'(g2);
     g2_init[channel] = g2;
     g2_generation[channel] = (g2_generation[channel] + 1) & 255;
+    stale[channel] = 1'b1;
     @(negedge core_clk);
     commit = '0;
   endtask
@@ -440,8 +445,8 @@ module tb_loop_post;
     for (int index = 0; index < USED; index++) begin
       int channel;
       channel = sources[index].channel;
-      mnm_tb_pkg::check(bits.synced[channel] == model[channel].synced, $sformatf(
-                        "channel %0d sync flag %0b", channel, bits.synced[channel]));
+      mnm_tb_pkg::check(bits.synced[channel] == (model[channel].synced && !stale[channel]),
+                        $sformatf("channel %0d sync flag %0b", channel, bits.synced[channel]));
       mnm_tb_pkg::check(int'(bits.phase[channel]) == expected_phase(channel, sources[index].sbas),
                         $sformatf(
                         "channel %0d bit index %0d, want %0d",
@@ -510,6 +515,7 @@ module tb_loop_post;
       model[channel].pending = 1'b0;
       sync_due[channel] = 1'b0;
       sync_status[channel] = 1'b0;
+      stale[channel] = 1'b0;
       g2_init[channel] = 0;
       g2_generation[channel] = 0;
     end
