@@ -98,7 +98,7 @@ after buffering to the Liberty limits, from `make sta`:
 | Unit | Cells | Flops | Worst slack (ns) |
 |---|---|---|---|
 | `mnm_fe` | 4,229 | 756 | 4.888 |
-| `mnm_tbase` | 22,137 | 3,812 | 4.587 |
+| `mnm_tbase` | 21,790 | 3,584 | 4.413 |
 | `mnm_pwr` | 2,032 | 415 | 7.054 |
 | `mnm_snap` | 3,085 | 651 | 4.055 |
 | `mnm_acqcorr` | 404,883 | 19,283 | 4.225 |
@@ -111,10 +111,25 @@ after buffering to the Liberty limits, from `make sta`:
 
 The `mnm_top` figure comes from a netlist of an earlier tree, before the
 last changes to `mnm_pwr` and the timemark capture, which were timed again
-as units only.
+as units only. The `mnm_tbase` row was measured again after its capture
+staging lost a register copy of each report (22,137 cells and 3,812 flops
+before, same target).
 
-`make synth` and `make pnr` (the OpenROAD flow on the whole block) were not
-run to completion, so there is no routed result, no hold figure and no
+`make synth` ran the OpenROAD flow's synthesis of the whole block once,
+before the flow mapped modules separately, with the result below. ABC sizes
+and buffers each mapped module against the Liberty wire-load model that the
+library selects by that module's area. The flat block fell in the 500k
+model, which puts about 0.4 pF on a net of fanout one, so ABC placed a
+buffer on nearly every net (148,896 buffers with a single load, 30,703 of
+them on flop inputs) and built fanout-two buffer trees on the rest. Trees
+of more than 64 buffers, where the broadcast enables, code chips and abort
+kills would show, hold 9,145 of them.
+
+| Tree | Cells | Buffers | Flops | SRAM macros | Make target |
+|---|---|---|---|---|---|
+| Before hierarchical mapping, flat | 576,472 | 306,446 | 36,205 | 11 | `make synth` |
+
+`make pnr` was not run, so there is no routed result, no hold figure and no
 gate-level test yet.
 
 ## Verification
