@@ -33,10 +33,10 @@ export SYNTH_SLANG_ARGS   = --unroll-limit 1000000
 # selects by the area of the module being mapped. For the flat block that is
 # the 500k model, about 0.4 pF on a net of fanout one, and ABC put a buffer on
 # nearly every net. Modules above the size below (in NAND2 equivalents) are
-# therefore mapped on their own, each lane among them, so that every module
-# gets the model of its own size.
+# therefore mapped on their own, so that every module gets the model of its
+# own size. A lane is estimated at 499, so the limit must stay well below it.
 export SYNTH_HIERARCHICAL      = 1
-export SYNTH_MINIMUM_KEEP_SIZE = 500
+export SYNTH_MINIMUM_KEEP_SIZE = 300
 
 # -----------------------------------------------------------------------------
 # SRAM macros
