@@ -205,10 +205,13 @@ def command_score(args):
     with open(os.path.join(args.dir, "plan.json")) as handle:
         plan = json.load(handle)
     seen = read_records(args.dir)
-    mismatched = missing = 0
+    mismatched = missing = unrun = 0
     table = {}
     cycles = {mode: 0 for _, mode in JOBS}
     for index in range(plan["count"]):
+        if not any((index, number) in seen for number in range(len(JOBS))):
+            unrun += 1
+            continue
         with open(os.path.join(args.dir, f"snap_{index}", "truth.json")) as handle:
             truth = json.load(handle)
         jobs = snapshot_jobs(truth)
@@ -239,12 +242,12 @@ def command_score(args):
                 entry["false"] += int(result.status == acq.DETECTED)
                 entry["float_false"] += int(truth["float"][number]["status"] == acq.DETECTED)
 
-    print(f"Detection on {plan['snapshots']} snapshots per point, {BINS} bins of {STEP_HZ:.0f} Hz around a centre "
+    print(f"Detection on {plan['snapshots']} snapshots per point ({plan['count'] - unrun} of {plan['count']} run), {BINS} bins of {STEP_HZ:.0f} Hz around a centre "
           f"within {TRUTH_SPREAD_HZ:.0f} Hz of the truth, one 2046-sample segment, CHECKPOINT {CHECKPOINT}, "
           f"default thresholds. A detection is the true cell within {PHASE_TOLERANCE} half chips and "
           f"{BIN_TOLERANCE} bin.")
     print(f"{'C/N0':>6} {'mode':>10} {'trials':>6} {'RTL':>7} {'float':>7} {'diff':>6} {'false':>7} {'float':>7}  result")
-    failed = mismatched != 0 or missing != 0
+    failed = mismatched != 0 or missing != 0 or unrun != 0
     for (cn0, mode), entry in sorted(table.items()):
         rtl = entry["rtl"] / max(1, entry["trials"])
         floating = entry["float"] / max(1, entry["trials"])
@@ -264,7 +267,8 @@ def command_score(args):
         if mode != acq.MODE_EXHAUSTIVE and exhaustive:
             print(f"cycles of {MODE_NAMES[mode]} jobs {cycles[mode]}, of exhaustive jobs {exhaustive} "
                   f"({100.0 * cycles[mode] / exhaustive:.1f} % of exhaustive, same skies and jobs)")
-    print(f"{len(seen)} RTL records, {mismatched} differ from the fixed-point model, {missing} missing")
+    print(f"{len(seen)} RTL records, {mismatched} differ from the fixed-point model, {missing} missing, "
+          f"{unrun} snapshots not run")
     print("detection targets " + ("FAILED" if failed else "met"))
     return 1 if failed else 0
 

@@ -511,7 +511,6 @@ module tb_acq_job;
       return;
     end
     tag_pass[desc.pass_tag]   = index;
-    tag_masked[desc.pass_tag] = desc.code_block == 3'd7;
     pass_matched[index]       = 1'b1;
     pass_skip_optional[index] = desc.checkpoint_spacing == '0;
     next_pass                 = index + 1;
@@ -526,7 +525,10 @@ module tb_acq_job;
   endfunction
 
   always @(posedge clk) begin
-    if (check_passes && rst_n && pass.valid && pass_ready && !abort) take_descriptor(pass);
+    if (rst_n && pass.valid && pass_ready && !abort) begin
+      tag_masked[pass.pass_tag] = pass.code_block == 3'd7;
+      if (check_passes) take_descriptor(pass);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -591,15 +593,16 @@ module tb_acq_job;
 
   // A checkpoint drains lane after lane in consecutive cycles while samples
   // stream, so no lane of it meets another segment end in the drain
+  acq_drain_t drain_q;
+  logic       drain_next;
+
+  always @(posedge clk) drain_q <= drain;
+
+  assign drain_next = drain.valid && drain.pass_tag == drain_q.pass_tag && drain.lane == drain_q.lane + 8'd1
+      && drain.checkpoint == drain_q.checkpoint;
+
   assert property (@(posedge clk) disable iff (!acq_rst_n || abort || abort_q || sample_run < STEADY_CYCLES)
-                   drain.valid && drain.lane != drain_final_lane |=> drain.valid
-                   && drain.pass_tag == $past(
-      drain.pass_tag
-  ) && drain.lane == $past(
-      drain.lane
-  ) + 8'd1 && drain.checkpoint == $past(
-      drain.checkpoint
-  ));
+                   drain.valid && drain.lane != drain_final_lane |=> drain_next);
 
   // The property must have been tried, or it proves nothing
   int unsigned steady_entries = 0;
