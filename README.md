@@ -123,7 +123,9 @@ model, which puts about 0.4 pF on a net of fanout one, so ABC placed a
 buffer on nearly every net (148,896 buffers with a single load, 30,703 of
 them on flop inputs) and built fanout-two buffer trees on the rest. Trees
 of more than 64 buffers, where the broadcast enables, code chips and abort
-kills would show, hold 9,145 of them.
+kills would show, hold 9,145 of them. The flow now maps every module above
+300 NAND2 equivalents on its own, each correlator lane among them
+(`syn/config.mk`), and `make synth` has not yet completed with that setting.
 
 | Tree | Cells | Buffers | Flops | SRAM macros | Make target |
 |---|---|---|---|---|---|
