@@ -16,6 +16,13 @@ localparam logic [11:0] TRK_CYCLE_COUNT     = 12'h0D0;
 localparam logic [11:0] TRK_ENG0_ON         = 12'h0D4;
 localparam logic [11:0] TRK_ENG1_ON         = 12'h0D8;
 localparam logic [11:0] TRK_COUNT_CLEAR     = 12'h0DC;
+localparam logic [11:0] TRK_PWR_CTRL        = 12'h0C0;
+localparam logic [11:0] TRK_PWR_STATUS      = 12'h0C4;
+localparam logic [11:0] TRK_JOB_PRN         = 12'h100;
+localparam logic [11:0] TRK_JOB_PUSH        = 12'h11C;
+localparam logic [11:0] TRK_SNAP_CTRL       = 12'h128;
+localparam logic [11:0] TRK_SNAP_T0_LO      = 12'h134;
+localparam logic [11:0] TRK_SNAP_T0_HI      = 12'h138;
 localparam logic [11:0] TRK_CH_PRN          = 12'h200;
 localparam logic [11:0] TRK_CH_CODE_RATE    = 12'h20C;
 localparam logic [11:0] TRK_CH_CARR_FREQ    = 12'h214;
@@ -32,10 +39,29 @@ localparam longint unsigned TRK_BLOCK_SLOTS   = 256;
 localparam int unsigned     TRK_COMMIT_LIMIT  = 2 * 1280;
 localparam int unsigned     TRK_POLL_CYCLES   = 400;
 localparam longint unsigned TRK_REPORT_SLOTS  = 50 * 16368;
-localparam int unsigned     TRK_STREAM_MAX    = 1 << 21;
+localparam int unsigned     TRK_STREAM_MAX    = 1 << 22;
 localparam int unsigned     TRK_KIND_FULL     = 0;
 localparam int unsigned     TRK_KIND_RATE     = 1;
 localparam real             TRK_ENABLE_TARGET = 25.0;
+
+// Search and conversion of the ACQ records
+localparam int unsigned     TRK_ACQ_BINS       = 41;
+localparam real             TRK_ACQ_STEP_HZ    = 250.0;
+localparam int unsigned     TRK_ACQ_SEGMENT    = 2046;
+localparam int unsigned     TRK_ACQ_SEGMENTS   = 4;
+localparam int unsigned     TRK_ACQ_COARSE     = 'h180;
+localparam int unsigned     TRK_ACQ_WORDS      = 7;
+localparam longint unsigned TRK_ACQ_LIMIT      = 14_000_000;
+localparam int unsigned     TRK_ACQ_POLL       = 1000;
+localparam real             TRK_ACQ_CODE_LIMIT = 0.75;
+localparam real             TRK_ACQ_FREQ_LIMIT = TRK_ACQ_STEP_HZ + 10.0;
+localparam real             TRK_SNAP_RATE_HZ   = 2.046e6;
+localparam real             TRK_SAMPLE_RATE_HZ = 4.092e6;
+localparam real             TRK_SLOT_RATE_HZ   = 16.368e6;
+localparam real             TRK_CHIP_RATE_HZ   = 1.023e6;
+localparam real             TRK_L1_HZ          = 1575.42e6;
+localparam real             TRK_CODE_CHIPS     = 1023.0;
+localparam real             TRK_TWO_32         = 4294967296.0;
 
 // ---------------------------------------------------------------------------
 // Test state
@@ -70,10 +96,10 @@ always @(posedge core_clk) begin
     index = longint'(dut.fe_trk_index);
     if (index >= trk_probe_first && index < trk_stream_length) begin
       trk_probe_count <= trk_probe_count + 1;
-      if (dut.fe_trk_sample.sample != trk_stream[index[20:0]]) begin
+      if (dut.fe_trk_sample.sample != trk_stream[index[21:0]]) begin
         if (trk_probe_errors < 5) begin
           $display("[%0t] ERROR tracking sample %0d is %h, model %h", $time, index, dut.fe_trk_sample.sample,
-                   trk_stream[index[20:0]]);
+                   trk_stream[index[21:0]]);
         end
         trk_probe_errors <= trk_probe_errors + 1;
       end
@@ -109,7 +135,7 @@ task automatic trk_prepare(input string name);
   longint unsigned value;
   if (!$value$plusargs("case=%s", trk_case)) trk_case = {"dv/tests/cases/", name, ".txt"};
   if (!$value$plusargs("work=%s", trk_dir)) trk_dir = {"build/tests/trk/", name};
-  void'($system({"mkdir -p ", trk_dir, " && rm -f ", trk_dir, "/*.log ", trk_dir, "/ring.hex"}));
+  void'($system({"mkdir -p ", trk_dir, " && rm -f ", trk_dir, "/*.log ", trk_dir, "/ring.hex ", trk_dir, "/loop_start.txt"}));
   trk_model({"top-prep --case ", trk_case, " --out ", trk_dir}, "stimulus preparation");
 
   fd = $fopen({trk_dir, "/top.txt"}, "r");
@@ -145,16 +171,17 @@ task automatic trk_prepare(input string name);
     $fclose(fd);
   end
 
-  $readmemh({trk_dir, "/tracking.hex"}, trk_stream);
+  // One byte per sample in the binary copy gives the length
   trk_stream_length = 0;
-  fd = $fopen({trk_dir, "/tracking.hex"}, "r");
+  fd = $fopen({trk_dir, "/tracking.bin"}, "rb");
   if (fd != 0) begin
-    string line;
-    while ($fgets(line, fd) != 0) trk_stream_length++;
+    void'($fseek(fd, 0, 2));
+    trk_stream_length = $ftell(fd);
     $fclose(fd);
   end
   check(trk_stream_length > 0 && trk_stream_length <= TRK_STREAM_MAX,
         $sformatf("model stream of %0d samples", trk_stream_length));
+  if (trk_stream_length > 0 && trk_stream_length <= TRK_STREAM_MAX) $readmemh({trk_dir, "/tracking.hex"}, trk_stream);
   check(fe_player.load({trk_dir, "/stimulus.bin"}) > 0, "sky file loaded");
   trk_commit_log = $fopen({trk_dir, "/commits.log"}, "w");
   check(trk_commit_log != 0, "commit log opened");
@@ -327,6 +354,7 @@ task automatic trk_service(input longint unsigned until_slot);
     core_cycles(TRK_POLL_CYCLES);
     if (trk_time() >= report_slot) begin
       $display("[%0t] trk: receiver time %0d ms, %0d records", $time, trk_time() / 16368, trk_records.size());
+      $fflush();
       report_slot += TRK_REPORT_SLOTS;
     end
   end
@@ -391,12 +419,199 @@ task automatic test_top_trk_meas24();
 endtask
 
 // ---------------------------------------------------------------------------
-// Four satellites tracked by the firmware loops
+// Acquisition by the firmware
+// ---------------------------------------------------------------------------
+typedef struct {
+  int unsigned     tag;
+  int unsigned     phase;
+  int unsigned     bin;
+  int unsigned     snapshot;
+  real             doppler_hz;
+  real             chip_rate_hz;
+  longint unsigned t0;
+} trk_acquired_t;
+
+trk_acquired_t trk_acquired[int];
+
+function automatic longint trk_acq_step_word();
+  return longint'($floor(TRK_ACQ_STEP_HZ * TRK_TWO_32 / TRK_SNAP_RATE_HZ + 0.5));
+endfunction
+
+// ACQ records of the jobs, collected from the ring
+task automatic trk_wait_acq_records(input int count, output bit complete);
+  longint unsigned started;
+  int              found;
+  started = cycle;
+  do begin
+    trk_ring_poll();
+    found = 0;
+    foreach (trk_records[i]) found += (trk_records[i][0][7:0] == 8'h05);
+    if (found < count) core_cycles(TRK_ACQ_POLL);
+  end while (found < count && cycle - started < TRK_ACQ_LIMIT);
+  check(found == count, $sformatf("%0d ACQ records within %0d cycles, %0d seen", count, TRK_ACQ_LIMIT, found));
+  complete = (found == count);
+endtask
+
+// One exhaustive job per satellite on a snapshot captured now, with four
+// noncoherent 1 ms segments in 250 Hz bins and detection at 1.5 times the
+// fifth peak. The weakest satellite (44 dB-Hz) then stands clear of the
+// noise peaks of 84,000 cells. The ACQ domain is powered only while the
+// jobs run, which PWR_STATUS shows.
+task automatic trk_acquire();
+  logic [31:0]     value;
+  logic [31:0]     job[TRK_ACQ_WORDS];
+  logic [31:0]     t0_low;
+  logic [31:0]     t0_high;
+  longint unsigned t0;
+  bit              complete;
+  reg_read(TRK_PWR_CTRL, value);
+  check(value[0] && !value[1], $sformatf("PWR_CTRL 0x%08h has GATE_EN set and ACQ_KEEP clear", value));
+  reg_read(TRK_PWR_STATUS, value);
+  check_eq(value[1:0], 2'b00, "ACQ domain off before the search");
+
+  reg_write(TRK_SNAP_CTRL, 32'h1);
+  foreach (trk_channel_order[i]) begin
+    int channel;
+    channel = trk_channel_order[i];
+    job[0] = {8'h0, 8'(i), 6'h0, trk_programs[channel][trk_intended[channel]][0][9:0]};
+    job[1] = 32'h0;
+    job[2] = 32'(trk_acq_step_word());
+    job[3] = 32'(TRK_ACQ_BINS);
+    job[4] = {8'h0, 8'(TRK_ACQ_SEGMENTS), 1'b0, 15'(TRK_ACQ_SEGMENT)};
+    job[5] = 32'h0;
+    job[6] = {16'h0200, 16'(TRK_ACQ_COARSE)};
+    for (int w = 0; w < TRK_ACQ_WORDS; w++) reg_write(TRK_JOB_PRN + 12'(4 * w), job[w]);
+    reg_write(TRK_JOB_PUSH, 32'h1);
+  end
+  reg_read(TRK_PWR_STATUS, value);
+  check_eq(value[0], 1'b1, "ACQ power requested while jobs are queued");
+
+  trk_wait_acq_records(trk_channel_order.size(), complete);
+  reg_read(TRK_SNAP_T0_LO, t0_low);
+  reg_read(TRK_SNAP_T0_HI, t0_high);
+  t0 = {t0_high[15:0], t0_low};
+  core_cycles(TRK_ACQ_POLL);
+  reg_read(TRK_PWR_STATUS, value);
+  check_eq(value[1:0], 2'b00, "ACQ domain off after the search");
+  if (!complete) return;
+
+  // Snapshot time from the EVENT CAPTURE record of the snapshot searched
+  foreach (trk_records[i]) begin
+    record_words_t words;
+    words = trk_records[i];
+    if (words[0][7:0] == 8'h05) begin
+      trk_acquired_t result;
+      int            status;
+      real           doppler_word;
+      status               = words[0][15:13];
+      result.tag           = words[0][23:16];
+      result.phase         = words[1][10:0];
+      result.bin           = words[1][18:11];
+      result.snapshot      = words[2][7:0];
+      result.t0            = '1;
+      doppler_word         = real'(longint'(result.bin) - longint'(TRK_ACQ_BINS / 2)) * real'(trk_acq_step_word());
+      result.doppler_hz    = doppler_word * TRK_SNAP_RATE_HZ / TRK_TWO_32;
+      result.chip_rate_hz  = TRK_CHIP_RATE_HZ * (1.0 + result.doppler_hz / TRK_L1_HZ);
+      foreach (trk_records[j]) begin
+        if (trk_records[j][0][7:0] == 8'h06 && trk_records[j][1][7:0] == 8'h02 &&
+            trk_records[j][4][7:0] == result.snapshot) begin
+          result.t0 = {trk_records[j][3][15:0], trk_records[j][2]};
+        end
+      end
+      check(status == 0, $sformatf("job %0d status %0d, detected expected", result.tag, status));
+      check(result.t0 != '1, $sformatf("EVENT CAPTURE of snapshot %0d in the ring", result.snapshot));
+      check_eq(result.t0, t0, "snapshot time in EVENT CAPTURE against SNAP_T0");
+      check(!trk_acquired.exists(result.tag), $sformatf("one ACQ record for job %0d", result.tag));
+      trk_acquired[result.tag] = result;
+    end
+  end
+endtask
+
+// Channel program at the centre of sample 64 x block. The snapshot sample
+// m sums slots t0 + 8m to t0 + 8m + 7, and code phase tau aligns half chip
+// m + tau with it, so the code is at tau / 2 chips at slot t0.
+function automatic trk_program_t trk_acq_program(input int channel, input trk_acquired_t result,
+                                                 input longint unsigned block);
+  trk_program_t regs;
+  real          slot;
+  real          chips;
+  real          chip;
+  slot  = real'(block) * real'(TRK_BLOCK_SLOTS) + 1.5;
+  chips = real'(result.phase) / 2.0 + (slot - real'(result.t0)) * result.chip_rate_hz / TRK_SLOT_RATE_HZ;
+  chips = chips - TRK_CODE_CHIPS * $floor(chips / TRK_CODE_CHIPS);
+  chip  = $floor(chips);
+  regs  = trk_programs[channel][trk_intended[channel]];
+  regs[1] = 32'(longint'(chip));
+  regs[2] = 32'(longint'($floor((chips - chip) * TRK_TWO_32)));
+  regs[3] = fw_word(result.chip_rate_hz);
+  regs[4] = 32'h0;
+  regs[5] = fw_word(result.doppler_hz);
+  return regs;
+endfunction
+
+// The acquired code and Doppler against the truth at the intended block
+task automatic trk_check_acquired(input int channel, input trk_acquired_t result);
+  trk_program_t    mine;
+  trk_program_t    truth;
+  real             code_error;
+  real             freq_error;
+  longint unsigned block;
+  block      = trk_intended[channel];
+  mine       = trk_acq_program(channel, result, block);
+  truth      = trk_programs[channel][block];
+  code_error = (real'(mine[1]) + real'(mine[2]) / TRK_TWO_32) - (real'(truth[1]) + real'(truth[2]) / TRK_TWO_32);
+  code_error = code_error - TRK_CODE_CHIPS * $floor(code_error / TRK_CODE_CHIPS + 0.5);
+  freq_error = result.doppler_hz - real'($signed(truth[5])) * TRK_SAMPLE_RATE_HZ / TRK_TWO_32;
+  $display("figure: channel %0d acquired at phase %0d, bin %0d: code error %.3f chip, Doppler error %.1f Hz", channel,
+           result.phase, result.bin, code_error, freq_error);
+  check((code_error < 0 ? -code_error : code_error) <= TRK_ACQ_CODE_LIMIT,
+        $sformatf("channel %0d: acquired code error %.3f chip, limit %.2f", channel, code_error, TRK_ACQ_CODE_LIMIT));
+  check((freq_error < 0 ? -freq_error : freq_error) <= TRK_ACQ_FREQ_LIMIT,
+        $sformatf("channel %0d: acquired Doppler error %.1f Hz, limit %.0f", channel, freq_error, TRK_ACQ_FREQ_LIMIT));
+endtask
+
+// FULL commits from the ACQ records, each for the block being filled, and
+// repeated for a later block if it lands elsewhere. The start frequency of
+// each firmware loop goes to the model.
+task automatic trk_program_acquired();
+  int fd;
+  fd = $fopen({trk_dir, "/loop_start.txt"}, "w");
+  check(fd != 0, "loop start file opened");
+  foreach (trk_channel_order[i]) begin
+    int              channel;
+    longint unsigned target;
+    longint unsigned block;
+    channel = trk_channel_order[i];
+    if (!trk_acquired.exists(i)) continue;
+    trk_check_acquired(channel, trk_acquired[i]);
+    target = trk_time() / TRK_BLOCK_SLOTS + 1;
+    for (int attempt = 0; attempt < 2; attempt++) begin
+      if (trk_time() + 8 > target * TRK_BLOCK_SLOTS) target = trk_time() / TRK_BLOCK_SLOTS + 1;
+      while (trk_time() < target * TRK_BLOCK_SLOTS + 8) begin
+        trk_ring_poll();
+        core_cycles(50);
+      end
+      trk_commit(channel, TRK_KIND_FULL, trk_acq_program(channel, trk_acquired[i], target), block);
+      if (block == target) break;
+      $display("[%0t] channel %0d: FULL commit for block %0d took effect at block %0d", $time, channel, target,
+               block);
+      target = block + 2;
+    end
+    fw_loop_start(channel, trk_acquired[i].doppler_hz);
+    $fdisplay(fd, "%0d %0d", channel, $realtobits(trk_acquired[i].doppler_hz));
+  end
+  $fclose(fd);
+  $fflush();
+endtask
+
+// ---------------------------------------------------------------------------
+// Four satellites acquired and tracked by the firmware loops
 // ---------------------------------------------------------------------------
 task automatic test_top_trk_track4();
   trk_prepare("top_trk_track4");
   trk_start_sky();
-  trk_program_channels(1'b1);
+  trk_acquire();
+  trk_program_acquired();
   trk_enable_measurements();
   trk_service(trk_settings["end_slot"]);
   trk_finish();

@@ -875,6 +875,11 @@ def top_check(args):
         plan = json.load(handle)
     settings = plan["settings"]
     horizon = settings["horizon"]
+    # A loop started from an acquisition result has its start frequency logged
+    started = {row[0]: np.frombuffer(row[1].to_bytes(8, "little"), dtype=np.float64)[0]
+               for row in read_rows(os.path.join(args.dir, "loop_start.txt"))}
+    plan["loop_init"] = [(channel, block, float(started.get(channel, carrier_hz)), sat)
+                         for channel, block, carrier_hz, sat in plan["loop_init"]]
     tracking = np.fromfile(os.path.join(args.dir, "tracking.bin"), dtype=np.uint8)
     stream = trk.Stream(tracking, 0)
 
