@@ -47,9 +47,9 @@ test:
 	$(PYTHON) dv/run_tests.py $(addprefix --list ,$(TEST_LISTS)) $(if $(TESTS),--tests $(TESTS)) \
 	  $(if $(JOBS),--jobs $(JOBS)) --timeout 1200
 
-# The cold-search budget and the 300 ms tracking proof, outside CI
+# The cold-search budget and the acquisition-to-tracking proof, outside CI
 test-long:
-	$(PYTHON) dv/run_tests.py --list dv/tests/long/long.list $(if $(JOBS),--jobs $(JOBS)) --timeout 7200
+	$(PYTHON) dv/run_tests.py --list dv/tests/long/long.list $(if $(JOBS),--jobs $(JOBS)) --timeout 3600
 
 ci: lint elab test mutants
 

@@ -63,12 +63,13 @@ rejected), duty-cycled sleep with wake propagation.
 
 ## Running
 
-`.ci/run` installs the Python packages it needs into `build/venv` and runs
+`.ci/run` installs ccache and the Python packages it needs, keeps the
+compiler cache in `build/ccache` and the packages in `build/venv`, and runs
 the checks. The same checks run directly with
 
 ```
 make ci        # lint, elab, test, mutants (what .ci/run calls)
-make test-long # the cold-search budget and the 300 ms tracking proof
+make test-long # the cold-search budget and the acquisition-to-tracking proof
 make test TESTS=top_regs,tb_fe
 ```
 
@@ -77,7 +78,16 @@ the build with checkers. `make elab` reads the design into Yosys with
 `read_slang` and fails on a latch outside the clock gate, a combinational
 loop, or an undriven or multiply driven net. `make test` builds each
 testbench with Verilator and runs every list in `dv/tests/` with fixed seeds,
-random initial state and assertions on.
+random initial state and assertions on. `JOBS` sets the number of
+simulations run side by side (the default is the core count, at most 8).
+
+The runner compiles Verilator's C++ through ccache when it is installed. It
+builds the bench whose tests take longest first, with as many compiler jobs
+as there are build slots (half of `JOBS`), and starts each bench's tests as
+soon as that bench is built, longest first. `make mutants` applies each row
+to its own copy of the tree, one row per core. The copies share the
+compiler cache of the main build, so a row recompiles only the generated
+files that its changed line touches.
 
 ## Measured results
 
@@ -86,10 +96,29 @@ in this repository's own runs. None of them comes from a layout.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Exhaustive cold search, 32 PRNs, 41 bins, one 2046-sample segment, SNAP_CTRL write to last ACQ record in memory | at most 24,000,000 cycles | 21,555,033 cycles | `make test-long` (`top_acq_budget`, run once) |
+| Exhaustive cold search, 32 PRNs, 41 bins, one 2046-sample segment, SNAP_CTRL write to last ACQ record in memory | at most 24,000,000 cycles | 21,555,033 cycles | `make test-long` (`top_acq_budget`) |
 | Engine clock-enable fraction, eight satellites on channels 0, 2, ..., 14 | at most 25 % per engine | 20.2 % on each engine | `make test TESTS=top_trk_enable8` |
 | Engine clock-enable fraction, 24 channels | none | 60.2 % on each engine | `make test TESTS=top_trk_enable24` |
-| Four satellites tracked from the rings with the loops closed by the firmware model | lock for 300 ms | locked for 350 ms, worst code error 0.111 chip, worst frequency error 15.4 Hz, DUMP and DISC records equal to the model | `make test-long` (`top_trk_track4`, run once, on a build before the last timemark and reset changes) |
+| Four satellites acquired by one exhaustive job each (41 bins of 250 Hz, four 1 ms segments), programmed from the ACQ records and tracked from the rings with the loops closed by the firmware model | lock for 300 ms | all four detected, acquired within 0.27 chip and 100 Hz of the truth, carrier phase lock shown over 310 ms, worst code error 0.220 chip, worst frequency error 3.73 Hz, 3,620 DUMP and DISC records and 44 measurement epochs equal to the model | `make test-long` (`top_trk_track4`) |
+
+The run times below were measured on the 8-core machine of this
+repository while other builds and simulations kept its load average
+between 25 and 35, so each simulation had about 40 % of one core. The CPU
+time is that of the simulator process alone.
+
+| Run | Core cycles | Wall time | CPU time | Make target |
+|---|---|---|---|---|
+| Cold-search budget | 21.6 million | 45.6 min | 19.6 min | `make test-long` (`top_acq_budget`) |
+| Acquisition into tracking | 48.3 million | 40.3 min | 23.7 min | `make test-long` (`top_trk_track4`) |
+| Four-satellite search | 3.0 million budget | 72.6 s | 61 s | `make test TESTS=top_acq_search` |
+| Build of the top-level bench, two compiler jobs | | 590 s | 612 s | `make test` |
+
+Before the bench and drain changes, under a lighter load, `top_acq_search`
+took 228 s and `top_trk_enable8` 18.8 s (12.8 s after).
+The whole of `make ci` was not run on this tree. Its parts measured alone
+are `make lint` (11 s) and `make elab` (11 s). A mutant row that shares
+the compiler cache of the main build rebuilt `tb_fe` and ran its test in
+18 s, against 52 s from an empty cache.
 
 Post-synthesis setup slack per unit at 12.219 ns (81.84 MHz), IHP SG13G2
 slow corner (1.08 V, 125 C), ideal clocks, default wire load, pre-layout,
@@ -156,12 +185,16 @@ are reported without failing it.
   pending when its channel is disabled and later re-enabled trips the
   update-deadline assertion, where the specification has the stale update
   dropped silently.
-- `top_acq_budget` and `top_trk_track4` take about 30 and 70 minutes under
-  Verilator and run only in `make test-long`, not in CI. Each was run once
-  in this repository, the tracking proof on a build before the last
-  timemark and reset changes. The tracking proof takes the initial code
-  phase and Doppler from the sky's truth with an offset, not from the ACQ
-  records, so acquisition and tracking are not yet chained in one run.
+- `top_acq_budget` and `top_trk_track4` run only in `make test-long`, not
+  in CI. Each was run once in this repository, with the run times in
+  [Measured results](#measured-results). Under the load of those runs both
+  took longer than 30 minutes of wall time. The cold search spends its
+  time in the 256 lanes, and about a quarter of the tracking time goes to
+  the simulator's assertion control and sampling, so neither is shortened
+  further by the bench. Verilator threads were not tried.
+- The tracking proof searches a snapshot of 4 ms at 1.5 times the fifth
+  peak, which does not detect 42 dB-Hz, so its weakest satellite is at
+  44 dB-Hz. A longer dwell would make the run longer than 30 minutes.
 - A timemark that arrives while four EVENT records are already waiting is
   lost without a count (the specification asks for 1,200 cycles between
   timemarks).
