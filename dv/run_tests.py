@@ -105,20 +105,24 @@ def build_bench(root, build_dir, name, bench, build_jobs=2):
     out_dir.mkdir(parents=True, exist_ok=True)
     binary = out_dir / f"V{bench['top']}"
     log_path = out_dir / "build.log"
-    command = ["verilator", *VERILATOR_FLAGS, "-j", str(build_jobs), *cache_flags(), *bench["flags"],
+    command = ["verilator", *VERILATOR_FLAGS, *cache_flags(), *bench["flags"],
                "--top-module", bench["top"], "--Mdir", str(out_dir),
                "-o", binary.name, "-F", bench["file_list"]]
 
-    # Skip the build when the command and every source are unchanged
+    # Skip the build when the command and every source are unchanged. The
+    # compiler job count is left out, because it depends on the selection.
     stamp = out_dir / "command.txt"
     depend = out_dir / f"V{bench['top']}__ver.d"
     if binary.exists() and stamp.exists() and depend.exists():
         if stamp.read_text() == " ".join(command):
-            sources = depend.read_text().replace("\\\n", " ").split(":", 1)[-1].split()
+            sources = [root / source for source in
+                       depend.read_text().replace("\\\n", " ").split(":", 1)[-1].split()]
             newest = max((os.path.getmtime(source) for source in sources if os.path.exists(source)),
                          default=0)
             if all(os.path.exists(source) for source in sources) and newest < binary.stat().st_mtime:
                 return binary, "up to date"
+    stamp_text = " ".join(command)
+    command[1:1] = ["-j", str(build_jobs)]
 
     started = time.monotonic()
     with open(log_path, "w") as log:
@@ -128,7 +132,7 @@ def build_bench(root, build_dir, name, bench, build_jobs=2):
     if result.returncode != 0 or not binary.exists():
         tail = log_path.read_text().splitlines()[-15:]
         return None, "build failed, see " + str(log_path) + "\n    " + "\n    ".join(tail)
-    stamp.write_text(" ".join(command))
+    stamp.write_text(stamp_text)
     return binary, f"built in {time.monotonic() - started:.0f} s"
 
 
