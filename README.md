@@ -189,9 +189,12 @@ are reported without failing it.
   in CI. Each was run once in this repository, with the run times in
   [Measured results](#measured-results). Under the load of those runs both
   took longer than 30 minutes of wall time. The cold search spends its
-  time in the 256 lanes, and about a quarter of the tracking time goes to
+  time in the 256 lanes, and about a third of the tracking time goes to
   the simulator's assertion control and sampling, so neither is shortened
-  further by the bench. Verilator threads were not tried.
+  further by the bench. Verilator threads were not tried. With the ACQ
+  domain off, the lanes' combinational logic is still evaluated in every
+  core cycle (about 7 % of a tracking run), because some of its inputs
+  come from `mnm_acqctl` on the core clock.
 - The tracking proof searches a snapshot of 4 ms at 1.5 times the fifth
   peak, which does not detect 42 dB-Hz, so its weakest satellite is at
   44 dB-Hz. A longer dwell would make the run longer than 30 minutes.
