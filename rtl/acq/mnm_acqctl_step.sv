@@ -45,6 +45,12 @@ module mnm_acqctl_step
   localparam int unsigned SETUP_CYCLES = 4;
   localparam int unsigned SETUP_W = $clog2(SETUP_CYCLES + 1);
 
+  // Search factors are held as half their value, 4 for factor 8 down to 1
+  // for factor 2. A fine step spans 2 x half + 3 bins.
+  localparam logic [2:0] HALF_FIRST = 3'd4;
+  localparam logic [2:0] HALF_LAST = 3'd1;
+  localparam logic [3:0] FINE_EXTRA_BINS = 4'd3;
+
   // Coarse segments for factors 2, 4, 6 and 8 (2046 / F rounded up)
   localparam logic [ACQ_SEG_W-1:0] SEGMENT_F2 = ACQ_SEG_W'(1023);
   localparam logic [ACQ_SEG_W-1:0] SEGMENT_F4 = ACQ_SEG_W'(512);
@@ -150,6 +156,7 @@ module mnm_acqctl_step
   assign dwell_f8 = (DWELL_W + 1)'(run_dwell) + (DWELL_W + 1)'(SEGMENT_F8 - 1'b1);
   assign fold_shift = run_job.fold_ratio == 3'd4 ? 2'd2 : 2'd1;
 
+  // Bins, segment length and segment count of each factor
   always_comb begin
     unique case (next_half_q)
       3'd4: begin
@@ -275,7 +282,7 @@ module mnm_acqctl_step
   assign enter_first = phase_q == PHASE_SETUP && setup_wait_q == '0 && !job_stop;
   assign enter_fine = decide_q && coarse && passed;
   assign enter_coarse_next = decide_q && two_step && decide_last_q && !(coarse && passed) && !(second && passed)
-      && half_q > 3'd1;
+      && half_q > HALF_LAST;
   assign enter_resolution = decide_q && fold && !second && passed;
 
   assign job_end = decide_q && !enter_fine && !enter_coarse_next && !enter_resolution && (!coarse || decide_last_q);
@@ -300,15 +307,15 @@ module mnm_acqctl_step
         phase_q           <= PHASE_SETUP;
         mode_q            <= start_mode;
         step_q            <= STEP_FIRST;
-        half_q            <= start_mode == ACQ_MODE_FOLD ? start_fold_ratio >> 1 : 3'd4;
-        next_half_q       <= start_mode == ACQ_MODE_FOLD ? start_fold_ratio >> 1 : 3'd4;
+        half_q            <= start_mode == ACQ_MODE_FOLD ? start_fold_ratio >> 1 : HALF_FIRST;
+        next_half_q       <= start_mode == ACQ_MODE_FOLD ? start_fold_ratio >> 1 : HALF_FIRST;
         setup_wait_q      <= SETUP_W'(SETUP_CYCLES);
         coarse_segments_q <= '0;
       end else if (enter_first || enter_coarse_next) begin
         phase_q <= PHASE_RUN;
         step_q  <= STEP_FIRST;
         half_q  <= next_half_q;
-        if (mode_q == ACQ_MODE_TWO_STEP && next_half_q > 3'd1) begin
+        if (mode_q == ACQ_MODE_TWO_STEP && next_half_q > HALF_LAST) begin
           next_half_q  <= next_half_q - 1'b1;
           setup_wait_q <= SETUP_W'(SETUP_CYCLES);
         end
@@ -376,7 +383,7 @@ module mnm_acqctl_step
       step_load_job.code_centre = test_peaks_q[0].phase;
       step_load_doppler = next_doppler_q;
       if (enter_fine) begin
-        step_load_job.bin_count = ACQ_BIN_W'({half_q, 1'b0} + 4'd3);
+        step_load_job.bin_count = ACQ_BIN_W'({half_q, 1'b0} + FINE_EXTRA_BINS);
       end else begin
         step_load_job.bin_count = next_bins_q < ACQ_BIN_W'(run_job.fold_ratio) ? next_bins_q
             : ACQ_BIN_W'(run_job.fold_ratio);
