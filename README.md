@@ -113,14 +113,18 @@ The `mnm_top` figure comes from a netlist of an earlier tree, before the
 last changes to `mnm_pwr` and the timemark capture, which were timed again
 as units only. The `mnm_tbase` row was measured again after its capture
 staging lost a register copy of each report (22,137 cells and 3,812 flops
-before, same target).
+before, same target). After the correlator lanes moved to a ripple-carry
+add, the synthesis step of `make sta STA_UNITS=mnm_acqcorr` gives 312,615
+cells (166,046 of them buffers, 19,283 flops), against 404,883 cells
+(212,182 buffers) before. Its timing step was not run to the end, so the
+`mnm_acqcorr` row keeps the slack of the earlier tree.
 
 `make synth` ran the OpenROAD flow's synthesis of the whole block once,
 before the flow mapped modules separately, with the result below. ABC sizes
 and buffers each mapped module against the Liberty wire-load model that the
 library selects by that module's area. The flat block fell in the 500k
 model, which puts about 0.4 pF on a net of fanout one, so ABC placed a
-buffer on nearly every net (148,896 buffers with a single load, 30,703 of
+buffer on nearly every net (148,900 buffers with a single load, 30,703 of
 them on flop inputs) and built fanout-two buffer trees on the rest. Trees
 of more than 64 buffers, where the broadcast enables, code chips and abort
 kills would show, hold 9,145 of them. The flow now maps every module above
