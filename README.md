@@ -135,6 +135,13 @@ kills would show, hold 9,145 of them. The flow now maps every module above
 |---|---|---|---|---|---|
 | Before hierarchical mapping, flat | 576,472 | 306,446 | 36,205 | 11 | `make synth` |
 
+The same netlist was timed at the slow corner by `syn/sta/unit_sta.tcl` with
+`syn/constraint.sdc`, outside any make target. After the synthesis buffers
+were removed and `repair_design` added 45,419, the block had 315,445 cells
+and a worst setup slack of 0.941 ns (`paddr` to `pslverr`, inside the port
+budgets), with 2.538 ns from register to register. No path fails at
+81.84 MHz.
+
 `make pnr` was not run, so there is no routed result, no hold figure and no
 gate-level test yet.
 
