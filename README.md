@@ -142,7 +142,11 @@ The `mnm_top` figure comes from a netlist of an earlier tree, before the
 last changes to `mnm_pwr` and the timemark capture, which were timed again
 as units only. The `mnm_tbase` row was measured again after its capture
 staging lost a register copy of each report (22,137 cells and 3,812 flops
-before, same target).
+before, same target). After the correlator lanes moved to a ripple-carry
+add, the synthesis step of `make sta STA_UNITS=mnm_acqcorr` gives 312,615
+cells (166,046 of them buffers, 19,283 flops), against 404,883 cells
+(212,182 buffers) before. Its timing step was not run to the end, so the
+`mnm_acqcorr` row keeps the slack of the earlier tree.
 
 The `mnm_loop` row was measured with `make sta STA_UNITS=mnm_loop` after
 the loop filters, lock detectors, C/N0 and bit-period intervals were
@@ -153,7 +157,7 @@ before the flow mapped modules separately, with the result below. ABC sizes
 and buffers each mapped module against the Liberty wire-load model that the
 library selects by that module's area. The flat block fell in the 500k
 model, which puts about 0.4 pF on a net of fanout one, so ABC placed a
-buffer on nearly every net (148,896 buffers with a single load, 30,703 of
+buffer on nearly every net (148,900 buffers with a single load, 30,703 of
 them on flop inputs) and built fanout-two buffer trees on the rest. Trees
 of more than 64 buffers, where the broadcast enables, code chips and abort
 kills would show, hold 9,145 of them. The flow now maps every module above
@@ -163,6 +167,13 @@ kills would show, hold 9,145 of them. The flow now maps every module above
 | Tree | Cells | Buffers | Flops | SRAM macros | Make target |
 |---|---|---|---|---|---|
 | Before hierarchical mapping, flat | 576,472 | 306,446 | 36,205 | 11 | `make synth` |
+
+The same netlist was timed at the slow corner by `syn/sta/unit_sta.tcl` with
+`syn/constraint.sdc`, outside any make target. After the synthesis buffers
+were removed and `repair_design` added 45,419, the block had 315,445 cells
+and a worst setup slack of 0.941 ns (`paddr` to `pslverr`, inside the port
+budgets), with 2.538 ns from register to register. No path fails at
+81.84 MHz.
 
 `make pnr` was not run, so there is no routed result, no hold figure and no
 gate-level test yet.
