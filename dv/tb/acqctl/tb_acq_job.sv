@@ -97,6 +97,8 @@ module tb_acq_job;
       .host_acq_job             (host_job),
       .host_acq_push            (host_push),
       .acq_host_full            (host_full),
+      .post_acq_job             ('0),
+      .acq_post_job_ready       (),
       .host_acq_abort           (host_abort),
       .host_acq_flush           (host_flush),
       .host_acq_capture         (host_capture),
