@@ -697,7 +697,9 @@ class BitStage:
         if dump["reacq_enable"] and not state.reacq_pending:
             state.reacq_pending = True
             made = True
-        words = records.loss_lock_record(dump["channel"], dump["generation"], time, result.cn0, state.cn0_estimated,
+        # The float loop holds C/N0 as a real number, so it is rounded into the record field
+        cn0_field = min(max(int(round(result.cn0)), 0), 0xFFFF)
+        words = records.loss_lock_record(dump["channel"], dump["generation"], time, cn0_field, state.cn0_estimated,
                                          result.phase_lock, made).words
         result.records.append((MEAS_RING, words))
 
