@@ -91,13 +91,13 @@ and the test or run that covers it.
      - medium
      - The list holds peaks. A cell within two half chips and one bin of a
        listed peak replaces it if larger and is dropped otherwise.
-     - ``tb_acqctl`` (neighbour merging, ties), ``top_acq_search``
+     - ``tb_acqctl`` (neighbour merging, ties), ``top_acq_search``, ``acqjob_borders`` (Doppler on a coarse-bin border at every factor with the code phase a quarter chip from a cell, peak at the 2045-to-0 wrap in the fine and resolution windows)
    * - DR9
      - A checkpoint spacing in samples makes a checkpoint and a segment end
        meet in the drain in one cycle, and one energy is lost.
      - medium
      - Checkpoints fall on segment ends and are counted in segments.
-     - ``acqcorr_*`` with the drain assertion of one lane per cycle; the two-step job is not built
+     - ``acqcorr_*``, ``acq_path_steps`` and ``acqjob_*`` with the drain assertion of one lane per cycle, two-step jobs through every factor with checkpoint spacings of 1, 2, 8 and 79 and a checkpoint on the last segment
    * - DR10
      - One C/N0 point of the detection target is about 600 million cycles
        at the top level, far beyond the CI budget.
@@ -105,7 +105,7 @@ and the test or run that covers it.
      - Statistical targets are measured on the acquisition units with the
        snapshot loaded by backdoor, and tracking accuracy on the engines
        fed with the model's streams.
-     - not yet covered (statistical targets not measured)
+     - ``make detection`` (acquisition units, snapshot by backdoor, seeds split over parallel runs) and ``make accuracy`` (engines, code generators and loop fed with the model's streams); the detection run was made with 8 snapshots per point, not 200, see the README
    * - DR11
      - Stepping the Gold generators one chip at a time after wake takes up
        to 1022 steps per channel, nearly ten blocks for twelve channels.

@@ -909,6 +909,7 @@ energy shift        REACQ_CONTROL.ENERGY_SHIFT
 checkpoint          REACQ_CONTROL.CHECKPOINT
 thresholds          REACQ_THRESHOLD
 mode                0 (exhaustive)
+fold ratio          0, unused by an exhaustive job
 FRESH               1
 =================== =========================================================
 

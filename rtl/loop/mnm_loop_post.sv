@@ -574,7 +574,7 @@ module mnm_loop_post
       job_q.fresh_capture      <= 1'b1;
       job_q.threshold_coarse   <= host_post_cfg.reacq_threshold_coarse;
       job_q.threshold_fine     <= host_post_cfg.reacq_threshold_fine;
-      job_q.fold_ratio         <= 3'd2;
+      job_q.fold_ratio         <= '0;
     end
   end
 

@@ -31,8 +31,8 @@ The features below are built and tested at the level stated in
 | `mnm_tbase`   | 48-bit receiver time, measurement epochs with an atomic latch across channels, PPS, timemark |
 | `mnm_pwr`     | engine, acquisition and loop clock-gate enables, ACQ and SNAP power handshakes with an ACQ domain reset, 32.768 kHz tick counter, clock calibration |
 | `mnm_snap`    | 20 ms snapshot in five 1024 x 32 SRAM banks, capture at a receiver time or at once, replay at one sample per cycle behind the capture |
-| `mnm_acqcorr` | 256-lane systolic correlator with shared wipeoff, two code lines, pipelined drain into a 256 x 32 noncoherent SRAM |
-| `mnm_acqctl`  | eight-job queue for host and reacquisition jobs with snapshot tagging and overtaking, exhaustive search, top-five peak list with neighbour merging, abort and flush, result records |
+| `mnm_acqcorr` | 256-lane systolic correlator with shared wipeoff or a fold of two or four carrier NCOs summed before the delay line, two code lines loaded at a code block or at any half-chip centre, pipelined drain into a 256 x 32 noncoherent SRAM |
+| `mnm_acqctl`  | eight-job queue for host and reacquisition jobs with snapshot tagging and overtaking, exhaustive search, two-step search with early decision at checkpoints over search factors 8, 6, 4 and 2 and a fine step, fold search with group resolution, top-five peak list with neighbour merging, abort and flush, result records |
 | `mnm_codegen` | C/A Gold generator from a software G2 state, code NCO, five replicas with programmable spacing, jump by stored LFSR matrix powers |
 | `mnm_trkeng`  | two engines at one sample per cycle, shared context RAM, alternating schedule, FULL, RATE and DISABLE commits, latch split, block reports |
 | `mnm_loop`    | dump store with a channel queue in epoch order, microcoded CORDIC, divider, MAC and 48-bit filter ALU computing the discriminators, the FLL-assisted third-order PLL, the carrier-aided DLL, phase and code lock detectors and C/N0, with NCO updates applied ten blocks after the epoch |
@@ -44,16 +44,15 @@ interfaces are in [doc/units.rst](doc/units.rst) and the review of the plan
 in [doc/design_review.rst](doc/design_review.rst). The register header for
 software is [sw/include/mnm_regs.h](sw/include/mnm_regs.h).
 
-Not yet built: the two-step early-decision search and the frequency fold
-(jobs of modes 1 and 2 are rejected), duty-cycled sleep with wake
-propagation.
+Not yet built: duty-cycled sleep with wake propagation (`core_clk_req`
+stays high), and the coverage and formal targets.
 
 ## Layout
 
 | Folder       | Contents                                                         |
 |--------------|------------------------------------------------------------------|
 | `rtl/`       | the design, one folder per unit, wrappers in `rtl/common/`, file lists `rtl/mnm_top.f` (synthesis) and `rtl/mnm_top_chk.f` (with bound checkers) |
-| `dv/model/`  | Python reference model (NumPy): sky generation with truth, sample path, tracking, discriminators, acquisition, records |
+| `dv/model/`  | Python reference model (NumPy): sky generation with truth, sample path, tracking, discriminators, the fixed-point and floating-point hardware loops, acquisition in every mode, records, and the detection and accuracy scripts |
 | `dv/tb/`     | testbenches: `top/` for the whole block, one folder per unit testbench |
 | `dv/tests/`  | test lists, bench definitions and small case files               |
 | `dv/mutants/`| the mutant table and the scripts that draw and run it            |
@@ -68,15 +67,19 @@ compiler cache in `build/ccache` and the packages in `build/venv`, and runs
 the checks. The same checks run directly with
 
 ```
-make ci        # lint, elab, test, mutants (what .ci/run calls)
-make test-long # the cold-search budget and the acquisition-to-tracking proof
+make ci        # lint, elab, model, test, mutants (what .ci/run calls)
+make test-long # the cold-search budget, the acquisition-to-tracking proof, GPS bits
+make accuracy  # RTL tracking error against the floating-point loop
+make detection # detection and false-alarm rates of the acquisition units
 make test TESTS=top_regs,tb_fe
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the synthesized build and on
 the build with checkers. `make elab` reads the design into Yosys with
 `read_slang` and fails on a latch outside the clock gate, a combinational
-loop, or an undriven or multiply driven net. `make test` builds each
+loop, or an undriven or multiply driven net. `make model` runs the
+reference model's own checks against physics and hand-worked values.
+`make test` builds each
 testbench with Verilator and runs every list in `dv/tests/` with fixed seeds,
 random initial state and assertions on. `JOBS` sets the number of
 simulations run side by side (the default is the core count, at most 8).
@@ -100,6 +103,36 @@ in this repository's own runs. None of them comes from a layout.
 | Engine clock-enable fraction, eight satellites on channels 0, 2, ..., 14 | at most 25 % per engine | 20.2 % on each engine | `make test TESTS=top_trk_enable8` |
 | Engine clock-enable fraction, 24 channels | none | 60.2 % on each engine | `make test TESTS=top_trk_enable24` |
 | Four satellites acquired by one exhaustive job each (41 bins of 250 Hz, four 1 ms segments), programmed from the ACQ records and tracked from the rings with the loops closed by the firmware model | lock for 300 ms | all four detected, acquired within 0.27 chip and 100 Hz of the truth, carrier phase lock shown over 310 ms, worst code error 0.220 chip, worst frequency error 3.73 Hz, 3,620 DUMP and DISC records and 44 measurement epochs equal to the model | `make test-long` (`top_trk_track4`) |
+| Carrier and code error standard deviation of the RTL against the floating-point loop on the same samples, hardware loops at reset gains, FLL off, 4 runs of 8 channels and 300 ms per point | within 10 % | 30 dB-Hz: carrier 0.977, code 0.977; 40 dB-Hz: carrier 1.005, code 1.001 (ratios) | `make accuracy` |
+| Detection rate of the RTL against the floating-point search on the same snapshots, and false alarms on absent PRNs | 200 snapshots per point, within 5 points, at most 1 % false alarms | measured on 8 snapshots per point only, see below | `make detection` |
+
+The acquisition and tracking-proof figures in the table were measured on
+the tree before the hardware loops, the two-step search and the fold were
+merged, and have not been measured again on this tree. The accuracy figures
+come from an earlier merge of the loop branches, on which the tracking-path
+tests already matched the fixed-point model bit for bit.
+
+`make detection` was run once with 8 snapshots per C/N0 point instead of
+200, so one snapshot moves a rate by 12.5 points. It searched 5 bins of
+500 Hz around a truth within 750 Hz of the centre, one 2046-sample segment
+with a checkpoint every 2 segments, at the default thresholds. Every one of
+the 192 RTL records equalled the fixed-point model bit for bit. The rates
+below, RTL against floating point, therefore show the fixed-point effects
+and the small sample, not an RTL fault. False alarms were 0 % in every
+mode.
+
+| C/N0 | Exhaustive | Two-step | Fold (figure only) |
+|---|---|---|---|
+| 40 dB-Hz | 0 / 0 % | 0 / 0 % | 0 / 0 % |
+| 43 dB-Hz | 50 / 62.5 % | 12.5 / 12.5 % | 0 / 0 % |
+| 46 dB-Hz | 100 / 100 % | 100 / 100 % | 25 / 25 % |
+| 49 dB-Hz | 100 / 100 % | 87.5 / 62.5 % | 87.5 / 100 % |
+
+On the same skies the two-step search used 215 % of the cycles of the
+exhaustive search and the fold search 41 %. The two-step figure is driven by
+the absent PRNs, which run every factor to its end. A detected two-step job
+of the 41-bin job tests took 78,359 cycles, against 671,088 for an
+exhaustive job (`acqjob_two_step`).
 
 The run times below were measured on the 8-core machine of this
 repository while other builds and simulations kept its load average
@@ -130,7 +163,7 @@ after buffering to the Liberty limits, from `make sta`:
 | `mnm_tbase` | 21,790 | 3,584 | 4.413 |
 | `mnm_pwr` | 2,032 | 415 | 7.054 |
 | `mnm_snap` | 3,085 | 651 | 4.055 |
-| `mnm_acqcorr` | 404,883 | 19,283 | 4.225 |
+| `mnm_acqcorr` | 312,615 | 19,283 | not measured |
 | `mnm_acqctl` | 21,366 | 3,299 | 4.103 |
 | `mnm_codegen` | 2,169 | 197 | 5.073 |
 | `mnm_trkeng` | 38,429 | 7,043 | 4.629 |
@@ -147,6 +180,16 @@ add, the synthesis step of `make sta STA_UNITS=mnm_acqcorr` gives 312,615
 cells (166,046 of them buffers, 19,283 flops), against 404,883 cells
 (212,182 buffers) before. Its timing step was not run to the end, so the
 `mnm_acqcorr` row keeps the slack of the earlier tree.
+
+The `mnm_acqcorr` row was measured after the lanes changed to a
+ripple-carry accumulator that holds by adding zero and a single shift
+enable flop, before the fold and centred passes were merged. It was
+404,883 cells (1,582 per lane) before and is 312,615 (1,221 per lane)
+after, from the synthesis step of `make sta STA_UNITS=mnm_acqcorr`. The
+timing step of that run did not finish. On the branch that added the fold,
+before the lane change, `make sta` gave +4.44 ns for `mnm_acqctl` and
++2.08 ns for `mnm_acqcorr`, whose worst path is the fold frequency adder on
+the pass descriptor input.
 
 The `mnm_loop` row was measured with `make sta STA_UNITS=mnm_loop` after
 the loop filters, lock detectors, C/N0 and bit-period intervals were
@@ -194,6 +237,25 @@ and generates every input and expected value. The tests compare:
   1, 8 and 24 channels, commits of each kind, the latch split and loop
   updates (`trkeng_*`), and every DUMP, DISC, MEAS_HDR and MEAS record of a
   24-channel sky (`top_trk_meas24`);
+- every pass descriptor, drain entry and ACQ record of two-step and fold
+  jobs against the model on the acquisition control and correlator with
+  the snapshot loaded by backdoor: coarse-bin borders at every factor, the
+  2045-to-0 wrap in the fine and resolution windows, a bit edge in a 10 ms
+  dwell, aborts in every step and checkpoint spacings up to the last
+  segment, with an assertion that the drain takes one lane per cycle
+  (`acqjob_*`, `acqcorr_fold`), and a two-step and a fold job from APB to
+  the ACQ records in memory (`top_acq_modes`);
+- the engines, code generators and the loop unit with the hardware loops
+  closed, against the model's closed-loop run bit for bit: every dump,
+  every loop update and the block at which it is merged, the NCO state at
+  each update's target block, the loop status of all 24 channels in every
+  block, and every DUMP, DISC, BITS and EVENT record and reacquisition
+  offer, for pull-in from an FLL start, the FLL-to-PLL handover, a bit
+  edge inside the integration, bit sync and bits on GPS and SBAS skies,
+  24 epochs in one block, loss of lock with its reacquisition job, a
+  channel reprogrammed with its dump in flight and a move between the loop
+  modes (`trk_path_*`), and every MEAS record with its lock fields on the
+  24-channel sky with twelve hardware-loop channels (`top_trk_meas24`);
 - every loop update, lock flag and C/N0 value of `mnm_loop` against an
   independent implementation of the loop equations in the bench, with the
   reset coefficients and with random ones, bit-period intervals of GPS and
@@ -216,26 +278,61 @@ queue in `acq_intake` (overtaking, snapshot numbers, free places,
 refusals during a host capture and a flush, flushed jobs of both sources). Every run uses a fixed seed, random initial state and
 the bound checkers. The mutant table `dv/mutants/table.tsv` holds 30
 deliberate one-line faults, three per unit, each run against its test by
-`make mutants`. Coverage and formal proofs are not set up yet.
+`make mutants`. The model's own checks (`make model`) compare it with
+physics: loop pull-in, fixed against floating point, C/N0 within 1 dB at
+35 and 45 dB-Hz, bits equal to the sky's, loss of lock when the signal is
+removed, and every search surface against an FFT correlation. Coverage and
+formal proofs are not set up yet.
 
 ## Known issues
 
 The items below are open. Tests marked `known` in the lists run in CI and
-are reported without failing it.
+are reported without failing it. No test is marked `known` today.
 
-- `top_acq_budget` and `top_trk_track4` run only in `make test-long`, not
-  in CI. Each was run once in this repository, with the run times in
-  [Measured results](#measured-results). Under the load of those runs both
-  took longer than 30 minutes of wall time. The cold search spends its
-  time in the 256 lanes, and about a third of the tracking time goes to
-  the simulator's assertion control and sampling, so neither is shortened
-  further by the bench. Verilator threads were not tried. With the ACQ
-  domain off, the lanes' combinational logic is still evaluated in every
-  core cycle (about 7 % of a tracking run), because some of its inputs
-  come from `mnm_acqctl` on the core clock.
+- `top_acq_budget` and `top_trk_track4` were not run again after the
+  hardware loops, the two-step search, the fold and the MEAS lock fields
+  were merged. Their figures above come from the earlier tree, and
+  `top_trk_track4` now takes its expected MEAS records from the
+  closed-loop model, which it did not when it last ran.
+- Each release proof should run in `make test-long` in under 30 minutes.
+  Both took longer (45.6 and 40.3 minutes of wall time) on a machine whose
+  load average stayed between 25 and 37. The cold search spends its time in
+  the 256 lanes, and about a third of the tracking time goes to the
+  simulator's assertion control and sampling. Verilator threads were not
+  tried. With the ACQ domain off, the lanes' combinational logic is still
+  evaluated in every core cycle (about 7 % of a tracking run).
 - The tracking proof searches a snapshot of 4 ms at 1.5 times the fifth
   peak, which does not detect 42 dB-Hz, so its weakest satellite is at
-  44 dB-Hz. A longer dwell would make the run longer than 30 minutes.
+  44 dB-Hz.
+- The detection target was measured on 8 snapshots per point, not 200, and
+  two rows lie outside the 5-point margin on that small sample. The full
+  run is estimated at 73 minutes on six unloaded cores, dominated by the
+  absent-PRN two-step jobs.
+- The two-step search scans the coarse bins in order and ends the coarse
+  step at the first passing checkpoint. For a strong signal a neighbouring
+  coarse bin can pass on its skirt first, and the fine window, one fine bin
+  wider than that coarse bin on each side, then misses the truth
+  (`acqjob_two_step`: a 56 dB-Hz satellite at -2250 Hz is reported at
+  -4000 Hz). This follows the method as specified.
+- The specified third-order PLL has a damping of about 0.21 and rings for
+  about a second after pull-in. With a PLL bandwidth well below the FLL's
+  the phase stays 40 to 60 degrees off, phase lock is never declared and
+  the FLL never hands over, so software lowers the FLL gains with the PLL
+  gains. After the handover a frequency error of about 5 Hz can persist
+  for 100 ms (`trk_path_handover`, the floating-point loop alike). With the
+  reset PLL gains, bit-period updates (LOOP_CTRL.BIT_UPDATE) give a loop
+  product B x N x T of 0.3, which is likely unstable, and nothing in
+  hardware stops software from setting it.
+- BITS records, LOSS_LOCK events, reacquisition jobs and the MEAS C/N0
+  field are checked on the tracking-path bench and in unit benches, but no
+  top-level test checks them. The hardware-loop release proof (a
+  four-satellite sky with bits acquired and tracked with no host loop) and
+  the top-level loss-of-lock case are not built. The tracking-path bench
+  takes every reacquisition offer, so refusal, retry and the REACQ and
+  POST_DROPS counters are checked only in `loop_post` and `acq_intake`.
+- `tb_loop` and the two-step references in `tb_acqctl` were written with
+  the RTL, so they are not independent. The independent checks of the
+  same logic are `trk_path_*` and `acqjob_*`.
 - A timemark that arrives while four EVENT records are already waiting is
   lost without a count (the specification asks for 1,200 cycles between
   timemarks).
@@ -244,14 +341,12 @@ are reported without failing it.
   (`mnm_fe_agc.sv:48`, `mnm_pwr_cal.sv:62`, `mnm_host_cfg.sv:379`). Each
   changes a reset value that the design overwrites or ignores before any
   port can observe it, but none is proved equivalent, so each still needs
-  a new test or a proof. The
-  table holds 23 rows in control logic and 7 in datapath.
-- Not yet built: two-step search and fold, sleep and wake, coverage and
-  formal targets.
-- The reference model does not yet predict BITS records, LOSS_LOCK events,
-  reacquisition jobs or the lock fields of MEAS records, so no top-level
-  test compares them. The bit and lock stage and the queue intake are
-  checked against the specification only in their unit benches
-  (`loop_post`, `loop_post_stall`, `acq_intake`).
-- The layout flow has not been run, so routability, hold timing and the
+  a new test or a proof. The table holds 23 rows in control logic and 7 in
+  datapath, drawn before the loop filters, the bit and lock stage and the
+  two-step search existed.
+- `make synth` with each module above 300 NAND2 equivalents mapped on its
+  own has not completed, so the removal of the wire-load buffers is not
+  proven on the whole block, and `make sta` still maps each unit flat.
+  `make pnr` has not been run, so routability, hold timing and the
   gate-level test from X are open.
+- Not yet built: sleep and wake, and the coverage and formal targets.
