@@ -106,9 +106,10 @@ in this repository's own runs. None of them comes from a layout.
 | Carrier and code error standard deviation of the RTL against the floating-point loop on the same samples, hardware loops at reset gains, FLL off, 4 runs of 8 channels and 300 ms per point | within 10 % | 30 dB-Hz: carrier 0.977, code 0.977; 40 dB-Hz: carrier 1.005, code 1.001 (ratios) | `make accuracy` |
 | Detection rate of the RTL against the floating-point search on the same snapshots, and false alarms on absent PRNs | 200 snapshots per point, within 5 points, at most 1 % false alarms | measured on 8 snapshots per point only, see below | `make detection` |
 
-The acquisition and tracking-proof figures in the table were measured on
-the tree before the hardware loops, the two-step search and the fold were
-merged, and have not been measured again on this tree. The accuracy figures
+The engine clock-enable figures were measured again on this tree in the
+run of `.ci/run`, with the same result. The cold-search and tracking-proof
+figures were measured on the tree before the hardware loops, the two-step
+search and the fold were merged. The accuracy figures
 come from an earlier merge of the loop branches, on which the tracking-path
 tests already matched the fixed-point model bit for bit.
 
@@ -148,10 +149,12 @@ time is that of the simulator process alone.
 
 Before the bench and drain changes, under a lighter load, `top_acq_search`
 took 228 s and `top_trk_enable8` 18.8 s (12.8 s after).
-The whole of `make ci` was not run on this tree. Its parts measured alone
-are `make lint` (11 s) and `make elab` (11 s). A mutant row that shares
-the compiler cache of the main build rebuilt `tb_fe` and ran its test in
-18 s, against 52 s from an empty cache.
+`.ci/run` on a fresh clone of this tree, with an empty compiler cache and
+a long simulation and a synthesis running beside it, took 18 min 30 s of
+wall time. The table's mutant rows ran in it, and two rows that no longer
+applied were then moved to their lines and run alone. A mutant row that
+shares the compiler cache of the main build rebuilt `tb_fe` and ran its
+test in 18 s, against 52 s from an empty cache.
 
 Post-synthesis setup slack per unit at 12.219 ns (81.84 MHz), IHP SG13G2
 slow corner (1.08 V, 125 C), ideal clocks, default wire load, pre-layout,
