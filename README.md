@@ -107,9 +107,9 @@ in this repository's own runs. None of them comes from a layout.
 | Detection rate of the RTL against the floating-point search on the same snapshots, and false alarms on absent PRNs | 200 snapshots per point, within 5 points, at most 1 % false alarms | measured on 8 snapshots per point only, see below | `make detection` |
 
 The engine clock-enable figures were measured again on this tree in the
-run of `.ci/run`, with the same result. The cold-search and tracking-proof
-figures were measured on the tree before the hardware loops, the two-step
-search and the fold were merged. The accuracy figures
+run of `.ci/run`, and the tracking proof by a run of `top_trk_track4` alone,
+each with the same result. The cold-search figure was measured on the tree
+before the hardware loops, the two-step search and the fold were merged. The accuracy figures
 come from an earlier merge of the loop branches, on which the tracking-path
 tests already matched the fixed-point model bit for bit.
 
@@ -144,6 +144,7 @@ time is that of the simulator process alone.
 |---|---|---|---|---|
 | Cold-search budget | 21.6 million | 45.6 min | 19.6 min | `make test-long` (`top_acq_budget`) |
 | Acquisition into tracking | 48.3 million | 40.3 min | 23.7 min | `make test-long` (`top_trk_track4`) |
+| Acquisition into tracking, this tree, load average about 10 | 48.3 million | 37.0 min | 32.7 min | `top_trk_track4` from `dv/tests/long/long.list` |
 | Four-satellite search | 3.0 million budget | 72.6 s | 61 s | `make test TESTS=top_acq_search` |
 | Build of the top-level bench, two compiler jobs | | 590 s | 612 s | `make test` |
 
@@ -292,14 +293,14 @@ formal proofs are not set up yet.
 The items below are open. Tests marked `known` in the lists run in CI and
 are reported without failing it. No test is marked `known` today.
 
-- `top_acq_budget` and `top_trk_track4` were not run again after the
-  hardware loops, the two-step search, the fold and the MEAS lock fields
-  were merged. Their figures above come from the earlier tree, and
-  `top_trk_track4` now takes its expected MEAS records from the
-  closed-loop model, which it did not when it last ran.
+- `top_acq_budget` was not run again after the hardware loops, the
+  two-step search and the fold were merged, so its figure comes from the
+  earlier tree.
 - Each release proof should run in `make test-long` in under 30 minutes.
-  Both took longer (45.6 and 40.3 minutes of wall time) on a machine whose
-  load average stayed between 25 and 37. The cold search spends its time in
+  Neither does: the cold search took 45.6 minutes and the tracking proof
+  40.3 minutes on the earlier tree, and the tracking proof 37.0 minutes of
+  wall time and 32.7 of CPU time on this tree, which computes lock flags
+  and C/N0 for host-loop channels too. The cold search spends its time in
   the 256 lanes, and about a third of the tracking time goes to the
   simulator's assertion control and sampling. Verilator threads were not
   tried. With the ACQ domain off, the lanes' combinational logic is still
