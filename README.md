@@ -291,7 +291,7 @@ formal proofs are not set up yet.
 ## Known issues
 
 The items below are open. Tests marked `known` in the lists run in CI and
-are reported without failing it. No test is marked `known` today.
+are reported without failing it. No test is marked `known`.
 
 - `top_acq_budget` was not run again after the hardware loops, the
   two-step search and the fold were merged, so its figure comes from the
