@@ -209,11 +209,17 @@ them on flop inputs) and built fanout-two buffer trees on the rest. Trees
 of more than 64 buffers, where the broadcast enables, code chips and abort
 kills would show, hold 9,145 of them. The flow now maps every module above
 300 NAND2 equivalents on its own, each correlator lane among them
-(`syn/config.mk`), and `make synth` has not yet completed with that setting.
+(`syn/config.mk`). `make synth` of this tree with that setting gave the
+second row. Its buffers fell to 39,890, of which 25,577 are the smallest
+size. Its flops include the loop filters, the bit and lock stage and the
+two-step control, and registers that feed nothing are kept at module
+boundaries, where the flat netlist removed them. This netlist has not been
+timed.
 
 | Tree | Cells | Buffers | Flops | SRAM macros | Make target |
 |---|---|---|---|---|---|
 | Before hierarchical mapping, flat | 576,472 | 306,446 | 36,205 | 11 | `make synth` |
+| This tree, modules mapped separately | 369,153 | 39,890 | 51,744 | 12 | `make synth` |
 
 The same netlist was timed at the slow corner by `syn/sta/unit_sta.tcl` with
 `syn/constraint.sdc`, outside any make target. After the synthesis buffers
@@ -348,9 +354,8 @@ are reported without failing it. No test is marked `known`.
   a new test or a proof. The table holds 23 rows in control logic and 7 in
   datapath, drawn before the loop filters, the bit and lock stage and the
   two-step search existed.
-- `make synth` with each module above 300 NAND2 equivalents mapped on its
-  own has not completed, so the removal of the wire-load buffers is not
-  proven on the whole block, and `make sta` still maps each unit flat.
+- The netlist of `make synth` with modules mapped separately has not been
+  timed, and `make sta` still maps each unit flat.
   `make pnr` has not been run, so routability, hold timing and the
   gate-level test from X are open.
 - Not yet built: sleep and wake, and the coverage and formal targets.
