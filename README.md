@@ -221,7 +221,7 @@ timed.
 | Before hierarchical mapping, flat | 576,472 | 306,446 | 36,205 | 11 | `make synth` |
 | This tree, modules mapped separately | 369,153 | 39,890 | 51,744 | 12 | `make synth` |
 
-The same netlist was timed at the slow corner by `syn/sta/unit_sta.tcl` with
+The flat netlist was timed at the slow corner by `syn/sta/unit_sta.tcl` with
 `syn/constraint.sdc`, outside any make target. After the synthesis buffers
 were removed and `repair_design` added 45,419, the block had 315,445 cells
 and a worst setup slack of 0.941 ns (`paddr` to `pslverr`, inside the port
