@@ -150,10 +150,9 @@ time is that of the simulator process alone.
 
 Before the bench and drain changes, under a lighter load, `top_acq_search`
 took 228 s and `top_trk_enable8` 18.8 s (12.8 s after).
-`.ci/run` on a fresh clone of this tree, with an empty compiler cache and
-a long simulation and a synthesis running beside it, took 18 min 30 s of
-wall time. The table's mutant rows ran in it, and two rows that no longer
-applied were then moved to their lines and run alone. A mutant row that
+`.ci/run` on a fresh clone of this tree, with an empty home folder and an
+empty compiler cache, took 15 min 5 s of wall time (72 min of CPU time),
+with a synthesis running beside it for part of the run. A mutant row that
 shares the compiler cache of the main build rebuilt `tb_fe` and ran its
 test in 18 s, against 52 s from an empty cache.
 
