@@ -1298,17 +1298,83 @@ repeat while CAL_EN is 1. Counting core cycles rather than slots, and over
 several windows, keeps the extrapolation error after sleep under one slot
 per 2^(CAL_AVG) seconds of sleep for K = 11.
 
-9.4 Sleep (not yet built)
--------------------------
+9.4 Sleep
+---------
 
-Sleep entry will block new records, drain the record FIFOs, wait for every
-AXI write response, finish or abort a running search and capture, wait for
-a block boundary and an empty dump path, and only then lower
-``core_clk_req``. A core reset while the core clock is stopped will raise
-``core_clk_req`` at once, and the core will leave reset awake with receiver
-time marked unknown. After wake, the next measurement epoch and PPS move to
-the first multiple after the block at which tracking resumes, and the
-skipped ones are counted in an EVENT record (code SKIPPED).
+Sleep stops ``core_clk`` while the AON domain keeps time. The core domain
+keeps every register and RAM (holdover), the ACQ and SNAP domains are
+switched off unless their retain bits are set, and the front end is
+disabled. Software requests a sleep of a given number of ``aon_clk``
+ticks, or enables a duty cycle that alternates a wake period of a given
+number of milliseconds with such a sleep. The sleep registers and the
+duty cycle are given in Section 9.5.
+
+Entry takes the steps below in order. Each step waits for the one before
+it to complete.
+
+1. The running acquisition job is aborted and the queue is flushed, as by
+   ACQ_ABORT with FLUSH, and a capture in progress is abandoned. The ACQ
+   records of the ended jobs are written as usual.
+2. The engines stop at the next block boundary. The first block that is
+   not processed is the *stop block* S. Every dump made before S is
+   processed by the loop unit and the bit and lock stage, and every loop
+   update still pending is merged into its context at once, as if its
+   target block were S.
+3. A measurement epoch whose latch block is before S is completed and its
+   records are made. One whose latch block is at or after S is moved as in
+   step 4 of wake.
+4. New records are blocked, the record FIFOs are drained to memory and
+   every AXI write response is received.
+5. At the next ``aon_clk`` tick edge seen by the core, receiver time t0
+   and the tick count are noted, FE_EN is cleared and ``core_clk_req``
+   falls.
+
+Wake comes from the end of the programmed sleep or from ``aon_wake_req``.
+It takes the steps below.
+
+1. ``core_clk_req`` rises. When the clock runs, FE_EN is set and the
+   sample FIFO refills while gap samples flow.
+2. At the next tick edge seen by the core, after E ticks since the noted
+   edge, receiver time is set to t1 = t0 + round(E x CAL_VALUE /
+   (5 x 2^(CAL_K + CAL_AVG))), as given in Section 9.5.
+3. The *resume block* is R = floor(t1 / 256) + 8. Every enabled channel is
+   propagated over the n = 64 x (R - S) tracking samples from the start
+   of block S to the start of block R (Section 9.6). Propagation ends
+   before the processing of block R starts.
+4. Tracking resumes with block R. Every channel restarts its accumulators
+   at sample 64R, and its first epoch after R gives no dump, as after a
+   full commit, but its generation is kept. The next measurement epoch
+   and PPS are moved to the first multiple at or after the start of block
+   R, and the skipped ones are counted in one EVENT record (code SKIPPED).
+5. Records are unblocked and the duty cycle, when enabled, starts its
+   next wake period.
+
+A core reset while the core clock is stopped raises ``core_clk_req`` at
+once, and the core leaves reset awake with receiver time marked unknown.
+
+9.5 Sleep registers and timing
+------------------------------
+
+Not yet written.
+
+9.6 Propagation
+---------------
+
+A channel at the stop block has carrier phase P, frequency F, chip index
+C, code fraction Rc and code rate V. Propagation over n samples gives the
+values below, in exact integer arithmetic.
+
+* P' = (P + F x n) modulo 2^32, with F signed, and the whole carrier
+  cycles W = floor((P + F x n) / 2^32), which is the sum of the wraps of
+  the n samples (Section 6.3).
+* X = Rc + V x n, Rc' = X modulo 2^32, and the chip carries
+  K = floor(X / 2^32).
+* C' = (C + K) modulo 1023 and the code epochs N = floor((C + K) / 1023).
+* The Gold generator state steps by K modulo 1023 chips.
+
+W and N are added to the channel's carrier cycle and code epoch counts in
+the receiver time unit, and the bit phase and bit count of the channel
+advance by N epochs in the bit and lock stage.
 
 10 Host Interface
 =================

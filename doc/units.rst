@@ -123,6 +123,36 @@ Signal                           Rule
                                  of the checkpoint and ``last`` for the
                                  final segment
 ``acqcorr_acqctl_idle``          no pass in flight
+``pwr_acq_stop``,                level from sleep entry step 1 until
+``acqctl_pwr_idle``              records are unblocked; idle is high while
+                                 no job is queued or running and no capture
+                                 is in progress
+``pwr_trk_sleep``                ``hold`` level from entry step 2 until
+                                 tracking resumes; ``start`` strobe in wake
+                                 step 3 with ``resume_block``
+``trk_pwr_sleep``                ``held`` level once the last block before
+                                 ``stop_block`` is written back, until
+                                 ``hold`` falls; ``done`` strobe when every
+                                 enabled channel is propagated
+``trk_loop_prop``,               strobe pair, one channel at a time: the
+``loop_trk_prop``                loop answers each request before the next
+                                 is sent, within 256 cycles
+``trk_tbase_prop``               strobe, one per propagated channel
+``loop_pwr_idle``                no dump stored or in the datapath, and no
+                                 record, bit or offer pending in the bit
+                                 and lock stage
+``pwr_tbase_sleep``              ``asleep`` level from entry step 3 until
+                                 wake step 4; ``note`` and ``set`` strobes
+                                 at tick edges, ``set`` with ``elapsed``
+                                 = t1 - t0; ``resume`` strobe with
+                                 ``resume_block``
+``tbase_pwr_idle``               no measurement epoch waits for records
+``pwr_fe_disable``               level from entry step 5 until wake step 1;
+                                 ``fe_enable`` is FE_EN and not this
+``pwr_host_drain``,              drain level from entry step 4 until
+``host_pwr_drained``             records are unblocked; drained is high
+                                 while every record FIFO is empty and no
+                                 AXI write awaits its response
 ``*_host_record``,               valid/ready; the host takes a record from
 ``host_*_record_ready``          every source within 48 cycles, and drops
                                  it itself when its ring cannot take it;

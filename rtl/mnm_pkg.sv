@@ -527,4 +527,67 @@ package mnm_pkg;
     logic [31:0] eng1_on_count;
   } pwr_status_t;
 
+  // ---------------------------------------------------------------------------
+  // Sleep and wake
+  // ---------------------------------------------------------------------------
+  localparam int unsigned RESUME_BLOCKS = 8;
+  localparam int unsigned SLEEP_TICKS_W = 24;
+  localparam int unsigned PROP_SAMPLES_W = 32;
+  localparam int unsigned PROP_COUNT_W = 32;
+
+  // Sleep control from the power unit to the tracking engines
+  typedef struct packed {
+    logic   hold;
+    logic   start;
+    block_t resume_block;
+  } sleep_trk_ctrl_t;
+
+  typedef struct packed {
+    logic   held;
+    block_t stop_block;
+    logic   done;
+  } sleep_trk_status_t;
+
+  // Sleep control from the power unit to the receiver time unit
+  typedef struct packed {
+    logic    asleep;
+    logic    note;
+    logic    set;
+    rxtime_t elapsed;
+    logic    resume;
+    block_t  resume_block;
+  } sleep_tbase_ctrl_t;
+
+  // One channel's state at the stop block, sent to the loop datapath
+  typedef struct packed {
+    logic                      valid;
+    channel_t                  channel;
+    logic [PROP_SAMPLES_W-1:0] samples;
+    logic [NCO_W-1:0]          carr_phase;
+    logic [NCO_W-1:0]          carr_freq;
+    logic [CHIP_W-1:0]         code_chip;
+    logic [NCO_W-1:0]          code_frac;
+    logic [NCO_W-1:0]          code_rate;
+  } prop_req_t;
+
+  // The same channel at the resume block, with the whole cycles and epochs
+  typedef struct packed {
+    logic                           valid;
+    channel_t                       channel;
+    logic        [NCO_W-1:0]        carr_phase;
+    logic        [CHIP_W-1:0]       code_chip;
+    logic        [NCO_W-1:0]        code_frac;
+    logic        [CHIP_W-1:0]       chip_steps;
+    logic signed [PROP_COUNT_W-1:0] carr_cycles;
+    logic        [PROP_COUNT_W-1:0] code_epochs;
+  } prop_rsp_t;
+
+  // Whole carrier cycles and code epochs of one channel over a sleep
+  typedef struct packed {
+    logic                           valid;
+    channel_t                       channel;
+    logic signed [PROP_COUNT_W-1:0] carr_cycles;
+    logic        [PROP_COUNT_W-1:0] code_epochs;
+  } prop_report_t;
+
 endpackage
