@@ -1376,6 +1376,157 @@ W and N are added to the channel's carrier cycle and code epoch counts in
 the receiver time unit, and the bit phase and bit count of the channel
 advance by N epochs in the bit and lock stage.
 
+9.6.1 Stop
+^^^^^^^^^^
+
+A *block boundary* is the cycle in which the processing of a block would
+start, which is also the cycle of the ``trk_tbase_mask`` strobe of that
+block. The stop block S is the block whose boundary is the first one at
+which ``pwr_trk_sleep.hold`` is high. No channel of block S or of any later
+block below R is processed, so these blocks give no mask strobe, block
+report, dump or context access. Block S - 1 is processed completely.
+``trk_pwr_sleep.held`` rises once the last context of block S - 1 is
+written back and the engines are idle, and ``stop_block`` then holds S.
+If ``hold`` falls before any boundary has seen it high, nothing is stopped.
+Once S is fixed, the engines stay stopped until block R, whatever
+``hold`` does, so the power unit must send ``start`` for every stop.
+
+A loop update is stored while the engines are stopped, as at any time. The
+update store is not read until propagation, where the stored update of
+each channel is merged as if its target block were S. An update whose
+generation differs from the channel's current generation is dropped as at
+a fetch. One whose target block is below S would have been late at a
+fetch, so it is dropped and reported as late. An update for a channel
+that has already been propagated is not allowed.
+
+A commit follows the rule of Section 6.5 with the stop in place: it takes
+effect at the first block whose processing starts after the CH_COMMIT
+write. A commit that would take effect at S or later therefore stays
+pending, and takes effect at block R. The cases are given below for a
+commit written during entry or sleep.
+
+=============================== ===========================================
+Commit                          Effect
+=============================== ===========================================
+FULL of an enabled channel      the channel is propagated, then set from the
+                                shadow registers at block R
+FULL of a disabled channel      not propagated, joins the schedule at
+                                block R as after a FULL commit
+RATE                            the channel is propagated with the old F
+                                and V, then F and V are set at block R
+DISABLE of an enabled channel   the channel is propagated and reported to
+                                the receiver time unit, then leaves the
+                                schedule at block R
+DISABLE of a disabled channel   completes at once
+=============================== ===========================================
+
+CH_STATUS.PENDING stays set through the sleep, so the limit of 2 x 1280
+cycles of Section 6.5 does not hold for such a commit.
+
+9.6.2 Propagation sequence
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The *propagated channels* are the channels enabled at the stop, which are
+those that block S would have been processed with if no commit were still
+pending. Propagation starts with the ``pwr_trk_sleep.start`` strobe, which
+gives R. The channels are handled one at a time in ascending channel
+order. For each one the engines do the following.
+
+1. The context words are read through the context arbiter, and the update
+   store is read and merged as in Section 9.6.1. A merged update sets F
+   and V before the request is made.
+2. One ``trk_loop_prop`` request is sent with the values below. The next
+   request is not sent before the answer to this one.
+3. On the ``loop_trk_prop`` answer the Gold state is found by a jump to
+   chip C', as for a FULL commit. The jump starts from chip 0 of the
+   channel's G2_INIT and applies the stored powers of the step matrices,
+   at most ten per register, to reach chip C' - 2 modulo 1023, and four
+   single steps then fill the chip history with chips C' - 2 to C' + 1
+   and leave the registers on chip C' + 2. The result equals the state
+   before the sleep stepped by ``chip_steps``.
+4. The context is written back with P', Rc', C', the new Gold state and
+   history, cleared accumulators, the epoch and wrap flags of the next
+   sample cleared and the first-epoch flag set. F, V, the configuration
+   and the generation are unchanged apart from a merged update.
+5. One ``trk_tbase_prop`` strobe reports the channel, in the cycle in
+   which its last context word is written.
+
+The request fields are given in the table below. The context holds the
+chip index of the first sample of block S (sample 64S), and separately the
+epoch and wrap flags of that sample, which were found at the end of block
+S - 1 and would have been reported in block S. So that the epoch of sample
+64S is counted by the loop unit as well, the request carries chip 1023
+when that sample has an epoch. Its chip index is then 0, and 1023 gives
+the same C' with one more code epoch in N. The loop unit must accept C =
+1023 in the arithmetic above.
+
+=============== ==========================================================
+Field           Value
+=============== ==========================================================
+``channel``     the channel
+``samples``     n = 64 x (R - S), below 2^32 for any sleep of up to 2^24
+                ticks
+``carr_phase``  P, carrier phase of sample 64S
+``carr_freq``   F, after a merged update
+``code_chip``   C, chip index of sample 64S, or 1023 when sample 64S has
+                an epoch
+``code_frac``   Rc, code fraction of sample 64S
+``code_rate``   V, after a merged update
+=============== ==========================================================
+
+The answer gives P', C', Rc', ``chip_steps`` = K modulo 1023, W and N by
+the formulas above. The report to the receiver time unit gives
+``carr_cycles`` = W + w and ``code_epochs`` = N, where w is the wrap of
+sample 64S (+1, -1 or 0). W and N count the wraps and epochs of samples
+64S + 1 to 64R, and w and the chip 1023 add those of sample 64S, so the
+report holds the wraps and epochs of every sample from 64S to 64R.
+
+``trk_pwr_sleep.done`` pulses for one cycle after the report of the last
+propagated channel, or at most four cycles after ``start`` when no channel
+is propagated. R is at least S + 8, because t0 is noted after block S is
+filled.
+
+9.6.3 Resume
+^^^^^^^^^^^^
+
+The engines resume at the boundary of block R, which gives the mask
+strobe of R, and process blocks from R on as in Section 6. Sample 64R is
+processed with P', C', Rc' and the new Gold state, without an epoch or a
+wrap, because both are counted in the report. Every accumulator starts
+with the contribution of sample 64R alone. The first epoch after 64R
+restarts the accumulators and gives no dump, as after a full commit, but
+the generation is kept. The second epoch gives the first dump after the
+sleep, which covers one whole code period, so no dump spans the sleep.
+Block reports, the latch split and loop updates work as usual from block
+R. A commit still pending is taken at block R as in Section 6.5.
+
+9.6.4 Propagation time
+^^^^^^^^^^^^^^^^^^^^^^
+
+One channel takes at most 304 cycles from the start of its context read to
+its report. The loop unit answers within 256 of them, and the fixed part
+is given below.
+
+================================== ========
+Step                               Cycles
+================================== ========
+channel selection                  1
+context read, seven words          8
+request                            1
+loop answer                        256
+Gold jump and history              13
+write-back, thirteen words         13
+margin                             12
+================================== ========
+
+With 24 channels, propagation ends at most 24 x 304 + 4 = 7,300 cycles
+after ``start``. Block R is processed from the strobe of its last sample,
+slot 256R + 255. Receiver time t1 is at most 256 floor(t1 / 256) + 255,
+and R = floor(t1 / 256) + 8, so that slot lies at least 2048 slots, or
+10,240 cycles, after the slot strobe of t1. The power unit sends
+``start`` within 1,024 cycles of the ``set`` strobe that loads t1, which
+leaves 9,216 cycles for the 7,300 and a margin of 1,916 cycles.
+
 10 Host Interface
 =================
 
