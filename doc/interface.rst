@@ -1454,11 +1454,9 @@ order. For each one the engines do the following.
 The request fields are given in the table below. The context holds the
 chip index of the first sample of block S (sample 64S), and separately the
 epoch and wrap flags of that sample, which were found at the end of block
-S - 1 and would have been reported in block S. So that the epoch of sample
-64S is counted by the loop unit as well, the request carries chip 1023
-when that sample has an epoch. Its chip index is then 0, and 1023 gives
-the same C' with one more code epoch in N. The loop unit must accept C =
-1023 in the arithmetic above.
+S - 1 and would have been reported in block S. The epoch flag goes with
+the request as ``start_epoch``, so that the loop unit counts that epoch as
+well.
 
 =============== ==========================================================
 Field           Value
@@ -1468,18 +1466,18 @@ Field           Value
                 ticks
 ``carr_phase``  P, carrier phase of sample 64S
 ``carr_freq``   F, after a merged update
-``code_chip``   C, chip index of sample 64S, or 1023 when sample 64S has
-                an epoch
+``code_chip``   C, chip index of sample 64S
 ``code_frac``   Rc, code fraction of sample 64S
 ``code_rate``   V, after a merged update
+``start_epoch`` a, 1 when sample 64S has an epoch
 =============== ==========================================================
 
 The answer gives P', C', Rc', ``chip_steps`` = K modulo 1023, W and N by
 the formulas above. The report to the receiver time unit gives
-``carr_cycles`` = W + w and ``code_epochs`` = N, where w is the wrap of
-sample 64S (+1, -1 or 0). W and N count the wraps and epochs of samples
-64S + 1 to 64R, and w and the chip 1023 add those of sample 64S, so the
-report holds the wraps and epochs of every sample from 64S to 64R.
+``carr_cycles`` = W + w and ``code_epochs`` = N + a, where w is the wrap
+of sample 64S (+1, -1 or 0). W and N count the wraps and epochs of samples
+64S + 1 to 64R, and w and a add those of sample 64S, so the report holds
+the wraps and epochs of every sample from 64S to 64R.
 
 ``trk_pwr_sleep.done`` pulses for one cycle after the report of the last
 propagated channel, or at most four cycles after ``start`` when no channel
