@@ -175,6 +175,11 @@ module mnm_top
   loop_status_t              loop_status;
   block_report_t             trk_tbase_report  [NUM_ENGINES];
   block_mask_t               trk_tbase_mask;
+  sleep_trk_status_t         trk_pwr_sleep;
+  prop_req_t                 trk_loop_prop;
+  prop_report_t              trk_tbase_prop;
+  sleep_trk_ctrl_t           pwr_trk_sleep;
+  prop_rsp_t                 loop_trk_prop;
 
   channel_mask_t             post_tbase_sync;
   post_cfg_t                 host_post_cfg;
@@ -439,9 +444,23 @@ module mnm_top
     .trk_tbase_report   (trk_tbase_report),
     .trk_tbase_mask     (trk_tbase_mask),
     .trk_pwr_eng_busy   (trk_pwr_eng_busy),
+    .pwr_trk_sleep      (pwr_trk_sleep),
+    .trk_pwr_sleep      (trk_pwr_sleep),
+    .trk_loop_prop      (trk_loop_prop),
+    .loop_trk_prop      (loop_trk_prop),
+    .trk_tbase_prop     (trk_tbase_prop),
     .trkeng_codegen_ctrl(trkeng_codegen_ctrl),
     .codegen_trkeng_out (codegen_trkeng_out)
   );
+
+  // Held idle until the power and loop units drive their sleep signals
+  assign pwr_trk_sleep = '0;
+  assign loop_trk_prop = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                      trk_sleep_unused;
+  assign trk_sleep_unused = ^{trk_pwr_sleep, trk_loop_prop, trk_tbase_prop};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Loops

@@ -180,6 +180,23 @@ package mnm_trk_pkg;
     JUMP_WAIT
   } jump_state_e;
 
+  typedef enum logic [1:0] {
+    SLEEP_RUN,
+    SLEEP_STOPPED,
+    SLEEP_PROPAGATE,
+    SLEEP_RESUME
+  } sleep_state_e;
+
+  typedef enum logic [2:0] {
+    PROP_SELECT,
+    PROP_READ,
+    PROP_REQUEST,
+    PROP_WAIT,
+    PROP_JUMP,
+    PROP_JUMP_WAIT,
+    PROP_WRITE
+  } prop_state_e;
+
   // Generation and loop update result, one cycle after a fetch starts
   typedef struct packed {
     logic [GEN_W-1:0] generation;

@@ -33,7 +33,8 @@ module mnm_trkeng_ctl
     input  codegen_out_t                      codegen_trkeng_out,
     output dump_t                             trk_loop_dump,
     output block_report_t                     trk_tbase_report,
-    output logic                              trk_pwr_eng_busy
+    output logic                              trk_pwr_eng_busy,
+    output logic                              ctl_prop_idle
 );
 
   typedef logic signed [REPORT_WRAP_W-1:0] report_wrap_t;
@@ -403,6 +404,11 @@ module mnm_trkeng_ctl
   assign trk_pwr_eng_busy = start_q || issuing_q || s0_valid_q ||
       jump_state_q == JUMP_WAKE || jump_state_q == JUMP_REQUEST ||
       (jump_state_q == JUMP_WAIT && codegen_trkeng_out.jump_busy);
+
+  // No channel left in the block and the last write-back finished
+  assign ctl_prop_idle = remaining_q == '0 && fetch_state_q == FETCH_IDLE &&
+      jump_state_q == JUMP_IDLE && !start_q && !issuing_q && !s0_valid_q && !s1_valid_q &&
+      !writeback_active_q && !dump_q.valid && !report_q.valid;
 
   // ---------------------------------------------------------------------------
   // Slot results

@@ -30,7 +30,10 @@ module mnm_trkeng_ctl_chk
     input logic          writeback_active_q,
     input logic          return_q,
     input ctx_word_t     return_word_q,
-    input logic          jump_busy
+    input logic          jump_busy,
+    input logic          ctl_prop_idle,
+    input logic          ctl_arb_rd_req,
+    input logic          ctl_arb_wr_req
 );
 
   logic engine_edge;
@@ -84,6 +87,19 @@ module mnm_trkeng_ctl_chk
   a_busy_known :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) !$isunknown(trk_pwr_eng_busy));
 
+  // ---------------------------------------------------------------------------
+  // Idle, which lets propagation take the context RAM
+  // ---------------------------------------------------------------------------
+  a_idle_quiet :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      ctl_prop_idle |-> !trk_pwr_eng_busy && !ctl_arb_rd_req && !ctl_arb_wr_req)
+  else $error("%m: engine idle while it still uses its clock or the context RAM");
+
+  a_idle_until_start :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      ctl_prop_idle && !sched_ctl_start |=> ctl_prop_idle)
+  else $error("%m: engine left idle without a block start");
+
 endmodule
 
 // -----------------------------------------------------------------------------
@@ -112,7 +128,10 @@ bind mnm_trkeng_ctl mnm_trkeng_ctl_chk u_ctl_chk (
     .writeback_active_q(writeback_active_q),
     .return_q          (return_q),
     .return_word_q     (return_word_q),
-    .jump_busy         (codegen_trkeng_out.jump_busy)
+    .jump_busy         (codegen_trkeng_out.jump_busy),
+    .ctl_prop_idle     (ctl_prop_idle),
+    .ctl_arb_rd_req    (ctl_arb_rd_req),
+    .ctl_arb_wr_req    (ctl_arb_wr_req)
 );
 
 `endif

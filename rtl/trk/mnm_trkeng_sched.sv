@@ -6,33 +6,42 @@ module mnm_trkeng_sched
   import mnm_pkg::*;
   import mnm_trk_pkg::*;
 (
-    input  logic                           core_clk,
-    input  logic                           core_rst_n,
-    input  logic                           fe_trk_valid,
-    input  logic            [RXTIME_W-3:0] fe_trk_index,
-    input  commit_req_t                    host_trk_commit,
-    output trk_status_t                    trk_host_status,
-    input  loop_update_t                   loop_trk_update,
-    output block_mask_t                    trk_tbase_mask,
-    output logic                           sched_ctl_start,
-    output block_t                         sched_ctl_block,
-    output channel_mask_t                  sched_ctl_mask         [NUM_ENGINES],
-    input  logic                           arb_sched_fetch_start,
-    input  logic                           arb_sched_fetch_engine,
-    input  channel_t                       arb_sched_fetch_channel,
-    output logic                           sched_ctl_take         [NUM_ENGINES],
-    output commit_kind_e                   sched_ctl_kind,
-    output channel_shadow_t                sched_ctl_shadow,
-    output fetch_info_t                    sched_ctl_info,
-    output logic                           sched_update_late,
-    output logic                           sched_update_overwrite,
-    output logic                           sched_commit_dropped
+    input  logic                                  core_clk,
+    input  logic                                  core_rst_n,
+    input  logic                                  fe_trk_valid,
+    input  logic            [       RXTIME_W-3:0] fe_trk_index,
+    input  commit_req_t                           host_trk_commit,
+    output trk_status_t                           trk_host_status,
+    input  loop_update_t                          loop_trk_update,
+    output block_mask_t                           trk_tbase_mask,
+    output logic                                  sched_ctl_start,
+    output block_t                                sched_ctl_block,
+    output channel_mask_t                         sched_ctl_mask         [NUM_ENGINES],
+    input  logic                                  arb_sched_fetch_start,
+    input  logic                                  arb_sched_fetch_engine,
+    input  channel_t                              arb_sched_fetch_channel,
+    output logic                                  sched_ctl_take         [NUM_ENGINES],
+    output commit_kind_e                          sched_ctl_kind,
+    output channel_shadow_t                       sched_ctl_shadow,
+    output fetch_info_t                           sched_ctl_info,
+    output logic                                  sched_update_late,
+    output logic                                  sched_update_overwrite,
+    output logic                                  sched_commit_dropped,
+    input  logic                                  prop_sched_skip,
+    input  logic                                  prop_sched_lookup,
+    input  channel_t                              prop_sched_channel,
+    input  logic            [UPDATE_TARGET_W-1:0] prop_sched_stop_block,
+    output logic                                  sched_prop_boundary,
+    output block_t                                sched_prop_block,
+    output channel_mask_t                         sched_prop_enabled,
+    output fetch_info_t                           sched_prop_info
 );
 
   localparam int unsigned ENTRY_W = $bits(update_entry_t);
 
   // Block boundary
   logic                                  block_end_q;
+  logic                                  boundary;
   block_t                                end_block_q;
   logic                                  start_q;
   block_t                                block_q;
@@ -59,6 +68,11 @@ module mnm_trkeng_sched
 
   // Loop updates
   channel_mask_t                         update_valid_q;
+  logic                                  lookup;
+  channel_t                              lookup_channel;
+  logic                                  info_prop_q;
+  logic            [UPDATE_TARGET_W-1:0] reference_block;
+  fetch_info_t                           info;
   logic                                  update_write;
   logic                                  disable_now;
   logic                                  bypass;
@@ -90,6 +104,12 @@ module mnm_trkeng_sched
     end
   end
 
+  // Blocks from the stop block up to the resume block are skipped whole, so
+  // commits stay pending and no channel is scheduled until block R.
+  assign boundary = block_end_q && !prop_sched_skip;
+  assign sched_prop_boundary = block_end_q;
+  assign sched_prop_block = end_block_q;
+
   // ---------------------------------------------------------------------------
   // Commits
   // ---------------------------------------------------------------------------
@@ -101,7 +121,7 @@ module mnm_trkeng_sched
       (host_trk_commit.kind == COMMIT_RATE && !enabled_q[host_trk_commit.channel]) ||
       2'(host_trk_commit.kind) == 2'd3);
   assign accept = host_trk_commit.valid && !immediate && !refused;
-  assign arm = block_end_q && commit_valid_q && !commit_armed_q;
+  assign arm = boundary && commit_valid_q && !commit_armed_q;
   assign take = commit_valid_q && commit_armed_q && arb_sched_fetch_start &&
       arb_sched_fetch_channel == commit_channel_q;
   assign disable_now = arm && commit_kind_q == COMMIT_DISABLE;
@@ -140,7 +160,7 @@ module mnm_trkeng_sched
         commit_armed_q <= 1'b0;
       end
 
-      if (block_end_q) begin
+      if (boundary) begin
         enabled_q <= schedule;
       end
 
@@ -170,6 +190,7 @@ module mnm_trkeng_sched
   assign trk_host_status.done         = done_q;
   assign trk_host_status.commit_block = commit_block_q;
   assign trk_host_status.enabled      = enabled_q;
+  assign sched_prop_enabled           = enabled_q;
   assign sched_commit_dropped         = host_trk_commit.valid && refused;
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_take
@@ -187,7 +208,7 @@ module mnm_trkeng_sched
       start_q      <= 1'b0;
       next_block_q <= '0;
     end else begin
-      start_q <= block_end_q;
+      start_q <= boundary;
       if (block_end_q) begin
         next_block_q <= end_block_q[31:0] + 32'd1;
       end
@@ -195,7 +216,7 @@ module mnm_trkeng_sched
   end
 
   always_ff @(posedge core_clk) begin
-    if (block_end_q) begin
+    if (boundary) begin
       block_q    <= end_block_q;
       schedule_q <= schedule;
     end
@@ -235,18 +256,22 @@ module mnm_trkeng_sched
   assign update_write = loop_trk_update.valid && enabled_q[loop_trk_update.channel] &&
       !(disable_now && loop_trk_update.channel == commit_channel_q);
 
+  // The engines and the propagation never look up in the same cycle, because
+  // the engines are stopped while propagation runs.
+  assign lookup = arb_sched_fetch_start || prop_sched_lookup;
+  assign lookup_channel = prop_sched_lookup ? prop_sched_channel : arb_sched_fetch_channel;
+
   // An update arriving in the cycle its channel is fetched is taken from the
   // input, because the store returns no defined word on that collision.
-  assign bypass = arb_sched_fetch_start && update_write &&
-      loop_trk_update.channel == arb_sched_fetch_channel;
+  assign bypass = lookup && update_write && loop_trk_update.channel == lookup_channel;
 
   mnm_ram_2p #(
       .DEPTH(NUM_CHANNELS),
       .WIDTH(ENTRY_W)
   ) u_update_ram (
       .clk    (core_clk),
-      .rd_en  (arb_sched_fetch_start && !bypass),
-      .rd_addr(arb_sched_fetch_channel),
+      .rd_en  (lookup && !bypass),
+      .rd_addr(lookup_channel),
       .rd_data(ram_rd_data),
       .wr_en  (update_write),
       .wr_addr(loop_trk_update.channel),
@@ -257,33 +282,40 @@ module mnm_trkeng_sched
     if (!core_rst_n) begin
       info_present_q <= 1'b0;
       info_bypass_q  <= 1'b0;
+      info_prop_q    <= 1'b0;
     end else begin
-      info_present_q <= arb_sched_fetch_start &&
-          (update_valid_q[arb_sched_fetch_channel] || bypass);
-      info_bypass_q <= bypass;
+      info_present_q <= lookup && (update_valid_q[lookup_channel] || bypass);
+      info_bypass_q  <= bypass;
+      info_prop_q    <= prop_sched_lookup;
     end
   end
 
   always_ff @(posedge core_clk) begin
-    if (arb_sched_fetch_start) begin
-      info_channel_q <= arb_sched_fetch_channel;
+    if (lookup) begin
+      info_channel_q <= lookup_channel;
     end
     if (bypass) begin
       bypass_entry_q <= write_entry;
     end
   end
 
-  // The target is compared in 16 bits, as a signed distance from this block
+  // The target is compared in 16 bits, as a signed distance from this block.
+  // Propagation takes every update aimed at the stop block or later, as if
+  // its target were the stop block.
   assign read_entry = info_bypass_q ? bypass_entry_q : update_entry_t'(ram_rd_data);
-  assign target_distance = read_entry.target - block_q[UPDATE_TARGET_W-1:0];
+  assign reference_block = info_prop_q ? prop_sched_stop_block : block_q[UPDATE_TARGET_W-1:0];
+  assign target_distance = read_entry.target - reference_block;
   assign info_generation = generation_q[info_channel_q];
-  assign consume = info_present_q && (target_distance == '0 || target_distance[UPDATE_TARGET_W-1]);
+  assign consume = info_present_q &&
+      (info_prop_q || target_distance == '0 || target_distance[UPDATE_TARGET_W-1]);
 
-  assign sched_ctl_info.generation = info_generation;
-  assign sched_ctl_info.update_hit  = info_present_q && target_distance == '0 &&
-      read_entry.generation == info_generation;
-  assign sched_ctl_info.update_freq = read_entry.carr_freq;
-  assign sched_ctl_info.update_rate = read_entry.code_rate;
+  assign info.generation = info_generation;
+  assign info.update_hit = info_present_q && read_entry.generation == info_generation &&
+      (info_prop_q ? !target_distance[UPDATE_TARGET_W-1] : target_distance == '0);
+  assign info.update_freq = read_entry.carr_freq;
+  assign info.update_rate = read_entry.code_rate;
+  assign sched_ctl_info = info;
+  assign sched_prop_info = info;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin

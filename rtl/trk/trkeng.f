@@ -3,4 +3,5 @@ mnm_trkeng_ctxarb.sv
 mnm_trkeng_sched.sv
 mnm_trkeng_dp.sv
 mnm_trkeng_ctl.sv
+mnm_trkeng_prop.sv
 mnm_trkeng.sv

@@ -394,6 +394,106 @@ def advance(state, stream, stop, latches=()):
 
 
 # ------------------------------------------------------------------------------
+# Sleep: stop, propagation and resume
+# ------------------------------------------------------------------------------
+
+@dataclasses.dataclass
+class Sleep:
+    """Engines stopped from block stop to block resume, exclusive."""
+    stop: int
+    resume: int
+
+    @property
+    def samples(self):
+        return (self.resume - self.stop) * BLOCK
+
+
+@dataclasses.dataclass
+class Propagation:
+    """One channel over a sleep: the request, the answer and the report."""
+    channel: int
+    stop: int
+    samples: int
+    carr_phase: int
+    carr_freq: int
+    code_chip: int
+    code_frac: int
+    code_rate: int
+    start_epoch: bool
+    start_wrap: int
+    new_carr_phase: int = 0
+    new_code_chip: int = 0
+    new_code_frac: int = 0
+    chip_steps: int = 0
+    carr_cycles: int = 0
+    code_epochs: int = 0
+
+    @property
+    def report_cycles(self):
+        """Whole carrier cycles of samples 64S to 64R, as reported."""
+        return self.carr_cycles + self.start_wrap
+
+    @property
+    def report_epochs(self):
+        return self.code_epochs + int(self.start_epoch)
+
+
+def propagate(carr_phase, carr_freq, code_chip, code_frac, code_rate, samples):
+    """Exact arithmetic over n samples: P', W, Rc', C', K mod 1023, N."""
+    carrier = (carr_phase & MASK32) + signed(carr_freq, 32) * samples
+    code = (code_frac & MASK32) + (code_rate & MASK32) * samples
+    carries = code >> 32
+    chips = code_chip + carries
+    return {
+        "carr_phase": carrier & MASK32,
+        "carr_cycles": carrier >> 32,
+        "code_frac": code & MASK32,
+        "code_chip": chips % CODE_LENGTH,
+        "chip_steps": carries % CODE_LENGTH,
+        "code_epochs": chips // CODE_LENGTH,
+    }
+
+
+def sleep_channel(state, sleep):
+    """Carry a channel held at sample 64S over to sample 64R and set it up
+    to resume there: accumulators cleared, no epoch or wrap on sample 64R,
+    and no dump at the first epoch after it."""
+    if state.sample != sleep.stop * BLOCK:
+        raise ValueError(f"channel {state.channel} not held at block {sleep.stop}")
+    prop = Propagation(
+        channel=state.channel,
+        stop=sleep.stop,
+        samples=sleep.samples,
+        carr_phase=state.phase,
+        carr_freq=state.freq & MASK32,
+        code_chip=state.chip,
+        code_frac=state.frac,
+        code_rate=state.rate,
+        start_epoch=state.epoch_flag,
+        start_wrap=state.wrap_flag,
+    )
+    answer = propagate(state.phase, state.freq, state.chip, state.frac, state.rate, sleep.samples)
+    prop.new_carr_phase = answer["carr_phase"]
+    prop.new_code_chip = answer["code_chip"]
+    prop.new_code_frac = answer["code_frac"]
+    prop.chip_steps = answer["chip_steps"]
+    prop.carr_cycles = answer["carr_cycles"]
+    prop.code_epochs = answer["code_epochs"]
+
+    state.wraps += prop.report_cycles
+    state.epochs += prop.report_epochs
+    state.phase = prop.new_carr_phase
+    state.chip = prop.new_code_chip
+    state.frac = prop.new_code_frac
+    state.sample = sleep.resume * BLOCK
+    state.epoch_flag = False
+    state.wrap_flag = 0
+    state.acc = np.zeros(len(ACC_NAMES), dtype=np.int64)
+    state.seen_epoch = False
+    return prop
+
+
+# ------------------------------------------------------------------------------
 # Channel runs
 # ------------------------------------------------------------------------------
 
@@ -404,19 +504,25 @@ class TrackResult:
     latches: list
     commits: list
     schedule: dict
+    propagations: list = dataclasses.field(default_factory=list)
 
     def dumps_of(self, channel):
         return [dump for dump in self.dumps if dump.channel == channel]
 
 
-def run_channel(stream, channel, commits, last_block, latches=(), loop=None, generation=0):
+def run_channel(stream, channel, commits, last_block, latches=(), loop=None, generation=0, sleeps=(),
+                propagations=None):
     """Run one channel from its commits up to the end of last_block.
 
     commits are this channel's commits in block order. loop, when given, is
     called with each dump and returns commits (RATE) to take effect later.
+    sleeps are Sleep spans in block order. Commits taking effect at a stop
+    block (loop updates merged there) are applied before the propagation,
+    which is appended to propagations.
     """
     state = ChannelState(channel=channel, generation=generation)
     pending = sorted(commits, key=lambda commit: commit.block)
+    sleeps = sorted(sleeps, key=lambda span: span.stop)
     applied = []
     dumps = []
     reports = []
@@ -425,6 +531,9 @@ def run_channel(stream, channel, commits, last_block, latches=(), loop=None, gen
     block = pending[0].block if pending else last_block + 1
 
     while block <= last_block:
+        asleep = next((span for span in sleeps if span.stop < block < span.resume), None)
+        if asleep is not None:
+            raise ValueError(f"channel {channel} runs block {block} inside a sleep")
         while pending and pending[0].block == block:
             commit = pending.pop(0)
             if state.enabled and state.sample != block * BLOCK and commit.kind != FULL:
@@ -440,9 +549,20 @@ def run_channel(stream, channel, commits, last_block, latches=(), loop=None, gen
             block = pending[0].block
             continue
 
+        span = next((span for span in sleeps if span.stop == block), None)
+        if span is not None:
+            prop = sleep_channel(state, span)
+            if propagations is not None:
+                propagations.append(prop)
+            block = span.resume
+            continue
+
         stop_block = min(last_block + 1, block + MAX_RUN_BLOCKS)
         if pending:
             stop_block = min(stop_block, pending[0].block)
+        later = [span.stop for span in sleeps if span.stop > block]
+        if later:
+            stop_block = min(stop_block, later[0])
         if loop is not None:
             # Stop at the end of the block of the next epoch, so that an
             # update from its dump is in place before its target block.
@@ -469,7 +589,7 @@ def run_channel(stream, channel, commits, last_block, latches=(), loop=None, gen
     return dumps, reports, latch_values, applied, scheduled
 
 
-def run(stream, commits, last_block, latches=(), loops=None):
+def run(stream, commits, last_block, latches=(), loops=None, sleeps=()):
     """All channels. loops maps a channel to its loop callback."""
     loops = loops or {}
     result = TrackResult(dumps=[], reports=[], latches=[], commits=[], schedule={})
@@ -478,7 +598,8 @@ def run(stream, commits, last_block, latches=(), loops=None):
         if not mine:
             continue
         dumps, reports, latch_values, applied, scheduled = run_channel(
-            stream, channel, mine, last_block, latches, loops.get(channel))
+            stream, channel, mine, last_block, latches, loops.get(channel), sleeps=sleeps,
+            propagations=result.propagations)
         result.dumps.extend(dumps)
         result.reports.extend(reports)
         result.latches.extend(latch_values)
@@ -489,6 +610,7 @@ def run(stream, commits, last_block, latches=(), loops=None):
     result.reports.sort(key=lambda report: (report.block, report.channel))
     result.latches.sort(key=lambda value: (value.sample, value.channel))
     result.commits.sort(key=lambda commit: (commit.block, commit.channel))
+    result.propagations.sort(key=lambda prop: (prop.stop, prop.channel))
     return result
 
 

@@ -12,6 +12,9 @@ module tb_trkeng;
   localparam longint unsigned BOUNDARY_SLACK   = 2;
   localparam int unsigned     MAX_SAMPLE_DELAY = 8;
   localparam int unsigned     STREAM_MAX       = 1 << 20;
+  localparam longint unsigned HELD_LIMIT       = 3 * 1280;
+  localparam longint unsigned PROP_LIMIT       = 24 * 304 + 4;
+  localparam int unsigned     ANSWER_LIMIT     = 256;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and engine clock gates
@@ -38,6 +41,11 @@ module tb_trkeng;
   logic                 [NUM_ENGINES-1:0] trk_pwr_eng_busy;
   mnm_trk_pkg::codegen_ctrl_t          trkeng_codegen_ctrl[NUM_ENGINES];
   mnm_trk_pkg::codegen_out_t           codegen_trkeng_out [NUM_ENGINES];
+  sleep_trk_ctrl_t                     pwr_trk_sleep;
+  sleep_trk_status_t                   trk_pwr_sleep;
+  prop_req_t                           trk_loop_prop;
+  prop_rsp_t                           loop_trk_prop;
+  prop_report_t                        trk_tbase_prop;
 
   // Registered enable, as the power unit gives it with GATE_EN set
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -95,6 +103,11 @@ module tb_trkeng;
     .trk_tbase_report   (trk_tbase_report),
     .trk_tbase_mask     (trk_tbase_mask),
     .trk_pwr_eng_busy   (trk_pwr_eng_busy),
+    .pwr_trk_sleep      (pwr_trk_sleep),
+    .trk_pwr_sleep      (trk_pwr_sleep),
+    .trk_loop_prop      (trk_loop_prop),
+    .loop_trk_prop      (loop_trk_prop),
+    .trk_tbase_prop     (trk_tbase_prop),
     .trkeng_codegen_ctrl(trkeng_codegen_ctrl),
     .codegen_trkeng_out (codegen_trkeng_out)
   );
@@ -131,11 +144,15 @@ module tb_trkeng;
   // Receiver time
   // ---------------------------------------------------------------------------
   // Slot 0 is strobed in the first cycle after reset, then every five cycles.
-  logic [2:0] slot_phase;
-  logic       slot_strobe;
-  logic       slot_first;
+  // A sleep moves receiver time on by jump_slots at one slot, as the power
+  // unit sets it at wake.
+  logic [2:0]      slot_phase;
+  logic            slot_strobe;
+  logic            slot_first;
+  longint unsigned jump_slots = 0;
+  bit              jump_done = 1'b0;
 
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
+  always @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       slot_phase   <= 3'd4;
       slot_first   <= 1'b1;
@@ -146,7 +163,11 @@ module tb_trkeng;
       if (slot_phase == 3'd4) begin
         slot_phase <= 3'd0;
         slot_first <= 1'b0;
-        if (!slot_first) tbase_rxtime <= tbase_rxtime + 1;
+        if (!slot_first) tbase_rxtime <= tbase_rxtime + 1 + rxtime_t'(jump_slots);
+        if (jump_slots != 0) begin
+          jump_slots = 0;
+          jump_done  = 1'b1;
+        end
       end else begin
         slot_phase <= slot_phase + 1;
       end
@@ -221,6 +242,7 @@ module tb_trkeng;
   event_t commit_events[$];
   event_t update_events[$];
   event_t latch_events[$];
+  event_t sleep_events[$];
   longint unsigned end_slot;
 
   task automatic read_stimulus(input string path);
@@ -241,9 +263,11 @@ module tb_trkeng;
                              v[6], v[7], v[8], v[9], v[10]);
         "U": count = $sscanf(line, "%c %d %d %d %d %d %d", tag, v[0], v[1], v[2], v[3], v[4], v[5]);
         "L": count = $sscanf(line, "%c %d %d %d", tag, v[0], v[1], v[2]);
+        "S": count = $sscanf(line, "%c %d %d %d %d", tag, v[0], v[1], v[2], v[3]);
         default: count = 2;
       endcase
-      check(count == 12 || (tag == "U" && count == 7) || (tag == "L" && count == 4) || tag == "E",
+      check(count == 12 || (tag == "U" && count == 7) || (tag == "L" && count == 4) || (tag == "S" && count == 5) ||
+            tag == "E",
             {"bad stimulus line ", line});
       item.tag     = tag;
       item.slot    = v[0];
@@ -254,6 +278,7 @@ module tb_trkeng;
         "C": commit_events.push_back(item);
         "U": update_events.push_back(item);
         "L": latch_events.push_back(item);
+        "S": sleep_events.push_back(item);
         "E": end_slot = item.slot;
         default: check(0, {"bad stimulus line ", line});
       endcase
@@ -270,6 +295,10 @@ module tb_trkeng;
   int log_reports;
   int log_masks;
   int log_busy;
+  int log_sleeps;
+  int log_props;
+  int log_prop_reports;
+  int log_prop_writes;
 
   function automatic int open_log(input string name);
     int fd;
@@ -334,6 +363,8 @@ module tb_trkeng;
   // within two block periods, the block of effect next to the write.
   longint unsigned done_cycle = 0;
   bit              done_seen = 1'b0;
+  bit              sleep_active = 1'b0;
+  longint unsigned sleep_end_cycle = 0;
 
   always @(posedge core_clk) begin
     if (core_rst_n && commit_outstanding && cycle > commit_cycle) begin
@@ -362,7 +393,7 @@ module tb_trkeng;
         end else begin
           check(trk_host_status.pending, $sformatf("PENDING low before DONE, commit to channel %0d",
                                                    commit_current.channel));
-          if (cycle > commit_cycle + COMMIT_LIMIT) begin
+          if (cycle > commit_cycle + COMMIT_LIMIT && cycle > sleep_end_cycle + COMMIT_LIMIT && !sleep_active) begin
             check(0, $sformatf("commit to channel %0d not done within %0d cycles", commit_current.channel,
                                COMMIT_LIMIT));
             commit_outstanding = 1'b0;
@@ -417,6 +448,194 @@ module tb_trkeng;
       tbase_trk_latch.position <= BLOCK_POS_W'(item.kind);
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Power unit: hold, receiver time set, start and resume
+  // ---------------------------------------------------------------------------
+  // Last samples of blocks, to find the block whose boundary follows a hold
+  longint unsigned block_end_cycle[longint unsigned];
+  longint unsigned prop_answer_max = ANSWER_LIMIT;
+  int unsigned     sleep_count = 0;
+  longint unsigned sleep_resume = 0;
+
+  always @(posedge core_clk) begin
+    if (core_rst_n && fe_trk_sample.valid && fe_trk_index[BLOCK_POS_W-1:0] == '1) begin
+      block_end_cycle[longint'(fe_trk_index[RXTIME_W-3:BLOCK_POS_W])] = cycle;
+    end
+  end
+
+  // The stop block is the first whose last sample is strobed in or after the
+  // cycle before the hold is seen.
+  function automatic longint unsigned expected_stop(input longint unsigned hold_cycle);
+    longint unsigned best;
+    bit              found;
+    found = 1'b0;
+    best  = 0;
+    foreach (block_end_cycle[block]) begin
+      if (block_end_cycle[block] + 1 >= hold_cycle && (!found || block < best)) begin
+        best  = block;
+        found = 1'b1;
+      end
+    end
+    return found ? best : 0;
+  endfunction
+
+  task automatic wait_held(input longint unsigned hold_cycle, output longint unsigned stop);
+    do @(posedge core_clk);
+    while (!trk_pwr_sleep.held && cycle < hold_cycle + HELD_LIMIT);
+    check(trk_pwr_sleep.held, $sformatf("held not raised within %0d cycles of the hold", HELD_LIMIT));
+    stop = longint'(trk_pwr_sleep.stop_block);
+  endtask
+
+  // One wake: receiver time moves on by jump slots, then start with R
+  task automatic wake(input longint unsigned stop, input longint unsigned jump, input longint unsigned hold_cycle,
+                      input longint unsigned held_cycle, output longint unsigned resume);
+    longint unsigned start_cycle;
+    longint unsigned start_slot;
+    longint unsigned done_at;
+    jump_done  = 1'b0;
+    jump_slots = jump == 0 ? 1 : jump;
+    do @(posedge core_clk); while (!jump_done);
+    @(posedge core_clk);
+    start_slot = now();
+    resume     = start_slot / SLOTS_PER_BLOCK + 8;
+    pwr_trk_sleep.start        <= 1'b1;
+    pwr_trk_sleep.resume_block <= block_t'(resume);
+    @(posedge core_clk);
+    start_cycle = cycle;
+    pwr_trk_sleep.start <= 1'b0;
+    do @(posedge core_clk); while (!trk_pwr_sleep.done && cycle < start_cycle + PROP_LIMIT);
+    check(trk_pwr_sleep.done, $sformatf("propagation not done within %0d cycles", PROP_LIMIT));
+    done_at = cycle;
+    check(!mask_cycles.exists(resume), "resume block processed before propagation was done");
+    pwr_trk_sleep.hold <= 1'b0;
+    $fdisplay(log_sleeps, "%0d %0d %0d %0d %0d %0d %0d", stop, resume, start_slot, hold_cycle, held_cycle,
+              start_cycle, done_at);
+    $display("sleep %0d: stop block %0d, resume block %0d, propagation %0d cycles", sleep_count, stop, resume,
+             done_at - start_cycle);
+  endtask
+
+  task automatic run_sleep(input event_t item);
+    longint unsigned hold_cycle;
+    longint unsigned held_cycle;
+    longint unsigned stop;
+    longint unsigned resume;
+    prop_answer_max = item.values[0] == 0 ? ANSWER_LIMIT : longint'(item.values[0]);
+    sleep_active    = 1'b1;
+    pwr_trk_sleep.hold <= 1'b1;
+    @(posedge core_clk);
+    hold_cycle = cycle;
+    wait_held(hold_cycle, stop);
+    held_cycle = cycle;
+    check(stop == expected_stop(hold_cycle), $sformatf("stop block %0d, expected %0d", stop,
+                                                       expected_stop(hold_cycle)));
+    check(mask_cycles.exists(stop - 1) && !mask_cycles.exists(stop), $sformatf(
+          "block %0d not the first block left unprocessed", stop));
+    wake(stop, longint'(item.channel), hold_cycle, held_cycle, resume);
+    sleep_count++;
+
+    // A second sleep asked for before block R stops the engines at R
+    if (item.kind != 0) begin
+      repeat (item.kind) @(posedge core_clk);
+      check(!mask_cycles.exists(resume), "resume block reached before the second hold");
+      pwr_trk_sleep.hold <= 1'b1;
+      @(posedge core_clk);
+      hold_cycle = cycle;
+      wait_held(hold_cycle, stop);
+      held_cycle = cycle;
+      check(stop == resume, $sformatf("second stop at block %0d, expected the resume block %0d", stop, resume));
+      wake(stop, longint'(item.channel), hold_cycle, held_cycle, resume);
+      sleep_count++;
+    end
+
+    sleep_resume = resume;
+    do @(posedge core_clk); while (!mask_cycles.exists(resume));
+    sleep_active    = 1'b0;
+    sleep_end_cycle = cycle;
+  endtask
+
+  task automatic drive_sleeps();
+    while (sleep_events.size() != 0) begin
+      event_t item;
+      item = sleep_events.pop_front();
+      do @(posedge core_clk); while (now() < item.slot);
+      run_sleep(item);
+    end
+  endtask
+
+  // No block between a stop and its resume block is processed
+  always @(posedge core_clk) begin
+    if (core_rst_n && trk_tbase_mask.valid && sleep_active && trk_pwr_sleep.held) begin
+      check(0, $sformatf("block %0d processed while the engines are held", trk_tbase_mask.block));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Loop unit: propagation arithmetic of the specification, one at a time
+  // ---------------------------------------------------------------------------
+  bit              answer_busy = 1'b0;
+  int unsigned     answer_wait;
+  prop_rsp_t       answer;
+  int unsigned     prop_count = 0;
+
+  function automatic prop_rsp_t propagate(input prop_req_t request);
+    prop_rsp_t       result;
+    longint          carrier;
+    longint unsigned code;
+    longint unsigned carries;
+    longint unsigned chips;
+    carrier = longint'(request.carr_phase) + longint'(signed'(request.carr_freq)) * longint'(request.samples);
+    code    = longint'(request.code_frac) + longint'(request.code_rate) * longint'(request.samples);
+    carries = code >> 32;
+    chips   = longint'(request.code_chip) + carries;
+    result             = '0;
+    result.channel     = request.channel;
+    result.carr_phase  = carrier[31:0];
+    result.carr_cycles = carrier[63:32];
+    result.code_frac   = code[31:0];
+    result.code_chip   = CHIP_W'(chips % CHIPS_PER_CODE);
+    result.chip_steps  = CHIP_W'(carries % CHIPS_PER_CODE);
+    result.code_epochs = PROP_COUNT_W'(chips / CHIPS_PER_CODE);
+    return result;
+  endfunction
+
+  always @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      loop_trk_prop <= '0;
+      answer_busy = 1'b0;
+    end else begin
+      loop_trk_prop.valid <= 1'b0;
+      if (trk_loop_prop.valid) begin
+        prop_req_t r;
+        r = trk_loop_prop;
+        check(!answer_busy, $sformatf("request for channel %0d before the previous answer", r.channel));
+        answer      = propagate(r);
+        answer_busy = 1'b1;
+        answer_wait = $urandom_range(int'(prop_answer_max), 1) - 1;
+        prop_count++;
+        $fdisplay(log_props, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", r.channel, r.samples,
+                  r.carr_phase, r.carr_freq, r.code_chip, r.code_frac, r.code_rate, r.start_epoch,
+                  answer.carr_phase, answer.code_chip, answer.code_frac, answer.chip_steps,
+                  sx(answer.carr_cycles, 32), answer.code_epochs, cycle);
+      end else if (answer_busy) begin
+        if (answer_wait == 0) begin
+          loop_trk_prop       <= answer;
+          loop_trk_prop.valid <= 1'b1;
+          answer_busy = 1'b0;
+        end else begin
+          answer_wait--;
+        end
+      end
+      if (trk_tbase_prop.valid) begin
+        $fdisplay(log_prop_reports, "%0d %0d %0d %0d", trk_tbase_prop.channel, sx(trk_tbase_prop.carr_cycles, 32),
+                  trk_tbase_prop.code_epochs, cycle);
+      end
+      if (u_trkeng.prop_arb_wr_req && u_trkeng.arb_prop_wr_grant) begin
+        $fdisplay(log_prop_writes, "%0d %0d %0d", u_trkeng.prop_arb_wr_addr[CHANNEL_W-1:0],
+                  u_trkeng.prop_arb_wr_addr[CHANNEL_W+:4], u_trkeng.prop_arb_wr_data);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Dumps, reports, masks and engine clock
@@ -498,6 +717,10 @@ module tb_trkeng;
     $fclose(log_reports);
     $fclose(log_masks);
     $fclose(log_busy);
+    $fclose(log_sleeps);
+    $fclose(log_props);
+    $fclose(log_prop_reports);
+    $fclose(log_prop_writes);
   endtask
 
   // Stimulus queues, logs and testbench state for a run from time 0
@@ -505,6 +728,7 @@ module tb_trkeng;
     commit_events.delete();
     update_events.delete();
     latch_events.delete();
+    sleep_events.delete();
     read_stimulus({work_dir, "/stimulus.txt"});
     log_commits = open_log("commits.log");
     log_updates = open_log("updates.log");
@@ -512,9 +736,16 @@ module tb_trkeng;
     log_reports = open_log("reports.log");
     log_masks   = open_log("masks.log");
     log_busy    = open_log("busy.log");
+    log_sleeps       = open_log("sleeps.log");
+    log_props        = open_log("props.log");
+    log_prop_reports = open_log("prop_reports.log");
+    log_prop_writes  = open_log("prop_writes.log");
     host_trk_commit    = '0;
     loop_trk_update    = '0;
     tbase_trk_latch    = '0;
+    pwr_trk_sleep      = '0;
+    sleep_active       = 1'b0;
+    answer_busy        = 1'b0;
     model_enabled      = '0;
     commit_outstanding = 1'b0;
     done_seen          = 1'b0;
@@ -525,6 +756,7 @@ module tb_trkeng;
     report_count       = 0;
     commits_done       = 0;
     mask_cycles.delete();
+    block_end_cycle.delete();
     foreach (reported_generation[i]) reported_generation[i] = '0;
     foreach (last_dump_cycle[e]) begin
       last_dump_cycle[e]   = 0;
@@ -575,6 +807,7 @@ module tb_trkeng;
       drive_commits();
       drive_updates();
       drive_latches();
+      drive_sleeps();
     join_none
 
     // Core reset in mid-traffic, then the whole stimulus again from time 0
@@ -585,6 +818,8 @@ module tb_trkeng;
       core_rst_n = 1'b0;
       host_trk_commit.valid = 1'b0;
       loop_trk_update.valid = 1'b0;
+      pwr_trk_sleep         = '0;
+      jump_slots            = 0;
       repeat (3) begin
         @(posedge core_clk);
         check(!trk_host_status.pending && !trk_tbase_mask.valid && !trk_loop_dump[0].valid &&
@@ -601,12 +836,14 @@ module tb_trkeng;
         drive_commits();
         drive_updates();
         drive_latches();
+        drive_sleeps();
       join_none
     end
 
     do @(posedge core_clk); while (now() < end_slot);
     check(commit_events.size() == 0 && !commit_outstanding, "commits left unissued at the end of the run");
     check(update_events.size() == 0, "loop updates left unissued at the end of the run");
+    check(sleep_events.size() == 0 && !sleep_active, "sleeps left unfinished at the end of the run");
     check(dump_count > 0, "no dump seen");
     check(report_count > 0, "no block report seen");
 
@@ -626,8 +863,8 @@ module tb_trkeng;
     run_model({"engine-check --dir ", work_dir}, "comparison with the model");
 
     if (check_count == 0) mnm_tb_pkg::fail("no check ran");
-    $display("checks: %0d, commits %0d, dumps %0d, reports %0d", check_count, commits_done, dump_count,
-             report_count);
+    $display("checks: %0d, commits %0d, dumps %0d, reports %0d, sleeps %0d, propagations %0d", check_count,
+             commits_done, dump_count, report_count, sleep_count, prop_count);
     mnm_tb_pkg::finish();
   end
 

@@ -37,6 +37,7 @@ SLOTS_PER_MS = sky.SLOTS_PER_MS
 MASK32 = trk.MASK32
 ENGINES = 2
 LATCH_HOLD_BLOCKS = 3
+HOLD_OFFSET = 64
 
 
 # ------------------------------------------------------------------------------
@@ -416,6 +417,15 @@ def engine_prep(args):
                            int(values.get("stale", 0)), [target, freq, rate]))
         order += 1
 
+    # A sleep holds the engines during the fill of its stop block, so that
+    # block is the first left unprocessed.
+    for kind, values in entries:
+        if kind == "sleep":
+            slot = int(values["block"]) * SLOTS_PER_BLOCK + HOLD_OFFSET
+            jump = int(values.get("jump", 0)) * SLOTS_PER_BLOCK + int(values.get("jump_slots", 0))
+            events.append((slot, order, "S", jump, int(values.get("again", 0)), [int(values.get("answer", 0))]))
+            order += 1
+
     latches = latch_list(entries, horizon, rng)
     lines = []
     for slot, _, tag, channel, kind, row in sorted(events, key=lambda event: (event[0], event[1])):
@@ -569,19 +579,24 @@ def engine_check(args):
 
     commits = [commit_from_log(row) for row in read_rows(os.path.join(args.dir, "commits.log"))]
     commits = [commit for commit in commits if commit.block <= horizon]
-    updates = [tuple(row[:5]) for row in read_rows(os.path.join(args.dir, "updates.log"))]
+    updates = [tuple(row[:6]) for row in read_rows(os.path.join(args.dir, "updates.log"))]
     rtl_dumps = read_rows(os.path.join(args.dir, "dumps.log"))
     rtl_reports = read_rows(os.path.join(args.dir, "reports.log"))
     rtl_masks = read_rows(os.path.join(args.dir, "masks.log"))
     rtl_busy = read_rows(os.path.join(args.dir, "busy.log"))
     tally.check(len(commits) > 0, "commit log is empty")
 
+    sleep_rows = read_rows(os.path.join(args.dir, "sleeps.log"))
+    sleeps = [trk.Sleep(stop=row[0], resume=row[1]) for row in sleep_rows]
+    starts = [row[2] for row in sleep_rows]
+
     offsets = generation_offsets(commits, rtl_reports)
     for channel, offset in sorted(offsets.items()):
         if offset:
             tally.note(f"channel {channel} starts at generation {(offset + 1) & 0xFF} after its first FULL commit")
+    updates, moved = updates_at_stop(updates, sleeps, starts)
     merged, applied, dropped = merge_updates(commits, updates, offsets)
-    result = trk.run(stream, merged, horizon, latches)
+    result = trk.run(stream, merged, horizon, latches, sleeps=sleeps)
     tally.note(f"model: {len(result.dumps)} dumps, {len(result.reports)} reports, "
                f"{len(applied)} loop updates applied, {len(dropped)} dropped")
 
@@ -683,8 +698,108 @@ def engine_check(args):
 
     if plan.get("replica"):
         replica_check(tally, plan["replica"], rtl_dumps, horizon)
-    covers(tally, plan, result, commits, applied, dropped)
+    sleep_check(tally, args.dir, sleeps, result, offsets)
+    covers(tally, plan, result, commits, applied, dropped, sleeps, moved)
     return tally.done()
+
+
+# ------------------------------------------------------------------------------
+# Sleep checks
+# ------------------------------------------------------------------------------
+
+def updates_at_stop(updates, sleeps, starts):
+    """A loop update stored before a propagation starts and aimed at the
+    stop block or later is merged as if its target were the stop block."""
+    out = []
+    moved = []
+    for channel, generation, target, freq, rate, slot in updates:
+        for span, start in zip(sleeps, starts):
+            if slot < start and target >= span.stop:
+                moved.append((channel, target, span.stop))
+                target = span.stop
+                break
+        out.append((channel, generation, target, freq, rate))
+    return out, moved
+
+
+def gold_at(g2_init, chip):
+    """Registers after chip + 2 single steps from chip 0, and the history."""
+    g1 = gold.ALL_ONES
+    g2 = g2_init
+    code = []
+    for _ in range(gold.CODE_LENGTH):
+        code.append(gold.stage(g1, 10) ^ gold.stage(g2, 10))
+        g1 = gold.step_register(g1, gold.G1_TAP_MASK)
+        g2 = gold.step_register(g2, gold.G2_TAP_MASK)
+    g1 = gold.ALL_ONES
+    g2 = g2_init
+    for _ in range((chip + 2) % gold.CODE_LENGTH):
+        g1 = gold.step_register(g1, gold.G1_TAP_MASK)
+        g2 = gold.step_register(g2, gold.G2_TAP_MASK)
+    history = [code[(chip + offset) % gold.CODE_LENGTH] for offset in (-2, -1, 0, 1)]
+    return g1, g2, history
+
+
+def sleep_check(tally, case_dir, sleeps, result, offsets):
+    """Requests, answers, reports and context write-backs of every
+    propagation against the model, channel by channel in ascending order."""
+    props = read_rows(os.path.join(case_dir, "props.log"))
+    reports = read_rows(os.path.join(case_dir, "prop_reports.log"))
+    writes = read_rows(os.path.join(case_dir, "prop_writes.log"))
+    want = result.propagations
+    if not sleeps:
+        tally.check(not props and not reports and not writes, "propagation without a sleep")
+        return
+    tally.check(len(props) == len(want), f"{len(props)} propagation requests, {len(want)} expected")
+    tally.check(len(reports) == len(want), f"{len(reports)} propagation reports, {len(want)} expected")
+    tally.check(len(writes) == trk_context_words() * len(want),
+                f"{len(writes)} context words written, {trk_context_words() * len(want)} expected")
+
+    programs = {}
+    for prop, row, report in zip(want, props, reports):
+        name = f"propagation of channel {prop.channel} at stop block {prop.stop}"
+        request = [prop.channel, prop.samples, prop.carr_phase, prop.carr_freq, prop.code_chip, prop.code_frac,
+                   prop.code_rate, int(prop.start_epoch)]
+        tally.check(row[:8] == request, f"{name}: request", f"got {row[:8]} want {request}")
+        answer = [prop.new_carr_phase, prop.new_code_chip, prop.new_code_frac, prop.chip_steps, prop.carr_cycles,
+                  prop.code_epochs]
+        tally.check(row[8:14] == answer, f"{name}: bench answer", f"got {row[8:14]} want {answer}")
+        tally.check(report[:3] == [prop.channel, prop.report_cycles, prop.report_epochs], f"{name}: report",
+                    f"got {report[:3]} want {[prop.channel, prop.report_cycles, prop.report_epochs]}")
+        tally.check((prop.code_chip + prop.chip_steps) % gold.CODE_LENGTH == prop.new_code_chip,
+                    f"{name}: chip steps do not lead to the new chip")
+    tally.note(f"{len(want)} propagations over {len(sleeps)} sleeps compared")
+
+    # Context words, in word order per channel
+    for commit in result.commits:
+        if commit.kind == trk.FULL:
+            programs.setdefault(commit.channel, []).append(commit)
+    for index, prop in enumerate(want):
+        rows = writes[index * trk_context_words():(index + 1) * trk_context_words()]
+        name = f"context of channel {prop.channel} after stop block {prop.stop}"
+        if len(rows) < trk_context_words():
+            break
+        tally.check([row[0] for row in rows] == [prop.channel] * len(rows), f"{name}: channel of the writes")
+        tally.check([row[1] for row in rows] == list(range(len(rows))), f"{name}: word order")
+        words = [row[2] for row in rows]
+        program = [commit.program for commit in programs.get(prop.channel, []) if commit.block <= prop.stop][-1]
+        g1, g2, history = gold_at(program.g2_init, prop.new_code_chip)
+        code_word = prop.new_code_chip | (g1 << 10) | (g2 << 20)
+        history_bits = sum(bit << position for position, bit in enumerate(history))
+        dynamic = history_bits | (1 << CTX_FIRST_EPOCH_BIT)
+        expected = [prop.new_carr_phase, prop.carr_freq, prop.new_code_frac, prop.code_rate, code_word]
+        tally.check(words[:5] == expected, f"{name}: phases, rates and Gold state",
+                    f"got {[hex(w) for w in words[:5]]} want {[hex(w) for w in expected]}")
+        tally.check(words[5] & 0x3FF == program.g2_init, f"{name}: G2_INIT kept")
+        tally.check(words[6] == dynamic, f"{name}: history and flags", f"got {words[6]:#x} want {dynamic:#x}")
+        tally.check(all(word == 0 for word in words[7:]), f"{name}: accumulators not cleared")
+
+
+CTX_FIRST_EPOCH_BIT = 7
+
+
+def trk_context_words():
+    return 13
 
 
 def replica_check(tally, replica, rtl_dumps, horizon):
@@ -704,8 +819,11 @@ def replica_check(tally, replica, rtl_dumps, horizon):
                f"from {length} samples of {5 * value * length} and {3 * value * length}")
 
 
-def covers(tally, plan, result, commits, applied, dropped):
+def covers(tally, plan, result, commits, applied, dropped, sleeps=(), moved=()):
     """Stimulus goals of the case, from the model run with the logged blocks."""
+    props = result.propagations
+    resumes = {span.resume for span in sleeps}
+    stops = {span.stop for span in sleeps}
     latch_reports = [report for report in result.reports if report.latch]
     dump_blocks = {(dump.channel, dump.block) for dump in result.dumps}
     full_blocks = [(commit.channel, commit.block) for commit in commits if commit.kind == trk.FULL]
@@ -724,6 +842,18 @@ def covers(tally, plan, result, commits, applied, dropped):
         "update_dropped": bool(dropped),
         "update_meets_rate": any((channel, block, trk.RATE) in host_blocks for channel, block in applied),
         "update_meets_full": any((channel, block, trk.FULL) in host_blocks for channel, block in dropped),
+        "sleep": bool(props),
+        "sleep_twice": len(sleeps) >= 2,
+        "sleep_restop": bool(resumes & stops),
+        "start_epoch": any(prop.start_epoch for prop in props),
+        "start_wrap_up": any(prop.start_wrap > 0 for prop in props),
+        "start_wrap_down": any(prop.start_wrap < 0 for prop in props),
+        "negative_cycles": any(prop.carr_cycles < 0 for prop in props),
+        "update_at_stop": any((channel, stop) in applied for channel, _, stop in moved),
+        "commit_at_resume": any(commit.block in resumes for commit in commits),
+        "full_at_resume": any(commit.block in resumes and commit.kind == trk.FULL for commit in commits),
+        "disable_at_resume": any(commit.block in resumes and commit.kind == trk.DISABLE for commit in commits),
+        "dump_after_resume": any(any(span.resume <= dump.block for span in sleeps) for dump in result.dumps),
     }
     for name in plan["covers"]:
         tally.check(facts.get(name, False), f"cover {name} not reached")
