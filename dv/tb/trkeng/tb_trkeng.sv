@@ -455,6 +455,7 @@ module tb_trkeng;
   // Last samples of blocks, to find the block whose boundary follows a hold
   longint unsigned block_end_cycle[longint unsigned];
   longint unsigned prop_answer_max = ANSWER_LIMIT;
+  bit              prop_answer_fixed = 1'b0;
   int unsigned     sleep_count = 0;
   longint unsigned sleep_resume = 0;
 
@@ -520,7 +521,9 @@ module tb_trkeng;
     longint unsigned held_cycle;
     longint unsigned stop;
     longint unsigned resume;
-    prop_answer_max = item.values[0] == 0 ? ANSWER_LIMIT : longint'(item.values[0]);
+    prop_answer_max   = item.values[0] == 0 ? ANSWER_LIMIT : longint'(item.values[0] < 0 ? -item.values[0] :
+                                                                       item.values[0]);
+    prop_answer_fixed = item.values[0] < 0;
     sleep_active    = 1'b1;
     pwr_trk_sleep.hold <= 1'b1;
     @(posedge core_clk);
@@ -573,6 +576,8 @@ module tb_trkeng;
   // ---------------------------------------------------------------------------
   // Loop unit: propagation arithmetic of the specification, one at a time
   // ---------------------------------------------------------------------------
+  // The answer comes 1 to prop_answer_max cycles after the request cycle, or
+  // exactly prop_answer_max cycles after it when the case asks for that.
   bit              answer_busy = 1'b0;
   int unsigned     answer_wait;
   prop_rsp_t       answer;
@@ -610,20 +615,23 @@ module tb_trkeng;
         r = trk_loop_prop;
         check(!answer_busy, $sformatf("request for channel %0d before the previous answer", r.channel));
         answer      = propagate(r);
-        answer_busy = 1'b1;
-        answer_wait = $urandom_range(int'(prop_answer_max), 1) - 1;
+        answer_wait = (prop_answer_fixed ? int'(prop_answer_max) : $urandom_range(int'(prop_answer_max), 1)) - 1;
+        answer_busy = answer_wait != 0;
+        if (answer_wait == 0) begin
+          loop_trk_prop       <= answer;
+          loop_trk_prop.valid <= 1'b1;
+        end
         prop_count++;
         $fdisplay(log_props, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", r.channel, r.samples,
                   r.carr_phase, r.carr_freq, r.code_chip, r.code_frac, r.code_rate, r.start_epoch,
                   answer.carr_phase, answer.code_chip, answer.code_frac, answer.chip_steps,
                   sx(answer.carr_cycles, 32), answer.code_epochs, cycle);
       end else if (answer_busy) begin
+        answer_wait--;
         if (answer_wait == 0) begin
           loop_trk_prop       <= answer;
           loop_trk_prop.valid <= 1'b1;
           answer_busy = 1'b0;
-        end else begin
-          answer_wait--;
         end
       end
       if (trk_tbase_prop.valid) begin
