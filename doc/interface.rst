@@ -172,9 +172,10 @@ The power handshakes are four-phase: a request rises, the acknowledge
 rises, the request falls, the acknowledge falls. A request never changes
 while it differs from its acknowledge, except that a core reset lowers
 the ACQ and SNAP requests at once, so the SoC power controller must accept
-a request that falls before its acknowledge has risen. ``core_clk_req`` stays high in this
-version because sleep is not yet built (Section 9.4). ``aon_wake_req`` is
-synchronized and readable, and has no other effect in this version.
+a request that falls before its acknowledge has risen. ``core_clk_req``
+falls only in sleep entry and rises at the end of the sleep (Section
+9.5.3). ``aon_wake_req`` ends a sleep and is readable in
+PWR_STATUS.WAKE_REQ.
 
 4 Sample Path
 =============
@@ -1355,7 +1356,178 @@ once, and the core leaves reset awake with receiver time marked unknown.
 9.5 Sleep registers and timing
 ------------------------------
 
-Not yet written.
+The sleep registers are given in Section 10.2. SLEEP_TICKS holds the sleep
+length M in ``aon_clk`` ticks and WAKE_MS the wake period N of the duty
+cycle in milliseconds. A write of SLEEP_REQ starts one sleep. With
+SLEEP_CTRL.DUTY_EN = 1 the block starts a sleep itself at the end of each
+wake period. SLEEP_STATUS gives the sequence state, and SLEEP_COUNT,
+SLEEP_ELAPSED and SLEEP_RESUME describe the last completed sleep.
+
+9.5.1 Sequence states
+^^^^^^^^^^^^^^^^^^^^^
+
+The states of SLEEP_STATUS.STATE are listed below in the order in which a
+sleep passes through them. Each state ends when its condition is met.
+
+===== ========== ============================================================
+Value Name       Condition to leave
+===== ========== ============================================================
+0     AWAKE      a sleep request (SLEEP_REQ or the duty cycle)
+1     ACQ_STOP   ``acqctl_pwr_idle`` high (entry step 1)
+2     TRK_STOP   ``trk_pwr_sleep.held`` and ``loop_pwr_idle`` high (step 2)
+3     TIME_STOP  ``tbase_pwr_idle`` high (step 3)
+4     DRAIN      ``host_pwr_drained`` high and both domains settled (step 4)
+5     NOTE       a tick edge seen by the core (step 5)
+6     ASLEEP     the AON domain reports that the core clock is requested
+7     WAKE_TIME  receiver time set at a tick edge (wake steps 1 and 2)
+8     PROPAGATE  ``trk_pwr_sleep.done`` (wake step 3)
+9     RESUME     the AON domain has closed the sleep (wake steps 4 and 5)
+===== ========== ============================================================
+
+Each state is held for at least one cycle. ``pwr_acq_stop`` and
+``pwr_trk_sleep.hold`` are high from the first cycle of ACQ_STOP and
+TRK_STOP respectively, ``pwr_tbase_sleep.asleep`` from the first cycle of
+TIME_STOP and ``pwr_host_drain`` from the first cycle of DRAIN, and all
+four are high until the end of PROPAGATE. ``pwr_fe_disable`` is high from
+the note cycle to the end of ASLEEP.
+
+From DRAIN to the end of PROPAGATE the ACQ domain is released unless
+SLEEP_CTRL.ACQ_RETAIN is 1, whatever PWR_CTRL.ACQ_KEEP says. The SNAP
+domain follows its own rule of Section 8.1, so it is released once the
+jobs are flushed unless SNAP_CTRL.RETAIN is 1. A domain
+has *settled* when its request equals its synchronized acknowledge and its
+want. A snapshot whose SNAP power was released is no longer valid after
+wake. The power-up after wake follows Section 9.2.
+
+9.5.2 Entry
+^^^^^^^^^^^
+
+A capture in progress at entry step 1 is not stopped, because the
+snapshot unit has no abort. It runs to its end (at most 20 ms) and
+ACQ_STOP waits for it. While ``pwr_acq_stop`` is high, reacquisition jobs
+are refused as if the queue were full and JOB_PUSH and a capture through
+SNAP_CTRL are refused with ``pslverr``.
+
+While ``pwr_host_drain`` is high the host takes no new record from any
+source. A record offered then is held back by ready low and is taken after
+wake, so nothing is lost. ``host_pwr_drained`` is high while no burst
+awaits its response and the record FIFO of every running ring is empty. A
+ring that is not running (CTRL.EN = 0 or stopped by an error) keeps its
+records in its FIFO through the sleep, so it does not hold up entry.
+
+A *tick edge seen by the core* is a core cycle in which the synchronized
+TICK_COUNT differs from its value in the cycle before. It is a *step* if
+the new value is the old one plus one. In NOTE, the first step gives the
+note cycle. In that cycle ``pwr_tbase_sleep.note`` is high, t0 is the
+receiver time (``tbase_rxtime``) of the cycle and T0 is TICK_COUNT of the
+cycle, ``pwr_fe_disable`` rises, and the sleep request with M goes to the
+AON domain. M is the value of SLEEP_TICKS in the note cycle. FE_EN keeps
+its register value and ``fe_enable`` is FE_EN and not
+``pwr_fe_disable``.
+
+9.5.3 Always-on sequence
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The AON domain accepts the sleep at the first ``aon_clk`` edge at which it
+sees the synchronized request, two or three ticks after the note cycle.
+There it lowers ``core_clk_req`` and starts the sleep timer at M. The
+timer counts down by one at every later edge and stops at 0. The AON
+domain raises ``core_clk_req`` again at the first edge at which the
+synchronized ``core_clk_ack`` is low and at least one of these holds:
+
+* the timer is 0, so the clock is stopped for at least M ticks;
+* ``aon_wake_req`` is 1 (it is sampled on ``aon_clk`` and is a level);
+* the request from the core has fallen, which happens only through a core
+  reset.
+
+The AON domain then reports the wake to the core, and closes the sleep
+when the core withdraws its request in RESUME. A wake request that is
+high at acceptance therefore gives the shortest sleep: the clock stops
+and is requested again as soon as its acknowledge has fallen. A wake
+request that falls before acceptance has no effect, so the SoC must hold
+``aon_wake_req`` until the core clock runs. A wake request while no sleep
+is accepted has no effect beyond PWR_STATUS.WAKE_REQ.
+
+9.5.4 Wake
+^^^^^^^^^^
+
+When the core sees the wake report, ``pwr_fe_disable`` falls and the state
+is WAKE_TIME. The core takes the next tick step a and computes the
+arithmetic below for the edge after it, which takes at most 128 cycles.
+At the next tick step b, if TICK_COUNT(b) = TICK_COUNT(a) + 1 and the
+arithmetic is done, ``pwr_tbase_sleep.set`` is high with ``elapsed`` = Δ,
+and receiver time becomes t1 = (t0 + Δ) modulo 2^48. Otherwise b is taken
+as a new a. The elapsed ticks are E = (TICK_COUNT(b) - T0) modulo 2^32.
+
+With C = CAL_VALUE and D = CAL_K + CAL_AVG of the window that produced
+CAL_VALUE, the elapsed slots are computed exactly as
+
+  Δ = floor((floor(2 x E x C / 2^D) + 5) / 10),
+
+which is E x C / (5 x 2^D) rounded to the nearest slot, with halves
+rounded up. A calibration window that spans a sleep is discarded, and
+CAL_VALUE keeps the value of the last complete window. If CAL_VALID is 0, C = 639375 and D = 8 are used, which is
+the nominal 499.51171875 slots per tick, and SLEEP_STATUS.NOMINAL is set
+for this sleep. An error of 20 ppm between the clocks gives about 10
+slots per second of sleep, so software should enable calibration before
+duty cycling.
+
+In the cycle after the set strobe the resume block is computed as R =
+floor(t1 / 256) + 8, and ``pwr_trk_sleep.start`` is high for one cycle
+with ``resume_block`` = R. When ``trk_pwr_sleep.done`` arrives,
+``pwr_tbase_sleep.resume`` is high for one cycle with ``resume_block`` =
+R, in the first cycle of RESUME. The four levels of entry are already
+low in that cycle, so tracking resumes with block R and the records are
+unblocked. In RESUME the core withdraws its request from the AON domain
+and waits until the AON domain has closed the sleep, which takes two to
+four ticks. In the last cycle of RESUME SLEEP_COUNT advances,
+SLEEP_ELAPSED takes E, SLEEP_RESUME takes R[31:0] and the WAKE interrupt
+cause is set. The state then returns to AWAKE.
+
+9.5.5 Duty cycle
+^^^^^^^^^^^^^^^^
+
+A wake period ends at slot Tw = Ts + N x 16368, where Ts is 256 x R of
+the last wake, or the receiver time in the cycle after the write that
+sets DUTY_EN from 0 to 1. N is WAKE_MS at the start of the period. The
+sleep request is made at the first slot strobe at which the state is
+AWAKE and receiver time is at or after Tw. A SLEEP_REQ write during a
+wake period starts the sleep at once, and the next wake period starts
+after that sleep. Clearing DUTY_EN ends the duty cycle without effect on
+a sleep in progress.
+
+9.5.6 Resets and register access
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A core reset while the core clock is stopped clears the request to the AON
+domain at once (the request flop has the asynchronous core reset), so the
+AON domain raises ``core_clk_req`` within three ticks. The core then
+leaves reset awake, in state AWAKE. SLEEP_STATUS.TIME_UNKNOWN is 1 after
+every core reset and is cleared by software by writing 1, because
+receiver time restarts at 0. A core reset during entry or wake has the
+same effect. Records held in the FIFOs and every channel are lost as for
+any core reset.
+
+An AON reset raises ``core_clk_req`` at once and ends the sleep timer. The
+AON domain keeps a flag that is set by its reset and cleared when the
+core starts a sleep sequence (entering ACQ_STOP). If the flag is set at
+wake step 2, E is taken as 0, so t1 = t0, and TIME_UNKNOWN is set. The
+channels are then propagated over the blocks from S to R only and will
+in general lose lock. An AON reset while the core is awake only restarts
+the tick counter (Section 2).
+
+The core clock is stopped only in ASLEEP. An APB access while it is
+stopped is not answered until the clock runs again, so the SoC bus stalls
+and software must not make one. In every other state APB accesses are
+served as usual. Writes of SLEEP_TICKS and WAKE_MS take effect at the
+next note cycle and the next wake period.
+
+The sleep refusals, each answered with ``pslverr`` and no effect, are:
+
+* SLEEP_REQ while the state is not AWAKE;
+* SLEEP_TICKS or WAKE_MS with the value 0;
+* JOB_PUSH, and SNAP_CTRL with CAPTURE = 1, while ``pwr_acq_stop`` is
+  high.
 
 9.6 Propagation
 ---------------
@@ -1446,6 +1618,16 @@ Offset  Name              Type Reset       Fields
 0x0D4   ENG0_ON           RO   0x00000000  engine 0 gate-on cycles
 0x0D8   ENG1_ON           RO   0x00000000  engine 1 gate-on cycles
 0x0DC   COUNT_CLEAR       WO   -           any write clears 0x0D0 to 0x0D8
+0x0E0   SLEEP_CTRL        RW   0x00000000  [0] DUTY_EN [1] ACQ_RETAIN
+0x0E4   SLEEP_REQ         WO   -           any write requests a sleep
+0x0E8   SLEEP_TICKS       RW   0x00008000  [23:0] M, ticks of aon_clk
+0x0EC   WAKE_MS           RW   0x00000064  [15:0] N, milliseconds
+0x0F0   SLEEP_STATUS      W1C  0x00000100  [3:0] STATE (RO)
+                                           [8] TIME_UNKNOWN
+                                           [9] NOMINAL (RO)
+0x0F4   SLEEP_COUNT       RO   0x00000000  completed sleeps
+0x0F8   SLEEP_ELAPSED     RO   0x00000000  E of the last sleep
+0x0FC   SLEEP_RESUME      RO   0x00000000  R[31:0] of the last sleep
 0x100   JOB_PRN           RW   0x00000000  [9:0] G2_INIT [23:16] TAG
 0x104   JOB_DOPPLER       RW   0x00000000  centre Doppler word (signed)
 0x108   JOB_STEP          RW   0x00000000  bin step word
@@ -1551,6 +1733,7 @@ Bit Name         Set when
 7   LOSS_LOCK    loss of lock was declared on a channel (Section 7.10)
 8   AGC          an AGC window ended
 9   TIMEMARK     a timemark was recorded
+10  WAKE         a sleep ended and records were unblocked (Section 9.5.4)
 === ============ ============================================================
 
 The refusals, each answered with ``pslverr`` and no effect, are:
@@ -1569,6 +1752,7 @@ The refusals, each answered with ``pslverr`` and no effect, are:
   and xRING_RPTR at or above xRING_SIZE.
 * LOOP_CTRL with CN0_LOG above 8;
 * PLOCK_THR or CLOCK_THR with OFF above ON.
+* the sleep refusals of Section 9.5.6.
 
 10.3 Rings
 ----------
@@ -1835,7 +2019,16 @@ AXI error response                ring stopped at the failed record,
 RXTIME_LO read against its        the read returns the value before the
 increment                         increment and RXTIME_HI is latched from
                                   the same value
-sleep against wake                not yet built, order will be free
-core reset while core clock is    not yet built (the clock is never stopped
-stopped                           in this version)
+wake request during sleep entry   the sleep completes with the shortest
+                                  sleep if the request is still high when
+                                  the AON domain accepts the sleep, and has
+                                  no effect if it fell before
+SLEEP_REQ against the end of a    one sleep, the duty cycle restarts after
+wake period in the same cycle     it
+SLEEP_REQ during a sleep          refused with ``pslverr``
+core reset while core clock is    ``core_clk_req`` rises within three ticks,
+stopped                           the core leaves reset awake with
+                                  TIME_UNKNOWN set
+AON reset during a sleep          the sleep ends, t1 = t0 and TIME_UNKNOWN
+                                  is set
 ================================= ===========================================

@@ -47,6 +47,14 @@
 #define MNM_REG_ENG0_ON                      0x0D4u
 #define MNM_REG_ENG1_ON                      0x0D8u
 #define MNM_REG_COUNT_CLEAR                  0x0DCu
+#define MNM_REG_SLEEP_CTRL                   0x0E0u
+#define MNM_REG_SLEEP_REQ                    0x0E4u
+#define MNM_REG_SLEEP_TICKS                  0x0E8u
+#define MNM_REG_WAKE_MS                      0x0ECu
+#define MNM_REG_SLEEP_STATUS                 0x0F0u
+#define MNM_REG_SLEEP_COUNT                  0x0F4u
+#define MNM_REG_SLEEP_ELAPSED                0x0F8u
+#define MNM_REG_SLEEP_RESUME                 0x0FCu
 
 #define MNM_REG_JOB_PRN                      0x100u
 #define MNM_REG_JOB_DOPPLER                  0x104u
@@ -165,6 +173,8 @@
 #define MNM_IRQ_AGC_MASK                     0x00000100u
 #define MNM_IRQ_TIMEMARK_SHIFT               9u
 #define MNM_IRQ_TIMEMARK_MASK                0x00000200u
+#define MNM_IRQ_WAKE_SHIFT                   10u
+#define MNM_IRQ_WAKE_MASK                    0x00000400u
 
 #define MNM_IRQ_COAL_COUNT_SHIFT             0u
 #define MNM_IRQ_COAL_COUNT_MASK              0x000000FFu
@@ -262,6 +272,30 @@
 #define MNM_PWR_STATUS_CAL_VALID_MASK        0x00000100u
 #define MNM_PWR_STATUS_WAKE_REQ_SHIFT        9u
 #define MNM_PWR_STATUS_WAKE_REQ_MASK         0x00000200u
+
+#define MNM_SLEEP_CTRL_DUTY_EN_SHIFT         0u
+#define MNM_SLEEP_CTRL_DUTY_EN_MASK          0x00000001u
+#define MNM_SLEEP_CTRL_ACQ_RETAIN_SHIFT      1u
+#define MNM_SLEEP_CTRL_ACQ_RETAIN_MASK       0x00000002u
+#define MNM_SLEEP_TICKS_MASK                 0x00FFFFFFu
+#define MNM_WAKE_MS_MASK                     0x0000FFFFu
+#define MNM_SLEEP_STATUS_STATE_SHIFT         0u
+#define MNM_SLEEP_STATUS_STATE_MASK          0x0000000Fu
+#define MNM_SLEEP_STATUS_TIME_UNKNOWN_SHIFT  8u
+#define MNM_SLEEP_STATUS_TIME_UNKNOWN_MASK   0x00000100u
+#define MNM_SLEEP_STATUS_NOMINAL_SHIFT       9u
+#define MNM_SLEEP_STATUS_NOMINAL_MASK        0x00000200u
+
+#define MNM_SLEEP_STATE_AWAKE                0u
+#define MNM_SLEEP_STATE_ACQ_STOP             1u
+#define MNM_SLEEP_STATE_TRK_STOP             2u
+#define MNM_SLEEP_STATE_TIME_STOP            3u
+#define MNM_SLEEP_STATE_DRAIN                4u
+#define MNM_SLEEP_STATE_NOTE                 5u
+#define MNM_SLEEP_STATE_ASLEEP               6u
+#define MNM_SLEEP_STATE_WAKE_TIME            7u
+#define MNM_SLEEP_STATE_PROPAGATE            8u
+#define MNM_SLEEP_STATE_RESUME               9u
 
 /* -----------------------------------------------------------------------------
  * Acquisition fields
