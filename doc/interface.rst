@@ -302,7 +302,9 @@ after reset), and MEAS_COUNT advances once the epoch's last record has been
 taken. If a channel has not reported the latch block by the time receiver
 time is three blocks past it (for example because it was disabled), the
 epoch is closed with the channels that did report. Clearing MEAS_EN
-cancels an epoch that is not yet complete. Records of
+cancels an epoch that is not yet complete. Across a sleep the three-block
+rule is suspended for an epoch whose latch block has not started, and that
+epoch is moved past the resume block (Section 9.7.3). Records of
 epoch *e* are all written before any record of epoch *e* + 1. The counts of
 a channel are set to 0 when a full commit takes effect (Section 6.5).
 
@@ -316,6 +318,9 @@ For channel *c* at latch sample L the record gives:
   the last full commit, and the carrier phase of sample L, so the
   accumulated carrier is W + phase / 2^32 cycles.
 
+Both counts are kept modulo 2^32. Each propagation since the last full
+commit adds its whole cycles and code epochs to them (Section 9.7.7).
+
 5.3 PPS
 -------
 
@@ -324,7 +329,8 @@ after the slot strobe of slot PPS_TIME and stays high for PPS_CTRL.WIDTH
 slots (0 is taken as 1). With PPS_PERIOD not 0 it repeats at PPS_TIME +
 k x PPS_PERIOD. A pulse whose slot has passed before it becomes due, for
 example because EN was set late, is skipped, and the next one is due one
-period later.
+period later. A sleep ends the pulse in progress and moves the next pulse
+past the resume block (Section 9.7.4).
 
 5.4 Timemark
 ------------
@@ -338,7 +344,10 @@ an EVENT record (code TIMEMARK) is written to the measurement ring. The
 stored value lies two to three core cycles after the edge at the pin. The
 input must stay high and then low for at least four core cycles each. Up
 to four EVENT records can wait while measurement records are being
-written, so timemarks should be at least 1,200 core cycles apart.
+written, so timemarks should be at least 1,200 core cycles apart. A
+timemark that finds four records waiting, or that comes while receiver
+time is not known during a sleep, is lost. Lost timemarks are counted in
+TMARK_LOST and flagged in the next EVENT record (Section 9.7.6).
 
 6 Tracking
 ==========
@@ -1376,6 +1385,174 @@ W and N are added to the channel's carrier cycle and code epoch counts in
 the receiver time unit, and the bit phase and bit count of the channel
 advance by N epochs in the bit and lock stage.
 
+9.7 Time across sleep
+---------------------
+
+Receiver time is noted at entry and set at wake by the strobes of
+``pwr_tbase_sleep``. The receiver time unit moves the measurement epoch and
+the PPS past the resume block, counts what was skipped in one EVENT record,
+and adds the propagation counts to its per-channel table. The sample path
+stops writing the FIFO while the front end is off and restarts its
+decimators where receiver time jumps. Without a sleep nothing in this
+section has any effect.
+
+9.7.1 Receiver time
+^^^^^^^^^^^^^^^^^^^
+
+The ``note`` strobe stores t0, the receiver time in the cycle of the
+strobe. Receiver time keeps advancing after the note, holds while
+``core_clk`` is stopped, and continues from where it stopped once the clock
+runs again. The ``set`` strobe gives t1 = (t0 + ``elapsed``) modulo 2^48.
+The first slot strobe at least two cycles after the ``set`` strobe then has
+receiver time t1, and later slots advance from t1 as usual. If t1 is not
+greater than the receiver time in the cycle after the ``set`` strobe,
+receiver time is left unchanged, which can only happen when the clock did
+not stop. T_R = 256 x R is the first slot of the resume block R of
+Section 9.4, which follows from t1.
+
+The values are given in the registers below.
+
+============= ==============================================================
+Register      Content
+============= ==============================================================
+WAKE_T1_LO/HI t1 of the last ``set``, 0 after reset
+SKIP_COUNT    [15:0] epochs and [31:16] pulses skipped at the last wake
+TMARK_LOST    timemarks lost since reset, saturating (Section 9.7.6)
+============= ==============================================================
+
+9.7.2 Sample path
+^^^^^^^^^^^^^^^^^
+
+``fe_enable`` is FE_EN and not ``pwr_fe_disable``. While ``pwr_fe_disable``
+is high, the write side stores no entry in the FIFO and counts no overflow.
+It sees the level through a two-flop synchronizer on ``fe_clk``, so it
+stops and starts writing two to three ``fe_clk`` edges after the level
+changes. The core side meanwhile empties the FIFO at its slots and refills
+as in Section 4.1, so every slot is a gap until four entries written after
+the front end was enabled again are present.
+
+A slot whose receiver time is not one more than that of the slot before is
+a *jump*, and only the ``set`` makes one. From the jump the core side pops
+and discards one entry per core cycle until it finds the FIFO empty, and
+then refills as in Section 4.1. The jump slot and every slot until popping
+resumes are gaps, counted in FE_GAPS. FE_START then holds the receiver time
+of the first slot that pops, and input entry *k*, counted from the first
+entry written after the FIFO was found empty, is the sample of slot
+FE_START + k.
+
+The decimators restart at the jump. Tracking sample n = floor(t1 / 4) is
+the sum of slots t1 to 4n+3 alone, snapshot sample m = floor(t1 / 8) the
+sum of slots t1 to 8m+7, and the sample in progress before the jump is not
+delivered. Later samples follow Section 4.6 and their indices follow
+receiver time. The engines are held from entry step 2 until block R, so no
+engine processes a sample made between the stop block and block R. Block R
+starts at least seven blocks after the jump, so it holds samples made after
+the jump alone.
+
+9.7.3 Measurement epochs
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+While ``asleep`` is high, an epoch whose latch block has started processing
+(its block is before S) completes as in Section 5.2, by its reports or by
+the three-block rule. An epoch whose latch block has not started processing
+is not taken. It is not closed by the three-block rule or by a later block
+while ``asleep`` is high, and it is moved at the ``set``.
+
+Let E be the slot of the epoch not taken and P = PERIOD_MS x 16368. If E is
+at or after T_R it is kept and no epoch is skipped. Otherwise the next epoch
+becomes E' = E + k x P with k = ceil((T_R - E) / P), the first multiple of P
+at or after T_R, and k epochs are skipped. A skipped epoch makes no record
+and does not advance MEAS_COUNT. With MEAS_EN = 0 nothing moves. An epoch
+whose first slot is still being computed at the ``set`` (MEAS_EN written
+shortly before it) is moved by the same rule once its slot is known.
+
+If tracking resumes without a ``set`` (a wake before the note), the epoch
+not taken is moved in the same way at the ``resume`` strobe, with
+T_R = 256 x ``resume_block``.
+
+9.7.4 PPS
+^^^^^^^^^
+
+A pulse that is high at the ``note`` ends in the cycle after the strobe, and
+no pulse starts from the note until the move at the ``set``. Let Q be the
+slot of the next pulse not yet made and P = PPS_PERIOD. If PPS_CTRL.EN = 0,
+no pulse remains (PPS_PERIOD = 0 after its pulse), or Q is at or after T_R,
+nothing moves. Otherwise, with PPS_PERIOD = 0 the pulse is skipped and none
+follows, and with P not 0 the next pulse moves to Q + k x P with
+k = ceil((T_R - Q) / P) and k pulses are skipped. Pulses keep
+PPS_CTRL.OFFSET and WIDTH. A wake before the note moves no pulse.
+
+9.7.5 SKIPPED record
+^^^^^^^^^^^^^^^^^^^^
+
+Exactly one EVENT record with code SKIPPED is made per wake, even when
+nothing was skipped. It is queued with the timemark records within 128
+cycles after the ``set`` strobe, or after the ``resume`` strobe for a wake
+before the note, and goes to the measurement ring. Its words are listed
+below.
+
+==== =======================================================================
+Word Content
+==== =======================================================================
+0    EVENT header, CHANNEL 0, GEN 0
+1    [7:0] 3 (SKIPPED) [8] LOST [23:16] LOST_COUNT (Section 9.7.6)
+2    t1 [31:0]
+3    [15:0] t1 [47:32]
+4    [15:0] epochs skipped [31:16] pulses skipped, each saturating at
+     65535
+5    t0 [31:0]
+6    [15:0] t0 [47:32]
+7    0
+==== =======================================================================
+
+For a wake before the note, t0 and t1 are both the receiver time in the
+cycle of the ``resume`` strobe. SKIP_COUNT holds word 4 of the last SKIPPED
+record.
+
+9.7.6 Timemarks
+^^^^^^^^^^^^^^^
+
+A timemark detected from the cycle after the ``note`` strobe until the slot
+at which t1 takes effect (or, when the set leaves receiver time unchanged,
+until the slot after the ``set`` strobe) is lost, because receiver time is
+not known then. It changes neither TMARK_LO nor TMARK_HI, sets no
+interrupt cause and makes no record. A pulse on ``timemark`` that starts
+and ends while ``core_clk`` is stopped is not seen at all, and one still
+high when the clock runs again is detected then and lost. A timemark before
+the note or after the set is recorded against receiver time as in
+Section 5.4, and its record waits while records are blocked.
+
+The unit queues up to five EVENT records. A timemark finds a place only
+while fewer than four are waiting, and the SKIPPED record always finds one.
+A timemark that finds four waiting is lost. It still updates TMARK_LO and
+TMARK_HI and sets the TIMEMARK cause, but makes no record.
+
+Every lost timemark, for either reason, increments TMARK_LOST. The next
+EVENT record that the unit forms (TIMEMARK or SKIPPED, formed when it is
+taken from the queue to be sent) has LOST = 1 and gives in LOST_COUNT the
+number of timemarks lost since the previous EVENT record of the unit was
+formed, saturating at 255. A timemark lost in the cycle in which a record is
+formed is reported in the record after it.
+
+9.7.7 Counts
+^^^^^^^^^^^^
+
+A ``trk_tbase_prop`` strobe adds ``carr_cycles`` (signed) to the channel's
+carrier cycle count and ``code_epochs`` to its code epoch count, both modulo
+2^32, within three cycles. The strobes come only while the engines are held,
+at most one per cycle and one per channel and wake, so the count table never
+takes a propagation report and a block report in the same cycle. The block
+reports of block R do not restart the counts.
+
+9.7.8 Idle
+^^^^^^^^^^
+
+``tbase_pwr_idle`` is high while no measurement epoch waits for records:
+either no epoch is armed or its latch block has not started processing, and
+every MEAS_HDR and MEAS record of the last closed epoch has been accepted by
+the host. With MEAS_EN = 0 it is high once the records of a closed epoch are
+accepted. Timemark and SKIPPED records do not hold it low.
+
 10 Host Interface
 =================
 
@@ -1433,6 +1610,10 @@ Offset  Name              Type Reset       Fields
 0x0A0   TMARK_LO          RO   0x00000000  receiver time [31:0]
 0x0A4   TMARK_HI          RO   0x00000000  [15:0] time [47:32]
                                            [18:16] PHASE [31] VALID
+0x0A8   TMARK_LOST        RO   0x00000000  saturating count
+0x0AC   SKIP_COUNT        RO   0x00000000  [15:0] epochs [31:16] pulses
+0x0B0   WAKE_T1_LO        RO   0x00000000  receiver time [31:0]
+0x0B4   WAKE_T1_HI        RO   0x00000000  [15:0] time [47:32]
 0x0C0   PWR_CTRL          RW   0x0000B001  [0] GATE_EN [1] ACQ_KEEP
                                            [8] CAL_EN [15:12] CAL_K
                                            [18:16] CAL_AVG
@@ -1708,13 +1889,16 @@ EVENT (0x06)
   ==== ========================================================================
   Word Content
   ==== ========================================================================
-  1    [7:0] event code: 1 TIMEMARK, 2 CAPTURE, 3 SKIPPED, 4 LOSS_LOCK
+  1    [7:0] event code: 1 TIMEMARK, 2 CAPTURE, 3 SKIPPED, 4 LOSS_LOCK,
+       and for TIMEMARK and SKIPPED [8] LOST [23:16] LOST_COUNT
+       (Section 9.7.6)
   2    receiver time [31:0]
   3    [15:0] receiver time [47:32] [18:16] phase (TIMEMARK)
-  4    [7:0] snapshot number (CAPTURE), count (SKIPPED), or for LOSS_LOCK
+  4    [7:0] snapshot number (CAPTURE), skipped counts (SKIPPED, Section
+       9.7.5), or for LOSS_LOCK
        [15:0] C/N0 [16] CN0_VALID (an estimate of the generation exists)
        [17] PHASE_LOCK [18] REACQ (a job was made pending)
-  5-7  0
+  5-7  0, except t0 for SKIPPED (Section 9.7.5)
   ==== ========================================================================
 
 An EVENT record with code LOSS_LOCK carries the channel and generation in
