@@ -861,6 +861,11 @@ time of the epoch sample of a dump in block B at position K is
 4 x (64 x B + K) modulo 2^48. The loop unit carries the whole 40-bit block
 number, so the time is exact for the life of the receiver time counter.
 
+After a sleep the bits count on through the sleep, and the packing of
+bits into records starts again at the first whole bit after wake, as
+given in Section 9.8.3. The first bit number of such a record need not be
+a multiple of 32.
+
 7.10 Loss of lock
 -----------------
 
@@ -1375,6 +1380,157 @@ values below, in exact integer arithmetic.
 W and N are added to the channel's carrier cycle and code epoch counts in
 the receiver time unit, and the bit phase and bit count of the channel
 advance by N epochs in the bit and lock stage.
+
+9.8 Loops across sleep
+----------------------
+
+The loop unit and its bit and lock stage hold their state across sleep
+like the rest of the core. Propagation (Section 9.6) is computed by the
+loop unit, one channel per request, and the same request advances the
+bit phase and bit count of the channel in the bit and lock stage. A
+channel's generation is not changed by a sleep.
+
+9.8.1 Propagation request
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The tracking unit sends one ``trk_loop_prop`` request per enabled channel
+with the channel's state at sample 64S and the sample count n = 64 x (R -
+S), and sends the next request only after the answer. The request also
+carries the flag a, which is 1 when sample 64S has an epoch, that is, when
+the step from sample 64S - 1 to sample 64S carried the chip index from
+1022 to 0. That epoch lies in the stop block, so it gives no dump and is
+not part of N. The loop unit answers on ``loop_trk_prop`` with the fields
+below, computed exactly as in Section 9.6.
+
+============== ==============================================================
+Field          Value
+============== ==============================================================
+carr_phase     P' = (P + F x n) modulo 2^32
+carr_cycles    W = floor((P + F x n) / 2^32), signed
+code_frac      Rc' = (Rc + V x n) modulo 2^32
+code_chip      C' = (C + K) modulo 1023, with K = floor((Rc + V x n) / 2^32)
+chip_steps     K modulo 1023
+code_epochs    N = floor((C + K) / 1023)
+============== ==============================================================
+
+P, Rc, V and n are unsigned and F is signed. For every input W lies in
+-2^31 to 2^31 - 1 and K and N fit in 32 bits, so none of the fields
+saturates. The answer comes at most 160 core cycles after the request,
+once the bit and lock stage has applied the advance of Section 9.8.3. The
+tracking unit can therefore send 24 requests within 24 x 160 = 3,840
+cycles.
+
+A dump must not reach the loop unit between a request and its answer,
+and a request must not be sent while ``loop_pwr_idle`` is low. Neither
+can happen in the sleep sequence of Section 9.4, because tracking is
+stopped from the stop block until the resume block. The checkers assert
+both rules, and the loop behaviour is undefined if they are broken.
+
+9.8.2 Loop state
+^^^^^^^^^^^^^^^^
+
+The first dump of a channel after wake is the one made at the second
+epoch after sample 64R (Section 9.4). It follows a gap of at least one
+code period, and the table below gives how the loop state of Sections 7.3
+to 7.7 treats it.
+
+=============================== =============================================
+State                           Across the sleep
+=============================== =============================================
+A, B, C, F0, V0                 kept, so the first interval after wake
+                                steps the filters from their values before
+                                the sleep
+previous prompt                 not used, so the first interval after wake
+                                has FLL_VALID = 0 and e_f = 0, and a
+                                host-loop channel gets FLL_VALID = 0 in the
+                                DISC record of its first dump after wake
+bit sums and k (Section 7.3.1)  discarded, so k = 0 at the first dump after
+                                wake, which is then handled by the rules of
+                                Section 7.3.1 with the phase of Section
+                                9.8.3
+P_f, Q_f, N_f, PHASE_LOCK,      kept, and updated by the first dump after
+CODE_LOCK                       wake as by any dump, so the hysteresis
+                                carries across the sleep
+C/N0 window, S_p, S_n, C/N0     kept, so a window open at the sleep is
+                                completed by the dumps after wake
+loop status (Section 7.7.1)     kept; a value still waiting for its block
+                                k_e + D is taken at the first
+                                ``trk_loop_mask`` strobe after the
+                                propagation of its channel, that of block R
+bad-dump count, LOST_STATUS     kept
+pending reacquisition job       kept, and offered at the first dump after
+                                wake as at any later dump (Section 7.11)
+bit sync histogram and flag     kept, with the changes of Section 9.8.3
+=============================== =============================================
+
+Loop updates of dumps made before the stop block are all merged by the
+engines at entry step 2, so no update of the loop unit is in flight
+across the sleep. The loop unit sends no update from a propagation.
+
+9.8.3 Bit phase and bit count
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Let E = N + a be the number of code epochs from sample 64S to sample 64R,
+both included, and let m_L be the number (Section 7.8) of the channel's
+last dump before the sleep. The epochs after that dump are numbered on:
+the one at sample 64S (when a = 1), the E - a epochs up to sample 64R,
+the first epoch after 64R (which gives no dump), and then the first dump
+after wake. So the first dump after wake has the number
+
+    m_F = m_L + E + 2,
+
+and the code period index of Section 7.8 and the bit numbers of Section
+7.9 count on through the sleep as if every code period had given a dump.
+For a channel that has had no dump in its generation, the propagation
+changes nothing in the bit and lock stage, because its next dump is the
+first of its generation.
+
+The stage applies the following at the propagation of a channel.
+
+1. The index given to the loop for the channel's next dump
+   (``bit_state_t`` phase) becomes (m_F - b) mod P for a synchronized
+   channel, with b the leading bin of Section 7.8. The dump number of an
+   unsynchronized channel advances in the same way, so its next dump adds
+   to bin m_F mod P.
+2. The first dump after wake counts no transition, because the dump
+   before it in its channel lies before the sleep. It therefore cannot
+   declare synchronization.
+3. For a synchronized channel, the bit that was being summed at the stop
+   block, and the bits already packed into the BITS record not yet made,
+   are discarded without a record.
+4. For a synchronized channel, the bit that contains dump m_F is also
+   discarded, whether or not m_F starts it, because the epoch at which it
+   starts is not observed. With B_L the number of the bit that contains
+   dump m_L and p_L the index of dump m_L in it, that bit has the number
+   B_L + floor((p_L + E + 2) / P).
+5. The next bit, number B_0 = B_L + floor((p_L + E + 2) / P) + 1, is the
+   first bit of the next BITS record. After a sleep, records hold bits
+   B_0 + 32j to B_0 + 32j + 31, bit B_0 + 32j + i in bit i of word 4, with
+   B_0 + 32j in word 1, and the time of word 2 is that of Section 7.9.
+
+So every BITS record after wake holds 32 whole bits, each summed over P
+dumps made after the wake, and every bit keeps the number it would have
+had without the sleep. Besides the bits inside the sleep, a channel loses
+the bit in progress at the stop block, the bit that contains its first
+dump after wake, and the bits of the record being filled at the stop
+block.
+
+9.8.4 Idle
+^^^^^^^^^^
+
+``loop_pwr_idle`` is registered. It is high in the cycle after all of the
+following hold, and low otherwise:
+
+* no dump is being written into the dump store or is waiting in the
+  channel queue;
+* the loop sequencer is idle, with no DUMP or DISC record waiting for the
+  host;
+* no propagation request is being worked on;
+* the bit and lock stage handles no result and no propagation, its four
+  record places are empty, and no reacquisition offer is being made.
+
+It falls in the cycle after a dump strobe from an engine, so the power
+unit sees it low before the dump's effects are complete.
 
 10 Host Interface
 =================

@@ -138,6 +138,13 @@ Signal                           Rule
 ``loop_trk_prop``                loop answers each request before the next
                                  is sent, within 256 cycles
 ``trk_tbase_prop``               strobe, one per propagated channel
+``trk_loop_prop.start_epoch``    1 when sample 64S of the channel has an
+                                 epoch, which is not counted in N
+``loop_post_prop``,              strobe pair per propagated channel with
+``post_loop_prop_done``          E = N + start_epoch; done comes within
+                                 64 cycles, and ``loop_trk_prop`` follows
+``post_loop_idle``               level, the bit and lock stage part of
+                                 ``loop_pwr_idle``
 ``loop_pwr_idle``                no dump stored or in the datapath, and no
                                  record, bit or offer pending in the bit
                                  and lock stage
