@@ -568,6 +568,7 @@ package mnm_pkg;
     logic [CHIP_W-1:0]         code_chip;
     logic [NCO_W-1:0]          code_frac;
     logic [NCO_W-1:0]          code_rate;
+    logic                      start_epoch;
   } prop_req_t;
 
   // The same channel at the resume block, with the whole cycles and epochs
