@@ -1577,6 +1577,12 @@ If ``hold`` falls before any boundary has seen it high, nothing is stopped.
 Once S is fixed, the engines stay stopped until block R, whatever
 ``hold`` does, so the power unit must send ``start`` for every stop.
 
+A new sleep can be asked for after ``done`` and before block R is
+processed. When ``hold`` has been low after ``done`` and rises again in
+that time, the new stop block is R of the ending sleep, because the
+contexts already describe sample 64R. ``held`` then rises in the next
+cycle, and the new ``start`` propagates the channels from that block.
+
 A loop update is stored while the engines are stopped, as at any time. The
 update store is not read until propagation, where the stored update of
 each channel is merged as if its target block were S. An update whose
@@ -1634,8 +1640,8 @@ order. For each one the engines do the following.
    history, cleared accumulators, the epoch and wrap flags of the next
    sample cleared and the first-epoch flag set. F, V, the configuration
    and the generation are unchanged apart from a merged update.
-5. One ``trk_tbase_prop`` strobe reports the channel, in the cycle in
-   which its last context word is written.
+5. One ``trk_tbase_prop`` strobe reports the channel, in the cycle after
+   its last context word is written.
 
 The request fields are given in the table below. The context holds the
 chip index of the first sample of block S (sample 64S), and separately the
@@ -1687,29 +1693,30 @@ R. A commit still pending is taken at block R as in Section 6.5.
 9.6.4 Propagation time
 ^^^^^^^^^^^^^^^^^^^^^^
 
-One channel takes at most 304 cycles from the start of its context read to
-its report. The loop unit answers within 256 of them, and the fixed part
+One channel takes at most 294 cycles from its selection to the selection
+of the next. The loop unit answers within 256 of them, and the fixed part
 is given below.
 
 ================================== ========
 Step                               Cycles
 ================================== ========
 channel selection                  1
-context read, seven words          8
+context read, seven words          10
 request                            1
 loop answer                        256
 Gold jump and history              13
 write-back, thirteen words         13
-margin                             12
 ================================== ========
 
-With 24 channels, propagation ends at most 24 x 304 + 4 = 7,300 cycles
-after ``start``. Block R is processed from the strobe of its last sample,
-slot 256R + 255. Receiver time t1 is at most 256 floor(t1 / 256) + 255,
-and R = floor(t1 / 256) + 8, so that slot lies at least 2048 slots, or
-10,240 cycles, after the slot strobe of t1. The power unit sends
-``start`` within 1,024 cycles of the ``set`` strobe that loads t1, which
-leaves 9,216 cycles for the 7,300 and a margin of 1,916 cycles.
+With 24 channels, ``done`` comes at most 24 x 294 + 2 = 7,058 cycles
+after ``start`` (``make test TESTS=trkeng_sleep_full24`` measured 7,058
+cycles with every answer taking 256). Block R is processed from the strobe
+of its last sample, slot 256R + 255. Receiver time t1 is at most
+256 floor(t1 / 256) + 255, and R = floor(t1 / 256) + 8, so that slot lies
+at least 2048 slots, or 10,240 cycles, after the slot strobe of t1. The
+power unit sends ``start`` in the cycle after the ``set`` strobe, before
+that slot strobe (Sections 9.5.4 and 9.7.1), so the margin is at least
+10,240 - 7,058 = 3,182 cycles.
 
 9.7 Time across sleep
 ---------------------
