@@ -13,7 +13,7 @@ module tb_trkeng;
   localparam int unsigned     MAX_SAMPLE_DELAY = 8;
   localparam int unsigned     STREAM_MAX       = 1 << 20;
   localparam longint unsigned HELD_LIMIT       = 3 * 1280;
-  localparam longint unsigned PROP_LIMIT       = 24 * 304 + 4;
+  localparam longint unsigned PROP_LIMIT       = 24 * 294 + 2;
   localparam int unsigned     ANSWER_LIMIT     = 256;
 
   // ---------------------------------------------------------------------------

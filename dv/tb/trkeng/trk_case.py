@@ -844,6 +844,7 @@ def covers(tally, plan, result, commits, applied, dropped, sleeps=(), moved=()):
         "update_meets_full": any((channel, block, trk.FULL) in host_blocks for channel, block in dropped),
         "sleep": bool(props),
         "sleep_twice": len(sleeps) >= 2,
+        "sleep_short": any(span.resume - span.stop <= 9 for span in sleeps),
         "sleep_restop": bool(resumes & stops),
         "start_epoch": any(prop.start_epoch for prop in props),
         "start_wrap_up": any(prop.start_wrap > 0 for prop in props),
