@@ -120,6 +120,11 @@ module tb_trk_path;
     .trk_tbase_report   (trk_tbase_report),
     .trk_tbase_mask     (trk_tbase_mask),
     .trk_pwr_eng_busy   (trk_pwr_eng_busy),
+    .pwr_trk_sleep      ('0),
+    .trk_pwr_sleep      (),
+    .trk_loop_prop      (),
+    .loop_trk_prop      ('0),
+    .trk_tbase_prop     (),
     .trkeng_codegen_ctrl(trkeng_codegen_ctrl),
     .codegen_trkeng_out (codegen_trkeng_out)
   );
