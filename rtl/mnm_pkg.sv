@@ -159,6 +159,9 @@ package mnm_pkg;
     logic        timemark_valid;
     logic        timemark_event;
     logic [31:0] meas_epoch_count;
+    logic [31:0] timemark_lost;
+    logic [31:0] skip_count;
+    rxtime_t     wake_time;
   } tbase_status_t;
 
   // Latch sample of the next measurement epoch, held until that block is done

@@ -15,6 +15,7 @@ module mnm_fe
     input  logic                          fe_q_mag,
     input  logic                          fe_valid,
     output logic                          fe_enable,
+    input  logic                          pwr_fe_disable,
     input  logic                          tbase_slot,
     input  rxtime_t                       tbase_rxtime,
     input  fe_cfg_t                       host_fe_cfg,
@@ -41,6 +42,21 @@ module mnm_fe
   logic           [DROP_GRAY_W-1:0] drop_bin_q;
   logic           [DROP_GRAY_W-1:0] drop_bin_next;
   logic           [DROP_GRAY_W-1:0] drop_gray_q;
+  logic                             fe_disabled;
+  logic                             fifo_wr_valid;
+
+  // The power unit drives the disable from a flop, so the level can cross
+  mnm_sync2 #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_disable_sync (
+      .clk   (fe_clk),
+      .rst_n (fe_rst_n),
+      .sync_d(pwr_fe_disable),
+      .sync_q(fe_disabled)
+  );
+
+  assign fifo_wr_valid = fe_side_up_q && !fe_disabled;
 
   // The write valid clears at once in an fe reset and doubles as the reset
   // flag that the core side synchronizes.
@@ -68,7 +84,7 @@ module mnm_fe
     end
   end
 
-  assign fifo_drop     = fe_side_up_q && !fifo_wr_ready && fifo_ready_seen_q;
+  assign fifo_drop     = fifo_wr_valid && !fifo_wr_ready && fifo_ready_seen_q;
   assign drop_bin_next = drop_bin_q + DROP_GRAY_W'(fifo_drop);
 
   always_ff @(posedge fe_clk or negedge fe_rst_n) begin
@@ -95,7 +111,7 @@ module mnm_fe
   ) u_fifo (
       .wr_clk  (fe_clk),
       .wr_rst_n(fe_rst_n),
-      .wr_valid(fe_side_up_q),
+      .wr_valid(fifo_wr_valid),
       .wr_ready(fifo_wr_ready),
       .wr_data (capture_q),
       .rd_clk  (core_clk),
@@ -175,28 +191,63 @@ module mnm_fe
   end
 
   // ---------------------------------------------------------------------------
+  // Receiver time jump
+  // ---------------------------------------------------------------------------
+  // A slot that does not follow the one before marks a set of receiver time
+  // after sleep. Entries queued before it belong to no known slot.
+  rxtime_t time_expected_q;
+  logic    time_known_q;
+  logic    slot_jump;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      time_expected_q <= '0;
+      time_known_q    <= 1'b0;
+    end else if (tbase_slot) begin
+      time_expected_q <= tbase_rxtime + 1'b1;
+      time_known_q    <= 1'b1;
+    end
+  end
+
+  assign slot_jump = tbase_slot && time_known_q && tbase_rxtime != time_expected_q;
+
+  // ---------------------------------------------------------------------------
   // Pop and refill
   // ---------------------------------------------------------------------------
   logic                  refill_q;
+  logic                  discard_q;
   logic                  start_pending_q;
   logic                  slot_pop;
   logic                  slot_gap;
   rxtime_t               start_time_q;
   logic    [COUNT_W-1:0] gap_count_q;
 
-  assign slot_pop      = tbase_slot && !refill_q && fifo_rd_valid;
-  assign fifo_rd_ready = slot_pop;
+  assign slot_pop      = tbase_slot && !refill_q && !slot_jump && fifo_rd_valid;
+  assign fifo_rd_ready = slot_pop || (discard_q && fifo_rd_valid);
   assign slot_gap      = !slot_pop || !fifo_rd_data.valid;
+
+  // After a jump every entry is popped unused, one per cycle, until the FIFO
+  // is seen empty, and the refill then waits for four new entries
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      discard_q <= 1'b0;
+    end else if (slot_jump) begin
+      discard_q <= 1'b1;
+    end else if (!fifo_rd_valid) begin
+      discard_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       refill_q        <= 1'b1;
       start_pending_q <= 1'b1;
     end else begin
-      if (!fe_side_up || (tbase_slot && !refill_q && !fifo_rd_valid)) begin
+      if (!fe_side_up || slot_jump || (tbase_slot && !refill_q && !fifo_rd_valid)) begin
         refill_q        <= 1'b1;
         start_pending_q <= 1'b1;
-      end else if (refill_q && fifo_rd_level >= (FIFO_DEPTH_LOG2 + 1)'(REFILL_LEVEL)) begin
+      end else if (refill_q && !discard_q &&
+                   fifo_rd_level >= (FIFO_DEPTH_LOG2 + 1)'(REFILL_LEVEL)) begin
         refill_q <= 1'b0;
       end
 
@@ -230,6 +281,7 @@ module mnm_fe
   // serve the whole pipeline.
   logic    s1_valid_q;
   logic    s1_gap_q;
+  logic    s1_jump_q;
   sample_t s1_sample_q;
   rxtime_t s1_time_q;
 
@@ -244,6 +296,7 @@ module mnm_fe
   always_ff @(posedge core_clk) begin
     if (tbase_slot) begin
       s1_gap_q           <= slot_gap;
+      s1_jump_q          <= slot_jump;
       s1_sample_q.i_sign <= fifo_rd_data.sample.i_sign;
       s1_sample_q.q_sign <= fifo_rd_data.sample.q_sign;
       s1_sample_q.i_mag  <= fifo_rd_data.sample.i_mag && host_fe_cfg.mode_2bit;
@@ -416,6 +469,7 @@ module mnm_fe
       .rst_n     (core_rst_n),
       .slot_valid(s3_valid_q),
       .slot_time (s1_time_q),
+      .restart   (s1_jump_q),
       .i_value   (s3_i_q),
       .q_value   (s3_q_q),
       .threshold (host_fe_cfg.dec4_threshold),
@@ -432,6 +486,7 @@ module mnm_fe
       .rst_n     (core_rst_n),
       .slot_valid(s3_valid_q),
       .slot_time (s1_time_q),
+      .restart   (s1_jump_q),
       .i_value   (s3_i_q),
       .q_value   (s3_q_q),
       .threshold (host_fe_cfg.dec8_threshold),
@@ -442,7 +497,7 @@ module mnm_fe
   // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
-  assign fe_enable                     = host_fe_cfg.enable;
+  assign fe_enable                     = host_fe_cfg.enable && !pwr_fe_disable;
   assign fe_host_status.gap_count      = gap_count_q;
   assign fe_host_status.overflow_count = overflow_count_q;
   assign fe_host_status.blank_count    = blank_count_q;

@@ -10,6 +10,9 @@ module mnm_fe_chk
     input logic                          tbase_slot,
     input rxtime_t                       tbase_rxtime,
     input logic                          refill_q,
+    input logic                          discard_q,
+    input logic                          slot_jump,
+    input logic                          pwr_fe_disable,
     input logic                          fifo_rd_valid,
     input logic                          fifo_rd_ready,
     input logic           [         3:0] fifo_rd_level,
@@ -28,12 +31,37 @@ module mnm_fe_chk
   // FIFO pops
   // ---------------------------------------------------------------------------
   a_pop_at_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_rd_ready |-> tbase_slot)
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_rd_ready && !discard_q |-> tbase_slot)
   else $error("%m: FIFO popped outside a slot strobe");
 
   a_no_pop_refilling :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_rd_ready |-> !refill_q)
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_rd_ready && !discard_q |-> !refill_q)
   else $error("%m: FIFO popped while refilling");
+
+  // ---------------------------------------------------------------------------
+  // Receiver time jump
+  // ---------------------------------------------------------------------------
+  a_jump_discards :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_jump |=> discard_q && refill_q)
+  else $error("%m: a receiver time jump did not start a discard and refill");
+
+  a_discard_refilling :
+  assert property (@(posedge clk) disable iff (!rst_n) discard_q |-> refill_q)
+  else $error("%m: discarding while the FIFO is in use");
+
+  a_discard_ends_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      discard_q
+  ) && !$past(
+      slot_jump
+  ) |-> !$past(
+      fifo_rd_valid
+  ))
+  else $error("%m: discard ended before the FIFO was seen empty");
+
+  a_jump_no_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_jump |-> !fifo_rd_ready)
+  else $error("%m: the jump slot popped an entry");
 
   a_pop_only_valid :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_rd_ready |-> fifo_rd_valid)
@@ -55,12 +83,40 @@ module mnm_fe_chk
   // ---------------------------------------------------------------------------
   // Decimated streams
   // ---------------------------------------------------------------------------
+  // The first sample after a receiver time jump may follow the last one
+  // before it closely, because the sums restart at the jump. It comes at
+  // most seven slots and the pipeline delay after the jump.
+  localparam int unsigned SINCE_W = 7;
+  localparam int unsigned JUMP_QUIET = 48;
+
+  logic [SINCE_W-1:0] since_trk_q;
+  logic [SINCE_W-1:0] since_snap_q;
+  logic [SINCE_W-1:0] since_jump_q;
+
+  function automatic logic [SINCE_W-1:0] count_up(input logic [SINCE_W-1:0] value);
+    return value == '1 ? value : value + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_trk_q  <= '1;
+      since_snap_q <= '1;
+      since_jump_q <= '1;
+    end else begin
+      since_trk_q  <= fe_trk_sample.valid ? '0 : count_up(since_trk_q);
+      since_snap_q <= fe_snap_sample.valid ? '0 : count_up(since_snap_q);
+      since_jump_q <= slot_jump ? '0 : count_up(since_jump_q);
+    end
+  end
+
   a_trk_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_trk_sample.valid |=> !fe_trk_sample.valid [*19])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_trk_sample.valid && since_jump_q >= SINCE_W'(JUMP_QUIET) |-> since_trk_q >= SINCE_W'(19))
   else $error("%m: two tracking samples within 20 cycles");
 
   a_snap_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_snap_sample.valid |=> !fe_snap_sample.valid [*39])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_snap_sample.valid && since_jump_q >= SINCE_W'(JUMP_QUIET) |-> since_snap_q >= SINCE_W'(39))
   else $error("%m: two snapshot samples within 40 cycles");
 
   a_trk_on_time :
@@ -104,8 +160,8 @@ module mnm_fe_chk
   else $error("%m: a saturating counter went backwards");
 
   a_enable_follows :
-  assert property (@(posedge clk) fe_enable == fe_enable_cfg)
-  else $error("%m: fe_enable differs from FE_EN");
+  assert property (@(posedge clk) fe_enable == (fe_enable_cfg && !pwr_fe_disable))
+  else $error("%m: fe_enable differs from FE_EN and not the sleep disable");
 
 endmodule
 
@@ -116,6 +172,9 @@ bind mnm_fe mnm_fe_chk u_fe_chk (
     .tbase_slot    (tbase_slot),
     .tbase_rxtime  (tbase_rxtime),
     .refill_q      (refill_q),
+    .discard_q     (discard_q),
+    .slot_jump     (slot_jump),
+    .pwr_fe_disable(pwr_fe_disable),
     .fifo_rd_valid (fifo_rd_valid),
     .fifo_rd_ready (fifo_rd_ready),
     .fifo_rd_level (fifo_rd_level),

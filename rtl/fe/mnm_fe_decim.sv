@@ -13,6 +13,7 @@ module mnm_fe_decim
     input  logic                             rst_n,
     input  logic                             slot_valid,
     input  rxtime_t                          slot_time,
+    input  logic                             restart,
     input  logic signed    [            2:0] i_value,
     input  logic signed    [            2:0] q_value,
     input  logic           [THRESHOLD_W-1:0] threshold,
@@ -36,7 +37,9 @@ module mnm_fe_decim
 
   assign phase      = slot_time[FACTOR_LOG2-1:0];
   assign index      = slot_time[FACTOR_LOG2+:INDEX_W];
-  assign first_slot = phase == '0;
+  // A jump of receiver time starts a new sum, so the sample that holds the
+  // jump is made of the slots after it alone
+  assign first_slot = phase == '0 || restart;
   assign last_slot  = phase == '1;
 
   // ---------------------------------------------------------------------------

@@ -5,35 +5,92 @@
 module mnm_tbase
   import mnm_pkg::*;
 (
-    input  logic          core_clk,
-    input  logic          core_rst_n,
-    input  logic          timemark,
-    output logic          pps,
-    input  tbase_cfg_t    host_tbase_cfg,
-    output tbase_status_t tbase_host_status,
-    output logic          tbase_slot,
-    output rxtime_t       tbase_rxtime,
-    output latch_t        tbase_trk_latch,
-    input  block_report_t trk_tbase_report       [NUM_ENGINES],
-    input  block_mask_t   trk_tbase_mask,
-    input  loop_status_t  loop_status,
-    input  channel_mask_t post_tbase_sync,
-    output record_req_t   tbase_host_record,
-    input  logic          host_tbase_record_ready
+    input  logic              core_clk,
+    input  logic              core_rst_n,
+    input  logic              timemark,
+    output logic              pps,
+    input  tbase_cfg_t        host_tbase_cfg,
+    output tbase_status_t     tbase_host_status,
+    output logic              tbase_slot,
+    output rxtime_t           tbase_rxtime,
+    output latch_t            tbase_trk_latch,
+    input  block_report_t     trk_tbase_report       [NUM_ENGINES],
+    input  block_mask_t       trk_tbase_mask,
+    input  loop_status_t      loop_status,
+    input  channel_mask_t     post_tbase_sync,
+    output record_req_t       tbase_host_record,
+    input  logic              host_tbase_record_ready,
+    input  sleep_tbase_ctrl_t pwr_tbase_sleep,
+    output logic              tbase_pwr_idle,
+    input  prop_report_t      trk_tbase_prop
 );
 
   localparam logic [2:0] LAST_PHASE = 3'(CORE_PER_SLOT - 1);
   localparam int unsigned LOCK_TAKE_DELAY = 4;
+  localparam int unsigned BLOCK_SLOTS_LOG2 = 8;
+  localparam int unsigned SKIP_W = 16;
+
+  // ---------------------------------------------------------------------------
+  // Note and set
+  // ---------------------------------------------------------------------------
+  rxtime_t t0_q;
+  rxtime_t t1_q;
+  logic    set_q;
+  logic    set_slot_q;
+  logic    stale_q;
+  logic    stale;
+  logic    set_seen_q;
+  logic    time_load;
+  rxtime_t rxtime_q;
+  logic    slot_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      t0_q       <= '0;
+      t1_q       <= '0;
+      set_q      <= 1'b0;
+      set_slot_q <= 1'b0;
+      stale_q    <= 1'b0;
+      set_seen_q <= 1'b0;
+    end else begin
+      set_q <= pwr_tbase_sleep.set;
+
+      if (pwr_tbase_sleep.note) begin
+        t0_q    <= rxtime_q;
+        stale_q <= 1'b1;
+      end
+
+      if (pwr_tbase_sleep.set) begin
+        t1_q       <= t0_q + pwr_tbase_sleep.elapsed;
+        set_seen_q <= 1'b1;
+      end else if (pwr_tbase_sleep.resume) begin
+        set_seen_q <= 1'b0;
+      end
+
+      // Receiver time is known again from the first slot after the set
+      if (set_q) begin
+        set_slot_q <= 1'b1;
+      end else if ((slot_q && set_slot_q) || pwr_tbase_sleep.resume) begin
+        set_slot_q <= 1'b0;
+        stale_q    <= 1'b0;
+      end
+    end
+  end
+
+  assign stale     = stale_q && !(slot_q && set_slot_q);
+  assign time_load = set_q && t1_q > rxtime_q;
 
   // ---------------------------------------------------------------------------
   // Slot divider and receiver time
   // ---------------------------------------------------------------------------
   // The divider leaves reset in its last phase. The first cycle out of reset
-  // then strobes slot 0 without advancing receiver time.
+  // then strobes slot 0 without advancing receiver time. A set loads t1 for
+  // the next slot strobe, which is never the one in the cycle after it.
   logic    [2:0] phase_q;
-  logic          slot_q;
-  rxtime_t       rxtime_q;
   rxtime_t       rxtime_next_q;
+  rxtime_t       slot_time;
+
+  assign slot_time = time_load ? t1_q : rxtime_next_q;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -45,10 +102,115 @@ module mnm_tbase
       slot_q <= phase_q == LAST_PHASE;
       if (phase_q == LAST_PHASE) begin
         phase_q       <= '0;
-        rxtime_q      <= rxtime_next_q;
-        rxtime_next_q <= rxtime_next_q + 1'b1;
+        rxtime_q      <= slot_time;
+        rxtime_next_q <= slot_time + 1'b1;
       end else begin
         phase_q <= phase_q + 1'b1;
+        if (time_load) begin
+          rxtime_next_q <= t1_q;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Moves past the resume block
+  // ---------------------------------------------------------------------------
+  // The move is made at the set, or at the resume strobe when no set came
+  // (a wake before the note), where only the epoch moves.
+  logic                 move_q;
+  logic                 move_pps_q;
+  rxtime_t              move_limit_q;
+  logic                 wake_early;
+  logic                 epoch_moved;
+  logic    [SKIP_W-1:0] epoch_skipped;
+  logic                 pps_moved;
+  logic    [SKIP_W-1:0] pps_skipped;
+  logic                 epoch_moved_q;
+  logic                 pps_moved_q;
+  logic    [SKIP_W-1:0] epoch_skipped_q;
+  logic    [SKIP_W-1:0] pps_skipped_q;
+  logic                 pps_hold_q;
+  logic                 skip_valid_q;
+  rxtime_t              skip_t0_q;
+  rxtime_t              skip_t1_q;
+  logic    [      31:0] skip_counts_q;
+  rxtime_t              wake_time_q;
+
+  assign wake_early = pwr_tbase_sleep.resume && !set_seen_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      move_q       <= 1'b0;
+      move_pps_q   <= 1'b0;
+      move_limit_q <= '0;
+    end else begin
+      move_q     <= set_q || wake_early;
+      move_pps_q <= set_q;
+      if (set_q) begin
+        move_limit_q <= {
+          t1_q[RXTIME_W-1:BLOCK_SLOTS_LOG2] + BLOCK_W'(RESUME_BLOCKS), BLOCK_SLOTS_LOG2'(0)
+        };
+      end else if (wake_early) begin
+        move_limit_q <= {pwr_tbase_sleep.resume_block, BLOCK_SLOTS_LOG2'(0)};
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      pps_hold_q <= 1'b0;
+    end else if (pwr_tbase_sleep.note) begin
+      pps_hold_q <= 1'b1;
+    end else if (pps_moved || pwr_tbase_sleep.resume) begin
+      pps_hold_q <= 1'b0;
+    end
+  end
+
+  // SKIPPED record once both moves are done
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      epoch_moved_q   <= 1'b0;
+      pps_moved_q     <= 1'b0;
+      epoch_skipped_q <= '0;
+      pps_skipped_q   <= '0;
+      skip_valid_q    <= 1'b0;
+      skip_t0_q       <= '0;
+      skip_t1_q       <= '0;
+      skip_counts_q   <= '0;
+      wake_time_q     <= '0;
+    end else begin
+      skip_valid_q <= 1'b0;
+
+      if (set_q) begin
+        skip_t0_q   <= t0_q;
+        skip_t1_q   <= t1_q;
+        wake_time_q <= t1_q;
+      end else if (wake_early) begin
+        skip_t0_q <= rxtime_q;
+        skip_t1_q <= rxtime_q;
+      end
+
+      if (move_q) begin
+        pps_moved_q <= !move_pps_q;
+      end else if (pps_moved) begin
+        pps_moved_q   <= 1'b1;
+        pps_skipped_q <= pps_skipped;
+      end
+      if (move_q && !move_pps_q) begin
+        pps_skipped_q <= '0;
+      end
+
+      if (epoch_moved) begin
+        epoch_moved_q   <= 1'b1;
+        epoch_skipped_q <= epoch_skipped;
+      end
+
+      if (epoch_moved_q && pps_moved_q) begin
+        epoch_moved_q <= 1'b0;
+        pps_moved_q   <= 1'b0;
+        skip_valid_q  <= 1'b1;
+        skip_counts_q <= {pps_skipped_q, epoch_skipped_q};
       end
     end
   end
@@ -60,6 +222,8 @@ module mnm_tbase
   // Measurement epochs
   // ---------------------------------------------------------------------------
   logic                 epoch_done;
+  logic                 epoch_waiting;
+  logic                 epoch_busy;
   rxtime_t              epoch_time;
   channel_mask_t        epoch_channels;
   logic                 capture_busy;
@@ -75,6 +239,12 @@ module mnm_tbase
       .period_ms     (host_tbase_cfg.meas_period_ms),
       .mask          (trk_tbase_mask),
       .report        (trk_tbase_report),
+      .asleep        (pwr_tbase_sleep.asleep),
+      .move          (move_q),
+      .move_limit    (move_limit_q),
+      .move_done     (epoch_moved),
+      .move_skipped  (epoch_skipped),
+      .waiting       (epoch_waiting),
       .latch         (tbase_trk_latch),
       .epoch_done    (epoch_done),
       .epoch_time    (epoch_time),
@@ -85,6 +255,7 @@ module mnm_tbase
       .clk            (core_clk),
       .rst_n          (core_rst_n),
       .report         (trk_tbase_report),
+      .prop           (trk_tbase_prop),
       .latch_valid    (tbase_trk_latch.valid),
       .latch_block    (tbase_trk_latch.block),
       .capture_rd_en  (capture_rd_en),
@@ -131,6 +302,7 @@ module mnm_tbase
   logic    [2:0] mark_phase;
   logic          mark_seen;
   logic          mark_event;
+  logic          mark_lost;
 
   mnm_tbase_tmark u_tmark (
       .clk       (core_clk),
@@ -138,10 +310,12 @@ module mnm_tbase
       .timemark  (timemark),
       .rxtime    (rxtime_q),
       .phase     (phase_q),
+      .stale     (stale),
       .mark_time (mark_time),
       .mark_phase(mark_phase),
       .mark_seen (mark_seen),
-      .mark_event(mark_event)
+      .mark_event(mark_event),
+      .mark_lost (mark_lost)
   );
 
   // ---------------------------------------------------------------------------
@@ -160,28 +334,41 @@ module mnm_tbase
       .mark_valid     (mark_event),
       .mark_time      (mark_time),
       .mark_phase     (mark_phase),
+      .mark_lost      (mark_lost),
+      .skip_valid     (skip_valid_q),
+      .skip_t0        (skip_t0_q),
+      .skip_t1        (skip_t1_q),
+      .skip_counts    (skip_counts_q),
       .lock_status    (lock_status_q),
       .lock_sync      (lock_sync_q),
       .record         (tbase_host_record),
       .record_ready   (host_tbase_record_ready),
-      .epoch_count    (tbase_host_status.meas_epoch_count)
+      .epoch_count    (tbase_host_status.meas_epoch_count),
+      .lost_count     (tbase_host_status.timemark_lost),
+      .epoch_busy     (epoch_busy)
   );
 
   // ---------------------------------------------------------------------------
   // PPS
   // ---------------------------------------------------------------------------
   mnm_tbase_pps u_pps (
-      .clk        (core_clk),
-      .rst_n      (core_rst_n),
-      .enable     (host_tbase_cfg.pps_enable),
-      .first_time (host_tbase_cfg.pps_time),
-      .period     (host_tbase_cfg.pps_period),
-      .width      (host_tbase_cfg.pps_width),
-      .offset     (host_tbase_cfg.pps_offset),
-      .phase      (phase_q),
-      .rxtime     (rxtime_q),
-      .rxtime_next(rxtime_next_q),
-      .pps        (pps)
+      .clk         (core_clk),
+      .rst_n       (core_rst_n),
+      .enable      (host_tbase_cfg.pps_enable),
+      .first_time  (host_tbase_cfg.pps_time),
+      .period      (host_tbase_cfg.pps_period),
+      .width       (host_tbase_cfg.pps_width),
+      .offset      (host_tbase_cfg.pps_offset),
+      .phase       (phase_q),
+      .rxtime      (rxtime_q),
+      .rxtime_next (rxtime_next_q),
+      .note        (pwr_tbase_sleep.note),
+      .hold        (pps_hold_q),
+      .move        (move_q && move_pps_q),
+      .move_limit  (move_limit_q),
+      .move_done   (pps_moved),
+      .move_skipped(pps_skipped),
+      .pps         (pps)
   );
 
   // ---------------------------------------------------------------------------
@@ -191,5 +378,9 @@ module mnm_tbase
   assign tbase_host_status.timemark_phase = mark_phase;
   assign tbase_host_status.timemark_valid = mark_seen;
   assign tbase_host_status.timemark_event = mark_event;
+  assign tbase_host_status.skip_count     = skip_counts_q;
+  assign tbase_host_status.wake_time      = wake_time_q;
+
+  assign tbase_pwr_idle                   = !epoch_waiting && !epoch_busy;
 
 endmodule

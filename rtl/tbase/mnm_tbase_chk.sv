@@ -22,7 +22,28 @@ module mnm_tbase_chk
     input logic                host_tbase_record_ready,
     input logic                pps,
     input logic                pps_enable,
-    input logic          [2:0] pps_offset
+    input logic          [2:0] pps_offset,
+    input logic                sleep_asleep,
+    input logic                sleep_note,
+    input logic                sleep_set,
+    input logic                sleep_resume,
+    input block_t              resume_block,
+    input logic                set_slot,
+    input logic                set_seen,
+    input block_t              t1_block,
+    input logic                prop_valid,
+    input channel_t            prop_channel,
+    input logic                prop_stage_valid,
+    input channel_t            prop_stage_channel,
+    input logic                sum_valid              [NUM_ENGINES],
+    input channel_t            sum_channel            [NUM_ENGINES],
+    input logic                in_valid               [NUM_ENGINES],
+    input logic                skip_valid,
+    input logic                skip_pending,
+    input logic                event_wr_valid,
+    input logic                event_wr_ready,
+    input logic                stale,
+    input logic                mark_event
 );
 
   // ---------------------------------------------------------------------------
@@ -38,12 +59,61 @@ module mnm_tbase_chk
   else $error("%m: slot strobe and divider phase disagree");
 
   a_rxtime_step :
-  assert property (@(posedge clk) disable iff (!rst_n) tbase_slot && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) tbase_slot && !set_slot && $past(
       tbase_slot, 5
   ) |-> tbase_rxtime == $past(
       tbase_rxtime
   ) + 1'b1)
   else $error("%m: receiver time did not advance by one at the slot strobe");
+
+  a_rxtime_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) tbase_slot && set_slot |-> tbase_rxtime > $past(
+      tbase_rxtime
+  ))
+  else $error("%m: receiver time went backwards at a set");
+
+  // ---------------------------------------------------------------------------
+  // Sleep
+  // ---------------------------------------------------------------------------
+  a_sleep_strobes_asleep :
+  assert property (@(posedge clk) disable iff (!rst_n) sleep_note || sleep_set |-> sleep_asleep)
+  else $error("%m: note or set outside sleep");
+
+  a_resume_block :
+  assert property (@(posedge clk) disable iff (!rst_n) sleep_resume && set_seen |->
+      resume_block == t1_block + BLOCK_W'(RESUME_BLOCKS))
+  else $error("%m: resume block differs from the one that t1 gives");
+
+  a_one_skipped :
+  assert property (@(posedge clk) disable iff (!rst_n) skip_valid |-> !skip_pending)
+  else $error("%m: a SKIPPED record was made while the previous one waited");
+
+  a_event_place :
+  assert property (@(posedge clk) disable iff (!rst_n) event_wr_valid |-> event_wr_ready)
+  else $error("%m: the EVENT queue refused a record");
+
+  a_stale_not_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) stale |=> !mark_event)
+  else $error("%m: a timemark was stored while receiver time was stale");
+
+  // The propagation reports come while the engines are held
+  a_prop_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prop_valid |-> !trk_tbase_report[0].valid && !trk_tbase_report[1].valid &&
+      !in_valid[0] && !in_valid[1])
+  else $error("%m: propagation report beside a block report");
+
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_prop
+    a_prop_table :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        prop_stage_valid |-> !(sum_valid[engine] && sum_channel[engine] == prop_stage_channel))
+    else $error("%m: propagation and block report on one channel in one cycle");
+  end
+
+  a_prop_channel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prop_valid |-> prop_channel < CHANNEL_W'(NUM_CHANNELS))
+  else $error("%m: propagation report for channel %0d", prop_channel);
 
   a_rxtime_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !tbase_slot |-> $stable(tbase_rxtime))
@@ -159,6 +229,27 @@ bind mnm_tbase mnm_tbase_chk u_tbase_chk (
     .host_tbase_record_ready(host_tbase_record_ready),
     .pps                    (pps),
     .pps_enable             (host_tbase_cfg.pps_enable),
-    .pps_offset             (host_tbase_cfg.pps_offset)
+    .pps_offset             (host_tbase_cfg.pps_offset),
+    .sleep_asleep           (pwr_tbase_sleep.asleep),
+    .sleep_note             (pwr_tbase_sleep.note),
+    .sleep_set              (pwr_tbase_sleep.set),
+    .sleep_resume           (pwr_tbase_sleep.resume),
+    .resume_block           (pwr_tbase_sleep.resume_block),
+    .set_slot               (set_slot_q),
+    .set_seen               (set_seen_q),
+    .t1_block               (t1_q[RXTIME_W-1:8]),
+    .prop_valid             (trk_tbase_prop.valid),
+    .prop_channel           (trk_tbase_prop.channel),
+    .prop_stage_valid       (u_count.prop_valid_q),
+    .prop_stage_channel     (u_count.prop_channel_q),
+    .sum_valid              (u_count.sum_valid_q),
+    .sum_channel            (u_count.sum_channel_q),
+    .in_valid               (u_count.in_valid_q),
+    .skip_valid             (skip_valid_q),
+    .skip_pending           (u_record.skip_pending_q),
+    .event_wr_valid         (u_record.event_wr_valid),
+    .event_wr_ready         (u_record.u_event_fifo.wr_ready),
+    .stale                  (stale),
+    .mark_event             (mark_event)
 );
 `endif

@@ -8,6 +8,7 @@ module mnm_tbase_count
     input  logic                 clk,
     input  logic                 rst_n,
     input  block_report_t        report         [NUM_ENGINES],
+    input  prop_report_t         prop,
     input  logic                 latch_valid,
     input  block_t               latch_block,
     input  logic                 capture_rd_en,
@@ -129,6 +130,37 @@ module mnm_tbase_count
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Propagation reports
+  // ---------------------------------------------------------------------------
+  // They arrive only while the engines are held, so they never meet a block
+  // report on the table (the checker asserts it).
+  logic                           prop_valid_q;
+  channel_t                       prop_channel_q;
+  logic signed [PROP_COUNT_W-1:0] prop_carr_cycles_q;
+  logic        [PROP_COUNT_W-1:0] prop_code_epochs_q;
+  count_t                         prop_cycles;
+  count_t                         prop_epochs;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prop_valid_q <= 1'b0;
+    end else begin
+      prop_valid_q <= prop.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prop.valid) begin
+      prop_channel_q     <= prop.channel;
+      prop_carr_cycles_q <= prop.carr_cycles;
+      prop_code_epochs_q <= prop.code_epochs;
+    end
+  end
+
+  assign prop_cycles = cycles_q[prop_channel_q] + count_t'(prop_carr_cycles_q);
+  assign prop_epochs = epochs_q[prop_channel_q] + count_t'(prop_code_epochs_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
@@ -136,6 +168,10 @@ module mnm_tbase_count
         epochs_q[channel] <= '0;
       end
     end else begin
+      if (prop_valid_q) begin
+        cycles_q[prop_channel_q] <= prop_cycles;
+        epochs_q[prop_channel_q] <= prop_epochs;
+      end
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
         if (sum_valid_q[engine]) begin
           cycles_q[sum_channel_q[engine]] <= done_cycles[engine];

@@ -12,6 +12,12 @@ module mnm_tbase_epoch
     input  logic          [15:0] period_ms,
     input  block_mask_t          mask,
     input  block_report_t        report        [NUM_ENGINES],
+    input  logic                 asleep,
+    input  logic                 move,
+    input  rxtime_t              move_limit,
+    output logic                 move_done,
+    output logic          [15:0] move_skipped,
+    output logic                 waiting,
     output latch_t               latch,
     output logic                 epoch_done,
     output rxtime_t              epoch_time,
@@ -25,6 +31,7 @@ module mnm_tbase_epoch
   localparam int unsigned STEP_W = $clog2(DIV_STEPS + 1);
   localparam int unsigned BLOCK_SLOTS_LOG2 = 8;
   localparam int unsigned LATE_BLOCKS = 3;
+  localparam int unsigned SKIP_W = 16;
 
   typedef enum logic [2:0] {
     IDLE,
@@ -33,11 +40,21 @@ module mnm_tbase_epoch
     FINISH,
     ROUND,
     NEXT,
-    ARMED
+    ARMED,
+    MOVE
   } state_e;
 
   state_e                        state_q;
   rxtime_t                       first_slot_q;
+  rxtime_t                       base_q;
+  logic                          moving_q;
+  logic                          move_pending_q;
+  rxtime_t                       move_limit_q;
+  logic                          move_start;
+  logic                          move_keep;
+  logic                          move_done_q;
+  logic          [   SKIP_W-1:0] move_skipped_q;
+  logic          [DIV_STEPS-1:0] quotient_steps;
   logic          [ PERIOD_W-1:0] period_slots_q;
   logic          [ PERIOD_W-1:0] remainder_q;
   logic          [   PERIOD_W:0] trial;
@@ -57,6 +74,7 @@ module mnm_tbase_epoch
   logic                          mask_later;
   logic                          all_in;
   logic                          late;
+  logic                          late_allowed;
   logic                          complete;
 
   assign latch_block = epoch_q[RXTIME_W-1:BLOCK_SLOTS_LOG2];
@@ -70,12 +88,35 @@ module mnm_tbase_epoch
   // reach it and the division starts with them as the remainder.
   assign trial = {remainder_q, dividend_q[DIV_STEPS-1]};
 
+  // ---------------------------------------------------------------------------
+  // Move past the resume block
+  // ---------------------------------------------------------------------------
+  // An epoch not taken before a sleep is a multiple of the period, so the
+  // remainder of (limit - epoch) is that of the limit and the same division
+  // gives the new epoch and, from its quotient, the count of skipped ones.
+  assign move_start = state_q == ARMED && move_pending_q && !mask_seen_q && !mask_hit;
+  assign move_keep = move_limit_q <= epoch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_pending_q <= 1'b0;
+      move_limit_q   <= '0;
+    end else if (move) begin
+      move_pending_q <= meas_enable && period_ms != '0;
+      move_limit_q   <= move_limit;
+    end else if (!meas_enable || move_start) begin
+      move_pending_q <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q      <= IDLE;
       steps_left_q <= '0;
+      moving_q     <= 1'b0;
     end else if (!meas_enable) begin
-      state_q <= IDLE;
+      state_q  <= IDLE;
+      moving_q <= 1'b0;
     end else begin
       unique case (state_q)
         IDLE: begin
@@ -94,13 +135,20 @@ module mnm_tbase_epoch
           end
         end
         FINISH:  state_q <= ROUND;
-        ROUND:   state_q <= NEXT;
+        ROUND: begin
+          state_q  <= NEXT;
+          moving_q <= 1'b0;
+        end
         NEXT:    state_q <= ARMED;
         ARMED: begin
           if (complete) begin
             state_q <= NEXT;
+          end else if (move_start && !move_keep) begin
+            state_q  <= MOVE;
+            moving_q <= 1'b1;
           end
         end
+        MOVE:    state_q <= SETUP;
         default: state_q <= IDLE;
       endcase
     end
@@ -110,7 +158,12 @@ module mnm_tbase_epoch
     unique case (state_q)
       IDLE: begin
         first_slot_q   <= rxtime + RXTIME_W'(LEAD_SLOTS);
+        base_q         <= rxtime + RXTIME_W'(LEAD_SLOTS);
         period_slots_q <= (PERIOD_W'(period_ms) << 14) - (PERIOD_W'(period_ms) << 4);
+      end
+      MOVE: begin
+        first_slot_q <= move_limit_q - epoch_q;
+        base_q       <= move_limit_q;
       end
       SETUP: begin
         remainder_q <= PERIOD_W'(first_slot_q[RXTIME_W-1:DIV_STEPS]);
@@ -119,7 +172,7 @@ module mnm_tbase_epoch
       DIVIDE: begin
         remainder_q <= trial >= {1'b0, period_slots_q} ? PERIOD_W'(trial - {1'b0, period_slots_q}) :
             PERIOD_W'(trial);
-        dividend_q <= dividend_q << 1;
+        dividend_q <= {dividend_q[DIV_STEPS-2:0], trial >= {1'b0, period_slots_q}};
       end
       FINISH: begin
         round_up_q <= remainder_q != '0;
@@ -136,7 +189,7 @@ module mnm_tbase_epoch
     if (!rst_n) begin
       epoch_q <= '0;
     end else if (state_q == FINISH) begin
-      epoch_q <= first_slot_q - RXTIME_W'(remainder_q);
+      epoch_q <= base_q - RXTIME_W'(remainder_q);
     end else if ((state_q == ROUND && round_up_q) || (state_q == ARMED && complete)) begin
       epoch_q <= epoch_q + RXTIME_W'(period_slots_q);
     end
@@ -158,9 +211,12 @@ module mnm_tbase_epoch
     end
   end
 
-  assign mask_hit   = mask.valid && mask.block == latch_block;
-  assign mask_later = mask.valid && mask.block > latch_block;
-  assign late       = rxtime[RXTIME_W-1:BLOCK_SLOTS_LOG2] >= late_block_q;
+  assign mask_hit     = mask.valid && mask.block == latch_block;
+  assign mask_later   = mask.valid && mask.block > latch_block;
+  assign late         = rxtime[RXTIME_W-1:BLOCK_SLOTS_LOG2] >= late_block_q;
+
+  // While asleep, a latch block that never started processing cannot close
+  assign late_allowed = !asleep || mask_seen_q;
 
   always_comb begin
     all_in = 1'b0;
@@ -171,7 +227,7 @@ module mnm_tbase_epoch
     end
   end
 
-  assign complete = state_q == ARMED && (all_in || mask_later || late);
+  assign complete = state_q == ARMED && (all_in || mask_later || (late && late_allowed));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,6 +271,42 @@ module mnm_tbase_epoch
       end
     end
   end
+
+  // The quotient counts whole periods from the old epoch, and a remainder
+  // adds the one that rounding up passes
+  assign quotient_steps = dividend_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_done_q    <= 1'b0;
+      move_skipped_q <= '0;
+    end else begin
+      move_done_q <= 1'b0;
+      if (move && !(meas_enable && period_ms != '0)) begin
+        move_done_q    <= 1'b1;
+        move_skipped_q <= '0;
+      end else if ((move_pending_q || moving_q) && !meas_enable) begin
+        move_done_q    <= 1'b1;
+        move_skipped_q <= '0;
+      end else if (move_start && move_keep) begin
+        move_done_q    <= 1'b1;
+        move_skipped_q <= '0;
+      end else if (state_q == ROUND && moving_q) begin
+        move_done_q <= 1'b1;
+        if (quotient_steps >= DIV_STEPS'(2 ** SKIP_W - 1)) begin
+          move_skipped_q <= '1;
+        end else begin
+          move_skipped_q <= SKIP_W'(quotient_steps) + SKIP_W'(round_up_q);
+        end
+      end
+    end
+  end
+
+  assign move_done    = move_done_q;
+  assign move_skipped = move_skipped_q;
+
+  // An epoch waits once its latch block has started, until it closes
+  assign waiting = state_q == ARMED && (mask_seen_q || mask_hit) || epoch_done;
 
   assign latch.valid    = latch_valid_q;
   assign latch.block    = latch_block;

@@ -15,21 +15,45 @@ module mnm_tbase_pps
     input  logic    [ 2:0] phase,
     input  rxtime_t        rxtime,
     input  rxtime_t        rxtime_next,
+    input  logic           note,
+    input  logic           hold,
+    input  logic           move,
+    input  rxtime_t        move_limit,
+    output logic           move_done,
+    output logic    [15:0] move_skipped,
     output logic           pps
 );
 
   localparam logic [2:0] LAST_PHASE = 3'd4;
+  localparam int unsigned PERIOD_W = 32;
+  localparam int unsigned STEP_W = $clog2(RXTIME_W + 1);
+  localparam int unsigned SKIP_W = 16;
 
-  logic           tick;
-  logic    [ 2:0] tick_phase;
-  rxtime_t        tick_slot;
-  rxtime_t        target_q;
-  rxtime_t        target_next_q;
-  logic           armed_q;
-  logic           due_q;
-  logic           passed_q;
-  logic    [23:0] width_left_q;
-  logic           pps_q;
+  logic                   tick;
+  logic    [         2:0] tick_phase;
+  rxtime_t                tick_slot;
+  rxtime_t                target_q;
+  rxtime_t                target_next_q;
+  logic                   armed_q;
+  logic                   due_q;
+  logic                   passed_q;
+  logic    [        23:0] width_left_q;
+  logic                   pps_q;
+
+  logic                   moving_q;
+  logic                   finish_q;
+  logic                   settle_q;
+  rxtime_t                limit_q;
+  logic    [  STEP_W-1:0] steps_left_q;
+  logic    [PERIOD_W-1:0] remainder_q;
+  logic    [  PERIOD_W:0] trial;
+  logic                   trial_fits;
+  rxtime_t                quotient_q;
+  logic                   move_needed;
+  logic                   move_single;
+  logic                   move_done_q;
+  logic    [  SKIP_W-1:0] move_skipped_q;
+  logic                   paused;
 
   // ---------------------------------------------------------------------------
   // Offset tick
@@ -51,6 +75,75 @@ module mnm_tbase_pps
   end
 
   // ---------------------------------------------------------------------------
+  // Move past the resume block
+  // ---------------------------------------------------------------------------
+  // A serial restoring division of (limit - target) by the period gives the
+  // skipped count and, from the remainder, the first pulse at or after the
+  // limit. Pulses stay paused from the note until the move is done.
+  assign move_needed = enable && armed_q && target_q < move_limit;
+  assign move_single = period == '0;
+  assign trial       = {remainder_q, quotient_q[RXTIME_W-1]};
+  assign trial_fits  = trial >= {1'b0, period};
+  // The due and passed compares see the moved target one cycle late
+  assign paused      = hold || moving_q || finish_q || settle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      moving_q     <= 1'b0;
+      finish_q     <= 1'b0;
+      settle_q     <= 1'b0;
+      steps_left_q <= '0;
+    end else begin
+      finish_q <= 1'b0;
+      settle_q <= finish_q;
+      if (move && move_needed && !move_single) begin
+        moving_q     <= 1'b1;
+        steps_left_q <= STEP_W'(RXTIME_W);
+      end else if (moving_q) begin
+        steps_left_q <= steps_left_q - 1'b1;
+        if (steps_left_q == STEP_W'(1)) begin
+          moving_q <= 1'b0;
+          finish_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (move) begin
+      limit_q     <= move_limit;
+      remainder_q <= '0;
+      quotient_q  <= move_limit - target_q;
+    end else if (moving_q) begin
+      remainder_q <= trial_fits ? PERIOD_W'(trial - {1'b0, period}) : PERIOD_W'(trial);
+      quotient_q  <= {quotient_q[RXTIME_W-2:0], trial_fits};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_done_q    <= 1'b0;
+      move_skipped_q <= '0;
+    end else begin
+      move_done_q <= 1'b0;
+      if (move && !(move_needed && !move_single)) begin
+        move_done_q    <= 1'b1;
+        move_skipped_q <= SKIP_W'(move_needed);
+      end else if (finish_q) begin
+        move_done_q <= 1'b1;
+        if (quotient_q >= RXTIME_W'(2 ** SKIP_W - 1)) begin
+          move_skipped_q <= '1;
+        end else begin
+          move_skipped_q <= SKIP_W'(quotient_q) + SKIP_W'(remainder_q != '0);
+        end
+      end
+    end
+  end
+
+  assign move_done    = move_done_q;
+  assign move_skipped = move_skipped_q;
+
+  // ---------------------------------------------------------------------------
   // Pulse
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
@@ -62,6 +155,16 @@ module mnm_tbase_pps
     end else if (!enable) begin
       target_q     <= first_time;
       armed_q      <= 1'b1;
+      width_left_q <= '0;
+      pps_q        <= 1'b0;
+    end else if (note) begin
+      width_left_q <= '0;
+      pps_q        <= 1'b0;
+    end else if (move && move_needed && move_single) begin
+      armed_q <= 1'b0;
+    end else if (finish_q) begin
+      target_q <= limit_q + (remainder_q == '0 ? '0 : RXTIME_W'(period - remainder_q));
+    end else if (paused) begin
       width_left_q <= '0;
       pps_q        <= 1'b0;
     end else if (tick) begin

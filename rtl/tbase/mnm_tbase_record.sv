@@ -17,19 +17,30 @@ module mnm_tbase_record
     input  logic                 mark_valid,
     input  rxtime_t              mark_time,
     input  logic          [ 2:0] mark_phase,
+    input  logic                 mark_lost,
+    input  logic                 skip_valid,
+    input  rxtime_t              skip_t0,
+    input  rxtime_t              skip_t1,
+    input  logic          [31:0] skip_counts,
     input  loop_status_t         lock_status,
     input  channel_mask_t        lock_sync,
     output record_req_t          record,
     input  logic                 record_ready,
-    output logic          [31:0] epoch_count
+    output logic          [31:0] epoch_count,
+    output logic          [31:0] lost_count,
+    output logic                 epoch_busy
 );
 
-  localparam int unsigned EVENT_DEPTH = 4;
+  // Four places for timemarks and one kept for the SKIPPED record
+  localparam int unsigned EVENT_DEPTH = 5;
+  localparam int unsigned MARK_PLACES = 4;
+  localparam int unsigned LOST_W = 8;
   localparam int unsigned EVENT_LEVEL_W = $clog2(EVENT_DEPTH + 1);
   localparam int unsigned CAPTURE_WORDS = 6;
   localparam int unsigned WORD_SEL_W = 3;
 
   typedef struct packed {
+    logic       skipped;
     rxtime_t    slot;
     logic [2:0] phase;
   } mark_t;
@@ -66,8 +77,32 @@ module mnm_tbase_record
   logic          [EVENT_LEVEL_W-1:0] event_level;
   logic                              event_first;
   mark_t                             event_wr_data;
+  logic                              event_wr_valid;
+  logic                              mark_fits;
+  logic                              mark_dropped;
+  logic                              skip_pending_q;
+  logic                              skip_write;
+  logic                              lost_now;
+  logic          [       LOST_W-1:0] lost_since_q;
+  logic          [             31:0] lost_count_q;
 
-  assign event_wr_data = '{slot: mark_time, phase: mark_phase};
+  // A timemark that finds four queued is dropped, TMARK still holds it. The
+  // SKIPPED record waits a cycle for a timemark written in the same cycle.
+  assign mark_fits      = event_level < EVENT_LEVEL_W'(MARK_PLACES);
+  assign mark_dropped   = mark_valid && !mark_fits;
+  assign skip_write     = skip_pending_q && !mark_valid;
+  assign event_wr_valid = (mark_valid && mark_fits) || skip_write;
+  assign event_wr_data  = '{skipped: !mark_valid, slot: mark_time, phase: mark_phase};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_pending_q <= 1'b0;
+    end else if (skip_valid) begin
+      skip_pending_q <= 1'b1;
+    end else if (skip_write) begin
+      skip_pending_q <= 1'b0;
+    end
+  end
 
   mnm_sync_fifo #(
       .WIDTH($bits(mark_t)),
@@ -75,9 +110,9 @@ module mnm_tbase_record
   ) u_event_fifo (
       .clk     (clk),
       .rst_n   (rst_n),
-      .wr_valid(mark_valid),
+      .wr_valid(event_wr_valid),
       /* verilator lint_off PINCONNECTEMPTY */
-      // A timemark that finds four queued is dropped, TMARK still holds it
+      // The level keeps a place free for SKIPPED, so ready is never low here
       .wr_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
       .wr_data (event_wr_data),
@@ -101,6 +136,32 @@ module mnm_tbase_record
       events_ahead_q <= events_ahead_q - 1'b1;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Lost timemarks
+  // ---------------------------------------------------------------------------
+  // The count since the last EVENT record goes into the next one formed. A
+  // loss in the cycle of forming it belongs to the record after.
+  assign lost_now = mark_dropped || mark_lost;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_since_q <= '0;
+      lost_count_q <= '0;
+    end else begin
+      if (event_pop) begin
+        lost_since_q <= LOST_W'(lost_now);
+      end else if (lost_now && lost_since_q != '1) begin
+        lost_since_q <= lost_since_q + 1'b1;
+      end
+
+      if (lost_now && lost_count_q != '1) begin
+        lost_count_q <= lost_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign lost_count = lost_count_q;
 
   // ---------------------------------------------------------------------------
   // Epoch bookkeeping
@@ -206,9 +267,18 @@ module mnm_tbase_record
   // Record words
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    if (event_pop) begin
+    if (event_pop && event_rd_data.skipped) begin
       word_q[0] <= {24'd0, REC_EVENT};
-      word_q[1] <= {24'd0, EVENT_TIMEMARK};
+      word_q[1] <= {8'd0, lost_since_q, 7'd0, lost_since_q != '0, EVENT_SKIPPED};
+      word_q[2] <= skip_t1[31:0];
+      word_q[3] <= {16'd0, skip_t1[47:32]};
+      word_q[4] <= skip_counts;
+      word_q[5] <= skip_t0[31:0];
+      word_q[6] <= {16'd0, skip_t0[47:32]};
+      word_q[7] <= '0;
+    end else if (event_pop) begin
+      word_q[0] <= {24'd0, REC_EVENT};
+      word_q[1] <= {8'd0, lost_since_q, 7'd0, lost_since_q != '0, EVENT_TIMEMARK};
       word_q[2] <= event_rd_data.slot[31:0];
       word_q[3] <= {13'd0, event_rd_data.phase, event_rd_data.slot[47:32]};
       for (int word = 4; word < RECORD_WORDS; word++) begin
@@ -259,5 +329,6 @@ module mnm_tbase_record
   end
 
   assign epoch_count = epoch_count_q;
+  assign epoch_busy  = epoch_pending_q;
 
 endmodule
