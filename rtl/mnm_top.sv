@@ -176,6 +176,11 @@ module mnm_top
   block_report_t             trk_tbase_report  [NUM_ENGINES];
   block_mask_t               trk_tbase_mask;
 
+  sleep_tbase_ctrl_t         pwr_tbase_sleep;
+  logic                      tbase_pwr_idle;
+  prop_report_t              trk_tbase_prop;
+  logic                      pwr_fe_disable;
+
   channel_mask_t             post_tbase_sync;
   post_cfg_t                 host_post_cfg;
   post_status_t              post_host_status;
@@ -246,6 +251,7 @@ module mnm_top
     .fe_q_mag      (fe_q_mag),
     .fe_valid      (fe_valid),
     .fe_enable     (fe_enable),
+    .pwr_fe_disable(pwr_fe_disable),
     .tbase_slot    (tbase_slot),
     .tbase_rxtime  (tbase_rxtime),
     .host_fe_cfg   (host_fe_cfg),
@@ -274,8 +280,20 @@ module mnm_top
     .post_tbase_sync        (post_tbase_sync),
     .trk_tbase_mask         (trk_tbase_mask),
     .tbase_host_record      (tbase_host_record),
-    .host_tbase_record_ready(host_tbase_record_ready)
+    .host_tbase_record_ready(host_tbase_record_ready),
+    .pwr_tbase_sleep        (pwr_tbase_sleep),
+    .tbase_pwr_idle         (tbase_pwr_idle),
+    .trk_tbase_prop         (trk_tbase_prop)
   );
+
+  // Sleep inputs of the time base and front end held inactive until the
+  // power and tracking units drive them
+  assign pwr_tbase_sleep = '0;
+  assign pwr_fe_disable  = 1'b0;
+  assign trk_tbase_prop  = '0;
+
+  logic unused_sleep_idle;
+  assign unused_sleep_idle = tbase_pwr_idle;
 
   // ---------------------------------------------------------------------------
   // Power

@@ -62,6 +62,10 @@ package mnm_host_pkg;
   localparam logic [11:0] REG_PPS_CTRL = 12'h09C;
   localparam logic [11:0] REG_TMARK_LO = 12'h0A0;
   localparam logic [11:0] REG_TMARK_HI = 12'h0A4;
+  localparam logic [11:0] REG_TMARK_LOST = 12'h0A8;
+  localparam logic [11:0] REG_SKIP_COUNT = 12'h0AC;
+  localparam logic [11:0] REG_WAKE_T1_LO = 12'h0B0;
+  localparam logic [11:0] REG_WAKE_T1_HI = 12'h0B4;
 
   localparam logic [11:0] REG_PWR_CTRL = 12'h0C0;
   localparam logic [11:0] REG_PWR_STATUS = 12'h0C4;

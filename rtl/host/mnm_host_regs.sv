@@ -220,6 +220,10 @@ module mnm_host_regs
             tbase_host_status.timemark_time[47:32]
           };
         end
+        REG_TMARK_LOST: read_value = tbase_host_status.timemark_lost;
+        REG_SKIP_COUNT: read_value = tbase_host_status.skip_count;
+        REG_WAKE_T1_LO: read_value = tbase_host_status.wake_time[31:0];
+        REG_WAKE_T1_HI: read_value = 32'(tbase_host_status.wake_time[47:32]);
 
         // Power
         REG_PWR_CTRL: begin
@@ -328,7 +332,8 @@ module mnm_host_regs
       reg_addr inside {REG_ID, REG_STATUS, REG_AGC_I_MAG, REG_AGC_I_POS, REG_AGC_Q_MAG,
                        REG_AGC_Q_POS, REG_FE_GAPS, REG_FE_OVERFLOWS, REG_FE_BLANKED,
                        REG_FE_START_LO, REG_FE_START_HI, REG_RXTIME_LO, REG_RXTIME_HI,
-                       REG_MEAS_COUNT, REG_TMARK_LO, REG_TMARK_HI, REG_PWR_STATUS,
+                       REG_MEAS_COUNT, REG_TMARK_LO, REG_TMARK_HI, REG_TMARK_LOST,
+                       REG_SKIP_COUNT, REG_WAKE_T1_LO, REG_WAKE_T1_HI, REG_PWR_STATUS,
                        REG_TICK_COUNT, REG_CAL_VALUE, REG_CYCLE_COUNT, REG_ENG0_ON,
                        REG_ENG1_ON, REG_ACQ_STATUS, REG_SNAP_T0_LO, REG_SNAP_T0_HI,
                        REG_CH_STATUS, REG_CH_ENABLED, REG_CH_COMMIT_BLOCK};

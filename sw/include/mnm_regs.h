@@ -38,6 +38,10 @@
 #define MNM_REG_PPS_CTRL                     0x09Cu
 #define MNM_REG_TMARK_LO                     0x0A0u
 #define MNM_REG_TMARK_HI                     0x0A4u
+#define MNM_REG_TMARK_LOST                   0x0A8u
+#define MNM_REG_SKIP_COUNT                   0x0ACu
+#define MNM_REG_WAKE_T1_LO                   0x0B0u
+#define MNM_REG_WAKE_T1_HI                   0x0B4u
 
 #define MNM_REG_PWR_CTRL                     0x0C0u
 #define MNM_REG_PWR_STATUS                   0x0C4u
@@ -231,6 +235,13 @@
 #define MNM_TMARK_HI_PHASE_MASK              0x00070000u
 #define MNM_TMARK_HI_VALID_SHIFT             31u
 #define MNM_TMARK_HI_VALID_MASK              0x80000000u
+
+#define MNM_SKIP_COUNT_EPOCHS_SHIFT          0u
+#define MNM_SKIP_COUNT_EPOCHS_MASK           0x0000FFFFu
+#define MNM_SKIP_COUNT_PULSES_SHIFT          16u
+#define MNM_SKIP_COUNT_PULSES_MASK           0xFFFF0000u
+#define MNM_WAKE_T1_HI_TIME_SHIFT            0u
+#define MNM_WAKE_T1_HI_TIME_MASK             0x0000FFFFu
 
 /* -----------------------------------------------------------------------------
  * Power fields
@@ -597,6 +608,16 @@
 #define MNM_REC_EVENT_LOSS_PHASE_LOCK_MASK   0x00020000u
 #define MNM_REC_EVENT_LOSS_REACQ_SHIFT       18u
 #define MNM_REC_EVENT_LOSS_REACQ_MASK        0x00040000u
+#define MNM_REC_EVENT_LOST_SHIFT             8u
+#define MNM_REC_EVENT_LOST_MASK              0x00000100u
+#define MNM_REC_EVENT_LOST_COUNT_SHIFT       16u
+#define MNM_REC_EVENT_LOST_COUNT_MASK        0x00FF0000u
+#define MNM_REC_EVENT_SKIP_EPOCHS_SHIFT      0u
+#define MNM_REC_EVENT_SKIP_EPOCHS_MASK       0x0000FFFFu
+#define MNM_REC_EVENT_SKIP_PULSES_SHIFT      16u
+#define MNM_REC_EVENT_SKIP_PULSES_MASK       0xFFFF0000u
+#define MNM_REC_EVENT_SKIP_T0_LO_WORD        5u
+#define MNM_REC_EVENT_SKIP_T0_HI_WORD        6u
 
 /* BITS, on the bit ring */
 #define MNM_REC_BITS_SBAS_SHIFT              13u

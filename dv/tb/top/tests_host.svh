@@ -834,6 +834,10 @@ class host_tests;
     host_reg(12'h09C, "PPS_CTRL",        HOST_RW,  32'h003F_F000, 32'hFFFF_FF71);
     host_reg(12'h0A0, "TMARK_LO",        HOST_RO,  32'h0000_0000, 32'h0000_0000);
     host_reg(12'h0A4, "TMARK_HI",        HOST_RO,  32'h0000_0000, 32'h0000_0000);
+    host_reg(12'h0A8, "TMARK_LOST",      HOST_RO,  32'h0000_0000, 32'h0000_0000);
+    host_reg(12'h0AC, "SKIP_COUNT",      HOST_RO,  32'h0000_0000, 32'h0000_0000);
+    host_reg(12'h0B0, "WAKE_T1_LO",      HOST_RO,  32'h0000_0000, 32'h0000_0000);
+    host_reg(12'h0B4, "WAKE_T1_HI",      HOST_RO,  32'h0000_0000, 32'h0000_0000);
     host_reg(12'h0C0, "PWR_CTRL",        HOST_RW,  32'h0000_B001, 32'h0007_F103);
     // ACQ_ISO and SNAP_ISO read 1 from reset, because both domains start off and clamped.
     host_reg(12'h0C4, "PWR_STATUS",      HOST_RO,  32'h0000_0024, 32'h0000_0000);
