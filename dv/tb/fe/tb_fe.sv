@@ -67,10 +67,15 @@ module tb_fe;
   // ---------------------------------------------------------------------------
   // Slot strobe and receiver time
   // ---------------------------------------------------------------------------
-  logic    [2:0] slot_phase;
-  logic          tbase_slot;
-  rxtime_t       tbase_rxtime;
-  logic          first_slot_done;
+  logic        [2:0] slot_phase;
+  logic              tbase_slot;
+  rxtime_t           tbase_rxtime;
+  logic              first_slot_done;
+
+  // A receiver time set after sleep: the slot after a request takes jump_to
+  int unsigned       jump_requests = 0;
+  int unsigned       jumps_made = 0;
+  rxtime_t           jump_to = '0;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -82,7 +87,12 @@ module tb_fe;
       tbase_slot <= slot_phase == 3'd4;
       slot_phase <= slot_phase == 3'd4 ? 3'd0 : slot_phase + 3'd1;
       if (slot_phase == 3'd4) begin
-        if (first_slot_done) tbase_rxtime <= tbase_rxtime + 1;
+        if (jump_requests != jumps_made) begin
+          tbase_rxtime <= jump_to;
+          jumps_made   <= jumps_made + 1;
+        end else if (first_slot_done) begin
+          tbase_rxtime <= tbase_rxtime + 1;
+        end
         first_slot_done <= 1'b1;
       end
     end
@@ -129,6 +139,7 @@ module tb_fe;
   fe_cfg_t                       cfg;
   fe_status_t                    status;
   logic                          fe_enable;
+  logic                          pwr_fe_disable = 1'b0;
   sample_strobe_t                trk_sample;
   logic           [RXTIME_W-3:0] trk_index;
   sample_strobe_t                snap_sample;
@@ -145,6 +156,7 @@ module tb_fe;
       .fe_q_mag      (fe_q_mag),
       .fe_valid      (fe_valid),
       .fe_enable     (fe_enable),
+      .pwr_fe_disable(pwr_fe_disable),
       .tbase_slot    (tbase_slot),
       .tbase_rxtime  (tbase_rxtime),
       .host_fe_cfg   (cfg),
@@ -194,6 +206,14 @@ module tb_fe;
   longint unsigned        drops = 0;
   bit                     wr_ready_seen = 1'b0;
   int unsigned            fe_up_cycles = 0;
+  bit                     discarding = 1'b0;
+  bit                     slot_seen = 1'b0;
+  longint unsigned        last_slot = 0;
+  int unsigned            jumps_checked = 0;
+  int unsigned            discards = 0;
+  int unsigned            disabled_writes = 0;
+  int unsigned            disabled_edges = 0;
+  int unsigned            disabled_slots = 0;
 
   function automatic int component(bit sign, bit mag, bit gap);
     if (gap) return 0;
@@ -220,6 +240,8 @@ module tb_fe;
     agc_slots     = 0;
     agc_counts    = '{0, 0, 0, 0};
     drops         = 0;
+    discarding    = 1'b0;
+    slot_seen     = 1'b0;
     trk_expected.delete();
     snap_expected.delete();
     agc_expected.delete();
@@ -230,7 +252,7 @@ module tb_fe;
     if (errors <= 20) $display("%0t tb_fe: %s", $time, message);
   endtask
 
-  task automatic model_slot(longint unsigned slot, bit pop, logic [4:0] entry);
+  task automatic model_slot(longint unsigned slot, bit pop, logic [4:0] entry, bit jump);
     bit gap;
     bit i_mag;
     bit q_mag;
@@ -340,12 +362,12 @@ module tb_fe;
     end
     agc_pending = 1'b0;
 
-    // Decimators
-    if (slot % 4 == 0) begin
+    // Decimators. A jump of receiver time starts new sums.
+    if (slot % 4 == 0 || jump) begin
       trk_i_sum = 0;
       trk_q_sum = 0;
     end
-    if (slot % 8 == 0) begin
+    if (slot % 8 == 0 || jump) begin
       snap_i_sum = 0;
       snap_q_sum = 0;
     end
@@ -397,6 +419,10 @@ module tb_fe;
 
       if (tbase_slot) begin
         bit expect_pop;
+        bit jump;
+        jump = slot_seen && tbase_rxtime != last_slot + 1;
+        slot_seen = 1'b1;
+        last_slot = tbase_rxtime;
         if (status.gap_count != 32'(gaps)) begin
           fail($sformatf("FE_GAPS %0d, expected %0d", status.gap_count, gaps));
         end
@@ -406,12 +432,16 @@ module tb_fe;
         if (fe_up_cycles > 8 && status.running == refilling) begin
           fail("FE_RUNNING does not match the refill state");
         end
-        expect_pop = !refilling && u_dut.u_fifo.rd_valid;
-        if (u_dut.u_fifo.rd_ready != expect_pop) begin
+        expect_pop = !refilling && !jump && u_dut.u_fifo.rd_valid;
+        if (u_dut.u_fifo.rd_ready != (expect_pop || (discarding && u_dut.u_fifo.rd_valid))) begin
           fail($sformatf(
                "slot %0d pop %0b, expected %0b", tbase_rxtime, u_dut.u_fifo.rd_ready, expect_pop));
         end
-        if (expect_pop) begin
+        if (jump) begin
+          jumps_checked++;
+          refilling     = 1'b1;
+          start_pending = 1'b1;
+        end else if (expect_pop) begin
           pops++;
           if (start_pending) begin
             start_pending  = 1'b0;
@@ -422,10 +452,25 @@ module tb_fe;
           refilling     = 1'b1;
           start_pending = 1'b1;
         end
-        model_slot(tbase_rxtime, expect_pop, u_dut.u_fifo.rd_data);
-      end
-      if (refilling && u_dut.u_fifo.rd_level >= 4) begin
-        refilling = 1'b0;
+        model_slot(tbase_rxtime, expect_pop, u_dut.u_fifo.rd_data, jump);
+        if (jump) begin
+          // Entries already queued are dropped until the FIFO is seen empty
+          discarding = 1'b1;
+        end else begin
+          if (refilling && !discarding && u_dut.u_fifo.rd_level >= 4) refilling = 1'b0;
+          if (discarding && !u_dut.u_fifo.rd_valid) discarding = 1'b0;
+        end
+      end else begin
+        if (discarding) begin
+          if (u_dut.u_fifo.rd_ready != u_dut.u_fifo.rd_valid) begin
+            fail("FIFO entry not discarded after a receiver time jump");
+          end
+          if (u_dut.u_fifo.rd_ready) discards++;
+        end else if (u_dut.u_fifo.rd_ready) begin
+          fail("FIFO popped outside a slot");
+        end
+        if (refilling && !discarding && u_dut.u_fifo.rd_level >= 4) refilling = 1'b0;
+        if (discarding && !u_dut.u_fifo.rd_valid) discarding = 1'b0;
       end
 
       if (cfg.agc_restart) agc_pending = 1'b1;
@@ -495,13 +540,22 @@ module tb_fe;
     end
   end
 
-  // Writes refused by a full FIFO
+  // Writes refused by a full FIFO. While the sleep disable has been high for
+  // three fe_clk edges nothing may be written or counted.
   always @(posedge fe_clk) begin
     if (!fe_rst_n) begin
       wr_ready_seen = 1'b0;
     end else begin
       if (u_dut.u_fifo.wr_valid && !u_dut.u_fifo.wr_ready && wr_ready_seen) drops++;
       if (u_dut.u_fifo.wr_ready) wr_ready_seen = 1'b1;
+      if (disabled_edges >= 3 && u_dut.u_fifo.wr_valid) disabled_writes++;
+    end
+    disabled_edges = pwr_fe_disable ? disabled_edges + 1 : 0;
+  end
+
+  always @(negedge core_clk) begin
+    if (core_rst_n && fe_enable !== (cfg.enable && !pwr_fe_disable)) begin
+      fail("fe_enable is not FE_EN and not the sleep disable");
     end
   end
 
@@ -548,9 +602,107 @@ module tb_fe;
     return value;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Sleep: front end disabled, then receiver time set
+  // ---------------------------------------------------------------------------
+  task automatic request_jump(longint unsigned target);
+    @(posedge core_clk);
+    jump_to = 48'(target);
+    jump_requests++;
+    while (jumps_made != jump_requests) @(posedge core_clk);
+  endtask
+
+  task automatic sleep_cycle(longint unsigned advance, int unsigned awake_slots, string phase);
+    longint unsigned overflow_before;
+    longint unsigned gaps_before;
+
+    // Entry: the disable rises, the FIFO runs empty and every slot is a gap
+    @(posedge core_clk);
+    pwr_fe_disable = 1'b1;
+    overflow_before = status.overflow_count;
+    wait_slots(200);
+    gaps_before = gaps;
+    wait_slots(100);
+    if (gaps - gaps_before != 100) begin
+      fail($sformatf("%s: %0d gaps in 100 slots with the front end off", phase, gaps - gaps_before));
+    end
+    if (status.overflow_count != 32'(overflow_before)) begin
+      fail($sformatf("%s: overflow counted with the front end off", phase));
+    end
+
+    // Wake: the front end comes back, the FIFO refills, then the set
+    @(posedge core_clk);
+    pwr_fe_disable = 1'b0;
+    wait_slots(awake_slots);
+    request_jump(tbase_rxtime + advance);
+    wait_slots(300);
+    check_drained(phase);
+  endtask
+
+  task automatic sleep_sequence();
+    fe_cfg_t phase_cfg;
+
+    // Let the raw resets fall at 1 ps first, so that every flop sees an edge
+    #2;
+    apply_reset(default_cfg());
+    wait_slots(500);
+    check_drained("before sleep");
+
+    // Every phase of the set against the decimators, awake long enough to
+    // refill before the set
+    for (int offset = 0; offset < 8; offset++) begin
+      sleep_cycle(longint'(16368) * 300 + offset * 3 + 1, 80,
+                  $sformatf("sleep, set phase %0d", offset));
+    end
+
+    // Set while the FIFO is still refilling after the wake
+    sleep_cycle(5_000_001, 0, "sleep, set during refill");
+    sleep_cycle(5_000_002, 1, "sleep, set one slot after");
+
+    // The mix follows the new receiver time
+    phase_cfg     = default_cfg();
+    phase_cfg.mix = MIX_UP;
+    cfg           = phase_cfg;
+    wait_slots(200);
+    sleep_cycle(7_777_777, 60, "sleep, mix +fs/4");
+    phase_cfg.mix = MIX_DOWN;
+    cfg           = phase_cfg;
+    wait_slots(200);
+    sleep_cycle(7_777_778, 60, "sleep, mix -fs/4");
+
+    // FE_EN low stays low across the disable
+    cfg.enable = 1'b0;
+    sleep_cycle(1_000_003, 40, "sleep, FE_EN low");
+    cfg.enable = 1'b1;
+
+    // A set with the front end running and no sleep before it
+    request_jump(tbase_rxtime + 123_457);
+    wait_slots(300);
+    check_drained("set without sleep");
+
+    $display("tb_fe: %0d jumps, %0d entries discarded, %0d writes while disabled", jumps_checked,
+             discards, disabled_writes);
+    if (jumps_checked != 14) fail($sformatf("%0d jumps seen, expected 14", jumps_checked));
+    if (discards == 0) fail("no entry was discarded after a jump");
+    if (disabled_writes != 0) fail("FIFO written while the front end was disabled");
+    if (trk_checked < 2000 || snap_checked < 1000) begin
+      fail($sformatf("too few checks: %0d %0d", trk_checked, snap_checked));
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED tb_fe_sleep");
+    end else begin
+      $display("tb_fe: FAIL, %0d errors", errors);
+    end
+  endtask
+
   initial begin
     fe_cfg_t phase_cfg;
     cfg = default_cfg();
+
+    if ($test$plusargs("sleep")) begin
+      sleep_sequence();
+      $finish;
+    end
 
     // Plain 2-bit stream with invalid entries
     apply_reset(default_cfg());

@@ -68,17 +68,20 @@ module tb_tbase;
   // ---------------------------------------------------------------------------
   // Device under test
   // ---------------------------------------------------------------------------
-  tbase_cfg_t    cfg;
-  tbase_status_t status;
-  logic          timemark = 1'b0;
-  logic          pps;
-  logic          tbase_slot;
-  rxtime_t       tbase_rxtime;
-  latch_t        latch;
-  block_report_t report          [NUM_ENGINES];
-  block_mask_t   mask;
-  record_req_t   record;
-  logic          record_ready;
+  tbase_cfg_t        cfg;
+  tbase_status_t     status;
+  logic              timemark = 1'b0;
+  logic              pps;
+  logic              tbase_slot;
+  rxtime_t           tbase_rxtime;
+  latch_t            latch;
+  block_report_t     report          [NUM_ENGINES];
+  block_mask_t       mask;
+  record_req_t       record;
+  logic              record_ready;
+  sleep_tbase_ctrl_t sleep_ctrl = '0;
+  logic              tbase_idle;
+  prop_report_t      prop = '0;
 
   mnm_tbase u_dut (
       .core_clk               (core_clk),
@@ -95,7 +98,10 @@ module tb_tbase;
       .loop_status            ('0),
       .post_tbase_sync        ('0),
       .tbase_host_record      (record),
-      .host_tbase_record_ready(record_ready)
+      .host_tbase_record_ready(record_ready),
+      .pwr_tbase_sleep        (sleep_ctrl),
+      .tbase_pwr_idle         (tbase_idle),
+      .trk_tbase_prop         (prop)
   );
 
   int unsigned errors = 0;
@@ -112,11 +118,29 @@ module tb_tbase;
   // ---------------------------------------------------------------------------
   // Receiver time
   // ---------------------------------------------------------------------------
-  int unsigned slots_checked = 0;
+  // Receiver time counts slots from base_time at base_position, a slot strobe
+  // position. A set after sleep moves the base to the slot strobe of t1.
+  int unsigned     slots_checked = 0;
+  longint unsigned base_position = 0;
+  longint unsigned base_time = 0;
+  longint unsigned old_base_position = 0;
+  longint unsigned old_base_time = 0;
+
+  function automatic longint unsigned rxtime_at(longint unsigned position);
+    if (position < base_position) return old_base_time + (position - old_base_position) / 5;
+    return base_time + (position - base_position) / 5;
+  endfunction
+
+  function automatic void set_base(longint unsigned position, longint unsigned time_value);
+    old_base_position = base_position;
+    old_base_time     = base_time;
+    base_position     = position;
+    base_time         = time_value;
+  endfunction
 
   always @(posedge core_clk) begin
     if (core_rst_n && started && $time > first_edge_ps) begin
-      if (tbase_rxtime != sampled_position() / 5) begin
+      if (tbase_rxtime != rxtime_at(sampled_position())) begin
         fail($sformatf("receiver time %0d at position %0d", tbase_rxtime, sampled_position()));
       end
       if (tbase_slot != (sampled_position() % 5 == 0)) begin
@@ -129,20 +153,45 @@ module tb_tbase;
   // ---------------------------------------------------------------------------
   // Expected records
   // ---------------------------------------------------------------------------
-  record_t     expected_records    [$];
+  record_t     expected_records           [$];
   int unsigned records_checked = 0;
   int unsigned meas_checked = 0;
   int unsigned events_checked = 0;
   int unsigned epochs_expected = 0;
 
-  // Host side of the record port, ready within 48 cycles
+  // Host side of the record port, ready within 48 cycles unless blocked
   int unsigned ready_wait = 0;
   bit          slow_host = 1'b0;
+  bit          host_blocked = 1'b0;
+  bit          record_valid_before = 1'b0;
+
+  // Timemark queue model. A lost timemark is flagged in the next EVENT record
+  // formed, which is the one whose valid rises next.
+  int unsigned events_waiting = 0;
+  int unsigned lost_since = 0;
+  int unsigned lost_total = 0;
+  int unsigned lost_flags_checked = 0;
+
+  always @(posedge core_clk) begin
+    if (core_rst_n && record.valid && !record_valid_before && record.record[7:0] == REC_EVENT) begin
+      if (events_waiting == 0) fail("EVENT record formed with none waiting in the model");
+      else events_waiting--;
+      if (expected_records.size() != 0 && expected_records[0][7:0] == REC_EVENT) begin
+        expected_records[0][32+8] = lost_since != 0;
+        expected_records[0][32+16+:8] = 8'(lost_since > 255 ? 255 : lost_since);
+        if (lost_since != 0) lost_flags_checked++;
+      end
+      lost_since = 0;
+    end
+    record_valid_before = core_rst_n && record.valid;
+  end
 
   always @(posedge core_clk) begin
     if (!core_rst_n) begin
       record_ready <= 1'b0;
       ready_wait = 0;
+    end else if (host_blocked) begin
+      record_ready <= 1'b0;
     end else begin
       if (record.valid && record_ready) begin
         record_t expected;
@@ -218,8 +267,15 @@ module tb_tbase;
       channel_generation[channel] = '0;
     end
     expected_records.delete();
-    meas_enabled = 1'b0;
-    epoch_index  = 0;
+    meas_enabled      = 1'b0;
+    epoch_index       = 0;
+    base_position     = 0;
+    base_time         = 0;
+    old_base_position = 0;
+    old_base_time     = 0;
+    events_waiting    = 0;
+    lost_since        = 0;
+    lost_total        = 0;
   endtask
 
   task automatic process_block(longint unsigned block);
@@ -374,13 +430,23 @@ module tb_tbase;
     report[engine] <= value;
   endtask
 
-  // Block boundaries: block b is complete once slot 256b + 255 has passed
+  // Block boundaries: block b is complete once slot 256b + 255 has passed.
+  // Blocks from the stop block up to the resume block are not processed.
+  longint unsigned hold_from = '1;
+  longint unsigned resume_from = 0;
+  longint unsigned last_processed = 0;
+
   initial begin
     forever begin
       @(posedge core_clk);
       if (core_rst_n && tbase_slot && tbase_rxtime % 256 == 0 && tbase_rxtime != 0) begin
+        longint unsigned block;
+        block = tbase_rxtime / 256 - 1;
         repeat (6) @(posedge core_clk);
-        process_block(tbase_rxtime / 256 - 1);
+        if (block < hold_from || block >= resume_from) begin
+          process_block(block);
+          last_processed = block;
+        end
       end
     end
   end
@@ -421,7 +487,7 @@ module tb_tbase;
     edge_position = current_position() + 2;
     repeat (8) @(posedge core_clk);
     timemark = 1'b0;
-    slot = edge_position / 5;
+    slot = rxtime_at(edge_position);
     phase = edge_position % 5;
     repeat (4) @(posedge core_clk);
     mark_busy = 1'b0;
@@ -438,10 +504,15 @@ module tb_tbase;
     repeat (8) @(posedge core_clk);
   endtask
 
-  // Expected EVENT record, queued in the order the block makes it
+  // Expected EVENT record, queued in the order the block makes it, unless
+  // four are already waiting
   always @(posedge core_clk) begin
-    if (core_rst_n && status.timemark_event) begin
+    if (core_rst_n && status.timemark_event && events_waiting >= 4) begin
+      lost_since++;
+      lost_total++;
+    end else if (core_rst_n && status.timemark_event) begin
       record_t words;
+      events_waiting++;
       words    = '0;
       words[0+:32] = {24'd0, REC_EVENT};
       words[32+:32] = {24'd0, EVENT_TIMEMARK};
@@ -477,12 +548,51 @@ module tb_tbase;
     return 1'b0;
   endfunction
 
+  // Across sleep the pulses are checked against receiver time instead
+  bit              pps_by_time = 1'b0;
+  bit              pps_paused = 1'b0;
+  longint unsigned pps_note_position = 0;
+  longint unsigned pps_target = 0;
+  longint unsigned pps_rise_position = 0;
+
   always @(posedge core_clk) begin
-    if (core_rst_n && started && $time > first_edge_ps) begin
+    if (core_rst_n && started && $time > first_edge_ps && !pps_by_time) begin
       if (pps !== pps_expected(sampled_position())) begin
         fail($sformatf("pps %0b at position %0d", pps, sampled_position()));
       end
       if ($rose(pps)) pps_rises++;
+    end
+  end
+
+  always @(posedge core_clk) begin
+    if (core_rst_n && started && pps_by_time) begin
+      if ($rose(pps)) begin
+        pps_rises++;
+        pps_rise_position = sampled_position();
+        if (pps_paused) fail("pps rose between the note and the move");
+        if (tbase_rxtime != pps_target || sampled_position() % 5 != pps_offset) begin
+          fail($sformatf(
+               "pps rose at slot %0d phase %0d, expected slot %0d phase %0d",
+               tbase_rxtime,
+               sampled_position() % 5,
+               pps_target,
+               pps_offset
+               ));
+        end
+        pps_target += pps_period;
+      end
+      if ($fell(
+              pps
+          ) && !pps_paused && sampled_position() - pps_rise_position != 5 * pps_width) begin
+        fail($sformatf("pps high for %0d cycles", sampled_position() - pps_rise_position));
+      end
+      if (pps_paused && pps && sampled_position() > pps_note_position) begin
+        fail("pps high after the note");
+      end
+      if (!pps_paused && tbase_slot && tbase_rxtime > pps_target + 1) begin
+        fail($sformatf("pulse at slot %0d missing", pps_target));
+        pps_target += pps_period;
+      end
     end
   end
 
@@ -507,6 +617,279 @@ module tb_tbase;
     pps_enabled_at  = current_position();
     pps_disabled_at = '1;
     pps_model_on    = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sleep
+  // ---------------------------------------------------------------------------
+  int unsigned skipped_records = 0;
+  int unsigned props_sent = 0;
+
+  // A timemark while receiver time is stale is lost and leaves TMARK alone
+  task automatic pulse_timemark_lost(int unsigned offset_ps);
+    rxtime_t time_before;
+    while (mark_busy) @(posedge core_clk);
+    mark_busy   = 1'b1;
+    time_before = status.timemark_time;
+    @(posedge core_clk);
+    #(offset_ps);
+    timemark = 1'b1;
+    repeat (9) @(posedge core_clk);
+    timemark = 1'b0;
+    repeat (4) @(posedge core_clk);
+    lost_since++;
+    lost_total++;
+    mark_busy = 1'b0;
+    if (status.timemark_time != time_before) fail("a lost timemark changed TMARK");
+    repeat (8) @(posedge core_clk);
+  endtask
+
+  // Entry up to the point where the receiver time unit is idle
+  task automatic enter_sleep(longint unsigned stop_block, string phase);
+    longint unsigned deadline;
+    hold_from   = stop_block;
+    resume_from = '1;
+    while (last_processed + 1 < stop_block) @(posedge core_clk);
+    wait_cycles(200);
+    sleep_ctrl.asleep <= 1'b1;
+    wait_cycles(3);
+    deadline = current_position() + 200_000;
+    while (!tbase_idle && current_position() < deadline) @(posedge core_clk);
+    if (!tbase_idle) fail($sformatf("%s: receiver time unit never idle", phase));
+    foreach (expected_records[index]) begin
+      if (expected_records[index][7:0] inside {REC_MEAS_HDR, REC_MEAS}) begin
+        fail($sformatf("%s: idle with measurement records outstanding", phase));
+        break;
+      end
+    end
+  endtask
+
+  // Moves of the epoch and PPS past T_R, as the model predicts them
+  function automatic longint unsigned move_count(
+      inout longint unsigned next, input longint unsigned period, input longint unsigned limit);
+    longint unsigned count;
+    if (next >= limit) return 0;
+    count = (limit - next + period - 1) / period;
+    next += count * period;
+    return count;
+  endfunction
+
+  task automatic propagate_channels();
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      prop_report_t value;
+      value             = '0;
+      value.valid       = 1'b1;
+      value.channel     = channel_t'(channel);
+      value.carr_cycles = $urandom();
+      value.code_epochs = $urandom_range(400);
+      cycles_count[channel] += longint'(value.carr_cycles);
+      epochs_count[channel] += longint'(value.code_epochs);
+      @(posedge core_clk);
+      prop <= value;
+      @(posedge core_clk);
+      prop.valid <= 1'b0;
+      wait_cycles($urandom_range(30));
+      props_sent++;
+    end
+  endtask
+
+  task automatic push_skipped(longint unsigned t0, longint unsigned t1, longint unsigned epochs,
+                              longint unsigned pulses);
+    record_t words;
+    words          = '0;
+    words[0+:32]   = {24'd0, REC_EVENT};
+    words[32+:32]  = {24'd0, EVENT_SKIPPED};
+    words[64+:32]  = t1[31:0];
+    words[96+:32]  = {16'd0, t1[47:32]};
+    words[128+:32] = {16'(pulses > 65535 ? 65535 : pulses), 16'(epochs > 65535 ? 65535 : epochs)};
+    words[160+:32] = t0[31:0];
+    words[192+:32] = {16'd0, t0[47:32]};
+    expected_records.push_back(words);
+    events_waiting++;
+    skipped_records++;
+  endtask
+
+  // Note, sleep, set, propagation and resume. A set not later than the
+  // running receiver time leaves it unchanged.
+  task automatic sleep_once(longint unsigned stop_block, longint signed elapsed, bit mark,
+                            string phase);
+    longint unsigned note_position;
+    longint unsigned set_position;
+    longint unsigned t0;
+    longint unsigned t1;
+    longint unsigned resume_block;
+    longint unsigned limit;
+    longint unsigned epochs;
+    longint unsigned pulses;
+    longint unsigned slot_position;
+
+    enter_sleep(stop_block, phase);
+
+    // Note at a tick edge
+    wait_cycles($urandom_range(40, 3));
+    sleep_ctrl.note <= 1'b1;
+    @(posedge core_clk);
+    sleep_ctrl.note <= 1'b0;
+    note_position     = sampled_position();
+    pps_note_position = note_position;
+    pps_paused        = 1'b1;
+    t0                = rxtime_at(note_position);
+
+    // Clock stopped and started again, receiver time runs on meanwhile
+    wait_cycles(300);
+    if (mark) pulse_timemark_lost($urandom_range(11000, 500));
+    wait_cycles($urandom_range(3000, 1000));
+
+    // Set at the next tick edge
+    sleep_ctrl.set <= 1'b1;
+    sleep_ctrl.elapsed <= 48'(elapsed < 0 ? (current_position() - note_position) / 5 + elapsed : elapsed);
+    @(posedge core_clk);
+    sleep_ctrl.set <= 1'b0;
+    set_position = sampled_position();
+    t1 = 48'(t0 + sleep_ctrl.elapsed);
+    if (t1 > rxtime_at(set_position + 1)) begin
+      slot_position = (set_position + 2 + 4) / 5 * 5;
+      set_base(slot_position, t1);
+    end
+    resume_block = t1 / 256 + RESUME_BLOCKS;
+    limit        = resume_block * 256;
+    epochs       = meas_enabled ? move_count(next_epoch, period_slots, limit) : 0;
+    pulses       = cfg.pps_enable ? move_count(pps_target, pps_period, limit) : 0;
+    pps_paused   = 1'b0;
+    push_skipped(t0, t1, epochs, pulses);
+    $display("tb_tbase: %-24s t0 %0d t1 %0d resume block %0d, %0d epochs and %0d pulses skipped",
+             phase, t0, t1, resume_block, epochs, pulses);
+
+    wait_cycles(200);
+    if (status.skip_count != {16'(pulses), 16'(epochs)} || status.wake_time != 48'(t1)) begin
+      fail($sformatf("%s: SKIP_COUNT %h WAKE_T1 %0d", phase, status.skip_count, status.wake_time));
+    end
+
+    // Propagation, then tracking resumes at block R
+    propagate_channels();
+    while (tbase_rxtime / 256 + 3 < resume_block) @(posedge core_clk);
+    resume_from = resume_block;
+    sleep_ctrl.resume       <= 1'b1;
+    sleep_ctrl.resume_block <= 40'(resume_block);
+    sleep_ctrl.asleep       <= 1'b0;
+    @(posedge core_clk);
+    sleep_ctrl.resume <= 1'b0;
+  endtask
+
+  // A wake before the note: only the epoch moves, and t0 and t1 are the
+  // receiver time of the resume strobe
+  task automatic sleep_early(longint unsigned stop_block, string phase);
+    longint unsigned resume_block;
+    longint unsigned resume_time;
+    longint unsigned epochs;
+    enter_sleep(stop_block, phase);
+    wait_cycles(500);
+    resume_block = tbase_rxtime / 256 + 4;
+    resume_from  = resume_block;
+    sleep_ctrl.resume       <= 1'b1;
+    sleep_ctrl.resume_block <= 40'(resume_block);
+    sleep_ctrl.asleep       <= 1'b0;
+    @(posedge core_clk);
+    sleep_ctrl.resume <= 1'b0;
+    resume_time = rxtime_at(sampled_position());
+    epochs = meas_enabled ? move_count(next_epoch, period_slots, resume_block * 256) : 0;
+    push_skipped(resume_time, resume_time, epochs, 0);
+    $display("tb_tbase: %-24s resume block %0d, %0d epochs skipped", phase, resume_block, epochs);
+  endtask
+
+  task automatic start_pps_by_time(longint unsigned first_from_now, longint unsigned period,
+                                   longint unsigned width, int unsigned offset);
+    pps_paused = 1'b1;
+    @(posedge core_clk);
+    cfg.pps_enable <= 1'b0;
+    repeat (3) @(posedge core_clk);
+    cfg.pps_time   <= 48'(tbase_rxtime + first_from_now);
+    cfg.pps_period <= 32'(period);
+    cfg.pps_width  <= 24'(width);
+    cfg.pps_offset <= 3'(offset);
+    pps_target = tbase_rxtime + first_from_now;
+    pps_period = period;
+    pps_width  = width;
+    pps_offset = offset;
+    repeat (3) @(posedge core_clk);
+    cfg.pps_enable <= 1'b1;
+    pps_note_position = '1;
+    pps_paused = 1'b0;
+  endtask
+
+  task automatic sleep_sequence();
+    int unsigned marks;
+
+    wait_cycles(10);
+    core_rst_raw_n = 1'b1;
+    wait_cycles(3000);
+    pps_by_time = 1'b1;
+    start_pps_by_time(3000, 8184, 3, 2);
+
+    cfg.meas_period_ms <= 16'd1;
+    cfg.meas_enable    <= 1'b1;
+    wait_for_epochs(3, "before sleep");
+
+    // An epoch in flight at entry completes, and its records hold off idle
+    slow_host = 1'b1;
+    wait_cycles(2000);
+    sleep_once(next_epoch / 256 + 1, longint'(16368) * 300 + 12345, 1'b1, "latch block before S");
+    slow_host = 1'b0;
+    wait_for_epochs(epochs_expected + 3, "after sleep 1");
+
+    // The next epoch is not taken and moves, PPS with width across the note
+    start_pps_by_time(600, 16368 * 7 + 3, 2000, 0);
+    wait_cycles(2000);
+    sleep_once(next_epoch / 256, longint'(16368) * 250 + 777, 1'b1, "latch block at S");
+    wait_for_epochs(epochs_expected + 3, "after sleep 2");
+
+    // Six timemarks while the host takes nothing: one finds four waiting
+    cfg.meas_enable <= 1'b0;
+    wait_cycles(3000);
+    host_blocked = 1'b1;
+    for (marks = 0; marks < 6; marks++) pulse_timemark($urandom_range(11000, 500));
+    if (lost_total != 3) fail($sformatf("%0d timemarks lost in total, expected 3", lost_total));
+    host_blocked = 1'b0;
+    wait_cycles(2000);
+    if (expected_records.size() != 0) fail("timemark records not delivered");
+
+    // A wake before the note, with a 3 ms period
+    cfg.meas_period_ms <= 16'd3;
+    cfg.meas_enable    <= 1'b1;
+    wait_for_epochs(epochs_expected + 1, "3 ms");
+    sleep_early(next_epoch / 256, "wake before the note");
+    wait_for_epochs(epochs_expected + 2, "after early wake");
+
+    // A set that is not later than receiver time leaves it running
+    sleep_once(tbase_rxtime / 256 + 2, -100, 1'b0, "set not later");
+    wait_for_epochs(epochs_expected + 2, "after set not later");
+    cfg.meas_enable <= 1'b0;
+    wait_cycles(2000);
+
+    if (status.timemark_lost != 32'(lost_total)) begin
+      fail($sformatf("TMARK_LOST %0d, expected %0d", status.timemark_lost, lost_total));
+    end
+    if (skipped_records != 4 || lost_flags_checked < 2 || props_sent != 3 * NUM_CHANNELS ||
+        meas_checked < 200 || pps_rises < 10) begin
+      fail($sformatf(
+           "too few checks: skipped %0d lost flags %0d props %0d meas %0d pps %0d",
+           skipped_records,
+           lost_flags_checked,
+           props_sent,
+           meas_checked,
+           pps_rises
+           ));
+    end
+    if (expected_records.size() != 0) begin
+      fail($sformatf("%0d records not delivered", expected_records.size()));
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED tb_tbase_sleep");
+      $display("tb_tbase: %0d records (%0d MEAS, %0d EVENT), %0d SKIPPED, %0d timemarks lost",
+               records_checked, meas_checked, events_checked, skipped_records, lost_total);
+    end else begin
+      $display("tb_tbase: FAIL, %0d errors", errors);
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -536,6 +919,11 @@ module tb_tbase;
     report[0]      = '0;
     report[1]      = '0;
     model_reset();
+
+    if ($test$plusargs("sleep")) begin
+      sleep_sequence();
+      $finish;
+    end
 
     wait_cycles(10);
     core_rst_raw_n = 1'b1;
