@@ -342,9 +342,6 @@ are reported without failing it. No test is marked `known`.
 - `tb_loop` and the two-step references in `tb_acqctl` were written with
   the RTL, so they are not independent. The independent checks of the
   same logic are `trk_path_*` and `acqjob_*`.
-- A timemark that arrives while four EVENT records are already waiting is
-  lost without a count (the specification asks for 1,200 cycles between
-  timemarks).
 - Mutants: two rows are waived as equivalent with their reasons. Three
   rows survive their tests and are listed as known in the table
   (`mnm_fe_agc.sv:48`, `mnm_pwr_cal.sv:62`, `mnm_host_cfg.sv:379`). Each
