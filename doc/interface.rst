@@ -1730,11 +1730,11 @@ strobe. Receiver time keeps advancing after the note, holds while
 ``core_clk`` is stopped, and continues from where it stopped once the clock
 runs again. The ``set`` strobe gives t1 = (t0 + ``elapsed``) modulo 2^48.
 The first slot strobe at least two cycles after the ``set`` strobe then has
-receiver time t1, and later slots advance from t1 as usual. If t1 is not
-greater than the receiver time in the cycle after the ``set`` strobe,
-receiver time is left unchanged, which can only happen when the clock did
-not stop. T_R = 256 x R is the first slot of the resume block R of
-Section 9.4, which follows from t1.
+receiver time t1, and later slots advance from t1 as usual. t1 is loaded
+even when it is not later than the running receiver time, which happens
+when an AON reset made the elapsed time 0 (Section 9.5.6), because the
+resume block is derived from t1. T_R = 256 x R is the first slot of the
+resume block R of Section 9.4.
 
 The values are given in the registers below.
 
@@ -1758,7 +1758,7 @@ as in Section 4.1, so every slot is a gap until four entries written after
 the front end was enabled again are present.
 
 A slot whose receiver time is not one more than that of the slot before is
-a *jump*, and only the ``set`` makes one. From the jump the core side pops
+a *jump*, forwards or backwards, and only the ``set`` makes one. From the jump the core side pops
 and discards one entry per core cycle until it finds the FIFO empty, and
 then refills as in Section 4.1. The jump slot and every slot until popping
 resumes are gaps, counted in FE_GAPS. FE_START then holds the receiver time
@@ -1838,10 +1838,9 @@ record.
 9.7.6 Timemarks
 ^^^^^^^^^^^^^^^
 
-A timemark detected from the cycle after the ``note`` strobe until the slot
-at which t1 takes effect (or, when the set leaves receiver time unchanged,
-until the slot after the ``set`` strobe) is lost, because receiver time is
-not known then. It changes neither TMARK_LO nor TMARK_HI, sets no
+A timemark detected from the cycle after the ``note`` strobe until the
+cycle before the slot strobe at which t1 takes effect is lost, because
+receiver time is not known then. It changes neither TMARK_LO nor TMARK_HI, sets no
 interrupt cause and makes no record. A pulse on ``timemark`` that starts
 and ends while ``core_clk`` is stopped is not seen at all, and one still
 high when the clock runs again is detected then and lost. A timemark before
