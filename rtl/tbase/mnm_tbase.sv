@@ -40,7 +40,6 @@ module mnm_tbase
   logic    stale_q;
   logic    stale;
   logic    set_seen_q;
-  logic    time_load;
   rxtime_t rxtime_q;
   logic    slot_q;
 
@@ -77,20 +76,20 @@ module mnm_tbase
     end
   end
 
-  assign stale     = stale_q && !(slot_q && set_slot_q);
-  assign time_load = set_q && t1_q > rxtime_q;
+  assign stale = stale_q && !(slot_q && set_slot_q);
 
   // ---------------------------------------------------------------------------
   // Slot divider and receiver time
   // ---------------------------------------------------------------------------
   // The divider leaves reset in its last phase. The first cycle out of reset
   // then strobes slot 0 without advancing receiver time. A set loads t1 for
-  // the next slot strobe, which is never the one in the cycle after it.
+  // the next slot strobe, which is never the one in the cycle after it. The
+  // load may go backwards, when an AON reset made the elapsed time 0.
   logic    [2:0] phase_q;
   rxtime_t       rxtime_next_q;
   rxtime_t       slot_time;
 
-  assign slot_time = time_load ? t1_q : rxtime_next_q;
+  assign slot_time = set_q ? t1_q : rxtime_next_q;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -106,7 +105,7 @@ module mnm_tbase
         rxtime_next_q <= slot_time + 1'b1;
       end else begin
         phase_q <= phase_q + 1'b1;
-        if (time_load) begin
+        if (set_q) begin
           rxtime_next_q <= t1_q;
         end
       end

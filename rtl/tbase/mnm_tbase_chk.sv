@@ -30,7 +30,7 @@ module mnm_tbase_chk
     input block_t              resume_block,
     input logic                set_slot,
     input logic                set_seen,
-    input block_t              t1_block,
+    input rxtime_t             t1,
     input logic                prop_valid,
     input channel_t            prop_channel,
     input logic                prop_stage_valid,
@@ -66,11 +66,9 @@ module mnm_tbase_chk
   ) + 1'b1)
   else $error("%m: receiver time did not advance by one at the slot strobe");
 
-  a_rxtime_forward :
-  assert property (@(posedge clk) disable iff (!rst_n) tbase_slot && set_slot |-> tbase_rxtime > $past(
-      tbase_rxtime
-  ))
-  else $error("%m: receiver time went backwards at a set");
+  a_rxtime_set :
+  assert property (@(posedge clk) disable iff (!rst_n) tbase_slot && set_slot |-> tbase_rxtime == t1)
+  else $error("%m: the slot after a set does not hold t1");
 
   // ---------------------------------------------------------------------------
   // Sleep
@@ -81,7 +79,7 @@ module mnm_tbase_chk
 
   a_resume_block :
   assert property (@(posedge clk) disable iff (!rst_n) sleep_resume && set_seen |->
-      resume_block == t1_block + BLOCK_W'(RESUME_BLOCKS))
+      resume_block == t1[RXTIME_W-1:8] + BLOCK_W'(RESUME_BLOCKS))
   else $error("%m: resume block differs from the one that t1 gives");
 
   a_one_skipped :
@@ -237,7 +235,7 @@ bind mnm_tbase mnm_tbase_chk u_tbase_chk (
     .resume_block           (pwr_tbase_sleep.resume_block),
     .set_slot               (set_slot_q),
     .set_seen               (set_seen_q),
-    .t1_block               (t1_q[RXTIME_W-1:8]),
+    .t1                     (t1_q),
     .prop_valid             (trk_tbase_prop.valid),
     .prop_channel           (trk_tbase_prop.channel),
     .prop_stage_valid       (u_count.prop_valid_q),

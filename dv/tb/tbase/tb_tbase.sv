@@ -431,10 +431,12 @@ module tb_tbase;
   endtask
 
   // Block boundaries: block b is complete once slot 256b + 255 has passed.
-  // Blocks from the stop block up to the resume block are not processed.
+  // From the stop block no block is processed until the resume block, even
+  // when receiver time is set backwards.
   longint unsigned hold_from = '1;
-  longint unsigned resume_from = 0;
+  longint unsigned resume_from = '1;
   longint unsigned last_processed = 0;
+  bit              tracking_held = 1'b0;
 
   initial begin
     forever begin
@@ -443,7 +445,12 @@ module tb_tbase;
         longint unsigned block;
         block = tbase_rxtime / 256 - 1;
         repeat (6) @(posedge core_clk);
-        if (block < hold_from || block >= resume_from) begin
+        if (block >= hold_from) tracking_held = 1'b1;
+        if (tracking_held && block == resume_from) begin
+          tracking_held = 1'b0;
+          hold_from     = '1;
+        end
+        if (!tracking_held) begin
           process_block(block);
           last_processed = block;
         end
@@ -709,8 +716,8 @@ module tb_tbase;
     skipped_records++;
   endtask
 
-  // Note, sleep, set, propagation and resume. A set not later than the
-  // running receiver time leaves it unchanged.
+  // Note, sleep, set, propagation and resume. A negative elapsed gives a
+  // t1 before the running receiver time, which is loaded all the same.
   task automatic sleep_once(longint unsigned stop_block, longint signed elapsed, bit mark,
                             string phase);
     longint unsigned note_position;
@@ -747,10 +754,8 @@ module tb_tbase;
     sleep_ctrl.set <= 1'b0;
     set_position = sampled_position();
     t1 = 48'(t0 + sleep_ctrl.elapsed);
-    if (t1 > rxtime_at(set_position + 1)) begin
-      slot_position = (set_position + 2 + 4) / 5 * 5;
-      set_base(slot_position, t1);
-    end
+    slot_position = (set_position + 2 + 4) / 5 * 5;
+    set_base(slot_position, t1);
     resume_block = t1 / 256 + RESUME_BLOCKS;
     limit        = resume_block * 256;
     epochs       = meas_enabled ? move_count(next_epoch, period_slots, limit) : 0;
@@ -860,9 +865,9 @@ module tb_tbase;
     sleep_early(next_epoch / 256, "wake before the note");
     wait_for_epochs(epochs_expected + 2, "after early wake");
 
-    // A set that is not later than receiver time leaves it running
-    sleep_once(tbase_rxtime / 256 + 2, -100, 1'b0, "set not later");
-    wait_for_epochs(epochs_expected + 2, "after set not later");
+    // A set before the running receiver time, as after an AON reset
+    sleep_once(tbase_rxtime / 256 + 2, -100, 1'b0, "set backwards");
+    wait_for_epochs(epochs_expected + 2, "after set backwards");
     cfg.meas_enable <= 1'b0;
     wait_cycles(2000);
 
