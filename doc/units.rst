@@ -155,7 +155,9 @@ Signal                           Rule
                                  ``resume_block``
 ``tbase_pwr_idle``               no measurement epoch waits for records
 ``pwr_fe_disable``               level from entry step 5 until wake step 1;
-                                 ``fe_enable`` is FE_EN and not this
+                                 ``fe_enable`` is FE_EN and not this; it is
+                                 driven from a flop, because the front end
+                                 synchronizes it to ``fe_clk``
 ``pwr_host_drain``,              drain level from entry step 4 until
 ``host_pwr_drained``             records are unblocked; drained is high
                                  while every record FIFO is empty and no
