@@ -742,10 +742,12 @@ module tb_tbase;
     pps_paused        = 1'b1;
     t0                = rxtime_at(note_position);
 
-    // Clock stopped and started again, receiver time runs on meanwhile
+    // Clock stopped and started again. Receiver time runs on for the two to
+    // three ticks before the stop and the tick or two after the start, which
+    // is more than the three blocks after which an epoch would close late.
     wait_cycles(300);
     if (mark) pulse_timemark_lost($urandom_range(11000, 500));
-    wait_cycles($urandom_range(3000, 1000));
+    wait_cycles($urandom_range(14000, 9000));
 
     // Set at the next tick edge
     sleep_ctrl.set <= 1'b1;
