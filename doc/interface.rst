@@ -1872,10 +1872,11 @@ reports of block R do not restart the counts.
 9.7.8 Idle
 ^^^^^^^^^^
 
-``tbase_pwr_idle`` is high while no measurement epoch waits for records:
-either no epoch is armed or its latch block has not started processing, and
-every MEAS_HDR and MEAS record of the last closed epoch has been accepted by
-the host. With MEAS_EN = 0 it is high once the records of a closed epoch are
+``tbase_pwr_idle`` is high in the cycle after one in which no measurement
+epoch waits for records: either no epoch is armed or its latch block has
+not started processing, and every MEAS_HDR and MEAS record of the last
+closed epoch has been accepted by the host. It is low in the first cycle
+after a core reset. With MEAS_EN = 0 it is high once the records of a closed epoch are
 accepted. Timemark and SKIPPED records do not hold it low.
 
 9.8 Loops across sleep
