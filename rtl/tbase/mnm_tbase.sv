@@ -380,6 +380,17 @@ module mnm_tbase
   assign tbase_host_status.skip_count     = skip_counts_q;
   assign tbase_host_status.wake_time      = wake_time_q;
 
-  assign tbase_pwr_idle                   = !epoch_waiting && !epoch_busy;
+  // Registered, so that no path runs from the engine mask to the power unit
+  logic idle_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      idle_q <= 1'b0;
+    end else begin
+      idle_q <= !epoch_waiting && !epoch_busy;
+    end
+  end
+
+  assign tbase_pwr_idle = idle_q;
 
 endmodule

@@ -49,7 +49,6 @@ module mnm_tbase_epoch
   rxtime_t                       base_q;
   logic                          moving_q;
   logic                          move_pending_q;
-  rxtime_t                       move_limit_q;
   logic                          move_start;
   logic                          move_keep;
   logic                          move_done_q;
@@ -95,15 +94,14 @@ module mnm_tbase_epoch
   // remainder of (limit - epoch) is that of the limit and the same division
   // gives the new epoch and, from its quotient, the count of skipped ones.
   assign move_start = state_q == ARMED && move_pending_q && !mask_seen_q && !mask_hit;
-  assign move_keep = move_limit_q <= epoch_q;
+  // The limit is held by the caller from the move strobe to the next one
+  assign move_keep = move_limit <= epoch_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       move_pending_q <= 1'b0;
-      move_limit_q   <= '0;
     end else if (move) begin
       move_pending_q <= meas_enable && period_ms != '0;
-      move_limit_q   <= move_limit;
     end else if (!meas_enable || move_start) begin
       move_pending_q <= 1'b0;
     end
@@ -162,8 +160,8 @@ module mnm_tbase_epoch
         period_slots_q <= (PERIOD_W'(period_ms) << 14) - (PERIOD_W'(period_ms) << 4);
       end
       MOVE: begin
-        first_slot_q <= move_limit_q - epoch_q;
-        base_q       <= move_limit_q;
+        first_slot_q <= move_limit - epoch_q;
+        base_q       <= move_limit;
       end
       SETUP: begin
         remainder_q <= PERIOD_W'(first_slot_q[RXTIME_W-1:DIV_STEPS]);

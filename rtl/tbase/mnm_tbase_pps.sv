@@ -43,7 +43,6 @@ module mnm_tbase_pps
   logic                   moving_q;
   logic                   finish_q;
   logic                   settle_q;
-  rxtime_t                limit_q;
   logic    [  STEP_W-1:0] steps_left_q;
   logic    [PERIOD_W-1:0] remainder_q;
   logic    [  PERIOD_W:0] trial;
@@ -79,7 +78,8 @@ module mnm_tbase_pps
   // ---------------------------------------------------------------------------
   // A serial restoring division of (limit - target) by the period gives the
   // skipped count and, from the remainder, the first pulse at or after the
-  // limit. Pulses stay paused from the note until the move is done.
+  // limit. Pulses stay paused from the note until the move is done. The
+  // caller holds the limit from the move strobe to the next one.
   assign move_needed = enable && armed_q && target_q < move_limit;
   assign move_single = period == '0;
   assign trial       = {remainder_q, quotient_q[RXTIME_W-1]};
@@ -111,7 +111,6 @@ module mnm_tbase_pps
 
   always_ff @(posedge clk) begin
     if (move) begin
-      limit_q     <= move_limit;
       remainder_q <= '0;
       quotient_q  <= move_limit - target_q;
     end else if (moving_q) begin
@@ -163,7 +162,7 @@ module mnm_tbase_pps
     end else if (move && move_needed && move_single) begin
       armed_q <= 1'b0;
     end else if (finish_q) begin
-      target_q <= limit_q + (remainder_q == '0 ? '0 : RXTIME_W'(period - remainder_q));
+      target_q <= move_limit + (remainder_q == '0 ? '0 : RXTIME_W'(period - remainder_q));
     end else if (paused) begin
       width_left_q <= '0;
       pps_q        <= 1'b0;
