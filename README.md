@@ -162,8 +162,8 @@ after buffering to the Liberty limits, from `make sta`:
 
 | Unit | Cells | Flops | Worst slack (ns) |
 |---|---|---|---|
-| `mnm_fe` | 4,229 | 756 | 4.888 |
-| `mnm_tbase` | 21,790 | 3,584 | 4.413 |
+| `mnm_fe` | 4,520 | 809 | 4.171 |
+| `mnm_tbase` | 33,584 | 4,763 | 3.870 |
 | `mnm_pwr` | 2,032 | 415 | 7.054 |
 | `mnm_snap` | 3,085 | 651 | 4.055 |
 | `mnm_acqcorr` | 312,615 | 19,283 | not measured |
@@ -193,6 +193,14 @@ timing step of that run did not finish. On the branch that added the fold,
 before the lane change, `make sta` gave +4.44 ns for `mnm_acqctl` and
 +2.08 ns for `mnm_acqcorr`, whose worst path is the fold frequency adder on
 the pass descriptor input.
+
+The `mnm_fe` and `mnm_tbase` rows were measured again with
+`make sta STA_UNITS="mnm_fe mnm_tbase"` after receiver time, epochs, PPS,
+timemarks and the sample path learned to cross a sleep. Before that they
+were 4,229 cells, 756 flops and 4.888 ns, and 21,790 cells, 3,584 flops and
+4.413 ns. The worst `mnm_tbase` path is now the PPS start time input to the
+pulse target, and the worst `mnm_fe` path the receiver time input to the
+jump detector.
 
 The `mnm_loop` row was measured with `make sta STA_UNITS=mnm_loop` after
 the loop filters, lock detectors, C/N0 and bit-period intervals were
