@@ -14,12 +14,16 @@ module tb_tbase;
   // Clock, reset and cycle count
   // ---------------------------------------------------------------------------
   logic            core_clk = 1'b0;
-  logic            core_rst_raw_n = 1'b0;
+  logic            core_rst_raw_n = 1'b1;
   logic            core_rst_n;
   longint unsigned first_edge_ps = 0;
   bit              started = 1'b0;
 
   always #(CORE_HALF_PS) core_clk = !core_clk;
+
+  // The raw reset falls just after time 0, so that the synchronizer and the
+  // flops behind it see an edge whatever their random start values
+  initial #1 core_rst_raw_n = 1'b0;
 
   // Cycle budget from +max_cycles
   longint unsigned watchdog_cycles = 0;

@@ -356,10 +356,12 @@ are reported without failing it. No test is marked `known`.
 - `tb_loop` and the two-step references in `tb_acqctl` were written with
   the RTL, so they are not independent. The independent checks of the
   same logic are `trk_path_*` and `acqjob_*`.
-- In `tb_fe` and `tb_tbase` some seeds leave the bench reset synchronizer
-  low from time zero, so the flops behind it see no reset edge and a
-  FIFO checker fires at the first clock edge (`tb_fe` with seed 642139).
-  `tb_fe_sleep` and `tb_tbase_sleep` therefore run with seed 1.
+- In `tb_fe` some seeds leave the bench reset synchronizer low from time
+  zero, so the reset synchronizer inside the sample FIFO sees no edge and
+  the FIFO checker fires at the first clock edge (seed 642139, which is
+  also the default seed of `tb_fe_sleep`). `tb_fe_sleep` therefore runs
+  with seed 1. `tb_tbase` now drops its raw reset at 1 ps, which avoids
+  the same effect there.
 - Mutants: two rows are waived as equivalent with their reasons. Three
   rows survive their tests and are listed as known in the table
   (`mnm_fe_agc.sv:48`, `mnm_pwr_cal.sv:62`, `mnm_host_cfg.sv:379`). Each
