@@ -1404,9 +1404,13 @@ wake. The power-up after wake follows Section 9.2.
 
 A capture in progress at entry step 1 is not stopped, because the
 snapshot unit has no abort. It runs to its end (at most 20 ms) and
-ACQ_STOP waits for it. While ``pwr_acq_stop`` is high, reacquisition jobs
-are refused as if the queue were full and JOB_PUSH and a capture through
-SNAP_CTRL are refused with ``pslverr``.
+ACQ_STOP waits for it. ``acqctl_pwr_idle`` is high once no job is queued
+or running, no capture is requested or running, no abort or flush is
+pending and every ACQ record has been handed to the host. While
+``pwr_acq_stop`` is high, every job that reaches the queue or starts is
+aborted as by ACQ_ABORT with FLUSH, reacquisition jobs are refused as if
+the queue were full, and JOB_PUSH and a capture through SNAP_CTRL are
+refused with ``pslverr``.
 
 While ``pwr_host_drain`` is high the host takes no new record from any
 source. A record offered then is held back by ready low and is taken after
@@ -1414,6 +1418,13 @@ wake, so nothing is lost. ``host_pwr_drained`` is high while no burst
 awaits its response and the record FIFO of every running ring is empty. A
 ring that is not running (CTRL.EN = 0 or stopped by an error) keeps its
 records in its FIFO through the sleep, so it does not hold up entry.
+
+When the sequence starts, the core raises an arm level to the AON
+domain, which clears the AON reset flag of Section 9.5.6 while it sees
+the level and echoes it. The core lowers the level when the echo
+arrives, and DRAIN ends only once the echo has fallen again, so the
+handshake is over before t0 is noted. It takes two to four ticks and
+runs in parallel with the entry steps.
 
 A *tick edge seen by the core* is a core cycle in which the synchronized
 TICK_COUNT differs from its value in the cycle before. It is a *step* if
@@ -1429,13 +1440,17 @@ its register value and ``fe_enable`` is FE_EN and not
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
 The AON domain accepts the sleep at the first ``aon_clk`` edge at which it
-sees the synchronized request, two or three ticks after the note cycle.
-There it lowers ``core_clk_req`` and starts the sleep timer at M. The
+sees the synchronized request rise while the synchronized
+``core_clk_ack`` is high, two or three ticks after the note cycle. There
+it lowers ``core_clk_req`` and starts the sleep timer at M. A request
+that is already high when the AON domain leaves its reset is not taken
+as a new sleep. The
 timer counts down by one at every later edge and stops at 0. The AON
 domain raises ``core_clk_req`` again at the first edge at which the
 synchronized ``core_clk_ack`` is low and at least one of these holds:
 
-* the timer is 0, so the clock is stopped for at least M ticks;
+* the timer is 0, so ``core_clk_req`` is low for exactly M + 1 ticks when
+  the acknowledge has fallen by then;
 * ``aon_wake_req`` is 1 (it is sampled on ``aon_clk`` and is a level);
 * the request from the core has fallen, which happens only through a core
   reset.
@@ -1443,7 +1458,9 @@ synchronized ``core_clk_ack`` is low and at least one of these holds:
 The AON domain then reports the wake to the core, and closes the sleep
 when the core withdraws its request in RESUME. A wake request that is
 high at acceptance therefore gives the shortest sleep: the clock stops
-and is requested again as soon as its acknowledge has fallen. A wake
+and is requested again as soon as its acknowledge has fallen, so
+``core_clk_req`` is low for at most three ticks when the SoC stops the
+clock within one tick. A wake
 request that falls before acceptance has no effect, so the SoC must hold
 ``aon_wake_req`` until the core clock runs. A wake request while no sleep
 is accepted has no effect beyond PWR_STATUS.WAKE_REQ.
@@ -1466,8 +1483,9 @@ CAL_VALUE, the elapsed slots are computed exactly as
 
 which is E x C / (5 x 2^D) rounded to the nearest slot, with halves
 rounded up. A calibration window that spans a sleep is discarded, and
-CAL_VALUE keeps the value of the last complete window. If CAL_VALID is 0, C = 639375 and D = 8 are used, which is
-the nominal 499.51171875 slots per tick, and SLEEP_STATUS.NOMINAL is set
+CAL_VALUE keeps the value of the last complete window. If CAL_VALID is 0,
+C = 639375 and D = 8 are used, which is the nominal 499.51171875 slots
+per tick, and SLEEP_STATUS.NOMINAL is set
 for this sleep. An error of 20 ppm between the clocks gives about 10
 slots per second of sleep, so software should enable calibration before
 duty cycling.
@@ -1480,16 +1498,17 @@ R, in the first cycle of RESUME. The four levels of entry are already
 low in that cycle, so tracking resumes with block R and the records are
 unblocked. In RESUME the core withdraws its request from the AON domain
 and waits until the AON domain has closed the sleep, which takes two to
-four ticks. In the last cycle of RESUME SLEEP_COUNT advances,
-SLEEP_ELAPSED takes E, SLEEP_RESUME takes R[31:0] and the WAKE interrupt
-cause is set. The state then returns to AWAKE.
+four ticks. The state then returns to AWAKE. In the first cycle of AWAKE
+SLEEP_COUNT has advanced, SLEEP_ELAPSED holds E, SLEEP_RESUME holds
+R[31:0] and the WAKE interrupt cause is raised.
 
 9.5.5 Duty cycle
 ^^^^^^^^^^^^^^^^
 
 A wake period ends at slot Tw = Ts + N x 16368, where Ts is 256 x R of
 the last wake, or the receiver time in the cycle after the write that
-sets DUTY_EN from 0 to 1. N is WAKE_MS at the start of the period. The
+sets DUTY_EN from 0 to 1. N is WAKE_MS in that cycle, or in the last
+cycle of PROPAGATE of the last wake. The
 sleep request is made at the first slot strobe at which the state is
 AWAKE and receiver time is at or after Tw. A SLEEP_REQ write during a
 wake period starts the sleep at once, and the next wake period starts
@@ -1509,9 +1528,10 @@ same effect. Records held in the FIFOs and every channel are lost as for
 any core reset.
 
 An AON reset raises ``core_clk_req`` at once and ends the sleep timer. The
-AON domain keeps a flag that is set by its reset and cleared when the
-core starts a sleep sequence (entering ACQ_STOP). If the flag is set at
-wake step 2, E is taken as 0, so t1 = t0, and TIME_UNKNOWN is set. The
+AON domain keeps a flag that is set by its reset and cleared by the arm
+handshake of Section 9.5.2. If the flag is seen set from ASLEEP to the
+set of receiver time, the sleep ends at once if it has not yet, E is
+taken as 0, so t1 = t0, and TIME_UNKNOWN is set. The
 channels are then propagated over the blocks from S to R only and will
 in general lose lock. An AON reset while the core is awake only restarts
 the tick counter (Section 2).
