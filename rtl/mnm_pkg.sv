@@ -502,36 +502,53 @@ package mnm_pkg;
   // ---------------------------------------------------------------------------
   // Power
   // ---------------------------------------------------------------------------
+  localparam int unsigned SLEEP_TICKS_W = 24;
+  localparam int unsigned WAKE_MS_W = 16;
+  localparam int unsigned SLEEP_STATE_W = 4;
+
   typedef struct packed {
-    logic       gate_enable;
-    logic       acq_keep;
-    logic       cal_enable;
-    logic [3:0] cal_k;
-    logic [2:0] cal_avg_log2;
-    logic       count_clear;
+    logic                     gate_enable;
+    logic                     acq_keep;
+    logic                     cal_enable;
+    logic [3:0]               cal_k;
+    logic [2:0]               cal_avg_log2;
+    logic                     count_clear;
+    logic                     sleep_request;
+    logic                     duty_enable;
+    logic                     acq_retain;
+    logic [SLEEP_TICKS_W-1:0] sleep_ticks;
+    logic [WAKE_MS_W-1:0]     wake_ms;
+    logic                     time_unknown_clear;
   } pwr_cfg_t;
 
   typedef struct packed {
-    logic        acq_req;
-    logic        acq_ack;
-    logic        acq_iso;
-    logic        snap_req;
-    logic        snap_ack;
-    logic        snap_iso;
-    logic [31:0] tick_count;
-    logic        wake_req;
-    logic        cal_valid;
-    logic [31:0] cal_value;
-    logic [31:0] cycle_count;
-    logic [31:0] eng0_on_count;
-    logic [31:0] eng1_on_count;
+    logic                     acq_req;
+    logic                     acq_ack;
+    logic                     acq_iso;
+    logic                     snap_req;
+    logic                     snap_ack;
+    logic                     snap_iso;
+    logic [31:0]              tick_count;
+    logic                     wake_req;
+    logic                     cal_valid;
+    logic [31:0]              cal_value;
+    logic [31:0]              cycle_count;
+    logic [31:0]              eng0_on_count;
+    logic [31:0]              eng1_on_count;
+    logic [SLEEP_STATE_W-1:0] sleep_state;
+    logic                     acq_stop;
+    logic                     time_unknown;
+    logic                     nominal;
+    logic [31:0]              sleep_count;
+    logic [31:0]              sleep_elapsed;
+    logic [31:0]              sleep_resume;
+    logic                     wake_event;
   } pwr_status_t;
 
   // ---------------------------------------------------------------------------
   // Sleep and wake
   // ---------------------------------------------------------------------------
   localparam int unsigned RESUME_BLOCKS = 8;
-  localparam int unsigned SLEEP_TICKS_W = 24;
   localparam int unsigned PROP_SAMPLES_W = 32;
   localparam int unsigned PROP_COUNT_W = 32;
 

@@ -134,6 +134,13 @@ module mnm_top
   logic                      pwr_acq_rst_n;
   logic                      snap_pwr_want;
   logic                      pwr_snap_ready;
+  logic                      pwr_acq_stop;
+  logic                      acqctl_pwr_idle;
+  sleep_trk_ctrl_t           pwr_trk_sleep;
+  sleep_tbase_ctrl_t         pwr_tbase_sleep;
+  logic                      pwr_fe_disable;
+  logic                      pwr_host_drain;
+  logic                      host_pwr_drained;
 
   acq_job_t                  host_acq_job;
   logic                      host_acq_push;
@@ -277,6 +284,18 @@ module mnm_top
     .host_tbase_record_ready(host_tbase_record_ready)
   );
 
+  // Sleep partners not yet connected in this version. The engines report
+  // held and done at once, and the loop and receiver time report idle.
+  sleep_trk_status_t         trk_pwr_sleep;
+  logic                      loop_pwr_idle;
+  logic                      tbase_pwr_idle;
+  logic                      unused_sleep;
+
+  assign trk_pwr_sleep  = '{held: pwr_trk_sleep.hold, stop_block: '0, done: pwr_trk_sleep.start};
+  assign loop_pwr_idle  = 1'b1;
+  assign tbase_pwr_idle = 1'b1;
+  assign unused_sleep   = ^{pwr_trk_sleep.resume_block, pwr_tbase_sleep, pwr_fe_disable};
+
   // ---------------------------------------------------------------------------
   // Power
   // ---------------------------------------------------------------------------
@@ -306,7 +325,19 @@ module mnm_top
     .snap_iso_en        (snap_iso_en),
     .core_clk_req       (core_clk_req),
     .core_clk_ack       (core_clk_ack),
-    .aon_wake_req       (aon_wake_req)
+    .aon_wake_req       (aon_wake_req),
+    .tbase_slot         (tbase_slot),
+    .tbase_rxtime       (tbase_rxtime),
+    .acqctl_pwr_idle    (acqctl_pwr_idle),
+    .pwr_acq_stop       (pwr_acq_stop),
+    .pwr_trk_sleep      (pwr_trk_sleep),
+    .trk_pwr_sleep      (trk_pwr_sleep),
+    .loop_pwr_idle      (loop_pwr_idle),
+    .pwr_tbase_sleep    (pwr_tbase_sleep),
+    .tbase_pwr_idle     (tbase_pwr_idle),
+    .pwr_fe_disable     (pwr_fe_disable),
+    .pwr_host_drain     (pwr_host_drain),
+    .host_pwr_drained   (host_pwr_drained)
   );
 
   // ---------------------------------------------------------------------------
@@ -402,6 +433,8 @@ module mnm_top
     .acqctl_snap_hold         (acqctl_snap_hold),
     .acqctl_pwr_acq_want      (acqctl_pwr_acq_want),
     .pwr_acq_ready            (pwr_acq_ready),
+    .pwr_acq_stop             (pwr_acq_stop),
+    .acqctl_pwr_idle          (acqctl_pwr_idle),
     .acq_host_record          (acq_host_record),
     .host_acq_record_ready    (host_acq_record_ready)
   );
@@ -533,6 +566,8 @@ module mnm_top
     .host_loop_cfg          (host_loop_cfg),
     .host_post_cfg          (host_post_cfg),
     .post_host_status       (post_host_status),
+    .pwr_host_drain         (pwr_host_drain),
+    .host_pwr_drained       (host_pwr_drained),
     .loop_host_record       (loop_host_record),
     .host_loop_record_ready (host_loop_record_ready),
     .tbase_host_record      (tbase_host_record),

@@ -33,6 +33,8 @@ module mnm_acqctl
     output logic                acqctl_snap_hold,
     output logic                acqctl_pwr_acq_want,
     input  logic                pwr_acq_ready,
+    input  logic                pwr_acq_stop,
+    output logic                acqctl_pwr_idle,
     output record_req_t         acq_host_record,
     input  logic                host_acq_record_ready
 );
@@ -54,6 +56,8 @@ module mnm_acqctl
   logic                               abort_exec;
   logic                               abort_clear;
   logic                               flush_strobe_q;
+  logic                               stop_abort;
+  logic                               stop_flush;
   logic                               host_capture_q;
 
   // Snapshots
@@ -188,7 +192,7 @@ module mnm_acqctl
       flush_strobe_q <= 1'b0;
       host_capture_q <= 1'b0;
     end else begin
-      flush_strobe_q <= host_acq_flush;
+      flush_strobe_q <= host_acq_flush || stop_flush;
       host_capture_q <= host_acq_capture;
     end
   end
@@ -198,7 +202,7 @@ module mnm_acqctl
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       abort_pending_q <= 1'b0;
-    end else if (host_acq_abort) begin
+    end else if (host_acq_abort || stop_abort) begin
       abort_pending_q <= 1'b1;
     end else if (abort_clear) begin
       abort_pending_q <= 1'b0;
@@ -300,7 +304,7 @@ module mnm_acqctl
   // A reacquisition job leaves two places free, so a host push checked
   // against the old level still finds room. It waits out a flush and a host
   // capture, whose snapshot numbers it would otherwise take.
-  assign acq_post_job_ready = reacq_ready && !queue_blocked && !host_acq_capture && !host_capture_q
+  assign acq_post_job_ready = reacq_ready && !queue_blocked && !host_acq_capture && !host_capture_q && !pwr_acq_stop
       && jobs_waiting + QUEUE_LEVEL_W'(host_acq_push) <= QUEUE_LEVEL_W'(ACQ_QUEUE_DEPTH - 2);
   assign reacq_push = post_acq_job.valid && acq_post_job_ready;
   assign reacq_in = '{
@@ -744,6 +748,16 @@ module mnm_acqctl
   assign acqctl_pwr_acq_want = run_valid_q || next_valid_q || host_valid || reacq_valid || pass_live != '0
       || pass_pending
       || !acqcorr_acqctl_idle;
+
+  // ---------------------------------------------------------------------------
+  // Sleep entry
+  // ---------------------------------------------------------------------------
+  // The stop acts as an abort with flush for as long as it is high, so a job
+  // that slips into the queue as it rises is also ended with a record.
+  assign stop_abort = pwr_acq_stop && run_valid_q;
+  assign stop_flush = pwr_acq_stop && jobs_waiting != '0 && !queue_blocked;
+  assign acqctl_pwr_idle = !acqctl_pwr_acq_want && record_level == '0 && !queue_blocked
+      && !abort_pending_q && !capture_sent_q && !host_capture_q && !snap_acqctl_status.capturing;
 
   assign acq_host_capture_refuse = host_valid || reacq_valid || run_valid_q || next_valid_q || host_acq_push
       || reacq_push

@@ -64,6 +64,8 @@ module mnm_host
     output loop_cfg_t     host_loop_cfg,
     output post_cfg_t     host_post_cfg,
     input  post_status_t  post_host_status,
+    input  logic          pwr_host_drain,
+    output logic          host_pwr_drained,
 
     // Record sources
     input  record_req_t loop_host_record,
@@ -90,6 +92,8 @@ module mnm_host
   logic        [  NUM_RINGS-1:0]                 ring_error;
   logic        [  NUM_RINGS-1:0]                 ring_okay;
   logic                                          acq_done;
+  logic                                          arb_busy;
+  logic                                          axi_idle;
 
   // Record FIFOs
   record_req_t [NUM_SOURCES-1:0]                 source_record;
@@ -189,6 +193,8 @@ module mnm_host
       .rst_n        (core_rst_n),
       .source_record(source_record),
       .source_ready (source_ready),
+      .block        (pwr_host_drain),
+      .busy         (arb_busy),
       .ring_run     (ring_run),
       .fifo_full    (fifo_full),
       .fifo_wr_en   (fifo_wr_en),
@@ -272,6 +278,7 @@ module mnm_host
       .ring_error  (ring_error),
       .ring_okay   (ring_okay),
       .acq_done    (acq_done),
+      .idle        (axi_idle),
       .awid        (awid),
       .awaddr      (awaddr),
       .awlen       (awlen),
@@ -293,6 +300,8 @@ module mnm_host
       .bready      (bready)
   );
 
+  assign host_pwr_drained = !arb_busy && axi_idle;
+
   // ---------------------------------------------------------------------------
   // Interrupts
   // ---------------------------------------------------------------------------
@@ -306,6 +315,7 @@ module mnm_host
       .loss_lock     (post_host_status.loss_event),
       .agc_done      (fe_host_status.agc_done),
       .timemark_event(tbase_host_status.timemark_event),
+      .wake_event    (pwr_host_status.wake_event),
       .coal_count    (coal_count),
       .coal_timeout  (coal_timeout),
       .irq_enable    (irq_enable),

@@ -33,7 +33,8 @@ module mnm_host_axi
     output logic [NUM_RINGS-1:0] full_drop,
     output logic [NUM_RINGS-1:0] ring_error,
     output logic [NUM_RINGS-1:0] ring_okay,
-    output logic                 acq_done,
+    output logic acq_done,
+    output logic idle,
 
     // AXI4 write master
     output logic [  AXI_ID_W-1:0] awid,
@@ -232,6 +233,9 @@ module mnm_host_axi
   assign awcache = 4'b0011;
   assign awprot  = 3'b000;
   assign awvalid = awvalid_q;
+
+  // Nothing to issue on a running ring and no burst awaiting its response
+  assign idle = !(|candidate) && !(|resp_valid_q);
 
   // ---------------------------------------------------------------------------
   // Responses

@@ -212,6 +212,54 @@ module mnm_host_cfg
   assign host_pwr_cfg.count_clear  = count_clear_q;
 
   // ---------------------------------------------------------------------------
+  // Sleep
+  // ---------------------------------------------------------------------------
+  logic                     sleep_request_q;
+  logic                     time_unknown_clear_q;
+  logic                     duty_enable_q;
+  logic                     acq_retain_q;
+  logic [SLEEP_TICKS_W-1:0] sleep_ticks_q;
+  logic [    WAKE_MS_W-1:0] wake_ms_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      duty_enable_q <= 1'b0;
+      acq_retain_q  <= 1'b0;
+      sleep_ticks_q <= SLEEP_TICKS_W'(32768);
+      wake_ms_q     <= WAKE_MS_W'(100);
+    end else if (reg_write) begin
+      if (reg_addr == REG_SLEEP_CTRL) begin
+        duty_enable_q <= pwdata[0];
+        acq_retain_q  <= pwdata[1];
+      end
+      if (reg_addr == REG_SLEEP_TICKS) begin
+        sleep_ticks_q <= pwdata[SLEEP_TICKS_W-1:0];
+      end
+      if (reg_addr == REG_WAKE_MS) begin
+        wake_ms_q <= pwdata[WAKE_MS_W-1:0];
+      end
+    end
+  end
+
+  // Strobes of SLEEP_REQ and of a TIME_UNKNOWN clear, in the cycle after the write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sleep_request_q      <= 1'b0;
+      time_unknown_clear_q <= 1'b0;
+    end else begin
+      sleep_request_q      <= reg_write && reg_addr == REG_SLEEP_REQ;
+      time_unknown_clear_q <= reg_write && reg_addr == REG_SLEEP_STATUS && pwdata[8];
+    end
+  end
+
+  assign host_pwr_cfg.sleep_request      = sleep_request_q;
+  assign host_pwr_cfg.duty_enable        = duty_enable_q;
+  assign host_pwr_cfg.acq_retain         = acq_retain_q;
+  assign host_pwr_cfg.sleep_ticks        = sleep_ticks_q;
+  assign host_pwr_cfg.wake_ms            = wake_ms_q;
+  assign host_pwr_cfg.time_unknown_clear = time_unknown_clear_q;
+
+  // ---------------------------------------------------------------------------
   // Acquisition
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin

@@ -46,6 +46,8 @@ module mnm_host_chk
     // Record sources
     input record_req_t [NUM_SOURCES-1:0] source_record,
     input logic        [NUM_SOURCES-1:0] source_ready,
+    input logic                          pwr_host_drain,
+    input logic                          host_pwr_drained,
 
     // Internal state
     input ring_cfg_t [ NUM_RINGS-1:0]                  ring_cfg,
@@ -215,7 +217,7 @@ module mnm_host_chk
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         wait_cycles <= 0;
-      end else if (source_record[source].valid && !source_ready[source]) begin
+      end else if (source_record[source].valid && !source_ready[source] && !pwr_host_drain) begin
         wait_cycles <= wait_cycles + 1;
       end else begin
         wait_cycles <= 0;
@@ -241,6 +243,17 @@ module mnm_host_chk
         .data ({source_record[source].ring, source_record[source].record})
     );
   end
+
+  // ---------------------------------------------------------------------------
+  // Sleep drain
+  // ---------------------------------------------------------------------------
+  a_no_record_while_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_host_drain |-> source_ready == '0)
+  else $error("%m: record taken while records are blocked");
+
+  a_drained_no_response_due :
+  assert property (@(posedge clk) disable iff (!rst_n) host_pwr_drained |-> aw_count == b_count && !awvalid)
+  else $error("%m: drained with %0d bursts awaiting a response", aw_count - b_count);
 
   // ---------------------------------------------------------------------------
   // Record FIFOs
@@ -344,53 +357,55 @@ module mnm_host_chk
 endmodule
 
 bind mnm_host mnm_host_chk u_host_chk (
-    .clk            (core_clk),
-    .rst_n          (core_rst_n),
-    .psel           (psel),
-    .penable        (penable),
-    .pwrite         (pwrite),
-    .paddr          (paddr),
-    .pwdata         (pwdata),
-    .prdata         (prdata),
-    .pready         (pready),
-    .pslverr        (pslverr),
-    .awid           (awid),
-    .awaddr         (awaddr),
-    .awlen          (awlen),
-    .awsize         (awsize),
-    .awburst        (awburst),
-    .awlock         (awlock),
-    .awcache        (awcache),
-    .awprot         (awprot),
-    .awvalid        (awvalid),
-    .awready        (awready),
-    .wdata          (wdata),
-    .wstrb          (wstrb),
-    .wlast          (wlast),
-    .wvalid         (wvalid),
-    .wready         (wready),
-    .bid            (bid),
-    .bresp          (bresp),
-    .bvalid         (bvalid),
-    .bready         (bready),
-    .irq            (irq),
-    .source_record  (source_record),
-    .source_ready   (source_ready),
-    .ring_cfg       (ring_cfg),
-    .ring_restart   (ring_restart),
-    .ring_wptr      (ring_wptr),
-    .ring_okay      (ring_okay),
-    .fifo_wr_en     (fifo_wr_en),
-    .fifo_wr_word   (fifo_wr_word),
-    .head_valid     (head_valid),
-    .head_pop       (head_pop),
-    .slot_free      (slot_free),
-    .irq_status     (irq_status),
-    .irq_enable     (irq_enable),
-    .beat_push      (u_axi.read_pending_q),
-    .beat_push_ready(u_axi.beat_wr_ready),
-    .issue_index    (u_axi.iptr_q),
-    .issue_addr     (u_axi.addr_q)
+    .clk             (core_clk),
+    .rst_n           (core_rst_n),
+    .psel            (psel),
+    .penable         (penable),
+    .pwrite          (pwrite),
+    .paddr           (paddr),
+    .pwdata          (pwdata),
+    .prdata          (prdata),
+    .pready          (pready),
+    .pslverr         (pslverr),
+    .awid            (awid),
+    .awaddr          (awaddr),
+    .awlen           (awlen),
+    .awsize          (awsize),
+    .awburst         (awburst),
+    .awlock          (awlock),
+    .awcache         (awcache),
+    .awprot          (awprot),
+    .awvalid         (awvalid),
+    .awready         (awready),
+    .wdata           (wdata),
+    .wstrb           (wstrb),
+    .wlast           (wlast),
+    .wvalid          (wvalid),
+    .wready          (wready),
+    .bid             (bid),
+    .bresp           (bresp),
+    .bvalid          (bvalid),
+    .bready          (bready),
+    .irq             (irq),
+    .source_record   (source_record),
+    .source_ready    (source_ready),
+    .pwr_host_drain  (pwr_host_drain),
+    .host_pwr_drained(host_pwr_drained),
+    .ring_cfg        (ring_cfg),
+    .ring_restart    (ring_restart),
+    .ring_wptr       (ring_wptr),
+    .ring_okay       (ring_okay),
+    .fifo_wr_en      (fifo_wr_en),
+    .fifo_wr_word    (fifo_wr_word),
+    .head_valid      (head_valid),
+    .head_pop        (head_pop),
+    .slot_free       (slot_free),
+    .irq_status      (irq_status),
+    .irq_enable      (irq_enable),
+    .beat_push       (u_axi.read_pending_q),
+    .beat_push_ready (u_axi.beat_wr_ready),
+    .issue_index     (u_axi.iptr_q),
+    .issue_addr      (u_axi.addr_q)
 );
 
 `endif

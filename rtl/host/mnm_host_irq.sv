@@ -17,6 +17,7 @@ module mnm_host_irq
     input logic                 loss_lock,
     input logic                 agc_done,
     input logic                 timemark_event,
+    input logic                 wake_event,
 
     // Registers
     input  logic [        7:0] coal_count,
@@ -89,6 +90,7 @@ module mnm_host_irq
     status_set[IRQ_LOSS_LOCK]  = loss_lock;
     status_set[IRQ_AGC]        = agc_done;
     status_set[IRQ_TIMEMARK]   = timemark_event;
+    status_set[IRQ_WAKE]       = wake_event;
   end
 
   // A cause set in the cycle of its clear stays set

@@ -16,7 +16,7 @@ package mnm_host_pkg;
   localparam int unsigned SLOT_W = $clog2(MRING_SLOTS);
   localparam int unsigned WORD_SEL_W = 3;
   localparam int unsigned MAX_OUTSTANDING = 4;
-  localparam int unsigned NUM_IRQ = 10;
+  localparam int unsigned NUM_IRQ = 11;
   localparam int unsigned COAL_TIMER_W = 26;
   localparam int unsigned DROP_COUNT_W = 32;
 
@@ -71,6 +71,14 @@ package mnm_host_pkg;
   localparam logic [11:0] REG_ENG0_ON = 12'h0D4;
   localparam logic [11:0] REG_ENG1_ON = 12'h0D8;
   localparam logic [11:0] REG_COUNT_CLEAR = 12'h0DC;
+  localparam logic [11:0] REG_SLEEP_CTRL = 12'h0E0;
+  localparam logic [11:0] REG_SLEEP_REQ = 12'h0E4;
+  localparam logic [11:0] REG_SLEEP_TICKS = 12'h0E8;
+  localparam logic [11:0] REG_WAKE_MS = 12'h0EC;
+  localparam logic [11:0] REG_SLEEP_STATUS = 12'h0F0;
+  localparam logic [11:0] REG_SLEEP_COUNT = 12'h0F4;
+  localparam logic [11:0] REG_SLEEP_ELAPSED = 12'h0F8;
+  localparam logic [11:0] REG_SLEEP_RESUME = 12'h0FC;
 
   localparam logic [11:0] REG_JOB_PRN = 12'h100;
   localparam logic [11:0] REG_JOB_DOPPLER = 12'h104;
@@ -156,6 +164,7 @@ package mnm_host_pkg;
   localparam int unsigned IRQ_LOSS_LOCK = 7;
   localparam int unsigned IRQ_AGC = 8;
   localparam int unsigned IRQ_TIMEMARK = 9;
+  localparam int unsigned IRQ_WAKE = 10;
 
   // ---------------------------------------------------------------------------
   // Types

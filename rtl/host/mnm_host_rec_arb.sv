@@ -14,8 +14,10 @@ module mnm_host_rec_arb
     output logic        [NUM_SOURCES-1:0] source_ready,
 
     // Ring state
-    input logic [NUM_RINGS-1:0] ring_run,
-    input logic [NUM_RINGS-1:0] fifo_full,
+    input  logic                 block,
+    output logic                 busy,
+    input  logic [NUM_RINGS-1:0] ring_run,
+    input  logic [NUM_RINGS-1:0] fifo_full,
 
     // Record FIFO write port
     output logic [ NUM_RINGS-1:0] fifo_wr_en,
@@ -71,8 +73,11 @@ module mnm_host_rec_arb
     end
   end
 
-  // The stage takes a new record in the last cycle of the one it holds
-  assign take = grant_valid && (!stage_valid_q || stage_done);
+  // The stage takes a new record in the last cycle of the one it holds. While
+  // blocked for sleep it finishes the record it holds and takes no other, so
+  // the sources hold theirs.
+  assign take = grant_valid && !block && (!stage_valid_q || stage_done);
+  assign busy = stage_valid_q;
 
   always_comb begin
     source_ready = '0;

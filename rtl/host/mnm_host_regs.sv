@@ -254,6 +254,18 @@ module mnm_host_regs
         REG_ENG0_ON: read_value = pwr_host_status.eng0_on_count;
         REG_ENG1_ON: read_value = pwr_host_status.eng1_on_count;
         REG_COUNT_CLEAR: read_value = '0;
+        REG_SLEEP_CTRL: read_value = 32'({host_pwr_cfg.acq_retain, host_pwr_cfg.duty_enable});
+        REG_SLEEP_REQ: read_value = '0;
+        REG_SLEEP_TICKS: read_value = 32'(host_pwr_cfg.sleep_ticks);
+        REG_WAKE_MS: read_value = 32'(host_pwr_cfg.wake_ms);
+        REG_SLEEP_STATUS: begin
+          read_value = 32'({
+            pwr_host_status.nominal, pwr_host_status.time_unknown, 4'd0, pwr_host_status.sleep_state
+          });
+        end
+        REG_SLEEP_COUNT: read_value = pwr_host_status.sleep_count;
+        REG_SLEEP_ELAPSED: read_value = pwr_host_status.sleep_elapsed;
+        REG_SLEEP_RESUME: read_value = pwr_host_status.sleep_resume;
 
         // Acquisition
         REG_JOB_PRN: read_value = {8'd0, host_acq_job.tag, 6'd0, host_acq_job.g2_init};
@@ -330,7 +342,7 @@ module mnm_host_regs
                        REG_FE_START_LO, REG_FE_START_HI, REG_RXTIME_LO, REG_RXTIME_HI,
                        REG_MEAS_COUNT, REG_TMARK_LO, REG_TMARK_HI, REG_PWR_STATUS,
                        REG_TICK_COUNT, REG_CAL_VALUE, REG_CYCLE_COUNT, REG_ENG0_ON,
-                       REG_ENG1_ON, REG_ACQ_STATUS, REG_SNAP_T0_LO, REG_SNAP_T0_HI,
+                       REG_ENG1_ON, REG_SLEEP_COUNT, REG_SLEEP_ELAPSED, REG_SLEEP_RESUME, REG_ACQ_STATUS, REG_SNAP_T0_LO, REG_SNAP_T0_HI,
                        REG_CH_STATUS, REG_CH_ENABLED, REG_CH_COMMIT_BLOCK};
 
   always_comb begin
@@ -350,8 +362,13 @@ module mnm_host_regs
           reg_refused = (pwdata[0] && host_tbase_cfg.meas_enable) || pwdata[31:16] == '0;
         end
         REG_PPS_CTRL: reg_refused = pwdata[6:4] > MAX_PPS_OFFSET;
-        REG_JOB_PUSH: reg_refused = acq_host_full;
-        REG_SNAP_CTRL: reg_refused = pwdata[0] && acq_host_capture_refuse;
+        REG_JOB_PUSH: reg_refused = acq_host_full || pwr_host_status.acq_stop;
+        REG_SNAP_CTRL: begin
+          reg_refused = pwdata[0] && (acq_host_capture_refuse || pwr_host_status.acq_stop);
+        end
+        REG_SLEEP_REQ: reg_refused = pwr_host_status.sleep_state != '0;
+        REG_SLEEP_TICKS: reg_refused = pwdata[SLEEP_TICKS_W-1:0] == '0;
+        REG_WAKE_MS: reg_refused = pwdata[WAKE_MS_W-1:0] == '0;
         REG_CH_PRN, REG_CH_CODE_FRAC, REG_CH_CODE_RATE, REG_CH_CARR_PHASE, REG_CH_CARR_FREQ,
         REG_CH_SPACING, REG_CH_MODE: begin
           reg_refused = commit_busy;
@@ -496,6 +513,6 @@ module mnm_host_regs
   // ---------------------------------------------------------------------------
   logic unused_inputs;
   assign unused_inputs = ^{paddr[1:0], fe_host_status.agc_done, tbase_host_status.timemark_valid,
-                           trk_host_status.done};
+                           trk_host_status.done, pwr_host_status.wake_event};
 
 endmodule

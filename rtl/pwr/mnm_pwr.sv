@@ -5,32 +5,44 @@
 module mnm_pwr
   import mnm_pkg::*;
 (
-    input  logic                          core_clk,
-    input  logic                          core_rst_n,
-    input  logic                          aon_clk,
-    input  logic                          aon_rst_n,
-    input  logic                          scan_en,
-    input  pwr_cfg_t                      host_pwr_cfg,
-    output pwr_status_t                   pwr_host_status,
-    input  logic        [NUM_ENGINES-1:0] trk_pwr_eng_busy,
-    output logic        [NUM_ENGINES-1:0] pwr_eng_clk_en,
-    input  logic                          loop_pwr_busy,
-    output logic                          pwr_loop_clk_en,
-    input  logic                          acqctl_pwr_acq_want,
-    output logic                          pwr_acq_ready,
-    output logic                          pwr_acq_clk_en,
-    output logic                          pwr_acq_rst_n,
-    input  logic                          snap_pwr_want,
-    output logic                          pwr_snap_ready,
-    output logic                          acq_pwr_req,
-    input  logic                          acq_pwr_ack,
-    output logic                          acq_iso_en,
-    output logic                          snap_pwr_req,
-    input  logic                          snap_pwr_ack,
-    output logic                          snap_iso_en,
-    output logic                          core_clk_req,
-    input  logic                          core_clk_ack,
-    input  logic                          aon_wake_req
+    input  logic                                core_clk,
+    input  logic                                core_rst_n,
+    input  logic                                aon_clk,
+    input  logic                                aon_rst_n,
+    input  logic                                scan_en,
+    input  pwr_cfg_t                            host_pwr_cfg,
+    output pwr_status_t                         pwr_host_status,
+    input  logic              [NUM_ENGINES-1:0] trk_pwr_eng_busy,
+    output logic              [NUM_ENGINES-1:0] pwr_eng_clk_en,
+    input  logic                                loop_pwr_busy,
+    output logic                                pwr_loop_clk_en,
+    input  logic                                acqctl_pwr_acq_want,
+    output logic                                pwr_acq_ready,
+    output logic                                pwr_acq_clk_en,
+    output logic                                pwr_acq_rst_n,
+    input  logic                                snap_pwr_want,
+    output logic                                pwr_snap_ready,
+    output logic                                acq_pwr_req,
+    input  logic                                acq_pwr_ack,
+    output logic                                acq_iso_en,
+    output logic                                snap_pwr_req,
+    input  logic                                snap_pwr_ack,
+    output logic                                snap_iso_en,
+    output logic                                core_clk_req,
+    input  logic                                core_clk_ack,
+    input  logic                                aon_wake_req,
+    input  logic                                tbase_slot,
+    input  rxtime_t                             tbase_rxtime,
+    input  logic                                acqctl_pwr_idle,
+    output logic                                pwr_acq_stop,
+    output sleep_trk_ctrl_t                     pwr_trk_sleep,
+    input  sleep_trk_status_t                   trk_pwr_sleep,
+    input  logic                                loop_pwr_idle,
+    output sleep_tbase_ctrl_t                   pwr_tbase_sleep,
+    input  logic                                tbase_pwr_idle,
+    output logic                                pwr_fe_disable,
+    output logic                                pwr_host_drain,
+    input  logic                                host_pwr_drained
 );
 
   localparam int unsigned COUNT_W = 32;
@@ -88,6 +100,12 @@ module mnm_pwr
   // ---------------------------------------------------------------------------
   logic acq_ack_sync;
   logic acq_domain_rst_n;
+  logic acq_release;
+  logic acq_want;
+  logic acq_settled;
+
+  assign acq_want = (acqctl_pwr_acq_want || host_pwr_cfg.acq_keep) && !acq_release;
+  assign acq_settled = acq_want ? pwr_acq_ready : !acq_pwr_req && !acq_ack_sync;
 
   // The ACQ clock enable follows the power sequence whatever GATE_EN says,
   // because a running clock would drive the domain before its acknowledge.
@@ -97,7 +115,7 @@ module mnm_pwr
   ) u_acq_domain (
       .clk          (core_clk),
       .rst_n        (core_rst_n),
-      .want         (acqctl_pwr_acq_want || host_pwr_cfg.acq_keep),
+      .want         (acq_want),
       .pwr_req      (acq_pwr_req),
       .pwr_ack      (acq_pwr_ack),
       .ack_sync     (acq_ack_sync),
@@ -116,6 +134,9 @@ module mnm_pwr
   // SNAP domain
   // ---------------------------------------------------------------------------
   logic snap_ack_sync;
+  logic snap_settled;
+
+  assign snap_settled = snap_pwr_want ? pwr_snap_ready : !snap_pwr_req && !snap_ack_sync;
 
   mnm_pwr_domain #(
       .HAS_RESET(1'b0)
@@ -138,18 +159,36 @@ module mnm_pwr
   // ---------------------------------------------------------------------------
   // Always-on domain
   // ---------------------------------------------------------------------------
-  logic [TICK_W-1:0] aon_tick_gray;
-  logic              aon_up;
+  logic [       TICK_W-1:0] aon_tick_gray;
+  logic                     aon_up;
+  logic                     aon_sleep_ack;
+  logic                     aon_sleep_woke;
+  logic                     aon_sleep_armed;
+  logic                     aon_sleep_lost;
+  logic                     core_sleep_req;
+  logic                     core_sleep_arm;
+  logic [SLEEP_TICKS_W-1:0] core_sleep_ticks;
+  logic                     tick_step;
+  logic                     cal_restart;
+  logic [              4:0] cal_shift;
 
   mnm_pwr_aon #(
       .TICK_W(TICK_W)
   ) u_aon (
-      .aon_clk     (aon_clk),
-      .aon_rst_n   (aon_rst_n),
-      .tick_gray   (aon_tick_gray),
-      .aon_up      (aon_up),
-      .core_clk_req(core_clk_req),
-      .core_clk_ack(core_clk_ack)
+      .aon_clk         (aon_clk),
+      .aon_rst_n       (aon_rst_n),
+      .tick_gray       (aon_tick_gray),
+      .aon_up          (aon_up),
+      .core_clk_req    (core_clk_req),
+      .core_clk_ack    (core_clk_ack),
+      .aon_wake_req    (aon_wake_req),
+      .core_sleep_req  (core_sleep_req),
+      .core_sleep_arm  (core_sleep_arm),
+      .core_sleep_ticks(core_sleep_ticks),
+      .aon_sleep_ack   (aon_sleep_ack),
+      .aon_sleep_woke  (aon_sleep_woke),
+      .aon_sleep_armed (aon_sleep_armed),
+      .aon_sleep_lost  (aon_sleep_lost)
   );
 
   mnm_pwr_cal #(
@@ -160,12 +199,68 @@ module mnm_pwr
       .aon_tick_gray(aon_tick_gray),
       .aon_up       (aon_up),
       .cal_enable   (host_pwr_cfg.cal_enable),
+      .cal_restart  (cal_restart),
       .cal_k        (host_pwr_cfg.cal_k),
       .cal_avg_log2 (host_pwr_cfg.cal_avg_log2),
       .tick_count   (pwr_host_status.tick_count),
+      .tick_step    (tick_step),
       .cal_valid    (pwr_host_status.cal_valid),
-      .cal_value    (pwr_host_status.cal_value)
+      .cal_value    (pwr_host_status.cal_value),
+      .cal_shift    (cal_shift)
   );
+
+  // ---------------------------------------------------------------------------
+  // Sleep and wake
+  // ---------------------------------------------------------------------------
+  mnm_pwr_sleep #(
+      .TICK_W(TICK_W)
+  ) u_sleep (
+      .clk               (core_clk),
+      .rst_n             (core_rst_n),
+      .sleep_request     (host_pwr_cfg.sleep_request),
+      .duty_enable       (host_pwr_cfg.duty_enable),
+      .acq_retain        (host_pwr_cfg.acq_retain),
+      .sleep_ticks       (host_pwr_cfg.sleep_ticks),
+      .wake_ms           (host_pwr_cfg.wake_ms),
+      .time_unknown_clear(host_pwr_cfg.time_unknown_clear),
+      .tbase_slot        (tbase_slot),
+      .tbase_rxtime      (tbase_rxtime),
+      .tick_count        (pwr_host_status.tick_count),
+      .tick_step         (tick_step),
+      .cal_valid         (pwr_host_status.cal_valid),
+      .cal_value         (pwr_host_status.cal_value),
+      .cal_shift         (cal_shift),
+      .acqctl_pwr_idle   (acqctl_pwr_idle),
+      .trk_pwr_sleep     (trk_pwr_sleep),
+      .loop_pwr_idle     (loop_pwr_idle),
+      .tbase_pwr_idle    (tbase_pwr_idle),
+      .host_pwr_drained  (host_pwr_drained),
+      .acq_settled       (acq_settled),
+      .snap_settled      (snap_settled),
+      .pwr_acq_stop      (pwr_acq_stop),
+      .pwr_trk_sleep     (pwr_trk_sleep),
+      .pwr_tbase_sleep   (pwr_tbase_sleep),
+      .pwr_fe_disable    (pwr_fe_disable),
+      .pwr_host_drain    (pwr_host_drain),
+      .acq_release       (acq_release),
+      .cal_restart       (cal_restart),
+      .aon_sleep_ack     (aon_sleep_ack),
+      .aon_sleep_woke    (aon_sleep_woke),
+      .aon_sleep_armed   (aon_sleep_armed),
+      .aon_sleep_lost    (aon_sleep_lost),
+      .core_sleep_req    (core_sleep_req),
+      .core_sleep_arm    (core_sleep_arm),
+      .core_sleep_ticks  (core_sleep_ticks),
+      .sleep_state       (pwr_host_status.sleep_state),
+      .time_unknown      (pwr_host_status.time_unknown),
+      .nominal           (pwr_host_status.nominal),
+      .sleep_count       (pwr_host_status.sleep_count),
+      .sleep_elapsed     (pwr_host_status.sleep_elapsed),
+      .sleep_resume      (pwr_host_status.sleep_resume),
+      .wake_event        (pwr_host_status.wake_event)
+  );
+
+  assign pwr_host_status.acq_stop      = pwr_acq_stop;
 
   // ---------------------------------------------------------------------------
   // Status
@@ -180,7 +275,7 @@ module mnm_pwr
   assign pwr_host_status.eng0_on_count = eng_on_q[0];
   assign pwr_host_status.eng1_on_count = eng_on_q[1];
 
-  // Wake request, observed only
+  // Wake request as seen at the pin
   mnm_sync2 u_wake_sync (
       .clk   (core_clk),
       .rst_n (core_rst_n),

@@ -10,11 +10,14 @@ module mnm_pwr_cal #(
     input  logic [TICK_W-1:0] aon_tick_gray,
     input  logic              aon_up,
     input  logic              cal_enable,
+    input  logic              cal_restart,
     input  logic [       3:0] cal_k,
     input  logic [       2:0] cal_avg_log2,
     output logic [TICK_W-1:0] tick_count,
+    output logic              tick_step,
     output logic              cal_valid,
-    output logic [      31:0] cal_value
+    output logic [      31:0] cal_value,
+    output logic [       4:0] cal_shift
 );
 
   localparam int unsigned WINDOW_LOG2_MAX = 15 + 7;
@@ -33,7 +36,6 @@ module mnm_pwr_cal #(
   logic   [  TICK_W-1:0] tick_prev_q;
   logic                  aon_up_sync;
   logic                  tick_moved;
-  logic                  tick_step;
   logic                  tick_jump;
 
   state_e                state_q;
@@ -43,6 +45,9 @@ module mnm_pwr_cal #(
   logic   [CYCLES_W-1:0] cycles_done;
   logic                  cal_valid_q;
   logic   [CYCLES_W-1:0] cal_value_q;
+  logic   [         4:0] window_log2;
+  logic   [         4:0] window_shift_q;
+  logic   [         4:0] cal_shift_q;
 
   // ---------------------------------------------------------------------------
   // Tick count crossing
@@ -96,28 +101,32 @@ module mnm_pwr_cal #(
   // ---------------------------------------------------------------------------
   // Calibration window
   // ---------------------------------------------------------------------------
-  assign window_ticks = TICKS_W'(1) << (cal_k + 5'(cal_avg_log2));
+  assign window_log2 = 5'(cal_k) + 5'(cal_avg_log2);
+  assign window_ticks = TICKS_W'(1) << window_log2;
   assign cycles_done = cycles_q == '1 ? cycles_q : cycles_q + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q      <= IDLE;
-      ticks_left_q <= '0;
-      cycles_q     <= '0;
-      cal_valid_q  <= 1'b0;
-      cal_value_q  <= '0;
+      state_q        <= IDLE;
+      ticks_left_q   <= '0;
+      cycles_q       <= '0;
+      cal_valid_q    <= 1'b0;
+      cal_value_q    <= '0;
+      cal_shift_q    <= '0;
+      window_shift_q <= '0;
     end else if (!cal_enable) begin
       state_q <= IDLE;
-    end else if (tick_jump) begin
+    end else if (tick_jump || cal_restart) begin
       state_q <= WAIT_EDGE;
     end else begin
       unique case (state_q)
         IDLE:    state_q <= WAIT_EDGE;
         WAIT_EDGE: begin
           if (tick_step) begin
-            state_q      <= COUNT;
-            ticks_left_q <= window_ticks;
-            cycles_q     <= '0;
+            state_q        <= COUNT;
+            ticks_left_q   <= window_ticks;
+            window_shift_q <= window_log2;
+            cycles_q       <= '0;
           end
         end
         COUNT: begin
@@ -125,10 +134,12 @@ module mnm_pwr_cal #(
           if (tick_step) begin
             ticks_left_q <= ticks_left_q - 1'b1;
             if (ticks_left_q == TICKS_W'(1)) begin
-              cal_value_q  <= cycles_done;
-              cal_valid_q  <= 1'b1;
-              ticks_left_q <= window_ticks;
-              cycles_q     <= '0;
+              cal_value_q    <= cycles_done;
+              cal_shift_q    <= window_shift_q;
+              cal_valid_q    <= 1'b1;
+              ticks_left_q   <= window_ticks;
+              window_shift_q <= window_log2;
+              cycles_q       <= '0;
             end
           end
         end
@@ -140,5 +151,6 @@ module mnm_pwr_cal #(
   assign tick_count = tick_count_q;
   assign cal_valid  = cal_valid_q;
   assign cal_value  = cal_value_q;
+  assign cal_shift  = cal_shift_q;
 
 endmodule

@@ -25,8 +25,31 @@ module mnm_pwr_chk
     input logic                   snap_iso_en,
     input logic                   pwr_snap_ready,
     input logic                   core_clk_req,
-    input logic                   core_clk_ack_sync
+    input logic                   core_clk_ack_sync,
+
+    // Sleep
+    input logic              acqctl_pwr_idle,
+    input logic              pwr_acq_stop,
+    input sleep_trk_ctrl_t   pwr_trk_sleep,
+    input sleep_trk_status_t trk_pwr_sleep,
+    input logic              loop_pwr_idle,
+    input sleep_tbase_ctrl_t pwr_tbase_sleep,
+    input logic              tbase_pwr_idle,
+    input logic              pwr_fe_disable,
+    input logic              pwr_host_drain,
+    input logic              host_pwr_drained,
+    input logic              core_sleep_req,
+    input logic              core_sleep_arm,
+    input logic              sleep_ack_sync,
+    input logic              sleep_woke_sync,
+    input logic              sleep_lost_sync,
+    input logic              aon_sleep_ack,
+    input logic              aon_sleep_woke,
+    input logic              calc_start,
+    input logic              calc_done
 );
+
+  localparam int unsigned CALC_LIMIT = 128;
 
   // ---------------------------------------------------------------------------
   // Clock enables
@@ -101,9 +124,150 @@ module mnm_pwr_chk
   // ---------------------------------------------------------------------------
   // Always-on domain
   // ---------------------------------------------------------------------------
-  a_core_clk_req_high :
-  assert property (@(posedge aon_clk) disable iff (!aon_rst_n) core_clk_req)
-  else $error("%m: core clock request dropped");
+  a_core_clk_req_stable :
+  assert property (@(posedge aon_clk) disable iff (!aon_rst_n)
+      core_clk_req != core_clk_ack_sync |=> core_clk_req == $past(
+      core_clk_req
+  ))
+  else $error("%m: core clock request changed while it differed from the acknowledge");
+
+  a_woke_needs_ack :
+  assert property (@(posedge aon_clk) disable iff (!aon_rst_n) aon_sleep_woke |-> aon_sleep_ack)
+  else $error("%m: wake reported for a sleep that was not accepted");
+
+  a_clock_stopped_only_in_sleep :
+  assert property (@(posedge aon_clk) disable iff (!aon_rst_n) !core_clk_req |-> aon_sleep_ack && !aon_sleep_woke)
+  else $error("%m: core clock request low outside an accepted sleep");
+
+  // ---------------------------------------------------------------------------
+  // Entry order
+  // ---------------------------------------------------------------------------
+  // Each entry level lies inside the one raised before it
+  a_hold_inside_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_trk_sleep.hold |-> pwr_acq_stop)
+  else $error("%m: engines held without the acquisition stop");
+
+  a_asleep_inside_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_tbase_sleep.asleep |-> pwr_trk_sleep.hold)
+  else $error("%m: receiver time asleep while the engines run");
+
+  a_drain_inside_asleep :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_host_drain |-> pwr_tbase_sleep.asleep)
+  else $error("%m: records blocked before receiver time stopped");
+
+  a_fe_off_inside_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_fe_disable |-> pwr_host_drain)
+  else $error("%m: front end disabled outside sleep");
+
+  a_hold_after_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      pwr_trk_sleep.hold
+  ) |-> $past(
+      acqctl_pwr_idle
+  ))
+  else $error("%m: engines held before acquisition was idle");
+
+  a_asleep_after_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      pwr_tbase_sleep.asleep
+  ) |-> $past(
+      trk_pwr_sleep.held && loop_pwr_idle
+  ))
+  else $error("%m: receiver time stopped before the engines and loop were idle");
+
+  a_drain_after_time_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      pwr_host_drain
+  ) |-> $past(
+      tbase_pwr_idle
+  ))
+  else $error("%m: drain started with a measurement epoch open");
+
+  a_note_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_tbase_sleep.note |-> host_pwr_drained && !core_sleep_req && !core_sleep_arm)
+  else $error("%m: receiver time noted before records were drained");
+
+  a_request_after_note :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      core_sleep_req
+  ) |-> $past(
+      pwr_tbase_sleep.note
+  ) && !sleep_ack_sync)
+  else $error("%m: sleep requested without a note or with the last sleep open");
+
+  // ---------------------------------------------------------------------------
+  // Wake order
+  // ---------------------------------------------------------------------------
+  a_set_while_asleep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_tbase_sleep.set |-> pwr_tbase_sleep.asleep && !pwr_fe_disable && core_sleep_req
+                              && (sleep_woke_sync || sleep_lost_sync))
+  else $error("%m: receiver time set outside wake");
+
+  a_start_after_set :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_trk_sleep.start |-> $past(
+      pwr_tbase_sleep.set
+  ))
+  else $error("%m: propagation started without receiver time set");
+
+  a_resume_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_tbase_sleep.resume |-> $past(
+      trk_pwr_sleep.done
+  ) && !pwr_trk_sleep.hold && !pwr_host_drain)
+  else $error("%m: resume without the engines done");
+
+  a_resume_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_trk_sleep.start |-> pwr_trk_sleep.resume_block > trk_pwr_sleep.stop_block)
+  else
+    $error(
+        "%m: resume block %0d not after stop block %0d",
+        pwr_trk_sleep.resume_block,
+        trk_pwr_sleep.stop_block
+    );
+
+  a_set_values_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwr_tbase_sleep.set || pwr_tbase_sleep.resume |-> !$isunknown(
+      {pwr_tbase_sleep.elapsed, pwr_tbase_sleep.resume_block}
+  ))
+  else $error("%m: unknown elapsed time or resume block");
+
+  a_resume_block_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      pwr_trk_sleep.start
+  ) && pwr_trk_sleep.hold |-> $stable(
+      pwr_trk_sleep.resume_block
+  ))
+  else $error("%m: resume block changed during propagation");
+
+  a_request_withdrawn_after_wake :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      core_sleep_req
+  ) |-> $past(
+      pwr_tbase_sleep.resume || trk_pwr_sleep.done
+  ))
+  else $error("%m: sleep request withdrawn outside resume");
+
+  // Elapsed arithmetic fits between two ticks with room to spare
+  int unsigned calc_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      calc_cycles <= 0;
+    end else if (calc_start) begin
+      calc_cycles <= 1;
+    end else if (calc_done) begin
+      calc_cycles <= 0;
+    end else if (calc_cycles != 0) begin
+      calc_cycles <= calc_cycles + 1;
+    end
+  end
+
+  a_calc_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) calc_cycles < CALC_LIMIT)
+  else $error("%m: elapsed arithmetic took %0d cycles", calc_cycles);
 
   a_core_clk_ack_held :
   assert property (@(posedge aon_clk) disable iff (!aon_rst_n) core_clk_req && $past(
@@ -135,6 +299,25 @@ bind mnm_pwr mnm_pwr_chk u_pwr_chk (
     .snap_iso_en      (snap_iso_en),
     .pwr_snap_ready   (pwr_snap_ready),
     .core_clk_req     (core_clk_req),
-    .core_clk_ack_sync(u_aon.core_clk_ack_sync)
+    .core_clk_ack_sync(u_aon.core_clk_ack_sync),
+    .acqctl_pwr_idle  (acqctl_pwr_idle),
+    .pwr_acq_stop     (pwr_acq_stop),
+    .pwr_trk_sleep    (pwr_trk_sleep),
+    .trk_pwr_sleep    (trk_pwr_sleep),
+    .loop_pwr_idle    (loop_pwr_idle),
+    .pwr_tbase_sleep  (pwr_tbase_sleep),
+    .tbase_pwr_idle   (tbase_pwr_idle),
+    .pwr_fe_disable   (pwr_fe_disable),
+    .pwr_host_drain   (pwr_host_drain),
+    .host_pwr_drained (host_pwr_drained),
+    .core_sleep_req   (core_sleep_req),
+    .core_sleep_arm   (core_sleep_arm),
+    .sleep_ack_sync   (u_sleep.ack_sync),
+    .sleep_woke_sync  (u_sleep.woke_sync),
+    .sleep_lost_sync  (u_sleep.lost_sync),
+    .aon_sleep_ack    (aon_sleep_ack),
+    .aon_sleep_woke   (aon_sleep_woke),
+    .calc_start       (u_sleep.calc_start),
+    .calc_done        (u_sleep.calc_done)
 );
 `endif

@@ -583,6 +583,8 @@ module tb_acq_path;
       .acqctl_snap_hold         (snap_hold),
       .acqctl_pwr_acq_want      (acq_want),
       .pwr_acq_ready            (acq_ready),
+      .pwr_acq_stop             (1'b0),
+      .acqctl_pwr_idle          (),
       .acq_host_record          (acq_record),
       .host_acq_record_ready    (acq_record_ready)
   );

@@ -24,6 +24,14 @@ module tb_mnm_host;
   localparam logic [11:0] TMARK_HI = 12'h0A4;
   localparam logic [11:0] PWR_STATUS = 12'h0C4;
   localparam logic [11:0] COUNT_CLEAR = 12'h0DC;
+  localparam logic [11:0] SLEEP_CTRL = 12'h0E0;
+  localparam logic [11:0] SLEEP_REQ = 12'h0E4;
+  localparam logic [11:0] SLEEP_TICKS = 12'h0E8;
+  localparam logic [11:0] WAKE_MS = 12'h0EC;
+  localparam logic [11:0] SLEEP_STATUS = 12'h0F0;
+  localparam logic [11:0] SLEEP_COUNT = 12'h0F4;
+  localparam logic [11:0] SLEEP_ELAPSED = 12'h0F8;
+  localparam logic [11:0] SLEEP_RESUME = 12'h0FC;
   localparam logic [11:0] JOB_PRN = 12'h100;
   localparam logic [11:0] JOB_DOPPLER = 12'h104;
   localparam logic [11:0] JOB_PUSH = 12'h11C;
@@ -96,6 +104,14 @@ module tb_mnm_host;
       '{12'h0D4, 0},
       '{12'h0D8, 0},
       '{12'h0DC, 0},
+      '{12'h0E0, 0},
+      '{12'h0E4, 0},
+      '{12'h0E8, 32'h00008000},
+      '{12'h0EC, 32'h00000064},
+      '{12'h0F0, 32'h00000100},
+      '{12'h0F4, 0},
+      '{12'h0F8, 0},
+      '{12'h0FC, 0},
       '{12'h100, 0},
       '{12'h104, 0},
       '{12'h108, 0},
@@ -168,7 +184,7 @@ module tb_mnm_host;
   logic [11:0] unmapped[] = '{
       12'h018,
       12'h03C,
-      12'h0E0,
+      12'h0A8,
       12'h13C,
       12'h230,
       12'h31C,
@@ -184,7 +200,7 @@ module tb_mnm_host;
   // Writable fields of the plain read-write registers
   reg_value_t rw_masks[] = '{
       '{12'h004, 32'h00000001},
-      '{12'h010, 32'h000003FF},
+      '{12'h010, 32'h000007FF},
       '{12'h014, 32'hFFFF00FF},
       '{12'h040, 32'h001F0F0F},
       '{12'h044, 32'hFFFF3F1F},
@@ -193,6 +209,9 @@ module tb_mnm_host;
       '{12'h094, 32'h0000FFFF},
       '{12'h098, 32'hFFFFFFFF},
       '{12'h0C0, 32'h0007F103},
+      '{12'h0E0, 32'h00000003},
+      '{12'h0E8, 32'h00FFFFFF},
+      '{12'h0EC, 32'h0000FFFF},
       '{12'h100, 32'h00FF03FF},
       '{12'h104, 32'hFFFFFFFF},
       '{12'h108, 32'hFFFFFFFF},
@@ -291,6 +310,9 @@ module tb_mnm_host;
   post_cfg_t                      host_post_cfg;
   post_status_t                   post_host_status = '0;
 
+  logic                           pwr_host_drain = 1'b0;
+  logic                           host_pwr_drained;
+
   record_req_t                    source_record                  [SOURCES];
   logic                           source_ready                   [SOURCES];
 
@@ -346,6 +368,8 @@ module tb_mnm_host;
       .host_loop_cfg          (host_loop_cfg),
       .host_post_cfg          (host_post_cfg),
       .post_host_status       (post_host_status),
+      .pwr_host_drain         (pwr_host_drain),
+      .host_pwr_drained       (host_pwr_drained),
       .loop_host_record       (source_record[0]),
       .host_loop_record_ready (source_ready[0]),
       .tbase_host_record      (source_record[1]),
@@ -717,6 +741,8 @@ module tb_mnm_host;
   task automatic test_reset_values();
     logic [31:0] data;
     test_name = "reset values";
+    pwr_host_status.time_unknown <= 1'b1;
+    @(posedge clk);
     foreach (reset_table[index]) begin
       reg_check(reset_table[index].offset, reset_table[index].value);
     end
@@ -1396,6 +1422,196 @@ module tb_mnm_host;
     reg_check(IRQ_STATUS, 32'h04);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Sleep registers and record drain
+  // ---------------------------------------------------------------------------
+  int sleep_request_count = 0;
+  int time_clear_count = 0;
+
+  always @(posedge clk) begin
+    if (host_pwr_cfg.sleep_request) sleep_request_count++;
+    if (host_pwr_cfg.time_unknown_clear) time_clear_count++;
+  end
+
+  task automatic test_sleep_registers();
+    logic [31:0] data;
+    int          requests;
+    int          clears;
+    int          pushes;
+    int          captures;
+    test_name = "sleep registers";
+
+    // Status as the power unit reports it
+    pwr_host_status.sleep_state   <= 4'd7;
+    pwr_host_status.time_unknown  <= 1'b1;
+    pwr_host_status.nominal       <= 1'b1;
+    pwr_host_status.sleep_count   <= 32'd12;
+    pwr_host_status.sleep_elapsed <= 32'h0001_2345;
+    pwr_host_status.sleep_resume  <= 32'hCAFE_0008;
+    @(posedge clk);
+    reg_check(SLEEP_STATUS, 32'h0000_0307);
+    reg_check(SLEEP_COUNT, 32'd12);
+    reg_check(SLEEP_ELAPSED, 32'h0001_2345);
+    reg_check(SLEEP_RESUME, 32'hCAFE_0008);
+    reg_write(SLEEP_COUNT, 0, 1'b1);
+    reg_write(SLEEP_ELAPSED, 0, 1'b1);
+    reg_write(SLEEP_RESUME, 0, 1'b1);
+
+    // SLEEP_REQ is refused while a sleep is in progress
+    requests = sleep_request_count;
+    reg_write(SLEEP_REQ, 32'h1, 1'b1);
+    settle();
+    expect_eq("sleep request while asleep", 32'(sleep_request_count - requests), 0);
+    pwr_host_status.sleep_state <= 4'd0;
+    @(posedge clk);
+    reg_write(SLEEP_REQ, 32'h0);
+    settle();
+    expect_eq("sleep request strobes", 32'(sleep_request_count - requests), 1);
+    reg_check(SLEEP_REQ, 0);
+
+    // TIME_UNKNOWN clears by writing 1, other bits are ignored
+    clears = time_clear_count;
+    reg_write(SLEEP_STATUS, 32'hFFFF_FEFF);
+    settle();
+    expect_eq("clear strobes without bit 8", 32'(time_clear_count - clears), 0);
+    reg_write(SLEEP_STATUS, 32'h0000_0100);
+    settle();
+    expect_eq("clear strobes", 32'(time_clear_count - clears), 1);
+
+    // Zero lengths are refused and leave the old value
+    reg_write(SLEEP_TICKS, 32'h0000_0123);
+    reg_write(SLEEP_TICKS, 32'hFF00_0000, 1'b1);
+    reg_check(SLEEP_TICKS, 32'h0000_0123);
+    reg_write(WAKE_MS, 32'h0000_0200);
+    reg_write(WAKE_MS, 32'hFFFF_0000, 1'b1);
+    reg_check(WAKE_MS, 32'h0000_0200);
+    reg_write(SLEEP_CTRL, 32'h3);
+    settle();
+    expect_eq("DUTY_EN and ACQ_RETAIN", 32'({host_pwr_cfg.acq_retain, host_pwr_cfg.duty_enable}),
+              3);
+    expect_eq("sleep ticks", 32'(host_pwr_cfg.sleep_ticks), 32'h123);
+    expect_eq("wake period", 32'(host_pwr_cfg.wake_ms), 32'h200);
+    reg_write(SLEEP_CTRL, 32'h0);
+
+    // Acquisition requests are refused from the stop of sleep entry
+    pushes   = push_count;
+    captures = capture_count;
+    pwr_host_status.acq_stop <= 1'b1;
+    @(posedge clk);
+    reg_write(JOB_PUSH, 0, 1'b1);
+    reg_write(SNAP_CTRL, 32'h1, 1'b1);
+    reg_write(SNAP_CTRL, 32'h4);
+    settle();
+    expect_eq("pushes while stopped", 32'(push_count - pushes), 0);
+    expect_eq("captures while stopped", 32'(capture_count - captures), 0);
+    pwr_host_status.acq_stop <= 1'b0;
+    @(posedge clk);
+    reg_write(JOB_PUSH, 0);
+    settle();
+    expect_eq("push after the stop", 32'(push_count - pushes), 1);
+    reg_write(SNAP_CTRL, 32'h0);
+
+    // The wake cause
+    reg_write(IRQ_STATUS, '1);
+    reg_write(IRQ_ENABLE, 32'h400);
+    @(posedge clk);
+    pwr_host_status.wake_event <= 1'b1;
+    @(posedge clk);
+    pwr_host_status.wake_event <= 1'b0;
+    settle();
+    reg_check(IRQ_STATUS, 32'h400);
+    expect_eq("irq from the wake cause", 32'(irq), 1);
+    reg_write(IRQ_STATUS, 32'h400);
+    settle();
+    reg_check(IRQ_STATUS, 0);
+    expect_eq("irq after clear", 32'(irq), 0);
+    reg_write(IRQ_ENABLE, 0);
+    pwr_host_status <= '0;
+    @(posedge clk);
+  endtask
+
+  // Drained must never be reported with a burst or a record still owed
+  int drained_checks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && host_pwr_drained) begin
+      drained_checks++;
+      if (aw_total != b_total || awvalid || wvalid || responses.size() != 0) begin
+        failures++;
+        $display("[%0d] ERROR %s: drained with %0d bursts unanswered", cycle, test_name,
+                 aw_total - b_total);
+      end
+      if (u_dut.head_valid[MEAS] && u_dut.ring_run[MEAS]) begin
+        failures++;
+        $display("[%0d] ERROR %s: drained with records in a running ring", cycle, test_name);
+      end
+    end
+    if (rst_n && pwr_host_drain) begin
+      for (int source = 0; source < SOURCES; source++) begin
+        if (source_ready[source]) begin
+          failures++;
+          $display("[%0d] ERROR %s: record taken from source %0d while blocked", cycle, test_name,
+                   source);
+        end
+      end
+    end
+  end
+
+  // Sleep requested with responses outstanding and W beats in flight. The
+  // records offered while blocked wait and are all written afterwards.
+  task automatic test_sleep_drain();
+    int          total;
+    int          waited;
+    logic [31:0] data;
+    test_name = "sleep drain";
+    reset_dut();
+    ring_setup(MEAS, 32'h5000_0000, 64);
+    for (int round = 0; round < 3; round++) begin
+      b_delay_max     = round == 0 ? 400 : 60;
+      w_ready_percent = round == 1 ? 20 : 100;
+      total           = 0;
+      for (int index = 0; index < 12; index++) begin
+        send(index % SOURCES, MEAS);
+        total++;
+      end
+      repeat ($urandom_range(40, 10)) @(posedge clk);
+      if (round == 2) stall_w = 1'b1;
+      pwr_host_drain <= 1'b1;
+      @(posedge clk);
+      for (int index = 0; index < 6; index++) begin
+        send(index % SOURCES, MEAS);
+        total++;
+      end
+      if (round == 2) begin
+        repeat (300) @(posedge clk);
+        expect_eq("drained with W stalled", 32'(host_pwr_drained), 0);
+        stall_w = 1'b0;
+      end
+      waited = 0;
+      while (!host_pwr_drained && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      expect_eq("drained in time", 32'(waited < 20000), 1);
+      repeat (200) @(posedge clk);
+      expect_eq("still drained while blocked", 32'(host_pwr_drained), 1);
+      pwr_host_drain <= 1'b0;
+      wait_idle();
+      reg_read(ring_reg(MEAS, RING_WPTR), data);
+      reg_write(ring_reg(MEAS, RING_RPTR), data);
+      reg_check(ring_reg(MEAS, RING_DROPS), 0);
+    end
+    expect_eq("records written", 32'(accepted.size()), 32'(54));
+    for (int index = 0; index < accepted.size(); index++) begin
+      expect_record($sformatf("record %0d", index), 32'h5000_0000 + 32'(32 * index), stamp(
+                    accepted[index].record, index));
+    end
+    b_delay_max     = 0;
+    w_ready_percent = 100;
+    reg_write(ring_reg(MEAS, RING_CTRL), 0);
+    expect_eq("drained checks", 32'(drained_checks > 100), 1);
+  endtask
+
   task automatic test_reset_in_traffic();
     test_name = "reset in traffic";
     reset_dut();
@@ -1464,6 +1680,8 @@ module tb_mnm_host;
     test_round_robin();
     test_ring_alternation();
     test_coalescing();
+    test_sleep_registers();
+    test_sleep_drain();
     test_reset_in_traffic();
 
     $display("%s: %0d checks, %0d failures in %0d cycles", run_name, checks, failures, cycle);

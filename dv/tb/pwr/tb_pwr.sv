@@ -13,7 +13,10 @@ module tb_pwr;
   // ---------------------------------------------------------------------------
   // Clocks and resets
   // ---------------------------------------------------------------------------
-  logic core_clk = 1'b0;
+  logic core_clk_free = 1'b0;
+  logic core_clk_run = 1'b1;
+  logic core_clk_gate = 1'b1;
+  logic core_clk;
   logic aon_clk = 1'b0;
   logic core_rst_raw_n = 1'b1;
   logic aon_rst_raw_n = 1'b1;
@@ -28,15 +31,19 @@ module tb_pwr;
   logic core_rst_n;
   logic aon_rst_n;
 
-  always #(CORE_PERIOD_PS / 2) core_clk = !core_clk;
+  // The SoC clock controller stops the core clock only in its low phase
+  always #(CORE_PERIOD_PS / 2) core_clk_free = !core_clk_free;
+  always @(negedge core_clk_free) core_clk_gate <= core_clk_run;
+  assign core_clk = core_clk_free && core_clk_gate;
 
-  // Cycle budget from +max_cycles
+  // Cycle budget from +max_cycles, counted on the free-running clock so that
+  // a clock that never restarts still ends the test
   longint unsigned watchdog_cycles = 0;
   longint unsigned watchdog_limit = 0;
 
   initial void'($value$plusargs("max_cycles=%d", watchdog_limit));
 
-  always @(posedge core_clk) begin
+  always @(posedge core_clk_free) begin
     watchdog_cycles++;
     if (watchdog_limit != 0 && watchdog_cycles > watchdog_limit) begin
       $display("TEST FAILED: cycle watchdog at %0d cycles", watchdog_limit);
@@ -66,26 +73,39 @@ module tb_pwr;
   // ---------------------------------------------------------------------------
   // Device under test
   // ---------------------------------------------------------------------------
-  pwr_cfg_t                      cfg;
-  pwr_status_t                   status;
-  logic        [NUM_ENGINES-1:0] eng_busy = '0;
-  logic        [NUM_ENGINES-1:0] eng_clk_en;
-  logic                          loop_busy = 1'b0;
-  logic                          loop_clk_en;
-  logic                          acq_want = 1'b0;
-  logic                          acq_ready;
-  logic                          acq_clk_en;
-  logic                          acq_rst_n;
-  logic                          snap_want = 1'b0;
-  logic                          snap_ready;
-  logic                          acq_pwr_req;
-  logic                          acq_pwr_ack = 1'b0;
-  logic                          acq_iso_en;
-  logic                          snap_pwr_req;
-  logic                          snap_pwr_ack = 1'b0;
-  logic                          snap_iso_en;
-  logic                          core_clk_req;
-  logic                          core_clk_ack = 1'b1;
+  pwr_cfg_t                            cfg;
+  pwr_status_t                         status;
+  logic              [NUM_ENGINES-1:0] eng_busy = '0;
+  logic              [NUM_ENGINES-1:0] eng_clk_en;
+  logic                                loop_busy = 1'b0;
+  logic                                loop_clk_en;
+  logic                                acq_want = 1'b0;
+  logic                                acq_ready;
+  logic                                acq_clk_en;
+  logic                                acq_rst_n;
+  logic                                snap_want = 1'b0;
+  logic                                snap_ready;
+  logic                                acq_pwr_req;
+  logic                                acq_pwr_ack = 1'b0;
+  logic                                acq_iso_en;
+  logic                                snap_pwr_req;
+  logic                                snap_pwr_ack = 1'b0;
+  logic                                snap_iso_en;
+  logic                                core_clk_req;
+  logic                                core_clk_ack = 1'b1;
+  logic                                wake_req = 1'b0;
+  logic                                slot;
+  rxtime_t                             rxtime;
+  logic                                acq_idle;
+  logic                                acq_stop;
+  sleep_trk_ctrl_t                     trk_ctrl;
+  sleep_trk_status_t                   trk_status;
+  logic                                loop_idle;
+  sleep_tbase_ctrl_t                   tbase_ctrl;
+  logic                                tbase_idle;
+  logic                                fe_disable;
+  logic                                drain;
+  logic                                drained;
 
   mnm_pwr u_dut (
       .core_clk           (core_clk),
@@ -113,7 +133,19 @@ module tb_pwr;
       .snap_iso_en        (snap_iso_en),
       .core_clk_req       (core_clk_req),
       .core_clk_ack       (core_clk_ack),
-      .aon_wake_req       (1'b0)
+      .aon_wake_req       (wake_req),
+      .tbase_slot         (slot),
+      .tbase_rxtime       (rxtime),
+      .acqctl_pwr_idle    (acq_idle),
+      .pwr_acq_stop       (acq_stop),
+      .pwr_trk_sleep      (trk_ctrl),
+      .trk_pwr_sleep      (trk_status),
+      .loop_pwr_idle      (loop_idle),
+      .pwr_tbase_sleep    (tbase_ctrl),
+      .tbase_pwr_idle     (tbase_idle),
+      .pwr_fe_disable     (fe_disable),
+      .pwr_host_drain     (drain),
+      .host_pwr_drained   (drained)
   );
 
   int unsigned errors = 0;
@@ -285,7 +317,7 @@ module tb_pwr;
   // The count reaches the core within a few core cycles of each aon edge
   always @(posedge aon_clk) begin
     #(20 * CORE_PERIOD_PS);
-    if (core_rst_n && aon_rst_n && aon_ticks > 2) begin
+    if (core_rst_n && aon_rst_n && aon_ticks > 2 && !sleep_mode) begin
       tick_checks++;
       if (status.tick_count != 32'(aon_ticks)) begin
         fail($sformatf("TICK_COUNT %0d, expected %0d", status.tick_count, aon_ticks));
@@ -339,6 +371,569 @@ module tb_pwr;
   endtask
 
   // ---------------------------------------------------------------------------
+  // SoC clock controller
+  // ---------------------------------------------------------------------------
+  // The clock stops and starts after a random delay, and the acknowledge
+  // follows three periods later
+  int unsigned clock_delay_max_ps = 300_000;
+  int unsigned clock_stops = 0;
+
+  always @(core_clk_req) begin
+    logic level;
+    level = core_clk_req;
+    #($urandom_range(clock_delay_max_ps, 20_000));
+    if (core_clk_req === level) begin
+      if (!level) begin
+        core_clk_run = 1'b0;
+        #(3 * CORE_PERIOD_PS);
+        core_clk_ack = 1'b0;
+        clock_stops++;
+      end else begin
+        core_clk_run = 1'b1;
+        #(3 * CORE_PERIOD_PS);
+        core_clk_ack = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Receiver time
+  // ---------------------------------------------------------------------------
+  // Slots every five cycles, with the strobe in the cycle of the new value,
+  // and the set of wake taken from the noted time
+  int unsigned slot_phase;
+  rxtime_t     noted_time;
+
+  always @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      rxtime     <= '0;
+      slot       <= 1'b0;
+      slot_phase <= 0;
+      noted_time <= '0;
+    end else begin
+      slot       <= slot_phase == 4;
+      slot_phase <= slot_phase == 4 ? 0 : slot_phase + 1;
+      if (tbase_ctrl.note) noted_time <= rxtime;
+      if (tbase_ctrl.set) rxtime <= noted_time + tbase_ctrl.elapsed;
+      else if (slot_phase == 4) rxtime <= rxtime + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Other units
+  // ---------------------------------------------------------------------------
+  // Each unit answers at once unless the test stalls it. The engines stop at a
+  // block boundary and finish propagation after a random delay.
+  bit          stall_acq = 1'b0;
+  bit          stall_trk = 1'b0;
+  bit          stall_loop = 1'b0;
+  bit          stall_tbase = 1'b0;
+  bit          stall_drain = 1'b0;
+  int unsigned propagate_left;
+  logic        trk_held;
+  logic        trk_done;
+  block_t      stop_block;
+
+  assign acq_idle   = !stall_acq;
+  assign loop_idle  = !stall_loop;
+  assign tbase_idle = !stall_tbase;
+  assign drained    = !stall_drain;
+  assign trk_status = '{held: trk_held, stop_block: stop_block, done: trk_done};
+
+  always @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      trk_held       <= 1'b0;
+      trk_done       <= 1'b0;
+      stop_block     <= '0;
+      propagate_left <= 0;
+    end else begin
+      trk_done <= 1'b0;
+      if (!trk_ctrl.hold) begin
+        trk_held <= 1'b0;
+      end else if (!trk_held && !stall_trk && slot && rxtime[7:0] == 8'd0) begin
+        trk_held   <= 1'b1;
+        stop_block <= block_t'(rxtime >> 8);
+      end
+      if (trk_ctrl.start) begin
+        propagate_left <= $urandom_range(3000, 30);
+      end else if (propagate_left != 0) begin
+        propagate_left <= propagate_left - 1;
+        if (propagate_left == 1) trk_done <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sleep reference
+  // ---------------------------------------------------------------------------
+  // Elapsed slots as the specification writes them, by a wide division
+  function automatic rxtime_t expected_slots(input logic [31:0] ticks, input logic [31:0] cal_value,
+                                             input int unsigned shift, input bit cal_valid);
+    logic [127:0] numerator;
+    logic [127:0] denominator;
+    if (!cal_valid) begin
+      cal_value = 32'd639375;
+      shift     = 8;
+    end
+    numerator   = 128'(ticks) * 128'(cal_value) * 2 + (128'(5) << shift);
+    denominator = 128'(10) << shift;
+    return rxtime_t'(numerator / denominator);
+  endfunction
+
+  localparam int AWAKE = 0;
+  localparam int ACQ_STOP = 1;
+  localparam int TRK_STOP = 2;
+  localparam int TIME_STOP = 3;
+  localparam int DRAIN = 4;
+  localparam int NOTE = 5;
+  localparam int ASLEEP = 6;
+  localparam int WAKE_TIME = 7;
+  localparam int PROPAGATE = 8;
+  localparam int RESUME = 9;
+
+  bit                 sleep_mode = 1'b0;
+  bit                 expect_lost = 1'b0;
+  bit                 expect_duty = 1'b0;
+  bit                 time_unknown_model = 1'b1;
+  int unsigned        cal_shift_model = 0;
+  logic        [31:0] note_tick;
+  logic        [31:0] last_tick;
+  logic        [31:0] wake_ticks;
+  rxtime_t            wake_slots;
+  block_t             wake_block;
+  int unsigned        notes_seen = 0;
+  int unsigned        sets_seen = 0;
+  int unsigned        wakes_seen = 0;
+  int unsigned        duty_starts = 0;
+  int unsigned        steps_since_wake = 0;
+  int unsigned        last_state = 0;
+  logic        [31:0] sleep_count_model = 0;
+  rxtime_t            duty_end_model;
+  logic               duty_enable_prev = 1'b0;
+  logic               request_prev = 1'b0;
+
+  always @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      last_state        = AWAKE;
+      sleep_count_model = 0;
+      duty_enable_prev  = 1'b0;
+      request_prev      = 1'b0;
+      steps_since_wake  = 0;
+    end else if (sleep_mode) begin
+      // Tick edges seen since the wake report
+      if (status.sleep_state == WAKE_TIME && status.tick_count != last_tick) begin
+        steps_since_wake++;
+      end
+
+      if (tbase_ctrl.note) begin
+        notes_seen++;
+        note_tick = status.tick_count;
+        if (status.sleep_state != NOTE) fail("note outside NOTE");
+        if (status.tick_count != last_tick + 1) fail("note not at a tick step");
+        if (!drain || !trk_ctrl.hold || !acq_stop || !tbase_ctrl.asleep)
+          fail("note before entry done");
+      end
+
+      if (tbase_ctrl.set) begin
+        sets_seen++;
+        wake_ticks = expect_lost ? 32'd0 : status.tick_count - note_tick;
+        wake_slots =
+            expected_slots(wake_ticks, status.cal_value, cal_shift_model, status.cal_valid);
+        wake_block = block_t'((noted_time + wake_slots) >> 8) + RESUME_BLOCKS;
+        if (status.tick_count != last_tick + 1) fail("receiver time set off a tick step");
+        if (steps_since_wake < 2) fail("receiver time set at the first tick edge after wake");
+        if (fe_disable) fail("receiver time set with the front end disabled");
+        if (tbase_ctrl.elapsed != wake_slots) begin
+          fail($sformatf(
+               "elapsed %0d slots for %0d ticks, expected %0d",
+               tbase_ctrl.elapsed,
+               wake_ticks,
+               wake_slots
+               ));
+        end
+      end
+
+      if (trk_ctrl.start && trk_ctrl.resume_block != wake_block) begin
+        fail($sformatf("resume block %0d, expected %0d", trk_ctrl.resume_block, wake_block));
+      end
+      if (tbase_ctrl.resume && tbase_ctrl.resume_block != wake_block) fail("resume block to tbase");
+      if (trk_done && rxtime >= rxtime_t'(wake_block) * 256)
+        fail("propagation past the resume block");
+
+      // Completion of a sleep
+      if (last_state == RESUME && status.sleep_state == AWAKE) begin
+        wakes_seen++;
+        sleep_count_model++;
+        if (status.sleep_elapsed != wake_ticks) fail("SLEEP_ELAPSED");
+        if (status.sleep_resume != wake_block[31:0]) fail("SLEEP_RESUME");
+        if (status.time_unknown != (time_unknown_model || expect_lost))
+          fail("TIME_UNKNOWN after wake");
+        if (status.nominal != !status.cal_valid) fail("NOMINAL after wake");
+        duty_end_model = {wake_block, 8'd0} + rxtime_t'(cfg.wake_ms) * SLOTS_PER_MS;
+      end
+      if (status.sleep_count != sleep_count_model) fail("SLEEP_COUNT");
+
+      // Duty cycle: the request leaves AWAKE at the first slot at or after
+      // the end of the wake period
+      if (cfg.duty_enable && !duty_enable_prev) begin
+        duty_end_model = rxtime + rxtime_t'(cfg.wake_ms) * SLOTS_PER_MS;
+      end
+      if (last_state == AWAKE && status.sleep_state == ACQ_STOP && !request_prev) begin
+        duty_starts++;
+        if (!expect_duty) fail("sleep started without a request");
+        else if (rxtime != duty_end_model) begin
+          fail($sformatf("duty-cycle sleep at slot %0d, expected %0d", rxtime, duty_end_model));
+        end
+      end
+      if (status.wake_event != (last_state == RESUME && status.sleep_state == AWAKE)) begin
+        fail("wake event not in the first cycle awake");
+      end
+
+      duty_enable_prev = cfg.duty_enable;
+      request_prev     = cfg.sleep_request;
+      last_state       = status.sleep_state;
+    end
+    last_tick = status.tick_count;
+    if (status.sleep_state != WAKE_TIME) steps_since_wake = 0;
+  end
+
+  // Clock request low time in ticks, and the cycles with it low
+  int unsigned req_low_ticks = 0;
+
+  always @(posedge aon_clk) begin
+    if (!core_clk_req) req_low_ticks++;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Elapsed arithmetic on its own
+  // ---------------------------------------------------------------------------
+  logic    calc_start = 1'b0;
+  logic    [31:0] calc_ticks = '0;
+  logic    [31:0] calc_cal = '0;
+  logic    [ 4:0] calc_shift = '0;
+  logic    calc_busy;
+  logic    calc_done;
+  rxtime_t calc_slots;
+
+  mnm_pwr_elapsed u_elapsed (
+      .clk      (core_clk),
+      .rst_n    (core_rst_n),
+      .start    (calc_start),
+      .ticks    (calc_ticks),
+      .cal_value(calc_cal),
+      .cal_shift(calc_shift),
+      .busy     (calc_busy),
+      .done     (calc_done),
+      .slots    (calc_slots)
+  );
+
+  task automatic check_elapsed(int unsigned vectors);
+    int unsigned cycles;
+    for (int vector = 0; vector < vectors; vector++) begin
+      case (vector % 5)
+        0: calc_ticks <= $urandom_range(40000, 1);
+        1: calc_ticks <= $urandom();
+        2: calc_ticks <= vector < 5 ? '1 : $urandom_range(16, 0);
+        default: calc_ticks <= $urandom_range(1 << 24, 1);
+      endcase
+      case (vector % 3)
+        0: calc_cal <= vector < 3 ? '1 : $urandom();
+        1: calc_cal <= 32'd2497 << $urandom_range(11, 0);
+        default: calc_cal <= $urandom_range(32'h00100000, 0);
+      endcase
+      calc_shift <= 5'($urandom_range(22, 0));
+      calc_start <= 1'b1;
+      @(posedge core_clk);
+      calc_start <= 1'b0;
+      cycles = 0;
+      do begin
+        @(posedge core_clk);
+        cycles++;
+      end while (!calc_done && cycles < 200);
+      if (cycles > 110) fail($sformatf("elapsed arithmetic took %0d cycles", cycles));
+      if (calc_slots != expected_slots(calc_ticks, calc_cal, calc_shift, 1'b1)) begin
+        fail($sformatf(
+             "%0d ticks x %0d / 5 x 2^%0d gave %0d, expected %0d",
+             calc_ticks,
+             calc_cal,
+             calc_shift,
+             calc_slots,
+             expected_slots(
+                 calc_ticks, calc_cal, calc_shift, 1'b1
+             )
+             ));
+      end
+    end
+    $display("tb_pwr: %0d elapsed-slot vectors checked", vectors);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sleep scenarios
+  // ---------------------------------------------------------------------------
+  task automatic wait_free(longint unsigned cycles);
+    repeat (cycles) @(posedge core_clk_free);
+  endtask
+
+  task automatic wait_state(int state, longint unsigned limit, string what);
+    longint unsigned waited = 0;
+    while (status.sleep_state != state && waited < limit) begin
+      @(posedge core_clk_free);
+      waited++;
+    end
+    if (waited >= limit) fail($sformatf("%s: state %0d not reached", what, state));
+    wait_cycles(2);
+  endtask
+
+  task automatic clear_time_unknown();
+    @(posedge core_clk);
+    cfg.time_unknown_clear <= 1'b1;
+    @(posedge core_clk);
+    cfg.time_unknown_clear <= 1'b0;
+    time_unknown_model = 1'b0;
+    @(posedge core_clk);
+    if (status.time_unknown) fail("TIME_UNKNOWN not cleared");
+  endtask
+
+  task automatic request_sleep();
+    @(posedge core_clk);
+    cfg.sleep_request <= 1'b1;
+    @(posedge core_clk);
+    cfg.sleep_request <= 1'b0;
+  endtask
+
+  // One sleep of the given length, with random short stalls of every unit
+  task automatic sleep_by_timer(int unsigned ticks, string what);
+    int unsigned wakes_before = wakes_seen;
+    cfg.sleep_ticks <= SLEEP_TICKS_W'(ticks);
+    req_low_ticks = 0;
+    stall_acq = $urandom_range(1);
+    stall_loop = $urandom_range(1);
+    stall_tbase = $urandom_range(1);
+    stall_drain = $urandom_range(1);
+    request_sleep();
+    wait_cycles($urandom_range(400, 10));
+    stall_acq = 1'b0;
+    wait_cycles($urandom_range(400, 10));
+    stall_loop = 1'b0;
+    wait_cycles($urandom_range(400, 10));
+    stall_tbase = 1'b0;
+    wait_cycles($urandom_range(400, 10));
+    stall_drain = 1'b0;
+    wait_state(ASLEEP, 40 * 2600, what);
+    wait_state(AWAKE, (ticks + 40) * 2600, what);
+    if (wakes_seen != wakes_before + 1) fail($sformatf("%s: no completed wake", what));
+    if (req_low_ticks < ticks || req_low_ticks > ticks + 1) begin
+      fail($sformatf("%s: clock request low for %0d ticks, sleep of %0d", what, req_low_ticks, ticks
+           ));
+    end
+    if (status.sleep_elapsed < ticks + 3)
+      fail($sformatf("%s: only %0d ticks elapsed", what, status.sleep_elapsed));
+    $display("tb_pwr: %s, %0d ticks asleep, %0d elapsed, resume block %0d", what, req_low_ticks,
+             status.sleep_elapsed, status.sleep_resume);
+  endtask
+
+  task automatic test_sleep_basic();
+    // Without calibration the nominal ratio is used
+    sleep_by_timer(12, "sleep with nominal calibration");
+    if (!status.nominal) fail("NOMINAL not set");
+
+    cfg.cal_k        <= 4'd2;
+    cfg.cal_avg_log2 <= 3'd1;
+    cfg.cal_enable   <= 1'b1;
+    cal_shift_model = 3;
+    wait_free(20 * 2600);
+    if (!status.cal_valid) fail("no calibration before sleep");
+
+    // The ACQ domain kept by ACQ_KEEP is switched off for the sleep
+    cfg.acq_keep <= 1'b1;
+    wait_acq(1'b1);
+    fork
+      sleep_by_timer(25, "sleep by timer with ACQ kept");
+      begin
+        wait_state(NOTE, 40 * 2600, "ACQ release");
+        if (acq_pwr_req || acq_pwr_ack) fail("ACQ powered at the note");
+      end
+    join
+    wait_acq(1'b1);
+
+    // ACQ_RETAIN keeps it through the sleep
+    cfg.acq_retain <= 1'b1;
+    fork
+      sleep_by_timer(7, "sleep with ACQ retained");
+      begin
+        wait_state(ASLEEP, 40 * 2600, "ACQ retain");
+        if (!acq_pwr_req) fail("retained ACQ domain released");
+      end
+    join
+    cfg.acq_retain <= 1'b0;
+    cfg.acq_keep   <= 1'b0;
+    wait_acq(1'b0);
+
+    for (int round = 0; round < 3; round++) begin
+      sleep_by_timer($urandom_range(60, 1), "sleep by timer");
+    end
+  endtask
+
+  task automatic test_entry_order();
+    int unsigned wakes_before = wakes_seen;
+    cfg.sleep_ticks <= SLEEP_TICKS_W'(5);
+    stall_acq   = 1'b1;
+    stall_trk   = 1'b1;
+    stall_loop  = 1'b1;
+    stall_tbase = 1'b1;
+    stall_drain = 1'b1;
+    request_sleep();
+    wait_cycles(3000);
+    if (status.sleep_state != ACQ_STOP || trk_ctrl.hold) fail("entry passed a busy acquisition");
+    stall_acq = 1'b0;
+    wait_cycles(3000);
+    if (status.sleep_state != TRK_STOP || tbase_ctrl.asleep) fail("entry passed running engines");
+    stall_trk = 1'b0;
+    wait_cycles(3000);
+    if (status.sleep_state != TRK_STOP || tbase_ctrl.asleep) fail("entry passed a busy loop");
+    stall_loop = 1'b0;
+    wait_cycles(3000);
+    if (status.sleep_state != TIME_STOP || drain) fail("entry passed an open epoch");
+    stall_tbase = 1'b0;
+    wait_cycles(3000);
+    if (status.sleep_state != DRAIN || fe_disable || tbase_ctrl.note)
+      fail("entry passed an undrained host");
+    stall_drain = 1'b0;
+    wait_state(AWAKE, 60 * 2600, "entry order");
+    if (wakes_seen != wakes_before + 1) fail("entry order: no wake");
+  endtask
+
+  task automatic test_wake_pin();
+    int unsigned wakes_before = wakes_seen;
+    cfg.sleep_ticks <= SLEEP_TICKS_W'(4000);
+    req_low_ticks = 0;
+    request_sleep();
+    wait_state(ASLEEP, 40 * 2600, "pin wake");
+    wait_free(30 * 2600);
+    @(posedge aon_clk);
+    wake_req <= 1'b1;
+    wait (core_clk_req);
+    @(posedge aon_clk);
+    wake_req <= 1'b0;
+    wait_state(AWAKE, 40 * 2600, "pin wake");
+    if (wakes_seen != wakes_before + 1) fail("pin wake: no wake");
+    if (req_low_ticks > 40) fail($sformatf("pin wake after %0d ticks", req_low_ticks));
+    $display("tb_pwr: wake by pin after %0d ticks, %0d elapsed", req_low_ticks,
+             status.sleep_elapsed);
+  endtask
+
+  // A wake request held from entry gives the shortest sleep
+  task automatic test_wake_during_entry();
+    int unsigned wakes_before = wakes_seen;
+    int unsigned stops_before = clock_stops;
+    cfg.sleep_ticks <= SLEEP_TICKS_W'(4000);
+    req_low_ticks = 0;
+    stall_drain   = 1'b1;
+    request_sleep();
+    wait_state(DRAIN, 40 * 2600, "wake during entry");
+    @(posedge aon_clk);
+    wake_req <= 1'b1;
+    wait_cycles(500);
+    stall_drain = 1'b0;
+    wait_state(WAKE_TIME, 40 * 2600, "wake during entry");
+    @(posedge aon_clk);
+    wake_req <= 1'b0;
+    wait_state(AWAKE, 40 * 2600, "wake during entry");
+    if (wakes_seen != wakes_before + 1) fail("wake during entry: no wake");
+    if (clock_stops != stops_before + 1) fail("wake during entry: clock not stopped once");
+    if (req_low_ticks > 3) fail($sformatf("wake during entry slept %0d ticks", req_low_ticks));
+  endtask
+
+  // DR6: the core reset withdraws the request and the core leaves reset awake
+  task automatic test_core_reset_asleep();
+    cfg.sleep_ticks <= SLEEP_TICKS_W'(4000);
+    request_sleep();
+    wait (!core_clk_ack);
+    wait_free(5000);
+    req_low_ticks  = 0;
+    core_rst_raw_n = 1'b0;
+    wait (core_clk_req);
+    if (req_low_ticks > 3)
+      fail($sformatf("core reset woke the clock after %0d ticks", req_low_ticks));
+    wait (core_clk_ack);
+    wait_cycles(10);
+    core_rst_raw_n = 1'b1;
+    @(posedge core_rst_n);
+    @(posedge core_clk);
+    if (status.sleep_state != AWAKE || !status.time_unknown || drain || acq_stop || trk_ctrl.hold) begin
+      fail("core did not leave reset awake with receiver time unknown");
+    end
+    sleep_count_model = 0;
+    time_unknown_model = 1'b1;
+    wait_free(4 * 2600);
+    clear_time_unknown();
+    sleep_by_timer(9, "sleep after core reset");
+  endtask
+
+  // An AON reset ends the sleep, and receiver time keeps t0
+  task automatic test_aon_reset_asleep();
+    cfg.sleep_ticks <= SLEEP_TICKS_W'(4000);
+    request_sleep();
+    wait (!core_clk_ack);
+    wait_free(5000);
+    expect_lost   = 1'b1;
+    aon_rst_raw_n = 1'b0;
+    #(2 * AON_PERIOD_PS);
+    aon_rst_raw_n = 1'b1;
+    wait_state(AWAKE, 40 * 2600, "AON reset asleep");
+    if (!status.time_unknown) fail("AON reset: TIME_UNKNOWN not set");
+    expect_lost = 1'b0;
+    time_unknown_model = 1'b1;
+    clear_time_unknown();
+    sleep_by_timer(6, "sleep after AON reset");
+  endtask
+
+  task automatic test_duty_cycle();
+    int unsigned wakes_before = wakes_seen;
+    cfg.sleep_ticks <= SLEEP_TICKS_W'(40);
+    cfg.wake_ms     <= WAKE_MS_W'(2);
+    expect_duty = 1'b1;
+    @(posedge core_clk);
+    cfg.duty_enable <= 1'b1;
+    while (wakes_seen < wakes_before + 3) begin
+      wait_free(1000);
+    end
+    cfg.duty_enable <= 1'b0;
+    wait_state(AWAKE, 40 * 2600, "duty cycle end");
+    wait_free(300_000);
+    if (wakes_seen != wakes_before + 3) fail("sleep after the duty cycle ended");
+    if (duty_starts != 3) fail($sformatf("%0d duty-cycle sleeps", duty_starts));
+    expect_duty = 1'b0;
+  endtask
+
+  task automatic run_sleep_tests(bit duty);
+    sleep_mode      = 1'b1;
+    cfg.sleep_ticks = SLEEP_TICKS_W'(32768);
+    cfg.wake_ms     = WAKE_MS_W'(100);
+    wait_cycles(20);
+    if (!status.time_unknown || status.sleep_state != AWAKE) fail("sleep status after reset");
+    clear_time_unknown();
+    if (duty) begin
+      cfg.cal_k      <= 4'd1;
+      cfg.cal_enable <= 1'b1;
+      cal_shift_model = 1;
+      wait_free(8 * 2600);
+      test_duty_cycle();
+    end else begin
+      check_elapsed(300);
+      test_sleep_basic();
+      test_entry_order();
+      test_wake_pin();
+      test_wake_during_entry();
+      test_aon_reset_asleep();
+      test_core_reset_asleep();
+    end
+    $display("tb_pwr: %0d notes, %0d sets, %0d wakes, %0d clock stops", notes_seen, sets_seen,
+             wakes_seen, clock_stops);
+    if (wakes_seen < (duty ? 3 : 12)) fail("too few wakes");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -351,6 +946,16 @@ module tb_pwr;
     aon_rst_raw_n  = 1'b1;
     core_rst_raw_n = 1'b1;
     wait_cycles(20);
+
+    if ($test$plusargs("sleep") || $test$plusargs("duty")) begin
+      string run_name;
+      run_name = "tb_pwr";
+      void'($value$plusargs("test=%s", run_name));
+      run_sleep_tests($test$plusargs("duty"));
+      if (errors == 0) $display("TEST PASSED %s", run_name);
+      else $display("tb_pwr: FAIL, %0d errors", errors);
+      $finish;
+    end
     if (acq_pwr_req || !acq_iso_en || acq_rst_n || acq_clk_en || acq_ready) begin
       fail("ACQ domain not off after reset");
     end
