@@ -125,8 +125,9 @@ Signal                           Rule
 ``acqcorr_acqctl_idle``          no pass in flight
 ``pwr_acq_stop``,                level from sleep entry step 1 until
 ``acqctl_pwr_idle``              records are unblocked; idle is high while
-                                 no job is queued or running and no capture
-                                 is in progress
+                                 no job is queued or running, no capture
+                                 is in progress and no ACQ record waits
+                                 for the host
 ``pwr_trk_sleep``                ``hold`` level from entry step 2 until
                                  tracking resumes; ``start`` strobe in wake
                                  step 3 with ``resume_block``
@@ -151,8 +152,10 @@ Signal                           Rule
                                  ``fe_enable`` is FE_EN and not this
 ``pwr_host_drain``,              drain level from entry step 4 until
 ``host_pwr_drained``             records are unblocked; drained is high
-                                 while every record FIFO is empty and no
-                                 AXI write awaits its response
+                                 while the record FIFO of every running
+                                 ring is empty and no AXI write awaits its
+                                 response (a stopped ring keeps its
+                                 records through the sleep)
 ``*_host_record``,               valid/ready; the host takes a record from
 ``host_*_record_ready``          every source within 48 cycles, and drops
                                  it itself when its ring cannot take it;
