@@ -1505,8 +1505,10 @@ slots per second of sleep, so software should enable calibration before
 duty cycling.
 
 In the cycle after the set strobe the resume block is computed as R =
-floor(t1 / 256) + 8, and ``pwr_trk_sleep.start`` is high for one cycle
-with ``resume_block`` = R. When ``trk_pwr_sleep.done`` arrives,
+floor(T / 256) + 8, where T is t1, or the receiver time of that cycle if
+t1 is not greater than it (receiver time is then left unchanged,
+Section 9.7.1). In the next cycle ``pwr_trk_sleep.start`` is high for one
+cycle with ``resume_block`` = R. When ``trk_pwr_sleep.done`` arrives,
 ``pwr_tbase_sleep.resume`` is high for one cycle with ``resume_block`` =
 R, in the first cycle of RESUME. The four levels of entry are already
 low in that cycle, so tracking resumes with block R and the records are
@@ -1545,7 +1547,8 @@ An AON reset raises ``core_clk_req`` at once and ends the sleep timer. The
 AON domain keeps a flag that is set by its reset and cleared by the arm
 handshake of Section 9.5.2. If the flag is seen set from ASLEEP to the
 set of receiver time, the sleep ends at once if it has not yet, E is
-taken as 0, so t1 = t0, and TIME_UNKNOWN is set. The
+taken as 0, so t1 = t0, receiver time is left unchanged and R follows
+from it, and TIME_UNKNOWN is set. The
 channels are then propagated over the blocks from S to R only and will
 in general lose lock. An AON reset while the core is awake only restarts
 the tick counter (Section 2).

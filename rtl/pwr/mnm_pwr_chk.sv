@@ -207,7 +207,7 @@ module mnm_pwr_chk
 
   a_start_after_set :
   assert property (@(posedge clk) disable iff (!rst_n) pwr_trk_sleep.start |-> $past(
-      pwr_tbase_sleep.set
+      pwr_tbase_sleep.set, 2
   ))
   else $error("%m: propagation started without receiver time set");
 

@@ -109,7 +109,9 @@ module mnm_pwr_sleep
   rxtime_t                     calc_slots;
   logic                        calc_lost_q;
   logic                        calc_nominal_q;
-  logic    [              1:0] calc_stage_q;
+  logic                        calc_ready_q;
+  rxtime_t                     resume_time;
+  logic                        start_q;
   logic                        calc_ready;
   rxtime_t                     elapsed_q;
   rxtime_t                     t1_q;
@@ -305,28 +307,39 @@ module mnm_pwr_sleep
       .slots    (calc_slots)
   );
 
-  // t1 and the resume block follow the quotient in two registered steps
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      calc_stage_q <= '0;
+      calc_ready_q <= 1'b0;
       elapsed_q    <= '0;
       t1_q         <= '0;
-      resume_q     <= '0;
-    end else begin
-      if (calc_start) begin
-        calc_stage_q <= '0;
-      end else if (calc_done) begin
-        calc_stage_q <= 2'd1;
-        elapsed_q    <= calc_slots;
-        t1_q         <= t0_q + calc_slots;
-      end else if (calc_stage_q == 2'd1) begin
-        calc_stage_q <= 2'd2;
-        resume_q     <= BLOCK_W'(t1_q >> BLOCK_SLOT_SHIFT) + RESUME_OFFSET;
-      end
+    end else if (calc_start) begin
+      calc_ready_q <= 1'b0;
+    end else if (calc_done) begin
+      calc_ready_q <= 1'b1;
+      elapsed_q    <= calc_slots;
+      t1_q         <= t0_q + calc_slots;
     end
   end
 
-  assign calc_ready = calc_stage_q == 2'd2;
+  assign calc_ready  = calc_ready_q;
+
+  // The receiver time unit keeps its time when t1 is not ahead of it, which
+  // happens only when the clock did not stop or the AON domain was reset,
+  // so the resume block is taken from whichever is later in the cycle after
+  // the set.
+  assign resume_time = t1_q > tbase_rxtime ? t1_q : tbase_rxtime;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resume_q <= '0;
+      start_q  <= 1'b0;
+    end else begin
+      start_q <= state_q == PROPAGATE && state_new_q;
+      if (state_q == PROPAGATE && state_new_q) begin
+        resume_q <= BLOCK_W'(resume_time >> BLOCK_SLOT_SHIFT) + RESUME_OFFSET;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Duty cycle
@@ -391,7 +404,7 @@ module mnm_pwr_sleep
 
   assign pwr_trk_sleep.hold = state_q inside {TRK_STOP, TIME_STOP, DRAIN, NOTE, ASLEEP, WAKE_TIME,
                                               PROPAGATE};
-  assign pwr_trk_sleep.start = state_q == PROPAGATE && state_new_q;
+  assign pwr_trk_sleep.start = start_q;
   assign pwr_trk_sleep.resume_block = resume_q;
 
   assign pwr_tbase_sleep.asleep = state_q inside {TIME_STOP, DRAIN, NOTE, ASLEEP, WAKE_TIME, PROPAGATE};
@@ -415,6 +428,6 @@ module mnm_pwr_sleep
 
   // The stop block is the engines' own business
   logic unused_inputs;
-  assign unused_inputs = ^{trk_pwr_sleep.stop_block, t1_q[BLOCK_SLOT_SHIFT-1:0]};
+  assign unused_inputs = ^{trk_pwr_sleep.stop_block, resume_time[BLOCK_SLOT_SHIFT-1:0]};
 
 endmodule

@@ -184,7 +184,7 @@ module tb_mnm_host;
   logic [11:0] unmapped[] = '{
       12'h018,
       12'h03C,
-      12'h0A8,
+      12'h0BC,
       12'h13C,
       12'h230,
       12'h31C,

@@ -399,22 +399,28 @@ module tb_pwr;
   // ---------------------------------------------------------------------------
   // Receiver time
   // ---------------------------------------------------------------------------
-  // Slots every five cycles, with the strobe in the cycle of the new value,
-  // and the set of wake taken from the noted time
+  // Slots every five cycles, with the strobe in the cycle of the new value.
+  // The set takes effect in the cycle after its strobe, and only if it moves
+  // receiver time forward.
   int unsigned slot_phase;
   rxtime_t     noted_time;
+  rxtime_t     set_time;
+  logic        set_pending;
 
   always @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      rxtime     <= '0;
-      slot       <= 1'b0;
-      slot_phase <= 0;
-      noted_time <= '0;
+      rxtime      <= '0;
+      slot        <= 1'b0;
+      slot_phase  <= 0;
+      noted_time  <= '0;
+      set_pending <= 1'b0;
     end else begin
+      set_pending <= tbase_ctrl.set;
+      if (tbase_ctrl.set) set_time <= noted_time + tbase_ctrl.elapsed;
       slot       <= slot_phase == 4;
       slot_phase <= slot_phase == 4 ? 0 : slot_phase + 1;
       if (tbase_ctrl.note) noted_time <= rxtime;
-      if (tbase_ctrl.set) rxtime <= noted_time + tbase_ctrl.elapsed;
+      if (set_pending && set_time > rxtime) rxtime <= set_time;
       else if (slot_phase == 4) rxtime <= rxtime + 1'b1;
     end
   end
@@ -500,6 +506,7 @@ module tb_pwr;
   logic        [31:0] last_tick;
   logic        [31:0] wake_ticks;
   rxtime_t            wake_slots;
+  rxtime_t            wake_t1;
   block_t             wake_block;
   int unsigned        notes_seen = 0;
   int unsigned        sets_seen = 0;
@@ -539,7 +546,7 @@ module tb_pwr;
         wake_ticks = expect_lost ? 32'd0 : status.tick_count - note_tick;
         wake_slots =
             expected_slots(wake_ticks, status.cal_value, cal_shift_model, status.cal_valid);
-        wake_block = block_t'((noted_time + wake_slots) >> 8) + RESUME_BLOCKS;
+        wake_t1 = noted_time + wake_slots;
         if (status.tick_count != last_tick + 1) fail("receiver time set off a tick step");
         if (steps_since_wake < 2) fail("receiver time set at the first tick edge after wake");
         if (fe_disable) fail("receiver time set with the front end disabled");
@@ -553,6 +560,10 @@ module tb_pwr;
         end
       end
 
+      if (set_pending) begin
+        wake_block = block_t'((wake_t1 > rxtime ? wake_t1 : rxtime) >> 8) + RESUME_BLOCKS;
+        if (expect_lost && wake_t1 > rxtime) fail("t1 ahead of receiver time after an AON reset");
+      end
       if (trk_ctrl.start && trk_ctrl.resume_block != wake_block) begin
         fail($sformatf("resume block %0d, expected %0d", trk_ctrl.resume_block, wake_block));
       end
@@ -863,7 +874,7 @@ module tb_pwr;
     if (status.sleep_state != AWAKE || !status.time_unknown || drain || acq_stop || trk_ctrl.hold) begin
       fail("core did not leave reset awake with receiver time unknown");
     end
-    sleep_count_model = 0;
+    sleep_count_model  = 0;
     time_unknown_model = 1'b1;
     wait_free(4 * 2600);
     clear_time_unknown();
