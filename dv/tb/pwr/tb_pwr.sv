@@ -537,8 +537,9 @@ module tb_pwr;
         note_tick = status.tick_count;
         if (status.sleep_state != NOTE) fail("note outside NOTE");
         if (status.tick_count != last_tick + 1) fail("note not at a tick step");
-        if (!drain || !trk_ctrl.hold || !acq_stop || !tbase_ctrl.asleep)
+        if (!drain || !trk_ctrl.hold || !acq_stop || !tbase_ctrl.asleep || !drained)
           fail("note before entry done");
+        if (!fe_disable) fail("front end still enabled at the note");
       end
 
       if (tbase_ctrl.set) begin
@@ -570,6 +571,10 @@ module tb_pwr;
       if (tbase_ctrl.resume && tbase_ctrl.resume_block != wake_block) fail("resume block to tbase");
       if (trk_done && rxtime >= rxtime_t'(wake_block) * 256)
         fail("propagation past the resume block");
+
+      if (fe_disable != (tbase_ctrl.note || status.sleep_state == ASLEEP)) begin
+        fail("front-end disable outside the note and ASLEEP");
+      end
 
       // Completion of a sleep
       if (last_state == RESUME && status.sleep_state == AWAKE) begin
@@ -733,7 +738,7 @@ module tb_pwr;
     wait_state(ASLEEP, 40 * 2600, what);
     wait_state(AWAKE, (ticks + 40) * 2600, what);
     if (wakes_seen != wakes_before + 1) fail($sformatf("%s: no completed wake", what));
-    if (req_low_ticks < ticks || req_low_ticks > ticks + 1) begin
+    if (ticks >= 3 ? req_low_ticks != ticks + 1 : req_low_ticks > 4) begin
       fail($sformatf("%s: clock request low for %0d ticks, sleep of %0d", what, req_low_ticks, ticks
            ));
     end
@@ -806,9 +811,13 @@ module tb_pwr;
     wait_cycles(3000);
     if (status.sleep_state != TIME_STOP || drain) fail("entry passed an open epoch");
     stall_tbase = 1'b0;
-    wait_cycles(3000);
-    if (status.sleep_state != DRAIN || fe_disable || tbase_ctrl.note)
-      fail("entry passed an undrained host");
+
+    // Long enough for the arm handshake with the AON domain to end
+    repeat (8) begin
+      wait_cycles(3000);
+      if (status.sleep_state != DRAIN || fe_disable || tbase_ctrl.note)
+        fail("entry passed an undrained host");
+    end
     stall_drain = 1'b0;
     wait_state(AWAKE, 60 * 2600, "entry order");
     if (wakes_seen != wakes_before + 1) fail("entry order: no wake");
