@@ -1515,8 +1515,8 @@ low in that cycle, so tracking resumes with block R and the records are
 unblocked. In RESUME the core withdraws its request from the AON domain
 and waits until the AON domain has closed the sleep, which takes two to
 four ticks. The state then returns to AWAKE. In the first cycle of AWAKE
-SLEEP_COUNT has advanced, SLEEP_ELAPSED holds E, SLEEP_RESUME holds
-R[31:0] and the WAKE interrupt cause is raised.
+SLEEP_COUNT has advanced, SLEEP_ELAPSED holds E and SLEEP_RESUME holds
+R[31:0], and the WAKE interrupt cause is set in the cycle after.
 
 9.5.5 Duty cycle
 ^^^^^^^^^^^^^^^^
