@@ -568,6 +568,7 @@ package mnm_pkg;
     logic [CHIP_W-1:0]         code_chip;
     logic [NCO_W-1:0]          code_frac;
     logic [NCO_W-1:0]          code_rate;
+    logic                      start_epoch;
   } prop_req_t;
 
   // The same channel at the resume block, with the whole cycles and epochs
@@ -589,5 +590,13 @@ package mnm_pkg;
     logic signed [PROP_COUNT_W-1:0] carr_cycles;
     logic        [PROP_COUNT_W-1:0] code_epochs;
   } prop_report_t;
+
+  // Code epochs of one channel from the stop block to the resume block, to
+  // the bit and lock stage
+  typedef struct packed {
+    logic                    valid;
+    channel_t                channel;
+    logic [PROP_COUNT_W-1:0] epochs;
+  } prop_post_t;
 
 endpackage

@@ -182,6 +182,13 @@ module mnm_top
   acq_job_req_t              post_acq_job;
   logic                      acq_post_job_ready;
 
+  prop_req_t                 trk_loop_prop;
+  prop_rsp_t                 loop_trk_prop;
+  prop_post_t                loop_post_prop;
+  logic                      post_loop_prop_done;
+  logic                      post_loop_idle;
+  logic                      loop_pwr_idle;
+
   mnm_trk_pkg::codegen_ctrl_t trkeng_codegen_ctrl[NUM_ENGINES];
   mnm_trk_pkg::codegen_out_t  codegen_trkeng_out [NUM_ENGINES];
 
@@ -459,7 +466,13 @@ module mnm_top
     .loop_status           (loop_status),
     .loop_pwr_busy         (loop_pwr_busy),
     .loop_host_record      (loop_host_record),
-    .host_loop_record_ready(host_loop_record_ready)
+    .host_loop_record_ready(host_loop_record_ready),
+    .trk_loop_prop         (trk_loop_prop),
+    .loop_trk_prop         (loop_trk_prop),
+    .loop_post_prop        (loop_post_prop),
+    .post_loop_prop_done   (post_loop_prop_done),
+    .post_loop_idle        (post_loop_idle),
+    .loop_pwr_idle         (loop_pwr_idle)
   );
 
   mnm_loop_post u_loop_post (
@@ -475,8 +488,17 @@ module mnm_top
     .post_host_record      (post_host_record),
     .host_post_record_ready(host_post_record_ready),
     .post_acq_job          (post_acq_job),
-    .acq_post_job_ready    (acq_post_job_ready)
+    .acq_post_job_ready    (acq_post_job_ready),
+    .loop_post_prop        (loop_post_prop),
+    .post_loop_prop_done   (post_loop_prop_done),
+    .post_loop_idle        (post_loop_idle)
   );
+
+  // The engines and the power unit do not take part in sleep yet
+  assign trk_loop_prop = '0;
+
+  logic unused_sleep;
+  assign unused_sleep = ^{loop_trk_prop, loop_pwr_idle};
 
   // ---------------------------------------------------------------------------
   // Host interface

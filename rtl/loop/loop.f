@@ -8,4 +8,5 @@ mnm_loop_div.sv
 mnm_loop_filter.sv
 mnm_loop_datapath.sv
 mnm_loop_status.sv
+mnm_loop_prop.sv
 mnm_loop.sv

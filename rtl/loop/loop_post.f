@@ -1,1 +1,3 @@
+mnm_loop_post_out.sv
+mnm_loop_post_advance.sv
 mnm_loop_post.sv

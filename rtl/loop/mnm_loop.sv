@@ -18,7 +18,13 @@ module mnm_loop
     output loop_status_t loop_status,
     output logic         loop_pwr_busy,
     output record_req_t  loop_host_record,
-    input  logic         host_loop_record_ready
+    input  logic         host_loop_record_ready,
+    input  prop_req_t    trk_loop_prop,
+    output prop_rsp_t    loop_trk_prop,
+    output prop_post_t   loop_post_prop,
+    input  logic         post_loop_prop_done,
+    input  logic         post_loop_idle,
+    output logic         loop_pwr_idle
 );
 
   logic                                     store_wr_en;
@@ -37,6 +43,12 @@ module mnm_loop
   channel_t                                 queue_channel;
   logic         [$clog2(QUEUE_DEPTH+1)-1:0] unused_queue_level;
 
+  logic                                     capture_busy;
+  logic                                     seq_busy;
+  logic                                     prop_busy;
+  logic                                     dump_strobe;
+  logic                                     idle_q;
+
   dp_ctrl_t                                 dp_ctrl;
   dp_operands_t                             dp_operands;
   dp_results_t                              dp_results;
@@ -52,7 +64,8 @@ module mnm_loop
       .store_wr_addr(store_wr_addr),
       .store_wr_data(store_wr_data),
       .queue_push   (capture_push),
-      .queue_channel(capture_channel)
+      .queue_channel(capture_channel),
+      .busy         (capture_busy)
   );
 
   mnm_ram_2p #(
@@ -106,6 +119,8 @@ module mnm_loop
       .post_loop_bits        (post_loop_bits),
       .loop_trk_update       (loop_trk_update),
       .result                (loop_post_result),
+      .loop_post_prop        (loop_post_prop),
+      .busy                  (seq_busy),
       .loop_host_record      (loop_host_record),
       .host_loop_record_ready(host_loop_record_ready)
   );
@@ -126,11 +141,48 @@ module mnm_loop
   // Channel status
   // ---------------------------------------------------------------------------
   mnm_loop_status u_status (
-      .core_clk     (core_clk),
-      .core_rst_n   (core_rst_n),
-      .result       (loop_post_result),
-      .trk_loop_mask(trk_loop_mask),
-      .loop_status  (loop_status)
+      .core_clk      (core_clk),
+      .core_rst_n    (core_rst_n),
+      .result        (loop_post_result),
+      .trk_loop_mask (trk_loop_mask),
+      .loop_post_prop(loop_post_prop),
+      .loop_status   (loop_status)
   );
+
+  // ---------------------------------------------------------------------------
+  // Propagation
+  // ---------------------------------------------------------------------------
+  mnm_loop_prop u_prop (
+      .core_clk           (core_clk),
+      .core_rst_n         (core_rst_n),
+      .trk_loop_prop      (trk_loop_prop),
+      .loop_trk_prop      (loop_trk_prop),
+      .loop_post_prop     (loop_post_prop),
+      .post_loop_prop_done(post_loop_prop_done),
+      .busy               (prop_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Idle
+  // ---------------------------------------------------------------------------
+  // A dump strobe clears idle in the next cycle, before it reaches the store
+  always_comb begin
+    dump_strobe = 1'b0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      dump_strobe = dump_strobe || trk_loop_dump[e].valid;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      idle_q <= 1'b0;
+    end else begin
+      idle_q <= !dump_strobe && !capture_busy &&
+          !queue_valid && !seq_busy && !loop_trk_update.valid && !loop_post_result.valid &&
+          !prop_busy && !trk_loop_prop.valid && post_loop_idle;
+    end
+  end
+
+  assign loop_pwr_idle = idle_q;
 
 endmodule

@@ -13,7 +13,8 @@ module mnm_loop_capture
     output logic     [STORE_ADDR_W-1:0] store_wr_addr,
     output logic     [            31:0] store_wr_data,
     output logic                        queue_push,
-    output channel_t                    queue_channel
+    output channel_t                    queue_channel,
+    output logic                        busy
 );
 
   localparam int unsigned ENGINE_W = $clog2(NUM_ENGINES);
@@ -126,5 +127,7 @@ module mnm_loop_capture
   // write of its slot
   assign queue_push    = write_done;
   assign queue_channel = write_image[0][SLOT_CHANNEL_LSB+:CHANNEL_W];
+
+  assign busy = |hold_valid_q || write_active_q;
 
 endmodule

@@ -24,12 +24,18 @@ module mnm_loop_chk
     input logic                            queue_wr_ready,
     input logic                            queue_pop,
     input channel_t                        queue_channel,
-    input dp_ctrl_t                        dp_ctrl
+    input dp_ctrl_t                        dp_ctrl,
+    input prop_req_t                       trk_loop_prop,
+    input prop_rsp_t                       loop_trk_prop,
+    input prop_post_t                      loop_post_prop,
+    input logic                            post_loop_prop_done,
+    input logic                            loop_pwr_idle
 );
 
   localparam int unsigned DUMP_SPACING = BLOCK_SAMPLES;
   localparam int unsigned DUMP_CYCLE_LIMIT = 320;
   localparam logic [STORE_WORD_W-1:0] LAST_WORD = STORE_WORD_W'(SLOT_USED_WORDS - 1);
+  localparam int unsigned PROP_CYCLE_LIMIT = 160;
 
   logic        [NUM_CHANNELS-1:0] slot_pending_q;
   logic        [NUM_CHANNELS-1:0] queued_q;
@@ -253,6 +259,105 @@ module mnm_loop_chk
   ))
   else $error("%m: update data unknown");
 
+  // ---------------------------------------------------------------------------
+  // Propagation
+  // ---------------------------------------------------------------------------
+  logic        prop_pending_q;
+  channel_t    prop_channel_q;
+  int unsigned prop_cycles_q;
+  logic        post_pending_q;
+  logic        dump_strobe;
+
+  always_comb begin
+    dump_strobe = 1'b0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      dump_strobe = dump_strobe || trk_loop_dump[e].valid;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      prop_pending_q <= 1'b0;
+      prop_cycles_q  <= 0;
+      post_pending_q <= 1'b0;
+    end else begin
+      if (trk_loop_prop.valid) begin
+        prop_pending_q <= 1'b1;
+        prop_cycles_q  <= 1;
+      end else if (loop_trk_prop.valid) begin
+        prop_pending_q <= 1'b0;
+      end else if (prop_pending_q) begin
+        prop_cycles_q <= prop_cycles_q + 1;
+      end
+      if (loop_post_prop.valid) begin
+        post_pending_q <= 1'b1;
+      end else if (post_loop_prop_done) begin
+        post_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (trk_loop_prop.valid) begin
+      prop_channel_q <= trk_loop_prop.channel;
+    end
+  end
+
+  a_idle_known :
+  assert property (@(posedge core_clk) core_rst_n |-> !$isunknown(loop_pwr_idle))
+  else $error("%m: idle unknown");
+
+  a_prop_known :
+  assert property (@(posedge core_clk) core_rst_n |-> !$isunknown(
+      trk_loop_prop.valid
+  ) && !$isunknown(
+      loop_trk_prop.valid
+  ))
+  else $error("%m: propagation strobe unknown");
+
+  a_prop_single :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      trk_loop_prop.valid |-> !prop_pending_q)
+  else $error("%m: propagation request before the answer to the last one");
+
+  a_prop_idle :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      trk_loop_prop.valid |-> loop_pwr_idle)
+  else $error("%m: propagation request while the loop is busy");
+
+  a_prop_answer :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      loop_trk_prop.valid |-> prop_pending_q && loop_trk_prop.channel == prop_channel_q)
+  else $error("%m: propagation answer for channel %0d without its request", loop_trk_prop.channel);
+
+  a_prop_answer_known :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      loop_trk_prop.valid |-> !$isunknown(
+      loop_trk_prop
+  ))
+  else $error("%m: propagation answer unknown");
+
+  a_prop_latency :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      prop_pending_q |-> prop_cycles_q <= PROP_CYCLE_LIMIT)
+  else $error("%m: propagation of channel %0d past %0d cycles", prop_channel_q, PROP_CYCLE_LIMIT);
+
+  // Tracking is stopped from the stop block to the resume block
+  a_prop_no_dump :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      prop_pending_q || trk_loop_prop.valid |-> !dump_strobe)
+  else $error("%m: dump during propagation");
+
+  a_prop_post_done :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      post_loop_prop_done |-> post_pending_q)
+  else $error("%m: bit stage finished a propagation it was not given");
+
+  a_prop_post_channel :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      loop_post_prop.valid |-> prop_pending_q && loop_post_prop.channel == prop_channel_q)
+  else $error("%m: bit stage given channel %0d out of turn", loop_post_prop.channel);
+
 endmodule
 
 bind mnm_loop mnm_loop_chk u_loop_chk (
@@ -274,5 +379,10 @@ bind mnm_loop mnm_loop_chk u_loop_chk (
     .queue_wr_ready        (queue_wr_ready),
     .queue_pop             (queue_pop),
     .queue_channel         (queue_channel),
-    .dp_ctrl               (dp_ctrl)
+    .dp_ctrl               (dp_ctrl),
+    .trk_loop_prop         (trk_loop_prop),
+    .loop_trk_prop         (loop_trk_prop),
+    .loop_post_prop        (loop_post_prop),
+    .post_loop_prop_done   (post_loop_prop_done),
+    .loop_pwr_idle         (loop_pwr_idle)
 );

@@ -85,6 +85,7 @@ module mnm_loop_filter
   logic        [            7:0] phase_lock_threshold;
   logic        [           11:0] code_lock_threshold;
   interval_t                     interval_q;
+  logic                          restart_state;
   logic        [BIT_COUNT_W-1:0] bit_old;
   logic                          bit_prev_valid;
   logic                          bit_prev_long;
@@ -213,10 +214,12 @@ module mnm_loop_filter
   // ---------------------------------------------------------------------------
   // F_BIT reads the channel's bit state word and decides whether this dump
   // starts, extends or completes a bit, or is an interval of its own. The
-  // bit state still describes the old generation at a first dump.
-  assign bit_old = first ? '0 : operand_a[BIT_COUNT_W-1:0];
-  assign bit_prev_valid = !first && operand_a[BIT_PREV_VALID];
-  assign bit_prev_long = !first && operand_a[BIT_PREV_LONG];
+  // bit state still describes the old generation at a first dump, and the
+  // time before a sleep at the first dump after it.
+  assign restart_state = first || dp_operands.resumed;
+  assign bit_old = restart_state ? '0 : operand_a[BIT_COUNT_W-1:0];
+  assign bit_prev_valid = !restart_state && operand_a[BIT_PREV_VALID];
+  assign bit_prev_long = !restart_state && operand_a[BIT_PREV_LONG];
   assign bit_periods = dp_operands.sbas ? BIT_COUNT_W'(SBAS_BIT_PERIODS) : BIT_COUNT_W'(GPS_BIT_PERIODS);
   assign bit_mode = !dp_operands.host_loop && dp_operands.cfg.bit_update && dp_operands.synced && !first;
   assign bit_restart = bit_mode && dp_operands.bit_phase == '0;

@@ -413,6 +413,7 @@ package mnm_loop_pkg;
     channel_t               channel;
     logic [GEN_W-1:0]       generation;
     logic                   state_valid;
+    logic                   resumed;
     acc_t                   p_i;
     acc_t                   p_q;
     acc_t                   e_i;

@@ -17,7 +17,10 @@ module mnm_loop_post
     output record_req_t   post_host_record,
     input  logic          host_post_record_ready,
     output acq_job_req_t  post_acq_job,
-    input  logic          acq_post_job_ready
+    input  logic          acq_post_job_ready,
+    input  prop_post_t    loop_post_prop,
+    output logic          post_loop_prop_done,
+    output logic          post_loop_idle
 );
 
   localparam int unsigned ROW_WORDS = 8;
@@ -30,12 +33,11 @@ module mnm_loop_post
   localparam int unsigned BIT_SUM_W = ACC_W + 5;
   localparam int unsigned LOSS_W = 16;
   localparam int unsigned EPOCH_W = BLOCK_W + BLOCK_POS_W;
-  localparam int unsigned COUNT_W = 32;
-  localparam int unsigned OUTBOX_DEPTH = 4;
-  localparam int unsigned OUTBOX_W = $bits(ring_e) + RECORD_W;
+  localparam int unsigned PACK_W = 5;
   localparam int unsigned PHASE_DATA_W = BIT_PHASE_W + 2 * HIST_W + HIST_BINS * HIST_W;
   localparam int unsigned SPARE_W = ROW_W - EPOCH_W - LOSS_W - PHASE_DATA_W - 2 - BIT_PHASE_W
-      - GEN_W;
+      - GEN_W - PACK_W - 2;
+  localparam int unsigned DIV_STEP_W = $clog2(PROP_COUNT_W + 2);
 
   localparam logic [BIT_PHASE_W-1:0] GPS_LAST = BIT_PHASE_W'(19);
   localparam logic [BIT_PHASE_W-1:0] SBAS_LAST = BIT_PHASE_W'(1);
@@ -47,14 +49,15 @@ module mnm_loop_post
   typedef logic [HIST_W-1:0] hist_t;
   typedef logic signed [BIT_SUM_W-1:0] bit_sum_t;
   typedef logic [EPOCH_W-1:0] epoch_t;
-  typedef logic [COUNT_W-1:0] count_t;
 
   // ---------------------------------------------------------------------------
   // Channel row
   // ---------------------------------------------------------------------------
   // Before bit sync the phase data holds the histogram, after it the bit
   // being summed and the record being filled. Epoch times are kept as block
-  // and position, two bits short of a receiver time.
+  // and position, two bits short of a receiver time. After a sleep the
+  // record packing restarts, so the packed count is kept apart from the
+  // bit number.
   typedef struct packed {
     logic [BIT_PHASE_W-1:0] leader;
     hist_t                  leader_count;
@@ -63,15 +66,18 @@ module mnm_loop_post
   } histogram_t;
 
   typedef struct packed {
-    logic [PHASE_DATA_W-COUNT_W-COUNT_W-BIT_SUM_W-EPOCH_W-1:0] spare;
-    logic [31:0]                                               buffer;
-    logic [31:0]                                               number;
-    bit_sum_t                                                  total;
-    epoch_t                                                    first_epoch;
+    logic [PHASE_DATA_W-32-32-BIT_SUM_W-EPOCH_W-1:0] spare;
+    logic [31:0]                                     buffer;
+    logic [31:0]                                     number;
+    bit_sum_t                                        total;
+    epoch_t                                          first_epoch;
   } bit_fill_t;
 
   typedef struct packed {
     logic [SPARE_W-1:0]      spare;
+    logic                    gap;
+    logic                    discard;
+    logic [PACK_W-1:0]       packed_count;
     epoch_t                  last_epoch;
     logic [LOSS_W-1:0]       loss_count;
     logic                    cn0_known;
@@ -85,113 +91,137 @@ module mnm_loop_post
     POST_IDLE,
     POST_READ,
     POST_SETTLE,
+    POST_ADVANCE,
     POST_APPLY,
-    POST_WRITE
+    POST_WRITE,
+    POST_SKIP
   } post_state_e;
 
   // Sequencer
-  post_state_e                                state_q;
-  loop_result_t                               result_q;
-  logic          [            ROW_WORD_W-1:0] word_q;
-  logic                                       read_back_q;
-  logic          [            ROW_WORD_W-1:0] read_word_q;
-  row_t                                       row_q;
-  row_t                                       row_write_q;
-  logic          [                 ROW_W-1:0] row_read_bits;
-  logic          [                 ROW_W-1:0] row_write_bits;
-  logic                                       ram_rd_en;
-  logic                                       ram_wr_en;
-  logic          [            ROW_ADDR_W-1:0] ram_rd_addr;
-  logic          [            ROW_ADDR_W-1:0] ram_wr_addr;
-  logic          [                      31:0] ram_rd_data;
-  logic          [                      31:0] ram_wr_data;
-  logic                                       idle;
-  logic                                       apply;
+  post_state_e                      state_q;
+  logic                             prop_mode_q;
+  channel_t                         channel_q;
+  logic          [PROP_COUNT_W-1:0] epochs_q;
+  loop_result_t                     result_q;
+  logic          [  ROW_WORD_W-1:0] word_q;
+  logic                             read_back_q;
+  logic          [  ROW_WORD_W-1:0] read_word_q;
+  row_t                             row_q;
+  row_t                             row_write_q;
+  logic          [       ROW_W-1:0] row_read_bits;
+  logic          [       ROW_W-1:0] row_write_bits;
+  logic                             ram_rd_en;
+  logic                             ram_wr_en;
+  logic          [  ROW_ADDR_W-1:0] ram_rd_addr;
+  logic          [  ROW_ADDR_W-1:0] ram_wr_addr;
+  logic          [            31:0] ram_rd_data;
+  logic          [            31:0] ram_wr_data;
+  logic                             idle;
+  logic                             apply;
+  logic                             apply_result;
+  logic                             apply_prop;
+  logic                             prop_skip;
+  logic                             prop_done_q;
+  logic                             out_idle;
 
   // Channel flags
-  channel_mask_t                              live_q;
-  channel_mask_t                              synced_q;
-  channel_mask_t                              lost_q;
-  channel_mask_t                              pending_q;
-  logic          [           BIT_PHASE_W-1:0] phase_q        [NUM_CHANNELS];
-  logic          [                CHIP_W-1:0] g2_init_q      [NUM_CHANNELS];
-  logic          [                 GEN_W-1:0] g2_generation_q[NUM_CHANNELS];
-  channel_mask_t                              sync_due_q;
-  channel_mask_t                              sync_value_q;
-  logic          [              TARGET_W-1:0] sync_target_q  [NUM_CHANNELS];
-  channel_mask_t                              sync_status_q;
-  channel_mask_t                              stale_q;
+  channel_mask_t                    live_q;
+  channel_mask_t                    synced_q;
+  channel_mask_t                    lost_q;
+  channel_mask_t                    pending_q;
+  channel_mask_t                    sbas_q;
+  logic          [ BIT_PHASE_W-1:0] phase_q         [NUM_CHANNELS];
+  logic          [      CHIP_W-1:0] g2_init_q       [NUM_CHANNELS];
+  logic          [       GEN_W-1:0] g2_generation_q [NUM_CHANNELS];
+  channel_mask_t                    sync_due_q;
+  channel_mask_t                    sync_overdue_q;
+  channel_mask_t                    sync_value_q;
+  logic          [    TARGET_W-1:0] sync_target_q   [NUM_CHANNELS];
+  channel_mask_t                    sync_status_q;
+  channel_mask_t                    stale_q;
 
   // Row update
-  channel_t                                   channel;
-  logic                                       new_generation;
-  logic                                       was_synced;
-  logic          [           BIT_PHASE_W-1:0] period_last;
-  logic          [           BIT_PHASE_W-1:0] index_next;
-  logic                                       sign_now;
-  epoch_t                                     epoch_now;
-  histogram_t                                 histogram;
-  histogram_t                                 histogram_next;
-  bit_fill_t                                  fill;
-  bit_fill_t                                  fill_next;
-  hist_t                                      bin_count;
-  logic                                       sign_change;
-  logic          [                HIST_W-1:0] margin;
-  logic                                       sync_now;
-  logic                                       bit_start;
-  logic                                       bit_done;
-  logic                                       record_done;
-  logic          [           BIT_PHASE_W-1:0] stored_index;
-  logic          [           BIT_PHASE_W-1:0] next_phase;
-  logic          [                LOSS_W-1:0] loss_previous;
-  logic          [                LOSS_W-1:0] loss_next;
-  logic                                       bad;
-  logic                                       cn0_known;
-  logic                                       declare;
-  logic                                       reacq_now;
-  logic                                       pending_next;
-  logic                                       cancel;
-  logic                                       offer;
-  row_t                                       row_next;
+  channel_t                         channel;
+  logic                             sbas;
+  logic                             new_generation;
+  logic                             was_synced;
+  logic          [ BIT_PHASE_W-1:0] period_last;
+  logic          [ BIT_PHASE_W-1:0] index_next;
+  logic                             sign_now;
+  epoch_t                           epoch_now;
+  histogram_t                       histogram;
+  histogram_t                       histogram_next;
+  bit_fill_t                        fill;
+  bit_fill_t                        fill_next;
+  hist_t                            bin_count;
+  logic                             sign_change;
+  logic          [      HIST_W-1:0] margin;
+  logic                             sync_now;
+  logic                             discard_now;
+  logic                             bit_start;
+  logic                             bit_done;
+  logic                             bit_kept;
+  logic                             record_done;
+  logic          [      PACK_W-1:0] packed_next;
+  logic          [ BIT_PHASE_W-1:0] stored_index;
+  logic          [ BIT_PHASE_W-1:0] next_phase;
+  logic          [      LOSS_W-1:0] loss_previous;
+  logic          [      LOSS_W-1:0] loss_next;
+  logic                             bad;
+  logic                             cn0_known;
+  logic                             declare;
+  logic                             reacq_now;
+  logic                             pending_next;
+  logic                             cancel;
+  logic                             offer;
+  row_t                             row_next;
+  record_t                          bits_record;
+  record_t                          event_record;
+  acq_job_t                         job;
+  logic                             job_taken;
+  channel_t                         job_channel;
+  logic          [            31:0] reacq_pushed;
+  logic          [            31:0] reacq_refused;
+  logic          [            31:0] reacq_cancelled;
+  logic          [            31:0] record_drops;
+  logic                             loss_event;
 
-  // Records and job
-  logic                                       bits_due_q;
-  logic                                       event_due_q;
-  record_t                                    bits_record_q;
-  record_t                                    event_record_q;
-  logic                                       outbox_push;
-  logic                                       outbox_ready;
-  logic          [              OUTBOX_W-1:0] outbox_in;
-  logic          [              OUTBOX_W-1:0] outbox_out;
-  logic                                       outbox_valid;
-  logic          [$clog2(OUTBOX_DEPTH+1)-1:0] outbox_level;
-  logic                                       drop;
-  logic                                       job_valid_q;
-  acq_job_t                                   job_q;
-  channel_t                                   job_channel_q;
-  logic                                       job_taken;
-  logic                                       job_refused;
-  logic                                       loss_event_q;
-  count_t                                     pushed_q;
-  count_t                                     refused_q;
-  count_t                                     cancelled_q;
-  count_t                                     drops_q;
+  // Advance over a sleep
+  logic          [ BIT_PHASE_W-1:0] first_index;
+  logic          [            31:0] bits_passed;
+  logic          [  DIV_STEP_W-1:0] div_step_q;
+  logic          [ BIT_PHASE_W-1:0] period;
+  logic          [            31:0] last_bit;
+  bit_fill_t                        fill_prop;
+  row_t                             row_prop;
 
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
   // Every result reads its channel row, updates it in one cycle and writes it
-  // back, 19 cycles in all, so results 32 cycles apart never wait.
+  // back, 19 cycles in all, so results 32 cycles apart never wait. A
+  // propagation divides between the read and the update.
+  assign prop_skip = loop_post_prop.valid && !live_q[loop_post_prop.channel];
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      state_q <= POST_IDLE;
-      word_q  <= '0;
+      state_q     <= POST_IDLE;
+      word_q      <= '0;
+      prop_mode_q <= 1'b0;
+      div_step_q  <= '0;
     end else begin
       unique case (state_q)
         POST_IDLE: begin
-          word_q <= '0;
+          word_q     <= '0;
+          div_step_q <= '0;
           if (loop_post_result.valid) begin
-            state_q <= POST_READ;
+            state_q     <= POST_READ;
+            prop_mode_q <= 1'b0;
+          end else if (prop_skip) begin
+            state_q <= POST_SKIP;
+          end else if (loop_post_prop.valid) begin
+            state_q     <= POST_READ;
+            prop_mode_q <= 1'b1;
           end
         end
         POST_READ: begin
@@ -200,7 +230,13 @@ module mnm_loop_post
             state_q <= POST_SETTLE;
           end
         end
-        POST_SETTLE: state_q <= POST_APPLY;
+        POST_SETTLE: state_q <= prop_mode_q ? POST_ADVANCE : POST_APPLY;
+        POST_ADVANCE: begin
+          div_step_q <= div_step_q + DIV_STEP_W'(1);
+          if (div_step_q == DIV_STEP_W'(PROP_COUNT_W)) begin
+            state_q <= POST_APPLY;
+          end
+        end
         POST_APPLY: begin
           state_q <= POST_WRITE;
           word_q  <= '0;
@@ -211,6 +247,7 @@ module mnm_loop_post
             state_q <= POST_IDLE;
           end
         end
+        POST_SKIP: state_q <= POST_IDLE;
         default: state_q <= POST_IDLE;
       endcase
     end
@@ -224,11 +261,31 @@ module mnm_loop_post
     end
   end
 
+  always_ff @(posedge core_clk) begin
+    if (idle && loop_post_result.valid) begin
+      channel_q <= loop_post_result.channel;
+    end else if (idle && loop_post_prop.valid) begin
+      channel_q <= loop_post_prop.channel;
+      epochs_q  <= loop_post_prop.epochs;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      prop_done_q <= 1'b0;
+    end else begin
+      prop_done_q <= state_q == POST_SKIP ||
+          (state_q == POST_WRITE && prop_mode_q && word_q == ROW_WORD_W'(ROW_WORDS - 1));
+    end
+  end
+
+  assign post_loop_prop_done = prop_done_q;
+
   // Row RAM
   assign ram_rd_en = state_q == POST_READ;
-  assign ram_rd_addr = {word_q, result_q.channel};
+  assign ram_rd_addr = {word_q, channel_q};
   assign ram_wr_en = state_q == POST_WRITE;
-  assign ram_wr_addr = {word_q, result_q.channel};
+  assign ram_wr_addr = {word_q, channel_q};
   assign row_write_bits = row_write_q;
   assign ram_wr_data = row_write_bits[32*word_q+:32];
 
@@ -273,15 +330,18 @@ module mnm_loop_post
   end
 
   assign apply = state_q == POST_APPLY;
+  assign apply_result = apply && !prop_mode_q;
+  assign apply_prop = apply && prop_mode_q;
 
   // ---------------------------------------------------------------------------
   // Row update
   // ---------------------------------------------------------------------------
-  assign channel = result_q.channel;
+  assign channel = channel_q;
+  assign sbas = prop_mode_q ? sbas_q[channel] : result_q.sbas;
   assign new_generation = result_q.first || !live_q[channel] ||
       row_q.generation != result_q.generation;
   assign was_synced = synced_q[channel] && !new_generation;
-  assign period_last = result_q.sbas ? SBAS_LAST : GPS_LAST;
+  assign period_last = sbas ? SBAS_LAST : GPS_LAST;
   assign index_next = new_generation || row_q.index >= period_last ? '0 :
       row_q.index + BIT_PHASE_W'(1);
   assign sign_now = result_q.p_i[ACC_W-1];
@@ -289,8 +349,10 @@ module mnm_loop_post
   assign histogram = histogram_t'(row_q.phase_data);
   assign fill = bit_fill_t'(row_q.phase_data);
 
-  // Histogram and leader
-  assign sign_change = !new_generation && !was_synced && sign_now != row_q.last_sign &&
+  // Histogram and leader. The first dump after a sleep is no neighbour of
+  // the dump before it, so it counts no transition.
+  assign sign_change = !new_generation && !was_synced && !row_q.gap &&
+      sign_now != row_q.last_sign &&
       (!host_post_cfg.bsync_plock_req || result_q.phase_lock);
   assign bin_count = histogram.counts[index_next] == '1 ? histogram.counts[index_next] :
       histogram.counts[index_next] + HIST_W'(1);
@@ -315,10 +377,13 @@ module mnm_loop_post
   assign sync_now = sign_change && histogram_next.leader_count >= host_post_cfg.bsync_count &&
       histogram_next.leader_count - histogram_next.runner_count >= margin;
 
-  // Bits
+  // Bits. A bit cut by a sleep still advances the bit number but is not
+  // packed.
+  assign discard_now = was_synced && row_q.discard;
   assign bit_start = was_synced && index_next == '0;
   assign bit_done = was_synced && index_next == period_last;
-  assign record_done = bit_done && fill.number[4:0] == 5'd31;
+  assign bit_kept = bit_done && !discard_now;
+  assign record_done = bit_kept && row_q.packed_count == '1;
 
   always_comb begin
     fill_next = fill;
@@ -328,15 +393,20 @@ module mnm_loop_post
       fill_next.first_epoch = row_q.last_epoch;
     end else if (was_synced) begin
       fill_next.total = bit_start ? bit_sum_t'(result_q.p_i) : fill.total + bit_sum_t'(result_q.p_i);
-      if (bit_start && fill.number[4:0] == '0) begin
+      if (bit_start && !discard_now && row_q.packed_count == '0) begin
         fill_next.first_epoch = row_q.last_epoch;
       end
+      if (bit_kept) begin
+        fill_next.buffer[row_q.packed_count] = fill_next.total[BIT_SUM_W-1];
+      end
       if (bit_done) begin
-        fill_next.buffer[fill.number[4:0]] = fill_next.total[BIT_SUM_W-1];
-        fill_next.number                   = fill.number + 32'd1;
+        fill_next.number = fill.number + 32'd1;
       end
     end
   end
+
+  assign packed_next = !was_synced ? '0 :
+      bit_kept ? row_q.packed_count + PACK_W'(1) : row_q.packed_count;
 
   assign stored_index = sync_now ? '0 : index_next;
   assign next_phase = stored_index >= period_last ? '0 : stored_index + BIT_PHASE_W'(1);
@@ -364,19 +434,60 @@ module mnm_loop_post
   always_comb begin
     row_next = row_q;
     row_next.spare = '0;
+    row_next.gap = 1'b0;
+    row_next.discard = discard_now && !bit_done;
+    row_next.packed_count = packed_next;
     row_next.generation = result_q.generation;
     row_next.index = stored_index;
     row_next.last_sign = sign_now;
     row_next.last_epoch = epoch_now;
     row_next.loss_count = loss_next;
     row_next.cn0_known = cn0_known;
-    row_next.phase_data = (was_synced || sync_now) ? PHASE_DATA_W'(fill_next) :
+    row_next.phase_data   = (was_synced || sync_now) ? PHASE_DATA_W'(fill_next) :
         PHASE_DATA_W'(histogram_next);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Advance over a sleep
+  // ---------------------------------------------------------------------------
+  assign period = sbas ? SBAS_LAST + BIT_PHASE_W'(1) : GPS_LAST + BIT_PHASE_W'(1);
+
+  mnm_loop_post_advance u_advance (
+      .core_clk   (core_clk),
+      .load       (state_q == POST_SETTLE),
+      .step       (state_q == POST_ADVANCE),
+      .epochs     (epochs_q),
+      .index      (row_q.index),
+      .period     (period),
+      .first_index(first_index),
+      .bits_passed(bits_passed)
+  );
+
+  // The bit number field names the bit of the channel's next dump, which is
+  // one past the bit of the last dump when that dump completed it
+  assign last_bit = row_q.index == period_last ? fill.number - 32'd1 : fill.number;
+
+  always_comb begin
+    fill_prop        = fill;
+    fill_prop.number = last_bit + bits_passed;
+    fill_prop.buffer = '0;
+  end
+
+  always_comb begin
+    row_prop              = row_q;
+    row_prop.spare        = '0;
+    row_prop.gap          = 1'b1;
+    row_prop.index        = first_index == '0 ? period_last : first_index - BIT_PHASE_W'(1);
+    row_prop.discard      = synced_q[channel];
+    row_prop.packed_count = '0;
+    if (synced_q[channel]) begin
+      row_prop.phase_data = PHASE_DATA_W'(fill_prop);
+    end
   end
 
   always_ff @(posedge core_clk) begin
     if (apply) begin
-      row_write_q <= row_next;
+      row_write_q <= prop_mode_q ? row_prop : row_next;
     end
   end
 
@@ -389,19 +500,24 @@ module mnm_loop_post
       synced_q  <= '0;
       lost_q    <= '0;
       pending_q <= '0;
+      sbas_q    <= '0;
       for (int unsigned index = 0; index < NUM_CHANNELS; index++) begin
         phase_q[index] <= '0;
       end
     end else begin
-      if (apply) begin
+      if (apply_result) begin
         live_q[channel]    <= 1'b1;
         synced_q[channel]  <= was_synced || sync_now;
         phase_q[channel]   <= (was_synced || sync_now) ? next_phase : '0;
         lost_q[channel]    <= declare || (lost_q[channel] && !new_generation && bad);
         pending_q[channel] <= pending_next;
+        sbas_q[channel]    <= result_q.sbas;
+      end
+      if (apply_prop) begin
+        phase_q[channel] <= synced_q[channel] ? first_index : '0;
       end
       if (job_taken) begin
-        pending_q[job_channel_q] <= 1'b0;
+        pending_q[job_channel] <= 1'b0;
       end
     end
   end
@@ -432,30 +548,38 @@ module mnm_loop_post
   endfunction
 
   // Sync flag for the MEAS records, taken at the start of block k_e + D as
-  // the loop takes its lock flags
+  // the loop takes its lock flags. The resume block may lie any distance
+  // past the target, so a flag still waiting at the wake is taken at the
+  // next mask strobe.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      sync_due_q    <= '0;
-      sync_value_q  <= '0;
-      sync_status_q <= '0;
+      sync_due_q     <= '0;
+      sync_overdue_q <= '0;
+      sync_value_q   <= '0;
+      sync_status_q  <= '0;
     end else begin
       for (int unsigned index = 0; index < NUM_CHANNELS; index++) begin
-        if (trk_post_mask.valid && sync_due_q[index] && !before_target(
+        if (trk_post_mask.valid && sync_due_q[index] && (sync_overdue_q[index] || !before_target(
                 trk_post_mask.block[TARGET_W-1:0], sync_target_q[index]
-            )) begin
-          sync_status_q[index] <= sync_value_q[index];
-          sync_due_q[index]    <= 1'b0;
+            ))) begin
+          sync_status_q[index]  <= sync_value_q[index];
+          sync_due_q[index]     <= 1'b0;
+          sync_overdue_q[index] <= 1'b0;
         end
       end
-      if (apply) begin
-        sync_due_q[channel]   <= 1'b1;
-        sync_value_q[channel] <= was_synced || sync_now;
+      if (apply_result) begin
+        sync_due_q[channel]     <= 1'b1;
+        sync_overdue_q[channel] <= 1'b0;
+        sync_value_q[channel]   <= was_synced || sync_now;
+      end
+      if (apply_prop) begin
+        sync_overdue_q[channel] <= sync_due_q[channel];
       end
     end
   end
 
   always_ff @(posedge core_clk) begin
-    if (apply) begin
+    if (apply_result) begin
       sync_target_q[channel] <= result_q.block[TARGET_W-1:0] + UPDATE_DELAY;
     end
   end
@@ -469,7 +593,7 @@ module mnm_loop_post
     if (!core_rst_n) begin
       stale_q <= '0;
     end else begin
-      if (apply && result_q.generation == g2_generation_q[channel]) begin
+      if (apply_result && result_q.generation == g2_generation_q[channel]) begin
         stale_q[channel] <= 1'b0;
       end
       if (host_trk_commit.valid && host_trk_commit.kind == COMMIT_FULL) begin
@@ -484,141 +608,83 @@ module mnm_loop_post
   end
 
   // ---------------------------------------------------------------------------
-  // Records
+  // Records and job
   // ---------------------------------------------------------------------------
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      bits_due_q  <= 1'b0;
-      event_due_q <= 1'b0;
-    end else if (apply) begin
-      bits_due_q  <= record_done;
-      event_due_q <= declare;
-    end else if (bits_due_q) begin
-      bits_due_q <= 1'b0;
-    end else begin
-      event_due_q <= 1'b0;
-    end
+  always_comb begin
+    bits_record = '0;
+    bits_record[31:0] = {
+      8'h00, result_q.generation, 2'b00, result_q.sbas, result_q.channel, REC_BITS
+    };
+    bits_record[63:32] = fill.number - 32'(row_q.packed_count);
+    bits_record[111:64] = {fill_next.first_epoch, 2'b00};
+    bits_record[159:128] = fill_next.buffer;
+
+    event_record = '0;
+    event_record[31:0] = {8'h00, result_q.generation, 3'b000, result_q.channel, REC_EVENT};
+    event_record[63:32] = 32'(EVENT_LOSS_LOCK);
+    event_record[111:64] = {epoch_now, 2'b00};
+    event_record[159:128] = {13'd0, reacq_now, result_q.phase_lock, cn0_known, result_q.cn0};
   end
 
-  always_ff @(posedge core_clk) begin
-    if (apply) begin
-      bits_record_q <= '0;
-      bits_record_q[31:0] <= {
-        8'h00, result_q.generation, 2'b00, result_q.sbas, result_q.channel, REC_BITS
-      };
-      bits_record_q[63:32] <= {fill.number[31:5], 5'd0};
-      bits_record_q[111:64] <= {fill_next.first_epoch, 2'b00};
-      bits_record_q[159:128] <= fill_next.buffer;
-
-      event_record_q <= '0;
-      event_record_q[31:0] <= {8'h00, result_q.generation, 3'b000, result_q.channel, REC_EVENT};
-      event_record_q[63:32] <= 32'(EVENT_LOSS_LOCK);
-      event_record_q[111:64] <= {epoch_now, 2'b00};
-      event_record_q[159:128] <= {13'd0, reacq_now, result_q.phase_lock, cn0_known, result_q.cn0};
-    end
+  always_comb begin
+    job.g2_init            = g2_init_q[channel];
+    job.tag                = REACQ_TAG | JOB_TAG_W'(channel);
+    job.doppler_centre     = {result_q.carr_freq[NCO_W-2:0], 1'b0};
+    job.doppler_step       = host_post_cfg.reacq_step;
+    job.bin_count          = host_post_cfg.reacq_bins;
+    job.segment_length     = host_post_cfg.reacq_segment_length;
+    job.segment_count      = host_post_cfg.reacq_segment_count;
+    job.checkpoint_spacing = host_post_cfg.reacq_checkpoint;
+    job.energy_shift       = host_post_cfg.reacq_energy_shift;
+    job.mode               = ACQ_MODE_EXHAUSTIVE;
+    job.fresh_capture      = 1'b1;
+    job.threshold_coarse   = host_post_cfg.reacq_threshold_coarse;
+    job.threshold_fine     = host_post_cfg.reacq_threshold_fine;
+    job.fold_ratio         = '0;
   end
 
-  assign outbox_push = bits_due_q || event_due_q;
-  assign outbox_in = bits_due_q ? {RING_BITS, bits_record_q} : {RING_MEAS, event_record_q};
-  assign drop = outbox_push && !outbox_ready;
-
-  mnm_sync_fifo #(
-      .WIDTH(OUTBOX_W),
-      .DEPTH(OUTBOX_DEPTH)
-  ) u_outbox (
-      .clk     (core_clk),
-      .rst_n   (core_rst_n),
-      .wr_valid(outbox_push),
-      .wr_ready(outbox_ready),
-      .wr_data (outbox_in),
-      .rd_valid(outbox_valid),
-      .rd_ready(host_post_record_ready),
-      .rd_data (outbox_out),
-      .level   (outbox_level)
+  mnm_loop_post_out u_out (
+      .core_clk              (core_clk),
+      .core_rst_n            (core_rst_n),
+      .count_clear           (host_post_cfg.count_clear),
+      .apply                 (apply_result),
+      .bits_due              (record_done),
+      .bits_record           (bits_record),
+      .event_due             (declare),
+      .event_record          (event_record),
+      .offer                 (offer),
+      .job                   (job),
+      .channel               (channel),
+      .cancel                (cancel),
+      .post_host_record      (post_host_record),
+      .host_post_record_ready(host_post_record_ready),
+      .post_acq_job          (post_acq_job),
+      .acq_post_job_ready    (acq_post_job_ready),
+      .job_taken             (job_taken),
+      .job_channel           (job_channel),
+      .reacq_pushed          (reacq_pushed),
+      .reacq_refused         (reacq_refused),
+      .reacq_cancelled       (reacq_cancelled),
+      .record_drops          (record_drops),
+      .loss_event            (loss_event),
+      .idle                  (out_idle)
   );
 
-  // The quadrature sum, the outbox level and the mask channels are not needed
+  // The mask channels and the quadrature sum are not needed
   logic unused_result;
-  assign unused_result = ^{result_q.valid, result_q.p_q, outbox_level, trk_post_mask.channels};
+  assign unused_result = ^{result_q.valid, result_q.p_q, trk_post_mask.channels};
 
-  assign post_host_record.valid = outbox_valid;
-  assign post_host_record.ring = ring_e'(outbox_out[RECORD_W]);
-  assign post_host_record.record = outbox_out[RECORD_W-1:0];
-
-  // ---------------------------------------------------------------------------
-  // Reacquisition job
-  // ---------------------------------------------------------------------------
-  // The offer is held for one cycle only. The queue answers in that cycle,
-  // and a refusal leaves the job pending for the channel's next dump.
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      job_valid_q <= 1'b0;
-    end else begin
-      job_valid_q <= apply && offer;
-    end
+  always_comb begin
+    post_host_status.synced          = synced_q;
+    post_host_status.lost            = lost_q;
+    post_host_status.reacq_pending   = pending_q;
+    post_host_status.reacq_pushed    = reacq_pushed;
+    post_host_status.reacq_refused   = reacq_refused;
+    post_host_status.reacq_cancelled = reacq_cancelled;
+    post_host_status.record_drops    = record_drops;
+    post_host_status.loss_event      = loss_event;
   end
 
-  always_ff @(posedge core_clk) begin
-    if (apply) begin
-      job_channel_q            <= channel;
-      job_q.g2_init            <= g2_init_q[channel];
-      job_q.tag                <= REACQ_TAG | JOB_TAG_W'(channel);
-      job_q.doppler_centre     <= {result_q.carr_freq[NCO_W-2:0], 1'b0};
-      job_q.doppler_step       <= host_post_cfg.reacq_step;
-      job_q.bin_count          <= host_post_cfg.reacq_bins;
-      job_q.segment_length     <= host_post_cfg.reacq_segment_length;
-      job_q.segment_count      <= host_post_cfg.reacq_segment_count;
-      job_q.checkpoint_spacing <= host_post_cfg.reacq_checkpoint;
-      job_q.energy_shift       <= host_post_cfg.reacq_energy_shift;
-      job_q.mode               <= ACQ_MODE_EXHAUSTIVE;
-      job_q.fresh_capture      <= 1'b1;
-      job_q.threshold_coarse   <= host_post_cfg.reacq_threshold_coarse;
-      job_q.threshold_fine     <= host_post_cfg.reacq_threshold_fine;
-      job_q.fold_ratio         <= '0;
-    end
-  end
-
-  assign post_acq_job.valid = job_valid_q;
-  assign post_acq_job.job = job_q;
-  assign job_taken = job_valid_q && acq_post_job_ready;
-  assign job_refused = job_valid_q && !acq_post_job_ready;
-
-  // ---------------------------------------------------------------------------
-  // Status
-  // ---------------------------------------------------------------------------
-  function automatic count_t count_step(count_t value, logic step, logic clear);
-    if (clear) begin
-      return '0;
-    end
-    if (step && value != '1) begin
-      return value + COUNT_W'(1);
-    end
-    return value;
-  endfunction
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      loss_event_q <= 1'b0;
-      pushed_q     <= '0;
-      refused_q    <= '0;
-      cancelled_q  <= '0;
-      drops_q      <= '0;
-    end else begin
-      loss_event_q <= apply && declare;
-      pushed_q     <= count_step(pushed_q, job_taken, host_post_cfg.count_clear);
-      refused_q    <= count_step(refused_q, job_refused, host_post_cfg.count_clear);
-      cancelled_q  <= count_step(cancelled_q, apply && cancel, host_post_cfg.count_clear);
-      drops_q      <= count_step(drops_q, drop, host_post_cfg.count_clear);
-    end
-  end
-
-  assign post_host_status.synced          = synced_q;
-  assign post_host_status.lost            = lost_q;
-  assign post_host_status.reacq_pending   = pending_q;
-  assign post_host_status.reacq_pushed    = pushed_q;
-  assign post_host_status.reacq_refused   = refused_q;
-  assign post_host_status.reacq_cancelled = cancelled_q;
-  assign post_host_status.record_drops    = drops_q;
-  assign post_host_status.loss_event      = loss_event_q;
+  assign post_loop_idle = idle && out_idle;
 
 endmodule

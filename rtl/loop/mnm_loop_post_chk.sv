@@ -16,11 +16,15 @@ module mnm_loop_post_chk
     input logic         idle,
     input logic         apply,
     input logic         ram_rd_en,
-    input logic         ram_wr_en
+    input logic         ram_wr_en,
+    input prop_post_t   loop_post_prop,
+    input logic         post_loop_prop_done,
+    input logic         post_loop_idle
 );
 
   localparam int unsigned RESULT_SPACING = 32;
   localparam int unsigned GPS_PERIOD = 20;
+  localparam int unsigned PROP_CYCLE_LIMIT = 64;
 
   int unsigned result_age_q;
 
@@ -104,6 +108,50 @@ module mnm_loop_post_chk
       post_acq_job.job.mode == ACQ_MODE_EXHAUSTIVE && post_acq_job.job.tag[7])
   else $error("%m: reacquisition job without a fresh capture or channel tag");
 
+  // ---------------------------------------------------------------------------
+  // Propagation
+  // ---------------------------------------------------------------------------
+  logic        prop_pending_q;
+  int unsigned prop_cycles_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      prop_pending_q <= 1'b0;
+      prop_cycles_q  <= 0;
+    end else if (loop_post_prop.valid) begin
+      prop_pending_q <= 1'b1;
+      prop_cycles_q  <= 1;
+    end else if (post_loop_prop_done) begin
+      prop_pending_q <= 1'b0;
+    end else if (prop_pending_q) begin
+      prop_cycles_q <= prop_cycles_q + 1;
+    end
+  end
+
+  a_prop_idle :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      loop_post_prop.valid |-> idle && post_loop_idle && !prop_pending_q && !loop_post_result.valid)
+  else $error("%m: propagation of channel %0d while the stage is busy", loop_post_prop.channel);
+
+  a_prop_no_result :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      prop_pending_q |-> !loop_post_result.valid)
+  else $error("%m: result during propagation");
+
+  a_prop_done :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      post_loop_prop_done |-> prop_pending_q)
+  else $error("%m: propagation done without a request");
+
+  a_prop_latency :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      prop_pending_q |-> prop_cycles_q <= PROP_CYCLE_LIMIT)
+  else $error("%m: propagation past %0d cycles", PROP_CYCLE_LIMIT);
+
+  a_idle_known :
+  assert property (@(posedge core_clk) core_rst_n |-> !$isunknown(post_loop_idle))
+  else $error("%m: idle unknown");
+
   logic unused_inputs;
   assign unused_inputs = ^{acq_post_job_ready, loop_post_result};
 
@@ -121,5 +169,8 @@ bind mnm_loop_post mnm_loop_post_chk u_loop_post_chk (
     .idle                  (idle),
     .apply                 (apply),
     .ram_rd_en             (ram_rd_en),
-    .ram_wr_en             (ram_wr_en)
+    .ram_wr_en             (ram_wr_en),
+    .loop_post_prop        (loop_post_prop),
+    .post_loop_prop_done   (post_loop_prop_done),
+    .post_loop_idle        (post_loop_idle)
 );

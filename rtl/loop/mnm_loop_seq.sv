@@ -28,6 +28,8 @@ module mnm_loop_seq
     input  bit_state_t   post_loop_bits,
     output loop_update_t loop_trk_update,
     output loop_result_t result,
+    input  prop_post_t   loop_post_prop,
+    output logic         busy,
 
     // Records
     output record_req_t loop_host_record,
@@ -57,6 +59,8 @@ module mnm_loop_seq
   mac_dest_e                       mac_dest_mul_q;
   mac_dest_e                       mac_dest_acc_q;
   logic         [NUM_CHANNELS-1:0] state_valid_q;
+  logic         [NUM_CHANNELS-1:0] resumed_q;
+  logic                            dump_resumed_q;
 
   record_t                         record_q;
   logic                            record_valid_q;
@@ -115,6 +119,8 @@ module mnm_loop_seq
   // The last instruction only loads the record buffer, so the loop clock can
   // stop while it waits
   assign loop_pwr_busy = start || (running_q && !uop.last);
+
+  assign busy = running_q || record_valid_q;
 
   // ---------------------------------------------------------------------------
   // Delayed enables
@@ -196,6 +202,7 @@ module mnm_loop_seq
     dp_operands.channel     = channel_q;
     dp_operands.generation  = record_q[SLOT_GEN_LSB+:GEN_W];
     dp_operands.state_valid = state_valid_q[channel_q];
+    dp_operands.resumed     = dump_resumed_q;
     dp_operands.p_i         = record_q[P_I_LSB+:ACC_W];
     dp_operands.p_q         = record_q[P_Q_LSB+:ACC_W];
     dp_operands.e_i         = record_q[E_I_LSB+:ACC_W];
@@ -229,6 +236,23 @@ module mnm_loop_seq
       state_valid_q <= '0;
     end else if (execute && uop.state_write) begin
       state_valid_q[channel_q] <= 1'b1;
+    end
+  end
+
+  // A propagated channel's next dump follows a gap, so it starts no FLL
+  // product and no bit sum from the state before the sleep
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      resumed_q      <= '0;
+      dump_resumed_q <= 1'b0;
+    end else begin
+      if (start) begin
+        resumed_q[queue_channel] <= 1'b0;
+        dump_resumed_q           <= resumed_q[queue_channel];
+      end
+      if (loop_post_prop.valid) begin
+        resumed_q[loop_post_prop.channel] <= 1'b1;
+      end
     end
   end
 
@@ -294,7 +318,7 @@ module mnm_loop_seq
   end
 
   logic unused_block_word;
-  assign unused_block_word = ^store_rd_data[31:BLOCK_HIGH_W];
+  assign unused_block_word = ^{store_rd_data[31:BLOCK_HIGH_W], loop_post_prop.epochs};
 
   assign block = {block_high_q, record_q[32+:16]};
 

@@ -245,6 +245,13 @@ package mnm_loop_model_pkg;
       end
     endfunction
 
+    // After a sleep the next dump has no previous prompt and starts no bit
+    // from the sums before the sleep
+    function void resume(int channel);
+      channels[channel].prev_valid = 1'b0;
+      channels[channel].bit_count  = 0;
+    endfunction
+
     function loop_out_t step(int channel, sums_t sums, int generation, bit host_loop,
                              longint carr_freq, longint code_rate, longint block, bit sbas,
                              bit synced, int bit_phase);

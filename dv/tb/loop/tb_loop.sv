@@ -15,6 +15,9 @@ module tb_loop;
   localparam int unsigned DUMP_CYCLES = 320;
   localparam int unsigned TIMING_ROUNDS = 3;
   localparam int unsigned BIT_DUMPS = 50;
+  localparam int unsigned PROP_LIMIT = 160;
+  localparam int unsigned POST_PROP_LIMIT = 64;
+  localparam int unsigned PROP_ROUNDS = 6;
 
   // ---------------------------------------------------------------------------
   // Clocks, power model and DUT
@@ -35,6 +38,12 @@ module tb_loop;
   record_req_t  record;
   logic         ready = 1'b0;
   bit           slow_host = 1'b0;
+  prop_req_t    prop_request = '0;
+  prop_rsp_t    prop_answer;
+  prop_post_t   post_prop;
+  logic         post_done = 1'b0;
+  logic         post_idle = 1'b1;
+  logic         loop_idle;
 
   always #5 core_clk = !core_clk;
 
@@ -135,7 +144,13 @@ module tb_loop;
     .loop_status           (status),
     .loop_pwr_busy         (busy),
     .loop_host_record      (record),
-    .host_loop_record_ready(ready)
+    .host_loop_record_ready(ready),
+    .trk_loop_prop         (prop_request),
+    .loop_trk_prop         (prop_answer),
+    .loop_post_prop        (post_prop),
+    .post_loop_prop_done   (post_done),
+    .post_loop_idle        (post_idle),
+    .loop_pwr_idle         (loop_idle)
   );
 
   // ---------------------------------------------------------------------------
@@ -671,6 +686,38 @@ module tb_loop;
     wait_drained(cycle, "block timing");
   endtask
 
+  // Values still waiting at a sleep are taken at the first block after it,
+  // however far the resume block lies past their target
+  task automatic status_across_sleep();
+    longint    epoch_block;
+    bit        new_phase[NUM_CHANNELS];
+    bit        new_code[NUM_CHANNELS];
+    longint    new_cn0[NUM_CHANNELS];
+    loop_out_t last_out[NUM_CHANNELS];
+    epoch_block = 7000;
+    start_block(epoch_block);
+    for (int k = 0; k < NUM_CHANNELS / 2; k++) begin
+      send(2 * k, strong_sums(), 2 * k + 1, strong_sums(), epoch_block);
+      idle(62);
+    end
+    wait_drained(cycle, "status before sleep");
+    last_out = last_expected;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      propagate_one(random_prop(c));
+    end
+    start_block(epoch_block + UPDATE_DELAY_BLOCKS + 200);
+    status_snapshot(new_phase, new_code, new_cn0);
+    foreach (new_phase[c]) begin
+      if (new_phase[c] != last_out[c].phase_lock || new_code[c] != last_out[c].code_lock
+          || new_cn0[c] != last_out[c].cn0) begin
+        errors++;
+        $error("channel %0d status after sleep: %0b%0b %0d, expected %0b%0b %0d", c,
+               new_phase[c], new_code[c], new_cn0[c], last_out[c].phase_lock,
+               last_out[c].code_lock, last_out[c].cn0);
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Bit-period intervals on a GPS and an SBAS channel
   // ---------------------------------------------------------------------------
@@ -696,6 +743,13 @@ module tb_loop;
     for (int k = 0; k < dumps; k++) begin
       send(7, strong_sums(), 8, strong_sums(), 2000 + 64 * longint'(k));
       idle(2 * DUMP_CYCLES);
+
+      // A sleep in mid-bit
+      if (k == dumps / 2) begin
+        wait_drained(cycle, "bit periods before sleep");
+        propagate_one(random_prop(7));
+        propagate_one(random_prop(8));
+      end
     end
     wait_drained(cycle, "bit periods");
   endtask
@@ -766,6 +820,231 @@ module tb_loop;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Propagation
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int      channel;
+    longint  samples;
+    longint  carr_phase;
+    longint  carr_freq;
+    longint  code_chip;
+    longint  code_frac;
+    longint  code_rate;
+    bit      start_epoch;
+  } prop_case_t;
+
+  typedef struct {
+    longint carr_phase;
+    longint carr_cycles;
+    longint code_frac;
+    longint code_chip;
+    longint chip_steps;
+    longint code_epochs;
+  } prop_expected_t;
+
+  int unsigned props_checked = 0;
+  int unsigned prop_worst = 0;
+  int unsigned post_delay_worst = 0;
+
+  // Exact integer arithmetic of the propagation rules. F x n stays within
+  // 2^63 in magnitude, and V x n + Rc below 2^64 as an unsigned value.
+  function automatic prop_expected_t propagate(prop_case_t value);
+    prop_expected_t  out;
+    longint          carr_total;
+    longint unsigned code_total;
+    longint unsigned carries;
+    longint unsigned chips;
+    carr_total = value.carr_phase + value.carr_freq * value.samples;
+    out.carr_phase  = carr_total & 64'hFFFF_FFFF;
+    out.carr_cycles = carr_total >>> 32;
+    code_total = longint'(value.code_frac) + longint'(value.code_rate) * longint'(value.samples);
+    out.code_frac   = longint'(code_total & 64'hFFFF_FFFF);
+    carries         = code_total >> 32;
+    chips           = carries + longint'(value.code_chip);
+    out.code_chip   = longint'(chips % 1023);
+    out.code_epochs = longint'(chips / 1023);
+    out.chip_steps  = longint'(carries % 1023);
+    return out;
+  endfunction
+
+  function automatic longint pick_signed();
+    unique case ($urandom_range(0, 7))
+      0:       return -(longint'(1) <<< 31);
+      1:       return (longint'(1) <<< 31) - 1;
+      2:       return -1;
+      3:       return longint'($urandom_range(0, 20000)) - 10000;
+      default: return longint'($signed($urandom()));
+    endcase
+  endfunction
+
+  function automatic longint pick_unsigned();
+    unique case ($urandom_range(0, 7))
+      0:       return 64'hFFFF_FFFF;
+      1:       return 64'hFFFF_FFFE;
+      2:       return 0;
+      3:       return 64'h4000_0000 + longint'($urandom_range(0, 20000)) - 10000;
+      default: return longint'($urandom());
+    endcase
+  endfunction
+
+  function automatic prop_case_t random_prop(int channel);
+    prop_case_t value;
+    value.channel     = channel;
+    value.samples     = $urandom_range(0, 3) == 0 ? pick_unsigned()
+                                                  : 64 * longint'($urandom_range(9, 65535));
+    value.carr_phase  = pick_unsigned();
+    value.carr_freq   = pick_signed();
+    value.code_chip   = $urandom_range(0, 3) == 0 ? 1022 : longint'($urandom_range(0, 1022));
+    value.code_frac   = pick_unsigned();
+    value.code_rate   = pick_unsigned();
+    value.start_epoch = 1'($urandom_range(0, 1));
+    return value;
+  endfunction
+
+  // The bit and lock stage answers after a random delay within its limit
+  int unsigned post_delay = 0;
+  bit          post_busy = 1'b0;
+  prop_post_t  post_seen;
+
+  always @(posedge core_clk) begin
+    post_done <= 1'b0;
+    if (core_rst_n && post_prop.valid) begin
+      post_seen = post_prop;
+      post_busy = 1'b1;
+      post_idle <= 1'b0;
+      post_delay = $urandom_range(0, POST_PROP_LIMIT - 2);
+      if (post_delay > post_delay_worst) begin
+        post_delay_worst = post_delay;
+      end
+    end else if (post_busy) begin
+      if (post_delay == 0) begin
+        post_done <= 1'b1;
+        post_idle <= 1'b1;
+        post_busy = 1'b0;
+      end else begin
+        post_delay--;
+      end
+    end
+  end
+
+  task automatic propagate_one(prop_case_t value);
+    prop_expected_t want;
+    int unsigned    waited;
+    bit             post_checked;
+    want = propagate(value);
+
+    waited = 0;
+    while (!loop_idle) begin
+      @(negedge core_clk);
+      waited++;
+      if (waited > 20000) begin
+        $error("loop not idle before propagation");
+        errors++;
+        return;
+      end
+    end
+
+    @(negedge core_clk);
+    prop_request             = '0;
+    prop_request.valid       = 1'b1;
+    prop_request.channel     = channel_t'(value.channel);
+    prop_request.samples     = PROP_SAMPLES_W'(value.samples);
+    prop_request.carr_phase  = NCO_W'(value.carr_phase);
+    prop_request.carr_freq   = NCO_W'(value.carr_freq);
+    prop_request.code_chip   = CHIP_W'(value.code_chip);
+    prop_request.code_frac   = NCO_W'(value.code_frac);
+    prop_request.code_rate   = NCO_W'(value.code_rate);
+    prop_request.start_epoch = value.start_epoch;
+    post_seen.valid = 1'b0;
+    @(negedge core_clk);
+    prop_request = '0;
+
+    waited = 1;
+    post_checked = 1'b0;
+    while (!prop_answer.valid && waited <= PROP_LIMIT + 4) begin
+      if (post_seen.valid && !post_checked) begin
+        post_checked = 1'b1;
+        if (int'(post_seen.channel) != value.channel
+            || longint'(post_seen.epochs) != want.code_epochs + longint'(value.start_epoch)) begin
+          errors++;
+          $error("channel %0d bit stage given channel %0d and %0d epochs, expected %0d",
+                 value.channel, post_seen.channel, post_seen.epochs,
+                 want.code_epochs + longint'(value.start_epoch));
+        end
+      end
+      @(negedge core_clk);
+      waited++;
+    end
+    if (!prop_answer.valid || !post_checked) begin
+      errors++;
+      $error("channel %0d propagation not answered within %0d cycles", value.channel, waited);
+      return;
+    end
+    if (waited > prop_worst) begin
+      prop_worst = waited;
+    end
+    props_checked++;
+    if (int'(prop_answer.channel) != value.channel
+        || longint'(prop_answer.carr_phase) != want.carr_phase
+        || longint'(prop_answer.carr_cycles) != want.carr_cycles
+        || longint'(prop_answer.code_frac) != want.code_frac
+        || longint'(prop_answer.code_chip) != want.code_chip
+        || longint'(prop_answer.chip_steps) != want.chip_steps
+        || longint'(prop_answer.code_epochs) != want.code_epochs) begin
+      errors++;
+      $error({"channel %0d n %0d P %08h F %0d C %0d Rc %08h V %08h: got P' %08h W %0d Rc' %08h",
+              " C' %0d steps %0d N %0d, expected %08h %0d %08h %0d %0d %0d"},
+             value.channel, value.samples, value.carr_phase, value.carr_freq, value.code_chip,
+             value.code_frac, value.code_rate, prop_answer.carr_phase, prop_answer.carr_cycles,
+             prop_answer.code_frac, prop_answer.code_chip, prop_answer.chip_steps,
+             prop_answer.code_epochs, want.carr_phase, want.carr_cycles, want.code_frac,
+             want.code_chip, want.chip_steps, want.code_epochs);
+    end
+    loops.resume(value.channel);
+    @(negedge core_clk);
+  endtask
+
+  // Extreme values first, then random channels as after a sleep
+  task automatic propagation_extremes();
+    prop_case_t value;
+    longint     freqs[4];
+    longint     rates[4];
+    freqs = '{-(longint'(1) <<< 31), (longint'(1) <<< 31) - 1, -1, 0};
+    rates = '{64'hFFFF_FFFF, 64'hFFFF_FFFE, 64'h4000_0000, 0};
+    foreach (freqs[f]) begin
+      foreach (rates[r]) begin
+        value.channel     = (4 * f + r) % NUM_CHANNELS;
+        value.samples     = (f + r) % 2 == 0 ? 64'hFFFF_FFFF : 64'hFFFF_FFC0;
+        value.carr_phase  = r % 2 == 0 ? 64'hFFFF_FFFF : 0;
+        value.carr_freq   = freqs[f];
+        value.code_chip   = 1022;
+        value.code_frac   = f % 2 == 0 ? 64'hFFFF_FFFF : 0;
+        value.code_rate   = rates[r];
+        value.start_epoch = 1'(f);
+        propagate_one(value);
+      end
+    end
+    value = random_prop(3);
+    value.samples = 0;
+    propagate_one(value);
+    value = random_prop(4);
+    value.samples = 1;
+    value.code_chip = 0;
+    propagate_one(value);
+  endtask
+
+  task automatic propagation_round();
+    int order[NUM_CHANNELS];
+    foreach (order[c]) begin
+      order[c] = c;
+    end
+    order.shuffle();
+    for (int k = 0; k < $urandom_range(1, NUM_CHANNELS); k++) begin
+      propagate_one(random_prop(order[k]));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -807,6 +1086,7 @@ module tb_loop;
     $display("tb_loop: directed, %0d loop clock cycles for %0d dumps", clock_on_cycles - clock_before,
              dumps_sent - dumps_before);
     bit_periods(BIT_DUMPS);
+    propagation_extremes();
     $display("tb_loop: %0d bit intervals closed", loops.bit_intervals);
     if (loops.bit_intervals < BIT_DUMPS / 5) begin
       $error("too few bit intervals");
@@ -814,8 +1094,12 @@ module tb_loop;
     end
     block_timing(TIMING_ROUNDS);
     $display("tb_loop: block timing, %0d rounds of 24 epochs in one block", TIMING_ROUNDS);
+    status_across_sleep();
     for (int b = 0; b < RANDOM_BURSTS; b++) begin
       burst(b);
+      if (b % (RANDOM_BURSTS / PROP_ROUNDS) == 1) begin
+        propagation_round();
+      end
     end
     test_enable = 1'b0;
 
@@ -825,6 +1109,12 @@ module tb_loop;
              updates_checked, results_checked, locks_seen, cn0_seen);
     if (updates_checked == 0 || locks_seen == 0 || cn0_seen == 0) begin
       $error("hardware-loop outputs not exercised");
+      errors++;
+    end
+    $display("tb_loop: %0d propagations checked, worst %0d cycles with the bit stage at %0d",
+             props_checked, prop_worst, post_delay_worst);
+    if (props_checked < 20 || prop_worst > PROP_LIMIT) begin
+      $error("propagations not exercised or too slow");
       errors++;
     end
     $display("tb_loop: loop clock on for %0d of %0d cycles", clock_on_cycles, cycle);

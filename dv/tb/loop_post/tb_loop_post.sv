@@ -13,6 +13,10 @@ module tb_loop_post;
   localparam int unsigned CN0_GOOD = 40 * 256;
   localparam int unsigned CN0_POOR = 20 * 256;
   localparam int unsigned SAMPLES_PER_CODE = 4092;
+  localparam int unsigned SLEEP_SPACING = 900;
+  localparam int unsigned PROP_LIMIT = 64;
+  // Largest epoch count of a propagation, floor((1022 + 2^32 - 1) / 1023)
+  localparam longint MAX_EPOCHS = 4198405;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -30,6 +34,9 @@ module tb_loop_post;
   logic          record_ready;
   acq_job_req_t  job;
   logic          job_ready;
+  prop_post_t    prop;
+  logic          prop_done;
+  logic          post_idle;
 
   always #5 core_clk = !core_clk;
 
@@ -51,7 +58,10 @@ module tb_loop_post;
       .post_host_record      (record),
       .host_post_record_ready(record_ready),
       .post_acq_job          (job),
-      .acq_post_job_ready    (job_ready)
+      .acq_post_job_ready    (job_ready),
+      .loop_post_prop        (prop),
+      .post_loop_prop_done   (prop_done),
+      .post_loop_idle        (post_idle)
   );
 
   // ---------------------------------------------------------------------------
@@ -64,8 +74,10 @@ module tb_loop_post;
     int          hist[20];
     bit          synced;
     int          leader;
+    longint      sync_m;
+    longint      pack_base;
+    bit          gap;
     longint      total;
-    longint      number;
     logic [31:0] buffer;
     longint      first_time;
     longint      last_time;
@@ -86,16 +98,16 @@ module tb_loop_post;
     acq_job_t job;
   } expected_offer_t;
 
-  channel_model_t   model                  [NUM_CHANNELS];
-  bit               sync_due               [NUM_CHANNELS];
-  bit               sync_value             [NUM_CHANNELS];
-  longint           sync_target            [NUM_CHANNELS];
-  bit               sync_status            [NUM_CHANNELS];
-  bit               stale                  [NUM_CHANNELS];
-  int               g2_init                [NUM_CHANNELS];
-  int               g2_generation          [NUM_CHANNELS];
-  expected_record_t expected_records       [           $];
-  expected_offer_t  expected_offers        [           $];
+  channel_model_t   model                   [NUM_CHANNELS];
+  bit               sync_due                [NUM_CHANNELS];
+  bit               sync_value              [NUM_CHANNELS];
+  longint           sync_target             [NUM_CHANNELS];
+  bit               sync_status             [NUM_CHANNELS];
+  bit               stale                   [NUM_CHANNELS];
+  int               g2_init                 [NUM_CHANNELS];
+  int               g2_generation           [NUM_CHANNELS];
+  expected_record_t expected_records        [           $];
+  expected_offer_t  expected_offers         [           $];
   longint           expected_pushed = 0;
   longint           expected_refused = 0;
   longint           expected_cancelled = 0;
@@ -106,6 +118,9 @@ module tb_loop_post;
   longint           loss_records = 0;
   longint           syncs = 0;
   longint           offers_seen = 0;
+  longint           records_after_sleep = 0;
+  longint           sleeps = 0;
+  longint           propagations = 0;
   bit               stall = 1'b0;
   bit               refuse = 1'b0;
 
@@ -147,6 +162,7 @@ module tb_loop_post;
       if (model[channel].pending) begin
         expected_cancelled++;
       end
+      model[channel].gap       = 1'b0;
       model[channel].m         = 0;
       model[channel].hist      = '{default: 0};
       model[channel].synced    = 1'b0;
@@ -158,9 +174,10 @@ module tb_loop_post;
       model[channel].m++;
     end
 
-    // Bit synchronization and bits
-    if (!fresh && !model[channel].synced && sign != model[channel].last_sign &&
-        (!cfg.bsync_plock_req || value.phase_lock)) begin
+    // Bit synchronization and bits. Bit numbers count code periods from the
+    // synchronizing dump, and records pack 32 bits from pack_base on.
+    if (!fresh && !model[channel].synced && !model[channel].gap &&
+        sign != model[channel].last_sign && (!cfg.bsync_plock_req || value.phase_lock)) begin
       bin = int'(model[channel].m % period);
       if (model[channel].hist[bin] < 63) begin
         model[channel].hist[bin]++;
@@ -185,38 +202,45 @@ module tb_loop_post;
         model[channel].synced     = 1'b1;
         model[channel].leader     = bin;
         model[channel].total      = value.p_i;
-        model[channel].number     = 0;
+        model[channel].sync_m     = model[channel].m;
+        model[channel].pack_base  = 0;
         model[channel].first_time = model[channel].last_time;
         syncs++;
       end
     end else if (!fresh && model[channel].synced) begin
-      phase = int'((model[channel].m - model[channel].leader) % period);
+      longint number;
+      phase  = int'((model[channel].m - model[channel].leader) % period);
+      number = (model[channel].m - model[channel].sync_m) / period;
       if (phase == 0) begin
         model[channel].total = value.p_i;
-        if (model[channel].number % 32 == 0) begin
+        if (number == model[channel].pack_base) begin
           model[channel].first_time = model[channel].last_time;
         end
       end else begin
         model[channel].total += value.p_i;
       end
-      if (phase == period - 1) begin
-        model[channel].buffer[model[channel].number%32] = model[channel].total < 0;
-        if (model[channel].number % 32 == 31) begin
+      if (phase == period - 1 && number >= model[channel].pack_base) begin
+        model[channel].buffer[number-model[channel].pack_base] = model[channel].total < 0;
+        if (number - model[channel].pack_base == 31) begin
           out = '0;
           out[7:0] = REC_BITS;
           out[12:8] = 5'(channel);
           out[13] = value.sbas;
           out[23:16] = value.generation;
-          out[63:32] = 32'(model[channel].number - 31);
+          out[63:32] = 32'(model[channel].pack_base);
           out[95:64] = model[channel].first_time[31:0];
           out[111:96] = model[channel].first_time[47:32];
           out[159:128] = model[channel].buffer;
           expect_record(RING_BITS, out);
           bits_records++;
+          if (model[channel].pack_base % 32 != 0) begin
+            records_after_sleep++;
+          end
+          model[channel].pack_base += 32;
         end
-        model[channel].number = (model[channel].number + 1) & 64'hFFFF_FFFF;
       end
     end
+    model[channel].gap = 1'b0;
     model[channel].last_sign = sign;
     model[channel].last_time = time_of(value);
 
@@ -288,6 +312,24 @@ module tb_loop_post;
         sync_status[channel] = sync_value[channel];
         sync_due[channel]    = 1'b0;
       end
+    end
+  endfunction
+
+  // Propagation over E epochs. The first dump after wake is number
+  // m + E + 2, the bit that contains it is discarded, and the next bit
+  // starts a record.
+  function automatic void model_propagate(int channel, longint epochs, bit sbas);
+    int     period;
+    longint first_bit;
+    period = sbas ? 2 : 20;
+    if (!model[channel].live) begin
+      return;
+    end
+    model[channel].m += epochs + 1;
+    model[channel].gap = 1'b1;
+    if (model[channel].synced) begin
+      first_bit = (model[channel].m + 1 - model[channel].sync_m) / period;
+      model[channel].pack_base = first_bit + 1;
     end
   endfunction
 
@@ -474,7 +516,7 @@ module tb_loop_post;
   end
 
   // ---------------------------------------------------------------------------
-  // Test
+  // Sleep
   // ---------------------------------------------------------------------------
   longint dumps;
   longint count      [USED];
@@ -483,11 +525,100 @@ module tb_loop_post;
   int     stall_to;
   int     restart_at;
 
+  // Resume block R past the stop block S, from a few blocks to the largest
+  // sample count of a request
+  function automatic longint sleep_blocks();
+    unique case ($urandom_range(
+        7
+    ))
+      0, 1:    return 9 + longint'($urandom_range(40));
+      2, 3:    return 100 + longint'($urandom_range(20000));
+      4, 5:    return 33000 + longint'($urandom_range(50000));
+      6:       return 1000000 + longint'($urandom_range(1000000));
+      default: return (longint'(1) << 26) - 1 - longint'($urandom_range(3));
+    endcase
+  endfunction
+
+  // The engines stop at S, the first block whose processing has not
+  // started, and every channel's epochs from sample 64S to 64R are counted
+  // as the loop unit counts them. The stage gets one request per channel.
+  task automatic sleep_and_wake(longint stop_block);
+    longint resume_block;
+    longint epochs;
+    longint first_epoch;
+    int     waited;
+    resume_block = stop_block + sleep_blocks();
+    sleeps++;
+
+    waited = 0;
+    while (!post_idle) begin
+      @(negedge core_clk);
+      waited++;
+      mnm_tb_pkg::check(waited < 500, "stage not idle before the sleep");
+      if (waited >= 500) begin
+        break;
+      end
+    end
+
+    first_epoch = -1;
+    for (int index = 0; index < USED; index++) begin
+      int channel;
+      channel = sources[index].channel;
+      if (sources[index].epoch <= 64 * resume_block) begin
+        epochs = (64 * resume_block - sources[index].epoch) / SAMPLES_PER_CODE + 1;
+      end else begin
+        epochs = 0;
+      end
+      if (!model[channel].live) begin
+        epochs = $urandom_range(3);
+      end
+      model_propagate(channel, epochs, sources[index].sbas);
+
+      @(negedge core_clk);
+      prop = '0;
+      prop.valid = 1'b1;
+      prop.channel = 5'(channel);
+      prop.epochs = PROP_COUNT_W'(epochs);
+      @(negedge core_clk);
+      prop   = '0;
+      waited = 1;
+      while (!prop_done) begin
+        @(negedge core_clk);
+        waited++;
+        if (waited > PROP_LIMIT) begin
+          break;
+        end
+      end
+      mnm_tb_pkg::check(waited <= PROP_LIMIT, $sformatf(
+                        "channel %0d propagation took %0d cycles", channel, waited));
+      propagations++;
+      @(negedge core_clk);
+
+      // The first epoch after 64R gives no dump, the one after it is the
+      // first dump after wake
+      sources[index].epoch += (epochs + 1) * SAMPLES_PER_CODE;
+      count[index] += epochs + 1;
+      if (first_epoch < 0 || sources[index].epoch < first_epoch) begin
+        first_epoch = sources[index].epoch;
+      end
+    end
+    check_state();
+
+    // No block starts during the sleep, and tracking resumes with block R
+    mnm_tb_pkg::check(first_epoch >= 64 * resume_block, "first dump after wake before block R");
+    mask_block = resume_block - 1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test
+  // ---------------------------------------------------------------------------
+
   initial begin
     result = '0;
     commit = '0;
     cfg = '0;
     mask = '0;
+    prop = '0;
     cfg.bsync_count = 6'(5);
     cfg.bsync_margin = 6'(3);
     cfg.bsync_plock_req = $test$plusargs("plock");
@@ -562,6 +693,21 @@ module tb_loop_post;
             1 + int'($urandom_range(20));
       end
 
+      // A sleep stops the engines at the block of the next epoch, when that
+      // block has not started
+      if ($test$plusargs(
+              "sleep"
+          ) && step % SLEEP_SPACING == SLEEP_SPACING - 1 &&
+              sources[next_index].epoch / 64 > mask_block && !stall) begin
+        sleep_and_wake(sources[next_index].epoch / 64);
+        next_index = 0;
+        for (int index = 1; index < USED; index++) begin
+          if (sources[index].epoch < sources[next_index].epoch) begin
+            next_index = index;
+          end
+        end
+      end
+
       value = make_result(next_index, count[next_index]);
       blocks_up_to(longint'(value.block));
       stall = stall_from >= 0 && step >= stall_from && step < stall_to;
@@ -623,6 +769,12 @@ module tb_loop_post;
     if ($test$plusargs("stall")) begin
       mnm_tb_pkg::check(expected_drops >= 1, "the stall dropped no record");
     end
+    if ($test$plusargs("sleep")) begin
+      mnm_tb_pkg::check(
+          sleeps >= 8 && records_after_sleep >= 4, $sformatf(
+          "%0d sleeps, %0d BITS records packed from a bit after wake", sleeps, records_after_sleep
+          ));
+    end
 
     // Counters clear
     @(negedge core_clk);
@@ -639,6 +791,8 @@ module tb_loop_post;
         "tb_loop_post: %0d dumps, %0d syncs, %0d BITS, %0d LOSS_LOCK, %0d offers (%0d pushed), %0d cancelled, %0d dropped",
         dumps, syncs, bits_records, loss_records, offers_seen, expected_pushed, expected_cancelled,
         expected_drops);
+    $display("tb_loop_post: %0d sleeps, %0d propagations, %0d BITS records packed after a wake",
+             sleeps, propagations, records_after_sleep);
     mnm_tb_pkg::finish();
   end
 

@@ -54,6 +54,12 @@ module tb_trk_path;
   post_cfg_t                              host_post_cfg;
   channel_mask_t                          post_tbase_sync;
   post_status_t                           post_host_status;
+  prop_req_t                              trk_loop_prop = '0;
+  prop_rsp_t                              loop_trk_prop;
+  prop_post_t                             loop_post_prop;
+  logic                                   post_loop_prop_done;
+  logic                                   post_loop_idle;
+  logic                                   loop_pwr_idle;
 
   // Registered enables, as the power unit gives them with GATE_EN set
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -137,7 +143,13 @@ module tb_trk_path;
     .loop_status           (loop_status),
     .loop_pwr_busy         (loop_pwr_busy),
     .loop_host_record      (loop_host_record),
-    .host_loop_record_ready(host_loop_record_ready)
+    .host_loop_record_ready(host_loop_record_ready),
+    .trk_loop_prop         (trk_loop_prop),
+    .loop_trk_prop         (loop_trk_prop),
+    .loop_post_prop        (loop_post_prop),
+    .post_loop_prop_done   (post_loop_prop_done),
+    .post_loop_idle        (post_loop_idle),
+    .loop_pwr_idle         (loop_pwr_idle)
   );
 
   mnm_loop_post u_loop_post (
@@ -153,7 +165,10 @@ module tb_trk_path;
     .post_host_record      (post_host_record),
     .host_post_record_ready(host_post_record_ready),
     .post_acq_job          (post_acq_job),
-    .acq_post_job_ready    (acq_post_job_ready)
+    .acq_post_job_ready    (acq_post_job_ready),
+    .loop_post_prop        (loop_post_prop),
+    .post_loop_prop_done   (post_loop_prop_done),
+    .post_loop_idle        (post_loop_idle)
   );
 
   // ---------------------------------------------------------------------------
