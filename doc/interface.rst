@@ -1396,11 +1396,12 @@ channel's generation is not changed by a sleep.
 The tracking unit sends one ``trk_loop_prop`` request per enabled channel
 with the channel's state at sample 64S and the sample count n = 64 x (R -
 S), and sends the next request only after the answer. The request also
-carries the flag a, which is 1 when sample 64S has an epoch, that is, when
-the step from sample 64S - 1 to sample 64S carried the chip index from
-1022 to 0. That epoch lies in the stop block, so it gives no dump and is
-not part of N. The loop unit answers on ``loop_trk_prop`` with the fields
-below, computed exactly as in Section 9.6.
+carries the flag a (``start_epoch``), which is 1 when sample 64S has an
+epoch, that is, when the step from sample 64S - 1 to sample 64S carried
+the chip index from 1022 to 0. That epoch lies in the stop block, so it
+gives no dump and is not part of N. The loop unit answers on
+``loop_trk_prop`` with the fields below, computed exactly as in Section
+9.6.
 
 ============== ==============================================================
 Field          Value
@@ -1453,8 +1454,8 @@ CODE_LOCK                       wake as by any dump, so the hysteresis
                                 carries across the sleep
 C/N0 window, S_p, S_n, C/N0     kept, so a window open at the sleep is
                                 completed by the dumps after wake
-loop status (Section 7.7.1)     kept; a value still waiting for its block
-                                k_e + D is taken at the first
+loop status (Section 7.7.1)     kept, and a value still waiting for its
+and MEAS bit sync flag          block k_e + D is taken at the first
                                 ``trk_loop_mask`` strobe after the
                                 propagation of its channel, that of block R
 bad-dump count, LOST_STATUS     kept
