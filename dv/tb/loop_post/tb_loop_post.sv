@@ -121,6 +121,7 @@ module tb_loop_post;
   longint           records_after_sleep = 0;
   longint           sleeps = 0;
   longint           propagations = 0;
+  int               prop_worst = 0;
   bit               stall = 1'b0;
   bit               refuse = 1'b0;
 
@@ -591,6 +592,9 @@ module tb_loop_post;
       end
       mnm_tb_pkg::check(waited <= PROP_LIMIT, $sformatf(
                         "channel %0d propagation took %0d cycles", channel, waited));
+      if (waited > prop_worst) begin
+        prop_worst = waited;
+      end
       propagations++;
       @(negedge core_clk);
 
@@ -791,8 +795,9 @@ module tb_loop_post;
         "tb_loop_post: %0d dumps, %0d syncs, %0d BITS, %0d LOSS_LOCK, %0d offers (%0d pushed), %0d cancelled, %0d dropped",
         dumps, syncs, bits_records, loss_records, offers_seen, expected_pushed, expected_cancelled,
         expected_drops);
-    $display("tb_loop_post: %0d sleeps, %0d propagations, %0d BITS records packed after a wake",
-             sleeps, propagations, records_after_sleep);
+    $display(
+        "tb_loop_post: %0d sleeps, %0d propagations in at most %0d cycles, %0d BITS records packed after a wake",
+        sleeps, propagations, prop_worst, records_after_sleep);
     mnm_tb_pkg::finish();
   end
 
