@@ -694,10 +694,20 @@ module tb_loop;
     bit        new_code[NUM_CHANNELS];
     longint    new_cn0[NUM_CHANNELS];
     loop_out_t last_out[NUM_CHANNELS];
+    bit        old_phase[NUM_CHANNELS];
+    bit        old_code[NUM_CHANNELS];
+    longint    old_cn0[NUM_CHANNELS];
+    int        changed;
+
+    // Locked channels restart with weak dumps, so most flags fall
     epoch_block = 7000;
     start_block(epoch_block);
+    status_snapshot(old_phase, old_code, old_cn0);
+    foreach (channel_gen[c]) begin
+      channel_gen[c] = (channel_gen[c] + 1) % 256;
+    end
     for (int k = 0; k < NUM_CHANNELS / 2; k++) begin
-      send(2 * k, strong_sums(), 2 * k + 1, strong_sums(), epoch_block);
+      send(2 * k, random_sums(), 2 * k + 1, random_sums(), epoch_block);
       idle(62);
     end
     wait_drained(cycle, "status before sleep");
@@ -707,7 +717,12 @@ module tb_loop;
     end
     start_block(epoch_block + UPDATE_DELAY_BLOCKS + 200);
     status_snapshot(new_phase, new_code, new_cn0);
+    changed = 0;
     foreach (new_phase[c]) begin
+      if (old_phase[c] != last_out[c].phase_lock || old_code[c] != last_out[c].code_lock
+          || old_cn0[c] != last_out[c].cn0) begin
+        changed++;
+      end
       if (new_phase[c] != last_out[c].phase_lock || new_code[c] != last_out[c].code_lock
           || new_cn0[c] != last_out[c].cn0) begin
         errors++;
@@ -715,6 +730,10 @@ module tb_loop;
                new_phase[c], new_code[c], new_cn0[c], last_out[c].phase_lock,
                last_out[c].code_lock, last_out[c].cn0);
       end
+    end
+    if (changed < NUM_CHANNELS / 2) begin
+      errors++;
+      $error("only %0d channels changed their status across the sleep", changed);
     end
   endtask
 

@@ -14,6 +14,9 @@ module tb_loop_post;
   localparam int unsigned CN0_POOR = 20 * 256;
   localparam int unsigned SAMPLES_PER_CODE = 4092;
   localparam int unsigned SLEEP_SPACING = 900;
+  localparam int unsigned EARLY_SLEEPS = 10;
+  localparam int unsigned EARLY_SPACING = 16;
+  localparam longint LONG_SLEEP = 40000;
   localparam int unsigned PROP_LIMIT = 64;
   // Largest epoch count of a propagation, floor((1022 + 2^32 - 1) / 1023)
   localparam longint MAX_EPOCHS = 4198405;
@@ -120,6 +123,7 @@ module tb_loop_post;
   longint           offers_seen = 0;
   longint           records_after_sleep = 0;
   longint           sleeps = 0;
+  longint           restart_sleeps = 0;
   longint           propagations = 0;
   int               prop_worst = 0;
   bit               stall = 1'b0;
@@ -520,11 +524,13 @@ module tb_loop_post;
   // Sleep
   // ---------------------------------------------------------------------------
   longint dumps;
-  longint count      [USED];
+  longint count            [USED];
   int     next_index;
   int     stall_from;
   int     stall_to;
   int     restart_at;
+  bit     sleep_due;
+  bit     restarted = 1'b0;
 
   // Resume block R past the stop block S, from a few blocks to the largest
   // sample count of a request
@@ -543,12 +549,12 @@ module tb_loop_post;
   // The engines stop at S, the first block whose processing has not
   // started, and every channel's epochs from sample 64S to 64R are counted
   // as the loop unit counts them. The stage gets one request per channel.
-  task automatic sleep_and_wake(longint stop_block);
+  task automatic sleep_and_wake(longint stop_block, longint length);
     longint resume_block;
     longint epochs;
     longint first_epoch;
     int     waited;
-    resume_block = stop_block + sleep_blocks();
+    resume_block = stop_block + length;
     sleeps++;
 
     waited = 0;
@@ -698,12 +704,18 @@ module tb_loop_post;
       end
 
       // A sleep stops the engines at the block of the next epoch, when that
-      // block has not started
+      // block has not started. Early sleeps fall before bit sync, and one
+      // follows the first dump of a restarted channel, whose MEAS sync flag
+      // then waits across a sleep past half the 16-bit target range.
+      sleep_due = step % SLEEP_SPACING == SLEEP_SPACING - 1 ||
+          (step < EARLY_SLEEPS * EARLY_SPACING && step % EARLY_SPACING == EARLY_SPACING - 1);
       if ($test$plusargs(
               "sleep"
-          ) && step % SLEEP_SPACING == SLEEP_SPACING - 1 &&
-              sources[next_index].epoch / 64 > mask_block && !stall) begin
-        sleep_and_wake(sources[next_index].epoch / 64);
+          ) && (sleep_due || restarted) && sources[next_index].epoch / 64 > mask_block &&
+              !stall) begin
+        sleep_and_wake(sources[next_index].epoch / 64, restarted ? LONG_SLEEP : sleep_blocks());
+        restart_sleeps += longint'(restarted);
+        restarted  = 1'b0;
         next_index = 0;
         for (int index = 1; index < USED; index++) begin
           if (sources[index].epoch < sources[next_index].epoch) begin
@@ -724,6 +736,7 @@ module tb_loop_post;
       repeat (MIN_SPACING - 2 + $urandom_range(16)) @(negedge core_clk);
       check_state();
 
+      restarted = next_index == 1 && step > restart_at + 2000 && sources[1].first;
       sources[next_index].first = 1'b0;
       sources[next_index].epoch += SAMPLES_PER_CODE + longint'($urandom_range(4)) - 2;
       sources[next_index].freq += 32'($urandom_range(2000)) - 32'd1000;
@@ -775,7 +788,7 @@ module tb_loop_post;
     end
     if ($test$plusargs("sleep")) begin
       mnm_tb_pkg::check(
-          sleeps >= 8 && records_after_sleep >= 4, $sformatf(
+          sleeps >= 20 && restart_sleeps == 1 && records_after_sleep >= 4, $sformatf(
           "%0d sleeps, %0d BITS records packed from a bit after wake", sleeps, records_after_sleep
           ));
     end
