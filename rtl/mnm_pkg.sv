@@ -611,4 +611,12 @@ package mnm_pkg;
     logic        [PROP_COUNT_W-1:0] code_epochs;
   } prop_report_t;
 
+  // Code epochs of one channel from the stop block to the resume block, to
+  // the bit and lock stage
+  typedef struct packed {
+    logic                    valid;
+    channel_t                channel;
+    logic [PROP_COUNT_W-1:0] epochs;
+  } prop_post_t;
+
 endpackage
