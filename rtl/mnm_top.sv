@@ -141,6 +141,12 @@ module mnm_top
   logic                      pwr_fe_disable;
   logic                      pwr_host_drain;
   logic                      host_pwr_drained;
+  logic                      tbase_pwr_idle;
+  logic                      loop_pwr_idle;
+  sleep_trk_status_t         trk_pwr_sleep;
+  prop_req_t                 trk_loop_prop;
+  prop_rsp_t                 loop_trk_prop;
+  prop_report_t              trk_tbase_prop;
 
   acq_job_t                  host_acq_job;
   logic                      host_acq_push;
@@ -182,16 +188,6 @@ module mnm_top
   loop_status_t              loop_status;
   block_report_t             trk_tbase_report  [NUM_ENGINES];
   block_mask_t               trk_tbase_mask;
-  sleep_trk_status_t         trk_pwr_sleep;
-  prop_req_t                 trk_loop_prop;
-  prop_report_t              trk_tbase_prop;
-  sleep_trk_ctrl_t           pwr_trk_sleep;
-  prop_rsp_t                 loop_trk_prop;
-
-  sleep_tbase_ctrl_t         pwr_tbase_sleep;
-  logic                      tbase_pwr_idle;
-  prop_report_t              trk_tbase_prop;
-  logic                      pwr_fe_disable;
 
   channel_mask_t             post_tbase_sync;
   post_cfg_t                 host_post_cfg;
@@ -199,12 +195,10 @@ module mnm_top
   acq_job_req_t              post_acq_job;
   logic                      acq_post_job_ready;
 
-  prop_req_t                 trk_loop_prop;
-  prop_rsp_t                 loop_trk_prop;
-  prop_post_t                loop_post_prop;
+
   logic                      post_loop_prop_done;
+  prop_post_t                loop_post_prop;
   logic                      post_loop_idle;
-  logic                      loop_pwr_idle;
 
   mnm_trk_pkg::codegen_ctrl_t trkeng_codegen_ctrl[NUM_ENGINES];
   mnm_trk_pkg::codegen_out_t  codegen_trkeng_out [NUM_ENGINES];
@@ -491,15 +485,6 @@ module mnm_top
     .codegen_trkeng_out (codegen_trkeng_out)
   );
 
-  // Held idle until the power and loop units drive their sleep signals
-  assign pwr_trk_sleep = '0;
-  assign loop_trk_prop = '0;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                      trk_sleep_unused;
-  assign trk_sleep_unused = ^{trk_pwr_sleep, trk_loop_prop, trk_tbase_prop};
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // ---------------------------------------------------------------------------
   // Loops
   // ---------------------------------------------------------------------------
@@ -543,12 +528,6 @@ module mnm_top
     .post_loop_prop_done   (post_loop_prop_done),
     .post_loop_idle        (post_loop_idle)
   );
-
-  // The engines and the power unit do not take part in sleep yet
-  assign trk_loop_prop = '0;
-
-  logic unused_sleep;
-  assign unused_sleep = ^{loop_trk_prop, loop_pwr_idle};
 
   // ---------------------------------------------------------------------------
   // Host interface
