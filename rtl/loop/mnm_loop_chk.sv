@@ -73,7 +73,9 @@ module mnm_loop_chk
   int unsigned dump_cycles_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{loop_trk_update, dp_ctrl, trk_loop_mask.channels, loop_post_result};
+  assign unused_inputs = ^{
+    loop_trk_update, dp_ctrl, trk_loop_mask.channels, loop_post_result, trk_loop_prop, loop_post_prop
+  };
 
   // Cycles since the loop took its current dump from the queue
   always_ff @(posedge core_clk or negedge core_rst_n) begin

@@ -153,7 +153,7 @@ module mnm_loop_post_chk
   else $error("%m: idle unknown");
 
   logic unused_inputs;
-  assign unused_inputs = ^{acq_post_job_ready, loop_post_result};
+  assign unused_inputs = ^{acq_post_job_ready, loop_post_result, loop_post_prop};
 
 endmodule
 
