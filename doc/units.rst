@@ -65,7 +65,9 @@ Signal                           Rule
                                  channel's next dump is processed, and 0
                                  from an accepted FULL commit of the
                                  channel until the first result of the new
-                                 generation
+                                 generation; a propagation of the channel
+                                 sets the phase of its first dump after
+                                 wake before ``post_loop_prop_done``
 ``loop_status``                  registered, changes only in the cycle after
                                  a ``trk_loop_mask`` strobe
 ``post_tbase_sync``              per channel bit sync flag, changed at the
