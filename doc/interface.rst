@@ -1497,7 +1497,8 @@ CAL_VALUE, the elapsed slots are computed exactly as
 
 which is E x C / (5 x 2^D) rounded to the nearest slot, with halves
 rounded up. A calibration window that spans a sleep is discarded, and
-CAL_VALUE keeps the value of the last complete window. If CAL_VALID is 0,
+CAL_VALUE keeps the value of the last complete window. The next window
+starts at the first tick step after the set. If CAL_VALID is 0,
 C = 639375 and D = 8 are used, which is the nominal 499.51171875 slots
 per tick, and SLEEP_STATUS.NOMINAL is set
 for this sleep. An error of 20 ppm between the clocks gives about 10

@@ -400,7 +400,10 @@ module mnm_pwr_sleep
   assign pwr_host_drain = state_q inside {DRAIN, NOTE, ASLEEP, WAKE_TIME, PROPAGATE};
   assign pwr_fe_disable = note || state_q == ASLEEP;
   assign acq_release = pwr_host_drain && !acq_retain;
-  assign cal_restart = state_q == ASLEEP;
+
+  // Calibration restarts only after the set, because the first change of the
+  // tick count after the clock restarts can look like a step.
+  assign cal_restart = state_q inside {ASLEEP, WAKE_TIME};
 
   assign pwr_trk_sleep.hold = state_q inside {TRK_STOP, TIME_STOP, DRAIN, NOTE, ASLEEP, WAKE_TIME,
                                               PROPAGATE};

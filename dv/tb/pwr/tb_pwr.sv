@@ -203,8 +203,9 @@ module tb_pwr;
 
   always @(posedge acq_clk_en) reset_edges = 0;
 
+  // Edges from random initial values before the raw reset falls are ignored
   always @(posedge acq_rst_n) begin
-    if (core_rst_n) begin
+    if (core_rst_n && $time > 1) begin
       if (reset_edges != 4) fail($sformatf("ACQ reset held for %0d clock edges", reset_edges));
       if (!acq_pwr_ack) fail("ACQ reset released without acknowledge");
       acq_power_ups++;
@@ -613,6 +614,30 @@ module tb_pwr;
     if (status.sleep_state != WAKE_TIME) steps_since_wake = 0;
   end
 
+  // Every calibration result during the sleep tests against the clock
+  // periods, so that the elapsed-time check does not rest on the design's
+  // own value
+  logic [31:0] cal_seen = '0;
+  int unsigned cal_results = 0;
+
+  always @(posedge core_clk) begin
+    if (sleep_mode && core_rst_n && status.cal_valid && status.cal_value != cal_seen) begin
+      longint unsigned expected_x1000;
+      cal_seen = status.cal_value;
+      cal_results++;
+      expected_x1000 = (longint'(1) << cal_shift_model) * AON_PERIOD_PS * 1000 / CORE_PERIOD_PS;
+      if (longint'(cal_seen) * 1000 + 1000 < expected_x1000 ||
+          longint'(cal_seen) * 1000 > expected_x1000 + 1000) begin
+        fail($sformatf(
+             "CAL_VALUE %0d after sleep, expected %0d.%03d",
+             cal_seen,
+             expected_x1000 / 1000,
+             expected_x1000 % 1000
+             ));
+      end
+    end
+  end
+
   // Clock request low time in ticks, and the cycles with it low
   int unsigned req_low_ticks = 0;
 
@@ -951,6 +976,7 @@ module tb_pwr;
     $display("tb_pwr: %0d notes, %0d sets, %0d wakes, %0d clock stops", notes_seen, sets_seen,
              wakes_seen, clock_stops);
     if (wakes_seen < (duty ? 3 : 12)) fail("too few wakes");
+    if (cal_results < 5) fail($sformatf("only %0d calibration results", cal_results));
   endtask
 
   // ---------------------------------------------------------------------------
