@@ -1390,9 +1390,10 @@ Value Name       Condition to leave
 1     ACQ_STOP   ``acqctl_pwr_idle`` high (entry step 1)
 2     TRK_STOP   ``trk_pwr_sleep.held`` and ``loop_pwr_idle`` high (step 2)
 3     TIME_STOP  ``tbase_pwr_idle`` high (step 3)
-4     DRAIN      ``host_pwr_drained`` high and both domains settled (step 4)
-5     NOTE       a tick edge seen by the core (step 5)
-6     ASLEEP     the AON domain reports that the core clock is requested
+4     DRAIN      ``host_pwr_drained`` high, both domains settled and the
+                 arm handshake over (step 4)
+5     NOTE       a tick step seen by the core (step 5)
+6     ASLEEP     the AON domain reports the wake or its reset flag
 7     WAKE_TIME  receiver time set at a tick edge (wake steps 1 and 2)
 8     PROPAGATE  ``trk_pwr_sleep.done`` (wake step 3)
 9     RESUME     the AON domain has closed the sleep (wake steps 4 and 5)
