@@ -1390,9 +1390,10 @@ Value Name       Condition to leave
 1     ACQ_STOP   ``acqctl_pwr_idle`` high (entry step 1)
 2     TRK_STOP   ``trk_pwr_sleep.held`` and ``loop_pwr_idle`` high (step 2)
 3     TIME_STOP  ``tbase_pwr_idle`` high (step 3)
-4     DRAIN      ``host_pwr_drained`` high and both domains settled (step 4)
-5     NOTE       a tick edge seen by the core (step 5)
-6     ASLEEP     the AON domain reports that the core clock is requested
+4     DRAIN      ``host_pwr_drained`` high, both domains settled and the
+                 arm handshake over (step 4)
+5     NOTE       a tick step seen by the core (step 5)
+6     ASLEEP     the AON domain reports the wake or its reset flag
 7     WAKE_TIME  receiver time set at a tick edge (wake steps 1 and 2)
 8     PROPAGATE  ``trk_pwr_sleep.done`` (wake step 3)
 9     RESUME     the AON domain has closed the sleep (wake steps 4 and 5)
@@ -1497,7 +1498,8 @@ CAL_VALUE, the elapsed slots are computed exactly as
 
 which is E x C / (5 x 2^D) rounded to the nearest slot, with halves
 rounded up. A calibration window that spans a sleep is discarded, and
-CAL_VALUE keeps the value of the last complete window. If CAL_VALID is 0,
+CAL_VALUE keeps the value of the last complete window. The next window
+starts at the first tick step after the set. If CAL_VALID is 0,
 C = 639375 and D = 8 are used, which is the nominal 499.51171875 slots
 per tick, and SLEEP_STATUS.NOMINAL is set
 for this sleep. An error of 20 ppm between the clocks gives about 10
