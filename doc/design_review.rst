@@ -50,15 +50,30 @@ and the test or run that covers it.
        carrier and bit phase are wrong after wake.
      - high
      - Wake propagation sends the whole cycles and epochs as one wide
-       report and advances the bit phase and count. Not yet built.
-     - not yet covered (sleep not built)
+       report and advances the bit phase and count. The engines read each
+       enabled channel's context after wake, the loop unit computes the
+       new phases and the cycle and epoch counts exactly, the time unit
+       adds the counts and the bit and lock stage advances the bit phase.
+     - ``trkeng_sleep_one``, ``trkeng_sleep_eight``,
+       ``trkeng_sleep_full24``, ``trkeng_sleep_commits``,
+       ``trkeng_sleep_reset`` (every request, report and written context
+       against the model, dumps after block R bit for bit); ``tb_loop``
+       (propagation answers against exact integer arithmetic, each within
+       160 cycles); ``loop_post_sleep`` (bit phase and bit numbers after
+       wake); ``tb_tbase_sleep`` (propagation counts in later MEAS
+       records)
    * - DR4
      - A measurement epoch or PPS falls inside sleep. Its block is never
        processed, so the time unit waits for it forever.
      - high
      - After wake the next epoch and PPS move past the resume block, and
-       the skipped ones are counted in an EVENT record. Not yet built.
-     - not yet covered (sleep not built)
+       the skipped ones are counted in an EVENT record. An epoch whose
+       latch block was processed before the stop block completes before
+       the core sleeps.
+     - ``tb_tbase_sleep`` (sets forwards and backwards, epochs and pulses
+       moved and counted in SKIPPED records, an epoch in flight at
+       entry completed before the unit is idle); ``tb_pwr_sleep`` (entry
+       waits for an open epoch)
    * - DR5
      - 24 dumps leave the engines within one block while the loop takes 60
        to 200 cycles per dump, and the loop waits on a stalled ring, so
@@ -73,9 +88,12 @@ and the test or run that covers it.
        requests the clock, so the reset never ends and the first APB
        access hangs.
      - high
-     - The AON logic requests the clock at once on a core reset. In this
-       version the clock request never falls.
-     - not yet covered (needs sleep)
+     - The AON logic requests the clock at once on a core reset. The
+       request flop towards the AON domain has the asynchronous core
+       reset, so a core reset while asleep withdraws it and
+       ``core_clk_req`` rises within three ticks. The core leaves reset
+       awake with receiver time marked unknown.
+     - ``tb_pwr_sleep`` (core reset and AON reset while asleep)
    * - DR7
      - An update computed late in a block is merged one block later, while
        the model applies it at block k + D, so the loop cannot match the
@@ -112,7 +130,7 @@ and the test or run that covers it.
      - high
      - The generators jump by stored powers of the LFSR matrices, at most
        ten steps per register.
-     - ``trk_smoke``, ``trkeng_commits`` (FULL commits at arbitrary chip indices through the jump)
+     - ``trk_smoke``, ``trkeng_commits`` (FULL commits at arbitrary chip indices through the jump); ``trkeng_sleep_*`` (Gold registers and chip history after propagation against single steps from chip 0)
    * - DR12
      - A cold search with a serial 20 ms capture takes 25,630,656 cycles,
        over the 24,000,000 target.
@@ -152,8 +170,13 @@ and the test or run that covers it.
        beat is written twice. A capture is cut across the sleep.
      - high
      - Sleep entry blocks new records, drains the FIFOs, waits for every
-       response and ends any search and capture first. Not yet built.
-     - not yet covered (needs sleep)
+       response and ends any search and capture first. A capture in
+       progress runs to its end, because the snapshot unit has no abort.
+     - ``tb_host`` (drain with slow responses and a stalled W channel,
+       records offered during the drain taken after it, nothing lost);
+       ``tb_pwr_sleep`` (entry order against stalled bench models of the
+       other units). No unit bench drives the acquisition stop, so it is
+       left to the top-level sleep tests
    * - R4
      - A FULL commit merged just before a code epoch makes a short dump,
        and the channel's next dump comes one block later and overwrites
@@ -168,9 +191,13 @@ and the test or run that covers it.
        DLL pull-in range.
      - medium
      - Calibration counts core cycles, five times finer, over 2^CAL_AVG
-       windows. The code error after wake is to be checked against the
-       true sky once sleep is built.
-     - ``tb_pwr``, ``top_pwr_cal`` (calibration in core cycles); the code error after wake needs sleep
+       windows. The elapsed slots after a sleep are computed from the
+       last complete window and rounded to the nearest slot.
+     - ``tb_pwr``, ``top_pwr_cal`` (calibration in core cycles);
+       ``tb_pwr_sleep`` (elapsed slots against a wide division, at every
+       wake and for 300 random vectors); ``tb_pwr_duty`` (duty cycle
+       with calibration running). The code error after wake against the
+       true sky is not checked yet
    * - R6
      - In host-loop mode every carrier update is a commit that restarts the
        accumulators, so each dump is cut short by the firmware latency.
