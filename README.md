@@ -27,16 +27,16 @@ The features below are built and tested at the level stated in
 
 | Unit          | Function                                                                 |
 |---------------|--------------------------------------------------------------------------|
-| `mnm_fe`      | fe_clk to core_clk sample FIFO with refill and gap samples, fs/4 mix, pulse blanking, AGC statistics, boxcar decimation by 4 and 8 locked to receiver time |
-| `mnm_tbase`   | 48-bit receiver time, measurement epochs with an atomic latch across channels, PPS, timemark |
-| `mnm_pwr`     | engine, acquisition and loop clock-gate enables, ACQ and SNAP power handshakes with an ACQ domain reset, 32.768 kHz tick counter, clock calibration |
+| `mnm_fe`      | fe_clk to core_clk sample FIFO with refill and gap samples, fs/4 mix, pulse blanking, AGC statistics, boxcar decimation by 4 and 8 locked to receiver time, front-end disable in sleep, FIFO flush at a receiver time jump |
+| `mnm_tbase`   | 48-bit receiver time, measurement epochs with an atomic latch across channels, PPS, timemark, receiver time set at wake, epochs and PPS moved past a sleep with a SKIPPED record |
+| `mnm_pwr`     | engine, acquisition and loop clock-gate enables, ACQ and SNAP power handshakes with an ACQ domain reset, 32.768 kHz tick counter, clock calibration, sleep and wake sequence, always-on sleep timer, elapsed slots, duty cycle |
 | `mnm_snap`    | 20 ms snapshot in five 1024 x 32 SRAM banks, capture at a receiver time or at once, replay at one sample per cycle behind the capture |
 | `mnm_acqcorr` | 256-lane systolic correlator with shared wipeoff or a fold of two or four carrier NCOs summed before the delay line, two code lines loaded at a code block or at any half-chip centre, pipelined drain into a 256 x 32 noncoherent SRAM |
 | `mnm_acqctl`  | eight-job queue for host and reacquisition jobs with snapshot tagging and overtaking, exhaustive search, two-step search with early decision at checkpoints over search factors 8, 6, 4 and 2 and a fine step, fold search with group resolution, top-five peak list with neighbour merging, abort and flush, result records |
 | `mnm_codegen` | C/A Gold generator from a software G2 state, code NCO, five replicas with programmable spacing, jump by stored LFSR matrix powers |
-| `mnm_trkeng`  | two engines at one sample per cycle, shared context RAM, alternating schedule, FULL, RATE and DISABLE commits, latch split, block reports |
-| `mnm_loop`    | dump store with a channel queue in epoch order, microcoded CORDIC, divider, MAC and 48-bit filter ALU computing the discriminators, the FLL-assisted third-order PLL, the carrier-aided DLL, phase and code lock detectors and C/N0, with NCO updates applied ten blocks after the epoch |
-| `mnm_loop_post` | bit sync histograms, bit and symbol extraction into BITS records, loss-of-lock events and interrupt, reacquisition jobs into the acquisition queue |
+| `mnm_trkeng`  | two engines at one sample per cycle, shared context RAM, alternating schedule, FULL, RATE and DISABLE commits, latch split, block reports, stop at a block boundary, context propagation at wake |
+| `mnm_loop`    | dump store with a channel queue in epoch order, microcoded CORDIC, divider, MAC and 48-bit filter ALU computing the discriminators, the FLL-assisted third-order PLL, the carrier-aided DLL, phase and code lock detectors and C/N0, with NCO updates applied ten blocks after the epoch, carrier and code propagation over a sleep |
+| `mnm_loop_post` | bit sync histograms, bit and symbol extraction into BITS records, loss-of-lock events and interrupt, reacquisition jobs into the acquisition queue, bit phase and bit count advanced over a sleep |
 | `mnm_host`    | APB registers with shadow-and-commit channel programming, two record rings over AXI4 with drop counting and error stop, coalesced interrupts |
 
 The specification is [doc/interface.rst](doc/interface.rst). The unit
@@ -44,8 +44,10 @@ interfaces are in [doc/units.rst](doc/units.rst) and the review of the plan
 in [doc/design_review.rst](doc/design_review.rst). The register header for
 software is [sw/include/mnm_regs.h](sw/include/mnm_regs.h).
 
-Not yet built: duty-cycled sleep with wake propagation (`core_clk_req`
-stays high), and the coverage and formal targets.
+Duty-cycled sleep with wake propagation is built, and `core_clk_req` falls
+while the core sleeps. It is checked on the unit benches only, because no
+top-level test puts the block to sleep yet. The coverage and formal
+targets are not yet built.
 
 ## Layout
 
