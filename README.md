@@ -166,14 +166,14 @@ after buffering to the Liberty limits, from `make sta`:
 |---|---|---|---|
 | `mnm_fe` | 4,520 | 809 | 4.171 |
 | `mnm_tbase` | 33,584 | 4,763 | 3.870 |
-| `mnm_pwr` | 2,032 | 415 | 7.054 |
+| `mnm_pwr` | 8,845 | 1,199 | 0.650 |
 | `mnm_snap` | 3,085 | 651 | 4.055 |
 | `mnm_acqcorr` | 312,615 | 19,283 | not measured |
-| `mnm_acqctl` | 21,366 | 3,299 | 4.103 |
+| `mnm_acqctl` | 37,358 | 5,044 | 3.813 |
 | `mnm_codegen` | 2,169 | 197 | 5.073 |
-| `mnm_trkeng` | 38,429 | 7,043 | 4.629 |
-| `mnm_loop` | 35,962 | 4,073 | 3.844 |
-| `mnm_host` | 32,967 | 5,873 | 2.968 |
+| `mnm_trkeng` | 34,213 | 7,926 | 4.610 |
+| `mnm_loop` | 32,221 | 4,587 | 3.134 |
+| `mnm_host` | 30,794 | 6,297 | 2.569 |
 | `mnm_top` | 577,237 | 36,204 | 0.974 |
 
 The `mnm_top` figure comes from a netlist of an earlier tree, before the
@@ -204,9 +204,25 @@ were 4,229 cells, 756 flops and 4.888 ns, and 21,790 cells, 3,584 flops and
 pulse target, and the worst `mnm_fe` path the receiver time input to the
 jump detector.
 
-The `mnm_loop` row was measured with `make sta STA_UNITS=mnm_loop` after
-the loop filters, lock detectors, C/N0 and bit-period intervals were
-added. The other rows and `mnm_top` predate them.
+The `mnm_pwr`, `mnm_acqctl`, `mnm_trkeng`, `mnm_loop` and `mnm_host` rows
+were measured again after the sleep and wake work was merged, one unit per
+run of `make sta STA_UNITS=<unit>`. Before that they were 2,032 cells, 415
+flops and 7.054 ns for `mnm_pwr`, 21,366 cells, 3,299 flops and 4.103 ns
+for `mnm_acqctl`, 38,429 cells, 7,043 flops and 4.629 ns for `mnm_trkeng`,
+35,962 cells, 4,073 flops and 3.844 ns for `mnm_loop`, and 32,967 cells,
+5,873 flops and 2.968 ns for `mnm_host`. The `mnm_snap`, `mnm_acqcorr`,
+`mnm_codegen` and `mnm_top` rows predate the sleep work.
+
+The worst `mnm_pwr` path now starts at the WAKE_MS input and ends at the
+end slot of the duty-cycle wake period, a multiply by 16,368 and a 48-bit
+add in one cycle behind the 30 % input delay. Its worst path from register
+to register is the shift-and-add of the elapsed slots, at 4.543 ns. The
+worst `mnm_loop` path is the epoch count of a propagation on its way to the
+bit and lock stage, and the 65-bit sums of the propagation leave 3.521 ns.
+The worst `mnm_trkeng` path runs from a code generator input to an engine
+busy output and the worst `mnm_host` path from `paddr` to `prdata`. The
+propagation answer reaches the `mnm_trkeng` report register with 4.764 ns
+to spare.
 
 `make synth` ran the OpenROAD flow's synthesis of the whole block once,
 before the flow mapped modules separately, with the result below. ABC sizes
