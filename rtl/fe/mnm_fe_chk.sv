@@ -55,22 +55,59 @@ module mnm_fe_chk
   // ---------------------------------------------------------------------------
   // Decimated streams
   // ---------------------------------------------------------------------------
+  // Spacing and deadlines are tracked by counters and shift registers rather
+  // than repetition and delay ranges, which Verilator evaluates as a state
+  // machine of one stage per cycle. Each assertion reads the value before
+  // the edge, so it sees the cycles since the last sample, or the pending
+  // deadlines by age.
+  localparam int unsigned TRK_GAP = 19;
+  localparam int unsigned SNAP_GAP = 39;
+  localparam int unsigned LATE_CYCLES = 8;
+
+  logic [            4:0] trk_since_q;
+  logic [            5:0] snap_since_q;
+  logic [LATE_CYCLES-1:0] trk_due_q;
+  logic [LATE_CYCLES-1:0] snap_due_q;
+  logic                   trk_slot;
+  logic                   snap_slot;
+
+  assign trk_slot  = tbase_slot && tbase_rxtime[1:0] == 2'd3;
+  assign snap_slot = tbase_slot && tbase_rxtime[2:0] == 3'd7;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_since_q  <= 5'(TRK_GAP);
+      snap_since_q <= 6'(SNAP_GAP);
+      trk_due_q    <= '0;
+      snap_due_q   <= '0;
+    end else begin
+      trk_since_q <= fe_trk_sample.valid ? '0 : trk_since_q + 5'(trk_since_q < 5'(TRK_GAP));
+      snap_since_q <= fe_snap_sample.valid ? '0 : snap_since_q + 6'(snap_since_q < 6'(SNAP_GAP));
+      trk_due_q <= {
+        trk_due_q[LATE_CYCLES-2:0] & {(LATE_CYCLES - 1) {!fe_trk_sample.valid}}, trk_slot
+      };
+      snap_due_q <= {
+        snap_due_q[LATE_CYCLES-2:0] & {(LATE_CYCLES - 1) {!fe_snap_sample.valid}}, snap_slot
+      };
+    end
+  end
+
   a_trk_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_trk_sample.valid |=> !fe_trk_sample.valid [*19])
+  assert property (@(posedge clk) disable iff (!rst_n) fe_trk_sample.valid |-> trk_since_q == 5'(TRK_GAP))
   else $error("%m: two tracking samples within 20 cycles");
 
   a_snap_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_snap_sample.valid |=> !fe_snap_sample.valid [*39])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_snap_sample.valid |-> snap_since_q == 6'(SNAP_GAP))
   else $error("%m: two snapshot samples within 40 cycles");
 
+  // A strobe at a slot must be followed by a sample within eight cycles
   a_trk_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tbase_slot && tbase_rxtime[1:0] == 2'd3 |-> ##[1:8] fe_trk_sample.valid)
+  assert property (@(posedge clk) disable iff (!rst_n) trk_due_q[LATE_CYCLES-1] |-> fe_trk_sample.valid)
   else $error("%m: tracking sample late");
 
   a_snap_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tbase_slot && tbase_rxtime[2:0] == 3'd7 |-> ##[1:8] fe_snap_sample.valid)
+  assert property (@(posedge clk) disable iff (!rst_n) snap_due_q[LATE_CYCLES-1] |-> fe_snap_sample.valid)
   else $error("%m: snapshot sample late");
 
   a_trk_index :

@@ -28,9 +28,26 @@ module mnm_tbase_chk
   // ---------------------------------------------------------------------------
   // Slot strobe and receiver time
   // ---------------------------------------------------------------------------
+  // The strobe period and the report spacing are checked against counters
+  // of the cycles since the last strobe or report, because Verilator
+  // evaluates a repetition as a state machine of one stage per cycle.
+  localparam logic [2:0] SLOT_GAP = 3'd4;
+  localparam logic [1:0] REPORT_GAP = 2'd3;
+
+  logic [2:0] slot_since_q;
+  logic [1:0] report_since_q[NUM_ENGINES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_since_q <= SLOT_GAP + 3'd1;
+    end else begin
+      slot_since_q <= tbase_slot ? '0 : slot_since_q + 3'(slot_since_q <= SLOT_GAP);
+    end
+  end
+
   a_slot_period :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tbase_slot |=> !tbase_slot [*4] ##1 tbase_slot)
+      tbase_slot || slot_since_q == SLOT_GAP |-> tbase_slot && slot_since_q >= SLOT_GAP)
   else $error("%m: slot strobe period is not five cycles");
 
   a_slot_phase :
@@ -75,9 +92,19 @@ module mnm_tbase_chk
         tbase_trk_latch.valid && trk_tbase_report[engine].block == tbase_trk_latch.block)
     else $error("%m: latch reported for a block that is not the latch block");
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        report_since_q[engine] <= REPORT_GAP;
+      end else if (trk_tbase_report[engine].valid) begin
+        report_since_q[engine] <= '0;
+      end else if (report_since_q[engine] != REPORT_GAP) begin
+        report_since_q[engine] <= report_since_q[engine] + 2'd1;
+      end
+    end
+
     a_report_spacing :
     assert property (@(posedge clk) disable iff (!rst_n)
-        trk_tbase_report[engine].valid |=> !trk_tbase_report[engine].valid [*3])
+        trk_tbase_report[engine].valid |-> report_since_q[engine] == REPORT_GAP)
     else $error("%m: reports closer than the count pipeline allows");
 
     a_stage_free :
