@@ -25,7 +25,7 @@ VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert",
     "--x-assign", "unique", "--x-initial", "unique",
     "--timescale", "1ns/1ps", "--output-groups", "0",
-    "-MAKEFLAGS", "OPT_FAST=-O2",
+    "-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_GLOBAL=-O2",
 ]
 FAILURE_PATTERN = re.compile(r"%Error|%Fatal|Assertion failed|\bERROR\b|TEST FAILED")
 DEFAULT_TIMEOUT_S = 600
@@ -85,6 +85,17 @@ def read_tests(path, benches, tests):
 def cache_flags():
     """Compile through ccache when it is installed."""
     return ["-MAKEFLAGS", "OBJCACHE=ccache"] if shutil.which("ccache") else []
+
+
+def thread_setup():
+    """Keep the model's NumPy to one thread.
+
+    The matrix products of the scripts that a simulation starts are short
+    next to the simulation, and idle BLAS threads spin on the cores that
+    the other simulations need.
+    """
+    for name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
+        os.environ.setdefault(name, "1")
 
 
 def cache_setup(root):
@@ -207,6 +218,7 @@ def main():
     log_dir.mkdir(parents=True, exist_ok=True)
     jobs = args.jobs if args.jobs > 0 else min(8, os.cpu_count() or 1)
     cache_setup(root)
+    thread_setup()
 
     benches = read_benches(benches_path)
     tests = []
