@@ -59,10 +59,15 @@ model:
 accuracy:
 	$(PYTHON) dv/tb/trk_path/accuracy.py $(if $(JOBS),--jobs $(JOBS))
 
-ci: lint elab model test mutants
+# Lint, elaboration and the model checks run on one core each, so they run
+# beside the test builds. The mutant rows follow the tests, because they
+# reuse the compiler cache that the test builds fill.
+ci:
+	$(MAKE) --no-print-directory -j4 -Oline lint elab model test
+	$(MAKE) --no-print-directory mutants
 
 mutants:
-	bash dv/mutants/run.sh dv/mutants/table.tsv
+	$(if $(JOBS),MUTANT_JOBS=$(JOBS)) bash dv/mutants/run.sh dv/mutants/table.tsv
 
 # -----------------------------------------------------------------------------
 # Layout flow, outside CI
