@@ -22,9 +22,7 @@ module mnm_acqcorr_lane
   lane_acc_t   acc_i_q;
   lane_acc_t   acc_q_q;
 
-  logic        live;
   logic        consume;
-  logic        finish;
   logic        negate;
   logic        clear;
   lane_acc_t   base_i;
@@ -38,13 +36,15 @@ module mnm_acqcorr_lane
   // ---------------------------------------------------------------------------
   // Delay stage
   // ---------------------------------------------------------------------------
-  assign live = valid_q && !line_kill[data_q.line];
-
+  // The kill lines come from the core clock domain. They are decoded inside
+  // the clocked processes only, so that no lane logic follows them while the
+  // array clock is stopped.
   always_ff @(posedge acq_clk or negedge acq_rst_n) begin
     if (!acq_rst_n) begin
       valid_q <= 1'b0;
     end else if (shift_en || line_kill != '0) begin
-      valid_q <= shift_en ? entry_in.valid && !line_kill[entry_in.data.line] : live;
+      valid_q <= shift_en ? entry_in.valid && !line_kill[entry_in.data.line]
+          : valid_q && !line_kill[data_q.line];
     end
   end
 
@@ -76,7 +76,6 @@ module mnm_acqcorr_lane
   // A killed entry may still be added, because its lane clears at the next
   // segment start. Only the segment end must see the kill.
   assign consume  = shift_en && valid_q;
-  assign finish   = shift_en && live && data_q.seg_end;
   assign negate   = consume && line_chip[data_q.line];
   assign clear    = consume && data_q.seg_start;
 
@@ -102,7 +101,7 @@ module mnm_acqcorr_lane
     if (!acq_rst_n) begin
       done_q <= 1'b0;
     end else begin
-      done_q <= finish;
+      done_q <= shift_en && valid_q && !line_kill[data_q.line] && data_q.seg_end;
     end
   end
 
