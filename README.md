@@ -67,7 +67,7 @@ compiler cache in `build/ccache` and the packages in `build/venv`, and runs
 the checks. The same checks run directly with
 
 ```
-make ci        # lint, elab, model, test, mutants (what .ci/run calls)
+make ci        # lint, elab, model and test side by side, then mutants (what .ci/run calls)
 make test-long # the cold-search budget, the acquisition-to-tracking proof, GPS bits
 make accuracy  # RTL tracking error against the floating-point loop
 make detection # detection and false-alarm rates of the acquisition units
@@ -84,13 +84,18 @@ testbench with Verilator and runs every list in `dv/tests/` with fixed seeds,
 random initial state and assertions on. `JOBS` sets the number of
 simulations run side by side (the default is the core count, at most 8).
 
-The runner compiles Verilator's C++ through ccache when it is installed. It
+The runner compiles Verilator's C++ through ccache when it is installed,
+with `-O2` for both the generated model and Verilator's runtime library. It
 builds the bench whose tests take longest first, with as many compiler jobs
 as there are build slots (half of `JOBS`), and starts each bench's tests as
-soon as that bench is built, longest first. `make mutants` applies each row
-to its own copy of the tree, one row per core. The copies share the
+soon as that bench is built, longest first. Every bench runs on one thread,
+and the runner limits NumPy in the model scripts that a test starts to one
+thread as well. `make mutants` applies each row to its own copy of the
+tree, one row per core or `JOBS` rows at a time. The copies share the
 compiler cache of the main build, so a row recompiles only the generated
-files that its changed line touches.
+files that its changed line touches. `make ci` runs lint, elaboration and
+the model checks beside the test builds and starts the mutant rows once
+the tests are done.
 
 ## Measured results
 
@@ -109,7 +114,9 @@ in this repository's own runs. None of them comes from a layout.
 The engine clock-enable figures were measured again on this tree in the
 run of `.ci/run`, and the tracking proof by a run of `top_trk_track4` alone,
 each with the same result. The cold-search figure was measured on the tree
-before the hardware loops, the two-step search and the fold were merged. The accuracy figures
+before the hardware loops, the two-step search and the fold were merged,
+and a run of `top_acq_budget` alone on this tree gave the same cycle
+count. The accuracy figures
 come from an earlier merge of the loop branches, on which the tracking-path
 tests already matched the fixed-point model bit for bit.
 
@@ -137,19 +144,53 @@ exhaustive job (`acqjob_two_step`).
 
 The run times below were measured on the 8-core machine of this
 repository while other builds and simulations kept its load average
-between 25 and 35, so each simulation had about 40 % of one core. The CPU
-time is that of the simulator process alone.
+between 25 and 35, so each simulation had about 40 % of one core, unless a
+row names another load. The CPU time is that of the simulator process
+alone.
 
 | Run | Core cycles | Wall time | CPU time | Make target |
 |---|---|---|---|---|
 | Cold-search budget | 21.6 million | 45.6 min | 19.6 min | `make test-long` (`top_acq_budget`) |
+| Cold-search budget, this tree, load average about 40 | 21.6 million | 32.6 min | 30.0 min | `top_acq_budget` from `dv/tests/long/long.list` |
 | Acquisition into tracking | 48.3 million | 40.3 min | 23.7 min | `make test-long` (`top_trk_track4`) |
-| Acquisition into tracking, this tree, load average about 10 | 48.3 million | 37.0 min | 32.7 min | `top_trk_track4` from `dv/tests/long/long.list` |
+| Acquisition into tracking, before the changes below, load average about 10 | 48.3 million | 37.0 min | 32.7 min | `top_trk_track4` from `dv/tests/long/long.list` |
+| Acquisition into tracking, this tree, load average about 40 | 48.3 million | 26.4 min | 24.2 min | `top_trk_track4` from `dv/tests/long/long.list` |
 | Four-satellite search | 3.0 million budget | 72.6 s | 61 s | `make test TESTS=top_acq_search` |
 | Build of the top-level bench, two compiler jobs | | 590 s | 612 s | `make test` |
 
 Before the bench and drain changes, under a lighter load, `top_acq_search`
 took 228 s and `top_trk_enable8` 18.8 s (12.8 s after).
+
+The top-level bench was profiled with perf on `top_trk_enable8`, which
+tracks with the ACQ domain off, and on `top_acq_search`, running the bench
+binary with the arguments that `make test` gives it. Before the changes
+listed below, the assertion-control calls that Verilator makes for
+sequence and repetition properties took 19 % of the tracking run, the
+sampled copies of the signals that assertions read 11 %, and the kill
+decode of the 256 lanes, evaluated in every core cycle with the array
+clock stopped, 6 %. In the search, the lanes took 58 %, most of it in the
+bit-by-bit evaluation of their ripple-carry accumulators. The property
+changes and the lane change leave the assertion control at 11 % and the
+sampling at 16 % of the tracking run, and the lanes below 1 %. Run side
+by side at a load average of about 38, the bench of the tree before these
+changes and that of this tree used 9.5 s and 7.3 s of simulator CPU time
+for `top_trk_enable8`, and 93.9 s and 88.5 s for `top_acq_search`. The
+search gains little because its time goes to the lane accumulators, whose
+ripple-carry form saves area in every lane.
+
+| Change | Effect in simulation |
+|---|---|
+| Counters and shift registers instead of repetitions and delay ranges in the sample path and receiver time checkers | no per-cycle state machine or assertion-control calls for those properties |
+| Kill lines of a lane decoded inside its clocked processes | lane logic evaluated only on the array clock |
+| Verilator runtime library compiled with `-O2` instead of `-Os` | cheaper assertion-control calls |
+| NumPy limited to one thread in the model scripts a test starts | no spinning BLAS threads beside the simulations |
+
+Verilator threads were measured on the same bench, built with
+`--threads 2`, at a load average of about 30. `top_trk_enable8` took 42 s
+of wall time (39 s of simulator CPU time) against 16 s (14 s) on one
+thread, and the first 700,000 cycles of `top_acq_search` took 445 s
+(335 s) against 100 s (72 s). Every bench therefore runs on one thread.
+
 `.ci/run` on a fresh clone of this tree, with an empty home folder and an
 empty compiler cache, took 15 min 5 s of wall time (72 min of CPU time),
 with a synthesis running beside it for part of the run. A mutant row that
@@ -298,18 +339,20 @@ formal proofs are not set up yet.
 The items below are open. Tests marked `known` in the lists run in CI and
 are reported without failing it. No test is marked `known`.
 
-- `top_acq_budget` was not run again after the hardware loops, the
-  two-step search and the fold were merged, so its figure comes from the
-  earlier tree.
 - Each release proof should run in `make test-long` in under 30 minutes.
-  Neither does: the cold search took 45.6 minutes and the tracking proof
-  40.3 minutes on the earlier tree, and the tracking proof 37.0 minutes of
-  wall time and 32.7 of CPU time on this tree, which computes lock flags
-  and C/N0 for host-loop channels too. The cold search spends its time in
-  the 256 lanes, and about a third of the tracking time goes to the
-  simulator's assertion control and sampling. Verilator threads were not
-  tried. With the ACQ domain off, the lanes' combinational logic is still
-  evaluated in every core cycle (about 7 % of a tracking run).
+  On this tree, at a load average of about 40, the tracking proof took
+  26.4 minutes of wall time (24.2 of CPU time) and the cold search 32.6
+  minutes (30.0 of CPU time), so the cold search still misses the limit.
+  It spends most of its time in the bit-by-bit evaluation of the lanes'
+  ripple-carry accumulators. The two runs were made one beside the other
+  with a wall-clock limit of 7,000 s instead of the hour that `make
+  test-long` gives each run. The hardware-loop and sleep proofs are not
+  in this tree, so their run times are not known.
+- The reset checks of the FIFO, APB and AXI checkers are still two-cycle
+  sequences, whose assertion-control calls take about 11 % of a tracking
+  run. Written with `$past`, the same checks fail at the first edge,
+  because Verilator starts the register behind `$past` from a random value
+  under `--x-initial unique`.
 - The tracking proof searches a snapshot of 4 ms at 1.5 times the fifth
   peak, which does not detect 42 dB-Hz, so its weakest satellite is at
   44 dB-Hz.
