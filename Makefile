@@ -59,9 +59,9 @@ model:
 accuracy:
 	$(PYTHON) dv/tb/trk_path/accuracy.py $(if $(JOBS),--jobs $(JOBS))
 
-# Lint, elaboration and the model checks run on one core each, so they run
-# beside the test builds. The mutant rows follow the tests, because they
-# reuse the compiler cache that the test builds fill.
+# Lint, elaboration and the model checks run beside the test builds, which
+# leave cores idle while the largest bench compiles. The mutant rows follow
+# the tests, because they reuse the compiler cache that the test builds fill.
 ci:
 	$(MAKE) --no-print-directory -j4 -Oline lint elab model test
 	$(MAKE) --no-print-directory mutants
