@@ -191,9 +191,19 @@ of wall time (39 s of simulator CPU time) against 16 s (14 s) on one
 thread, and the first 700,000 cycles of `top_acq_search` took 445 s
 (335 s) against 100 s (72 s). Every bench therefore runs on one thread.
 
-`.ci/run` on a fresh clone of this tree, with an empty home folder and an
-empty compiler cache, took 15 min 5 s of wall time (72 min of CPU time),
-with a synthesis running beside it for part of the run. A mutant row that
+`.ci/run` on a fresh clone of the tree before these changes, with an empty
+home folder and an empty compiler cache, took 15 min 5 s of wall time (72
+min of CPU time), with a synthesis running beside it for part of the run.
+`make ci JOBS=4` on this tree took 54 min 10 s of wall time and passed
+(95 tests, 357 model checks, 25 mutants killed, 2 waived, 3 known
+survivors). It ran niced at a load average between 30 and 40, beside the
+two release proof runs above for its first half hour, with the top-level
+bench and three unit benches already built. The wall time therefore says
+little about an unloaded run. Its simulations used 943 s of simulator CPU
+time in all, led by `top_pwr_job` (197 s) and `top_acq_search` (93 s), and
+the model checks took 9 min of wall time, 541 s of it in
+`test_hwloop.py`. The mutant rows took 13.5 min, most of it in the three
+rows that rebuild `tb_acqctl`, whose build took 12 min at that load. A mutant row that
 shares the compiler cache of the main build rebuilt `tb_fe` and ran its
 test in 18 s, against 52 s from an empty cache.
 
