@@ -358,6 +358,11 @@ are reported without failing it. No test is marked `known`.
   with a wall-clock limit of 7,000 s instead of the hour that `make
   test-long` gives each run. The hardware-loop and sleep proofs are not
   in this tree, so their run times are not known.
+- CI aims at ten minutes. `make ci` was measured only under heavy load
+  (54 minutes), so whether it meets the aim unloaded is not known. Its
+  longest path is the build of the top-level bench followed by
+  `top_pwr_job`, which spends most of its 6.5 million cycles with the
+  correlator lanes running.
 - The reset checks of the FIFO, APB and AXI checkers are still two-cycle
   sequences, whose assertion-control calls take about 11 % of a tracking
   run. Written with `$past`, the same checks fail at the first edge,
