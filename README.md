@@ -361,8 +361,8 @@ are reported without failing it. No test is marked `known`.
 - CI aims at ten minutes. `make ci` was measured only under heavy load
   (54 minutes), so whether it meets the aim unloaded is not known. Its
   longest path is the build of the top-level bench followed by
-  `top_pwr_job`, which spends most of its 6.5 million cycles with the
-  correlator lanes running.
+  `top_pwr_job`, whose 6.5 million cycles include acquisition jobs with
+  the correlator lanes clocked.
 - The reset checks of the FIFO, APB and AXI checkers are still two-cycle
   sequences, whose assertion-control calls take about 11 % of a tracking
   run. Written with `$past`, the same checks fail at the first edge,
