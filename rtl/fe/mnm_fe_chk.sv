@@ -89,9 +89,22 @@ module mnm_fe_chk
   localparam int unsigned SINCE_W = 7;
   localparam int unsigned JUMP_QUIET = 48;
 
-  logic [SINCE_W-1:0] since_trk_q;
-  logic [SINCE_W-1:0] since_snap_q;
-  logic [SINCE_W-1:0] since_jump_q;
+  // Deadlines are tracked by shift registers rather than delay ranges, which
+  // Verilator evaluates as a state machine of one stage per cycle. Each
+  // assertion reads the value before the edge, so it sees the pending
+  // deadlines by age.
+  localparam int unsigned LATE_CYCLES = 8;
+
+  logic [    SINCE_W-1:0] since_trk_q;
+  logic [    SINCE_W-1:0] since_snap_q;
+  logic [    SINCE_W-1:0] since_jump_q;
+  logic [LATE_CYCLES-1:0] trk_due_q;
+  logic [LATE_CYCLES-1:0] snap_due_q;
+  logic                   trk_slot;
+  logic                   snap_slot;
+
+  assign trk_slot  = tbase_slot && tbase_rxtime[1:0] == 2'd3;
+  assign snap_slot = tbase_slot && tbase_rxtime[2:0] == 3'd7;
 
   function automatic logic [SINCE_W-1:0] count_up(input logic [SINCE_W-1:0] value);
     return value == '1 ? value : value + 1'b1;
@@ -102,10 +115,18 @@ module mnm_fe_chk
       since_trk_q  <= '1;
       since_snap_q <= '1;
       since_jump_q <= '1;
+      trk_due_q    <= '0;
+      snap_due_q   <= '0;
     end else begin
       since_trk_q  <= fe_trk_sample.valid ? '0 : count_up(since_trk_q);
       since_snap_q <= fe_snap_sample.valid ? '0 : count_up(since_snap_q);
       since_jump_q <= slot_jump ? '0 : count_up(since_jump_q);
+      trk_due_q <= {
+        trk_due_q[LATE_CYCLES-2:0] & {(LATE_CYCLES - 1) {!fe_trk_sample.valid}}, trk_slot
+      };
+      snap_due_q <= {
+        snap_due_q[LATE_CYCLES-2:0] & {(LATE_CYCLES - 1) {!fe_snap_sample.valid}}, snap_slot
+      };
     end
   end
 
@@ -119,14 +140,13 @@ module mnm_fe_chk
       fe_snap_sample.valid && since_jump_q >= SINCE_W'(JUMP_QUIET) |-> since_snap_q >= SINCE_W'(39))
   else $error("%m: two snapshot samples within 40 cycles");
 
+  // A strobe at a slot must be followed by a sample within eight cycles
   a_trk_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tbase_slot && tbase_rxtime[1:0] == 2'd3 |-> ##[1:8] fe_trk_sample.valid)
+  assert property (@(posedge clk) disable iff (!rst_n) trk_due_q[LATE_CYCLES-1] |-> fe_trk_sample.valid)
   else $error("%m: tracking sample late");
 
   a_snap_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tbase_slot && tbase_rxtime[2:0] == 3'd7 |-> ##[1:8] fe_snap_sample.valid)
+  assert property (@(posedge clk) disable iff (!rst_n) snap_due_q[LATE_CYCLES-1] |-> fe_snap_sample.valid)
   else $error("%m: snapshot sample late");
 
   a_trk_index :
