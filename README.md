@@ -299,10 +299,14 @@ SKIPPED records, propagation counts in later MEAS records, timemarks lost
 during sleep and behind four waiting records), and the sample path across
 the front-end disable and every phase of a receiver time jump in
 `tb_fe_sleep`. Every run uses a fixed seed, random initial state and
-the bound checkers. The mutant table `dv/mutants/table.tsv` holds 30
-deliberate one-line faults, three per unit, each run against its test by
-`make mutants`. The model's own checks (`make model`) compare it with
-physics: loop pull-in, fixed against floating point, C/N0 within 1 dB at
+the bound checkers. The mutant table `dv/mutants/table.tsv` holds 49
+deliberate one-line faults, each run against its test by `make mutants`.
+Thirty were drawn by `dv/mutants/draw.sh`, three per unit, and 19 were
+chosen by hand on lines of the loop filters, the bit and lock stage, the
+two-step search and fold, and the sleep and wake logic. In the last run of
+`make mutants`, 44 rows were killed, two survived as waived equivalents
+and three as known survivors. The model's own checks (`make model`)
+compare it with physics: loop pull-in, fixed against floating point, C/N0 within 1 dB at
 35 and 45 dB-Hz, bits equal to the sky's, loss of lock when the signal is
 removed, and every search surface against an FFT correlation. Coverage and
 formal proofs are not set up yet.
@@ -364,12 +368,14 @@ are reported without failing it. No test is marked `known`.
   the same effect there.
 - Mutants: two rows are waived as equivalent with their reasons. Three
   rows survive their tests and are listed as known in the table
-  (`mnm_fe_agc.sv:48`, `mnm_pwr_cal.sv:62`, `mnm_host_cfg.sv:379`). Each
-  changes a reset value that the design overwrites or ignores before any
-  port can observe it, but none is proved equivalent, so each still needs
-  a new test or a proof. The table holds 23 rows in control logic and 7 in
-  datapath, drawn before the loop filters, the bit and lock stage and the
-  two-step search existed.
+  (`mnm_fe_agc.sv:48`, `mnm_pwr_cal.sv:67`, `mnm_host_cfg.sv:437`). Each
+  changes a reset value. The first two are equivalent, because the changed
+  value cannot alter any output before it is replaced, but neither is
+  proved with eqy, so both stay known rather than waived. The third raises the abort strobe of
+  the host unit in the first cycle after reset. The acquisition unit drops
+  that abort because no job runs, and `tb_host` does not check the port
+  then, so a check there would kill it. The table holds 30 rows in control
+  logic and 19 in datapath.
 - The netlist of `make synth` with modules mapped separately has not been
   timed, and `make sta` still maps each unit flat.
   `make pnr` has not been run, so routability, hold timing and the
