@@ -306,10 +306,10 @@ chosen by hand on lines of the loop filters, the bit and lock stage, the
 two-step search and fold, and the sleep and wake logic. In the last run of
 `make mutants`, 44 rows were killed, two survived as waived equivalents
 and three as known survivors. The model's own checks (`make model`)
-compare it with physics: loop pull-in, fixed against floating point, C/N0 within 1 dB at
-35 and 45 dB-Hz, bits equal to the sky's, loss of lock when the signal is
-removed, and every search surface against an FFT correlation. Coverage and
-formal proofs are not set up yet.
+compare it with physics: loop pull-in, fixed against floating point, C/N0
+within 1 dB at 35 and 45 dB-Hz, bits equal to the sky's, loss of lock when
+the signal is removed, and every search surface against an FFT
+correlation. Coverage and formal proofs are not set up yet.
 
 ## Known issues
 
