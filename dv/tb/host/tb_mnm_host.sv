@@ -743,6 +743,13 @@ module tb_mnm_host;
     test_name = "reset values";
     pwr_host_status.time_unknown <= 1'b1;
     @(posedge clk);
+
+    // No unit strobe may pulse in or just after reset, before any write
+    expect_eq("pushes after reset", push_count, 0);
+    expect_eq("aborts after reset", abort_count, 0);
+    expect_eq("flushes after reset", flush_count, 0);
+    expect_eq("captures after reset", capture_count, 0);
+    expect_eq("commits after reset", commit_count, 0);
     foreach (reset_table[index]) begin
       reg_check(reset_table[index].offset, reset_table[index].value);
     end
