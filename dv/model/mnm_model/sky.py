@@ -75,6 +75,7 @@ class Satellite:
     symbol_offset: int = 0
     symbols: list = None
     g2_init: int = None
+    stop_slot: int = None
 
     def __post_init__(self):
         if self.g2_init is None:
@@ -259,6 +260,10 @@ def satellite_signal(sky, sat, start, count):
         value = table[index]
     phasor = carrier_phasor(sky, sat, start, count)
     phasor *= value
+
+    # Signal ends
+    if sat.stop_slot is not None and sat.stop_slot < start + count:
+        phasor[max(sat.stop_slot - start, 0):] = 0.0
     return phasor
 
 
@@ -388,7 +393,7 @@ def from_truth(record):
     """Rebuild a Sky from its truth file, for tests that reread it."""
     sats = []
     for entry in record["satellites"]:
-        fields = {field.name: entry[field.name] for field in dataclasses.fields(Satellite)}
+        fields = {field.name: entry[field.name] for field in dataclasses.fields(Satellite) if field.name in entry}
         sats.append(Satellite(**fields))
     return Sky(
         seed=record["seed"],

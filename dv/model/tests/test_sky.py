@@ -170,7 +170,23 @@ def check_correlation():
         expect(np.abs(off).mean() < 2 * noise, f"PRN {sat.prn} seven chips off stays in the noise")
 
 
+def check_signal_stop():
+    sat = sky.Satellite(prn=9, code_phase=100.25, doppler=1234.5, doppler_rate=0.2, carrier_phase=0.4)
+    stop = 3 * MS + 77
+    ended = sky.Satellite(**{**sat.__dict__, "symbols": None, "stop_slot": stop})
+    made = sky.Sky(seed="stop", slots=5 * MS, satellites=[sat], noise=False)
+    cut = sky.Sky(seed="stop", slots=5 * MS, satellites=[ended], noise=False)
+    for start, count in ((0, 5 * MS), (stop - 10, 20), (stop + 5, 100)):
+        whole = sky.analog(made, start, count)
+        mine = sky.analog(cut, start, count)
+        before = max(0, min(stop - start, count))
+        expect(np.array_equal(mine[:before], whole[:before]), f"signal unchanged before its stop ({start}, {count})")
+        expect(not np.any(mine[before:]), f"signal is zero from its stop slot ({start}, {count})")
+    reread = sky.from_truth(sky.truth(cut))
+    expect(reread.satellites[0].stop_slot == stop, "stop slot kept in the truth")
+
+
 if __name__ == "__main__":
     run([check_format, check_determinism_and_chunks, check_phase_precision, check_signal_shape,
-         check_statistics, check_correlation])
+         check_statistics, check_correlation, check_signal_stop])
     sys.exit(finish())
