@@ -123,20 +123,20 @@ function automatic longint unsigned trk_time();
   return longint'(dut.tbase_rxtime);
 endfunction
 
-task automatic trk_model(input string arguments, input string what);
+task automatic trk_model(input string arguments, input string what, input string script = "dv/tb/trkeng/trk_case.py");
   int status;
-  status = $system({"python3 dv/tb/trkeng/trk_case.py ", arguments});
+  status = $system({"python3 ", script, " ", arguments});
   check(status == 0, $sformatf("%s failed with status %0d", what, status));
 endtask
 
-task automatic trk_prepare(input string name);
+task automatic trk_prepare(input string name, input string script = "dv/tb/trkeng/trk_case.py");
   int    fd;
   string key;
   longint unsigned value;
   if (!$value$plusargs("case=%s", trk_case)) trk_case = {"dv/tests/cases/", name, ".txt"};
   if (!$value$plusargs("work=%s", trk_dir)) trk_dir = {"build/tests/trk/", name};
   void'($system({"mkdir -p ", trk_dir, " && rm -f ", trk_dir, "/*.log ", trk_dir, "/ring.hex ", trk_dir, "/loop_start.txt"}));
-  trk_model({"top-prep --case ", trk_case, " --out ", trk_dir}, "stimulus preparation");
+  trk_model({"top-prep --case ", trk_case, " --out ", trk_dir}, "stimulus preparation", script);
 
   fd = $fopen({trk_dir, "/top.txt"}, "r");
   check(fd != 0, "top.txt written by the model");
@@ -433,6 +433,10 @@ typedef struct {
 
 trk_acquired_t trk_acquired[int];
 
+function automatic int unsigned trk_acq_bins();
+  return trk_settings.exists("acq_bins") ? int'(trk_settings["acq_bins"]) : TRK_ACQ_BINS;
+endfunction
+
 function automatic longint trk_acq_step_word();
   return longint'($floor(TRK_ACQ_STEP_HZ * TRK_TWO_32 / TRK_SNAP_RATE_HZ + 0.5));
 endfunction
@@ -476,7 +480,7 @@ task automatic trk_acquire();
     job[0] = {8'h0, 8'(i), 6'h0, trk_programs[channel][trk_intended[channel]][0][9:0]};
     job[1] = 32'h0;
     job[2] = 32'(trk_acq_step_word());
-    job[3] = 32'(TRK_ACQ_BINS);
+    job[3] = 32'(trk_acq_bins());
     job[4] = {8'h0, 8'(TRK_ACQ_SEGMENTS), 1'b0, 15'(TRK_ACQ_SEGMENT)};
     job[5] = 32'h0;
     job[6] = {16'h0200, 16'(TRK_ACQ_COARSE)};
