@@ -1,0 +1,481 @@
+#!/usr/bin/env python3
+# ==============================================================================
+# hwloop_case.py : top-level hardware-loop stimulus and checks
+# ==============================================================================
+
+import argparse
+import json
+import math
+import os
+import sys
+
+import numpy as np
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "tb", "trkeng"))
+
+import trk_case  # noqa: E402
+from mnm_model import acq, fe, gold, hwloop, records, samples, sky, tbase, trk  # noqa: E402
+
+BLOCK = trk.BLOCK
+SLOTS_PER_BLOCK = 256
+SLOTS_PER_MS = sky.SLOTS_PER_MS
+MASK32 = trk.MASK32
+UPDATE_DELAY = hwloop.UPDATE_DELAY_BLOCKS
+GPS_BIT_MS = 20
+SNAPSHOT_SLOTS = 8
+ACC_KEYS = ("p_i", "p_q", "e_i", "e_q", "l_i", "l_q", "ve_i", "ve_q", "vl_i", "vl_q")
+JOB_FIELDS = ("bin_count", "checkpoint_spacing", "doppler_centre", "doppler_step", "energy_shift", "fresh_capture",
+              "g2_init", "mode", "segment_count", "segment_length", "tag", "threshold_coarse", "threshold_fine")
+EVENT_CAPTURE = 2
+
+
+# ------------------------------------------------------------------------------
+# Stimulus
+# ------------------------------------------------------------------------------
+
+def loop_registers(entries):
+    """Loop and bit-stage registers of the case, by name, in case order."""
+    out = {}
+    for kind, values in entries:
+        if kind == "reg":
+            for name, value in values.items():
+                if name not in hwloop.LOOP_REGISTERS:
+                    raise ValueError(f"unknown loop register {name}")
+                out[name] = int(value) & MASK32
+    return out
+
+
+def top_prep(args):
+    entries = trk_case.read_case(args.case)
+    os.makedirs(args.out, exist_ok=True)
+    top = trk_case.first(entries, "top")
+    time_start = int(top["time_start"])
+    period = int(top.get("period_ms", 0))
+    first_epoch = int(top.get("first_epoch_ms", 0)) * SLOTS_PER_MS
+    made = trk_case.sky_from_case(entries)
+
+    # Satellites that end, in sky time
+    stops = [values.get("stop_ms") for kind, values in entries if kind == "sat"]
+    for sat, stop in zip(made.satellites, stops):
+        if stop is not None:
+            sat.stop_slot = int(round(float(stop) * SLOTS_PER_MS))
+
+    stimulus, tracking = trk_case.tracking_stream(made, time_start)
+    samples.write(os.path.join(args.out, "stimulus.bin"), stimulus)
+    trk_case.write_stream(args.out, tracking)
+    with open(os.path.join(args.out, "truth.json"), "w") as handle:
+        json.dump(sky.truth(made), handle)
+
+    # Programs for a few candidate blocks around each intended one
+    rng = trk_case.case_rng(entries, 2)
+    programs = []
+    loop_init = []
+    for kind, values in entries:
+        if kind != "channels":
+            continue
+        channels = trk_case.channel_list(values["list"])
+        block = int(values["block"])
+        step = int(values.get("step", 2))
+        for index, channel in enumerate(channels):
+            line = dict(values)
+            line["sat"] = index
+            intended = block + index * step
+            for candidate in range(intended, intended + 6):
+                program = trk_case.program_for(line, made, candidate, time_start, rng)
+                program.reacq_enable = bool(int(values.get("reacq", 0)))
+                programs.append([channel, candidate] + trk_case.register_row(program))
+            loop_init.append((channel, intended, float(made.satellites[index].doppler), index))
+    with open(os.path.join(args.out, "programs.txt"), "w") as handle:
+        for row in programs:
+            handle.write(" ".join(str(int(value)) for value in row) + "\n")
+
+    registers = loop_registers(entries)
+    with open(os.path.join(args.out, "loop_regs.txt"), "w") as handle:
+        for name, value in registers.items():
+            handle.write(f"{hwloop.LOOP_REGISTERS[name][0]} {value}\n")
+
+    end_slot = int(round(float(top["end_ms"]) * SLOTS_PER_MS))
+    settings = {
+        "time_start": time_start,
+        "period_ms": period,
+        "first_epoch": first_epoch,
+        "meas_write": first_epoch - SLOTS_PER_MS // 2 if period else 0,
+        "end_slot": end_slot,
+        "horizon": end_slot // SLOTS_PER_BLOCK - 8,
+        "ring_size": int(top.get("ring_size", 1024)),
+        "bit_ring_size": int(top.get("bit_ring_size", 64)),
+        "dummy_slots": int(top.get("dummy_slots", 2048)),
+        "loss_channel": int(top.get("loss_channel", -1)),
+        "acq_bins": int(top.get("acq_bins", 41)),
+    }
+    if settings["horizon"] * BLOCK + 8 * BLOCK > tracking.size:
+        raise ValueError("sky shorter than the run")
+    with open(os.path.join(args.out, "top.txt"), "w") as handle:
+        for key, value in settings.items():
+            handle.write(f"{key} {value}\n")
+    plan = {
+        "case": os.path.basename(args.case),
+        "settings": settings,
+        "registers": registers,
+        "loop_init": loop_init,
+        "stops": {index: sat.stop_slot for index, sat in enumerate(made.satellites) if sat.stop_slot is not None},
+        "checks": {values.get("name"): values for kind, values in entries if kind == "check"},
+    }
+    with open(os.path.join(args.out, "plan.json"), "w") as handle:
+        json.dump(plan, handle, indent=1)
+    print(f"hwloop_case: {len(made.satellites)} satellites, {len(loop_init)} channels, "
+          f"{stimulus.size} slots from {time_start}")
+    return 0
+
+
+# ------------------------------------------------------------------------------
+# Checks against the fixed-point model
+# ------------------------------------------------------------------------------
+
+def generation_offsets(commits, rtl_dumps):
+    """Per channel, the RTL generation minus the model's, which counts FULL
+    commits from 1. The generation after reset is not specified."""
+    offsets = {}
+    for row in rtl_dumps:
+        channel, generation, block = row[1], row[2], row[3]
+        if channel in offsets:
+            continue
+        fulls = sum(1 for commit in commits if commit.kind == trk.FULL and commit.channel == channel
+                    and commit.block <= block)
+        offsets[channel] = (generation - fulls) & 0xFF
+    return offsets
+
+
+def compare_prefix(tally, name, got, want, spare=1):
+    """Records that the RTL may have made after the model's horizon are
+    allowed at the end of the list."""
+    trk_case.compare_lists(tally, name, got[:len(want)], want)
+    tally.check(len(want) <= len(got) <= len(want) + spare, f"{name}: {len(got)} entries, {len(want)} expected")
+
+
+def check_dumps(tally, closed, rtl_dumps, offsets, horizon):
+    want = {}
+    for dump in closed.dumps:
+        row = [(dump["generation"] + offsets.get(dump["channel"], 0)) & 0xFF]
+        row += [int(dump[key]) for key in ("block", "position", "host_loop", "sbas", "reacq_enable", "carr_freq",
+                                           "code_rate")]
+        row += [int(dump[key]) for key in ACC_KEYS]
+        want.setdefault(dump["channel"], []).append(row)
+    got = {}
+    for row in rtl_dumps:
+        if row[3] <= horizon:
+            got.setdefault(row[1], []).append(row[2:20])
+    total = 0
+    for channel in sorted(set(want) | set(got)):
+        total += len(want.get(channel, []))
+        trk_case.compare_lists(tally, f"channel {channel} dumps (generation, block, position, host_loop, sbas, "
+                               "reacq_enable, carr_freq, code_rate, P E L VE VL)", got.get(channel, []),
+                               want.get(channel, []))
+
+    # Once each and in epoch order, over the whole run
+    for channel in sorted({row[1] for row in rtl_dumps}):
+        samples_seen = [row[3] * BLOCK + row[4] for row in rtl_dumps if row[1] == channel]
+        tally.check(all(b > a for a, b in zip(samples_seen, samples_seen[1:])),
+                    f"channel {channel} dumps repeated or out of epoch order")
+    tally.note(f"{total} dumps compared bit for bit, {len(rtl_dumps)} seen on the dump interface")
+
+
+def check_updates(tally, closed, rtl_updates, offsets, horizon):
+    want = {}
+    for update in closed.updates:
+        channel = update["channel"]
+        want.setdefault(channel, []).append([(update["generation"] + offsets.get(channel, 0)) & 0xFF,
+                                             update["target_block"], update["carr_freq"], update["code_rate"]])
+    got = {}
+    for row in rtl_updates:
+        channel, generation, target, freq, rate, processed = row[:6]
+        if target - UPDATE_DELAY > horizon:
+            continue
+        got.setdefault(channel, []).append([generation, target, freq, rate])
+        tally.check(processed < target, f"channel {channel} update for block {target} arrived while block "
+                    f"{processed} was processed")
+    total = 0
+    for channel in sorted(set(want) | set(got)):
+        total += len(want.get(channel, []))
+        trk_case.compare_lists(tally, f"channel {channel} loop updates (generation, target, carr_freq, code_rate)",
+                               got.get(channel, []), want.get(channel, []))
+    tally.note(f"{total} loop updates compared bit for bit")
+
+
+def check_records(tally, expected, got_meas, got_bits):
+    """MEAS_HDR and MEAS, BITS and LOSS_LOCK records against the model."""
+    want = [record.without_seq() for record in expected["tbase"]]
+    have = [record.without_seq() for record in got_meas if record.type in (records.MEAS_HDR, records.MEAS)]
+    trk_case.compare_lists(tally, "MEAS_HDR and MEAS records", have[:len(want)], want)
+    tally.check(len(want) > 0, "no measurement epoch expected")
+    tally.note(f"{sum(1 for r in expected['tbase'] if r.type == records.MEAS_HDR)} measurement epochs compared, "
+               f"{len(want)} records")
+
+    channels = sorted(set(expected["bits"]) | {record.channel for record in got_bits})
+    for channel in channels:
+        want = [record.without_seq() for record in expected["bits"].get(channel, [])]
+        have = [record.without_seq() for record in got_bits if record.channel == channel]
+        compare_prefix(tally, f"channel {channel} BITS records", have, want)
+    tally.note(f"{sum(len(value) for value in expected['bits'].values())} BITS records expected, "
+               f"{len(got_bits)} seen")
+
+    losses = [record for record in got_meas if record.type == records.EVENT
+              and records.decode_event(record)["code"] == records.EVENT_LOSS_LOCK]
+    want_losses = {}
+    for channel, entries in expected["events"].items():
+        want_losses[channel] = [record.without_seq() for record in entries if record.type == records.EVENT]
+    for channel in sorted(set(want_losses) | {record.channel for record in losses}):
+        have = [record.without_seq() for record in losses if record.channel == channel]
+        compare_prefix(tally, f"channel {channel} EVENT LOSS_LOCK records", have, want_losses.get(channel, []))
+    return losses
+
+
+def check_jobs(tally, closed, rtl_jobs):
+    want = []
+    for result in closed.results:
+        job = result.acq_job
+        if job is not None:
+            want.append([int(job[key]) for key in JOB_FIELDS] + [int(job["accepted"])])
+    have = [row[:len(JOB_FIELDS) + 1] for row in rtl_jobs]
+    compare_prefix(tally, "reacquisition offers (acq_job_t fields, taken)", have, want)
+    return want
+
+
+# ------------------------------------------------------------------------------
+# Checks against the sky truth
+# ------------------------------------------------------------------------------
+
+def meas_series(got_meas):
+    """Per channel, (latch time, decoded MEAS) in epoch order."""
+    series = {}
+    header = None
+    for record in got_meas:
+        if record.type == records.MEAS_HDR:
+            header = records.decode_meas_hdr(record)
+        elif record.type == records.MEAS and header is not None:
+            meas = records.decode_meas(record)
+            series.setdefault(meas["channel"], []).append((header["latch_time"], meas))
+    return series
+
+
+def carrier_residual(sat, time_start, latch_time, meas):
+    slot = latch_time + 1.5 - time_start
+    return meas["carrier_cycles"] + meas["carr_phase"] / 2**32 - float(sat.carrier_cycles_at(slot))
+
+
+def lock_checks(tally, plan, made, series, starts):
+    """Lock flags and C/N0 of every MEAS record once the loops have settled,
+    up to the end of a satellite's signal."""
+    limits = plan["checks"].get("lock", {})
+    settle = float(limits.get("settle_ms", 100.0)) * SLOTS_PER_MS
+    sync_ms = float(limits.get("sync_ms", 0.0)) * SLOTS_PER_MS
+    below = float(limits.get("cn0_below_db", 5.0))
+    above = float(limits.get("cn0_above_db", 2.0))
+    time_start = plan["settings"]["time_start"]
+    for channel, _, _, sat_index in plan["loop_init"]:
+        sat = made.satellites[sat_index]
+        stop = sat.stop_slot + time_start if sat.stop_slot is not None else None
+        first = starts[channel] * SLOTS_PER_BLOCK + settle
+        rows = [(time, meas) for time, meas in series.get(channel, []) if time >= first
+                and (stop is None or time < stop)]
+        if not tally.check(len(rows) >= 2, f"channel {channel}: too few measurements to judge lock"):
+            continue
+        unlocked = [time for time, meas in rows if not (meas["phase_lock"] and meas["code_lock"])]
+        tally.check(not unlocked, f"channel {channel}: phase or code lock flag clear after settling",
+                    f"at receiver time {unlocked[:3]}")
+        if sync_ms:
+            late = [time for time, meas in rows if time >= first + sync_ms and not meas["bit_sync"]]
+            tally.check(not late, f"channel {channel}: BIT_SYNC clear {sync_ms / SLOTS_PER_MS:.0f} ms after settling",
+                        f"at receiver time {late[:3]}")
+        estimates = [meas["cn0"] / 256.0 for time, meas in rows if meas["cn0"]]
+        if tally.check(len(estimates) >= 1, f"channel {channel}: no C/N0 estimate after settling"):
+            low, high = min(estimates), max(estimates)
+            tally.check(low >= sat.cn0 - below and high <= sat.cn0 + above,
+                        f"channel {channel}: C/N0 {low:.2f} to {high:.2f} dB-Hz against the sky's {sat.cn0:.1f}",
+                        f"allowed {below} dB below to {above} dB above")
+            print(f"figure: channel {channel} C/N0 {low:.2f} to {high:.2f} dB-Hz "
+                  f"(sky {sat.cn0:.1f}) over {len(estimates)} MEAS records, lock flags set in {len(rows)} records")
+
+
+def bit_checks(tally, plan, made, series, got_bits):
+    """BITS records against the navigation bits of the sky. The carrier
+    phase of the MEAS records against the truth, taken modulo one cycle,
+    tells whether the PLL settled on the signal's phase (bits equal the
+    symbols) or half a cycle off it (every bit inverted)."""
+    time_start = plan["settings"]["time_start"]
+    minimum = int(plan["checks"].get("bits", {}).get("records", 1))
+    for channel, _, _, sat_index in plan["loop_init"]:
+        sat = made.satellites[sat_index]
+        mine = [records.decode_bits(record) for record in got_bits if record.channel == channel]
+        if not tally.check(len(mine) >= minimum, f"channel {channel}: {len(mine)} BITS records",
+                           f"at least {minimum} expected"):
+            continue
+        locked = [(time, meas) for time, meas in series.get(channel, []) if meas["phase_lock"] and time < mine[0]["time"]
+                  + 32 * GPS_BIT_MS * SLOTS_PER_MS]
+        if not tally.check(len(locked) >= 2, f"channel {channel}: no phase-locked MEAS record to resolve the sign"):
+            continue
+        residual = np.array([carrier_residual(sat, time_start, time, meas) for time, meas in locked])
+        centre = float(np.angle(np.mean(np.exp(2j * np.pi * residual))) / (2 * np.pi))
+        inverted = abs(centre) > 0.25
+        mismatched = 0
+        total = 0
+        for entry in mine:
+            # The record time is the epoch sample that starts the first bit.
+            slot = entry["time"] + 1.5 - time_start
+            chips, fraction = sat.code_position(np.int64(math.floor(slot)))
+            whole = int(chips) + float(fraction)
+            epoch = int(round(whole / gold.CODE_LENGTH))
+            offset = whole - epoch * gold.CODE_LENGTH
+            tally.check(abs(offset) < 1.0, f"channel {channel}: BITS record time {entry['time']} is "
+                        f"{offset:.2f} chip from a code epoch")
+            tally.check((epoch + sat.symbol_offset) % GPS_BIT_MS == 0,
+                        f"channel {channel}: BITS record time {entry['time']} not on a bit edge",
+                        f"code epoch {epoch}, symbol offset {sat.symbol_offset}")
+            first_symbol = (epoch + sat.symbol_offset) // GPS_BIT_MS
+            for index in range(32):
+                want = sat.symbols[first_symbol + index] ^ int(inverted)
+                have = (entry["bits"] >> index) & 1
+                total += 1
+                mismatched += int(have != want)
+        tally.check(mismatched == 0, f"channel {channel}: {mismatched} of {total} bits differ from the sky",
+                    f"carrier {'inverted' if inverted else 'upright'}, phase centre {centre:.3f} cycle")
+        print(f"figure: channel {channel} {total} bits in {len(mine)} BITS records equal the sky's navigation bits "
+              f"({'inverted' if inverted else 'upright'}, carrier phase centre {centre:+.3f} cycle)")
+
+
+def reacq_checks(tally, plan, case_dir, got_meas, jobs, losses):
+    """The ACQ record of each reacquisition job against the search model run
+    on the snapshot that its capture took."""
+    time_start = plan["settings"]["time_start"]
+    stimulus = samples.read(os.path.join(case_dir, "stimulus.bin"))
+    captures = {}
+    for record in got_meas:
+        if record.type == records.EVENT:
+            event = records.decode_event(record)
+            if event["code"] == EVENT_CAPTURE:
+                captures[event["value"]] = event["time"]
+    results = [record for record in got_meas if record.type == records.ACQ and record.generation >= hwloop.REACQ_TAG]
+    taken = [job for job in jobs if job[-1]]
+    tally.check(len(results) == len(taken), f"{len(results)} ACQ records of reacquisition jobs",
+                f"{len(taken)} jobs taken")
+    for record, job in zip(results, taken):
+        fields = dict(zip(JOB_FIELDS, job))
+        decoded = records.decode_acq(record)
+        snapshot = decoded["snapshot"]
+        if not tally.check(snapshot in captures, f"EVENT CAPTURE of snapshot {snapshot} in the ring"):
+            continue
+        t0 = captures[snapshot]
+        loss_time = min((records.decode_event(loss)["time"] for loss in losses), default=0)
+        tally.check(t0 > loss_time, f"snapshot {snapshot} captured at {t0}, before the loss of lock at {loss_time}")
+        search = acq.Job(g2_init=fields["g2_init"], tag=fields["tag"], doppler_centre=fields["doppler_centre"],
+                         doppler_step=fields["doppler_step"], bins=fields["bin_count"],
+                         segment_length=fields["segment_length"], segment_count=fields["segment_count"],
+                         checkpoint=fields["checkpoint_spacing"], energy_shift=fields["energy_shift"],
+                         mode=fields["mode"], fresh=bool(fields["fresh_capture"]),
+                         threshold_coarse=fields["threshold_coarse"], threshold_fine=fields["threshold_fine"])
+        count = search.pass_samples
+        placed = fe.place(stimulus, [fe.Segment(time_start, 0, stimulus.size)], (count + 1) * SNAPSHOT_SLOTS,
+                          first_slot=t0)
+        path = fe.run(placed, fe.FeConfig(), first_slot=t0)
+        if not tally.check(path.snapshot_first * SNAPSHOT_SLOTS == t0 or path.snapshot_first == 0,
+                           "snapshot stream of the model starts at the capture"):
+            continue
+        nibbles = path.snapshot[:count]
+        want = acq.run_job(search, nibbles, snapshot=snapshot).record()
+        have = records.Record(list(record.words))
+        have.words[2] &= 0xFF
+        want.words[2] &= 0xFF
+        trk_case.compare_lists(tally, f"ACQ record of job tag 0x{fields['tag']:02x} (cycles left out)",
+                               [have.without_seq()], [want.without_seq()])
+        status = {0: "detected", 1: "not detected", 2: "aborted", 3: "rejected"}[decoded["status"]]
+        print(f"figure: reacquisition job tag 0x{fields['tag']:02x} on snapshot {snapshot} captured at receiver "
+              f"time {t0}: {status}, E1 {decoded['energies'][0]}, E5 {decoded['energies'][4]}")
+
+
+# ------------------------------------------------------------------------------
+# Entry
+# ------------------------------------------------------------------------------
+
+def top_check(args):
+    tally = trk_case.Tally()
+    with open(os.path.join(args.dir, "plan.json")) as handle:
+        plan = json.load(handle)
+    settings = plan["settings"]
+    horizon = settings["horizon"]
+    read_rows = trk_case.read_rows
+    tracking = np.fromfile(os.path.join(args.dir, "tracking.bin"), dtype=np.uint8)
+    stream = trk.Stream(tracking, 0)
+    config = hwloop.LoopConfig.from_registers(plan["registers"])
+    made = sky.load_truth(os.path.join(args.dir, "truth.json"))
+
+    commits = [trk_case.commit_from_log(row) for row in read_rows(os.path.join(args.dir, "commits.log"))]
+    tally.check(len(commits) > 0, "commit log is empty")
+    got_meas = records.read_hex(os.path.join(args.dir, "ring.hex"))
+    got_bits = records.read_hex(os.path.join(args.dir, "bits.hex"))
+    rtl_dumps = read_rows(os.path.join(args.dir, "dumps.log"))
+    rtl_updates = read_rows(os.path.join(args.dir, "updates.log"))
+    rtl_jobs = read_rows(os.path.join(args.dir, "jobs.log"))
+    meas_rows = read_rows(os.path.join(args.dir, "meas.log"))
+    tally.check(len(meas_rows) == 1, "MEAS_EN write logged")
+    epochs = []
+    if meas_rows:
+        before, after = meas_rows[0][:2]
+        epochs = tbase.epoch_slots(before, settings["period_ms"], horizon * SLOTS_PER_BLOCK)
+        tally.check(epochs == tbase.epoch_slots(after, settings["period_ms"], horizon * SLOTS_PER_BLOCK),
+                    "MEAS_EN write too close to an epoch boundary")
+
+    steps = {(b.seq - a.seq) & 0xFF for a, b in zip(got_meas, got_meas[1:])}
+    tally.check(steps <= {1}, "measurement ring SEQ does not step by one", f"steps {sorted(steps)}")
+    steps = {(b.seq - a.seq) & 0xFF for a, b in zip(got_bits, got_bits[1:])}
+    tally.check(steps <= {1}, "bit ring SEQ does not step by one", f"steps {sorted(steps)}")
+
+    offsets = generation_offsets(commits, rtl_dumps)
+    in_range = [commit for commit in commits if commit.block <= horizon]
+    expected = hwloop.expected_records(stream, in_range, horizon, epochs, offsets, config=config)
+    closed = expected["closed"]
+    tally.note(f"model: {len(closed.dumps)} dumps, {len(closed.updates)} updates, "
+               f"{sum(len(value) for value in expected['bits'].values())} BITS records up to block {horizon}")
+
+    check_dumps(tally, closed, rtl_dumps, offsets, horizon)
+    check_updates(tally, closed, rtl_updates, offsets, horizon)
+    losses = check_records(tally, expected, got_meas, got_bits)
+    jobs = check_jobs(tally, closed, rtl_jobs)
+
+    series = meas_series(got_meas)
+    starts = {}
+    for commit in commits:
+        if commit.kind == trk.FULL:
+            starts[commit.channel] = commit.block
+    lock_checks(tally, plan, made, series, starts)
+    if "truth" in plan["checks"]:
+        # The truth tolerances hold while a satellite is in the sky
+        kept = dict(plan)
+        kept["loop_init"] = [row for row in plan["loop_init"] if made.satellites[row[3]].stop_slot is None]
+        got_tbase = [record for record in got_meas if record.type in (records.MEAS_HDR, records.MEAS)]
+        trk_case.truth_checks(tally, args.dir, kept, got_tbase, commits)
+    if "bits" in plan["checks"]:
+        bit_checks(tally, plan, made, series, got_bits)
+    if jobs:
+        reacq_checks(tally, plan, args.dir, got_meas, jobs, losses)
+    return tally.done()
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="hwloop_case.py")
+    commands = parser.add_subparsers(dest="command", required=True)
+    command = commands.add_parser("top-prep")
+    command.add_argument("--case", required=True)
+    command.add_argument("--out", required=True)
+    command.set_defaults(handler=top_prep)
+    command = commands.add_parser("top-check")
+    command.add_argument("--dir", required=True)
+    command.set_defaults(handler=top_check)
+    args = parser.parse_args(argv)
+    sky.tune_allocator()
+    return args.handler(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
