@@ -513,7 +513,7 @@ task automatic trk_acquire();
       result.bin           = words[1][18:11];
       result.snapshot      = words[2][7:0];
       result.t0            = '1;
-      doppler_word         = real'(longint'(result.bin) - longint'(TRK_ACQ_BINS / 2)) * real'(trk_acq_step_word());
+      doppler_word         = real'(longint'(result.bin) - longint'(trk_acq_bins() / 2)) * real'(trk_acq_step_word());
       result.doppler_hz    = doppler_word * TRK_SNAP_RATE_HZ / TRK_TWO_32;
       result.chip_rate_hz  = TRK_CHIP_RATE_HZ * (1.0 + result.doppler_hz / TRK_L1_HZ);
       foreach (trk_records[j]) begin
