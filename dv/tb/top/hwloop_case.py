@@ -30,6 +30,10 @@ JOB_FIELDS = ("bin_count", "checkpoint_spacing", "doppler_centre", "doppler_step
               "g2_init", "mode", "segment_count", "segment_length", "tag", "threshold_coarse", "threshold_fine")
 EVENT_CAPTURE = 2
 
+# The testbench compares the sample path output with the first samples of
+# the model's stream only, as many as its stream memory holds.
+PROBE_SAMPLES = 1 << 22
+
 
 # ------------------------------------------------------------------------------
 # Stimulus
@@ -64,7 +68,8 @@ def top_prep(args):
 
     stimulus, tracking = trk_case.tracking_stream(made, time_start)
     samples.write(os.path.join(args.out, "stimulus.bin"), stimulus)
-    trk_case.write_stream(args.out, tracking)
+    trk_case.write_stream(args.out, tracking[:PROBE_SAMPLES])
+    np.asarray(tracking, dtype=np.uint8).tofile(os.path.join(args.out, "tracking_all.bin"))
     with open(os.path.join(args.out, "truth.json"), "w") as handle:
         json.dump(sky.truth(made), handle)
 
@@ -310,7 +315,7 @@ def bit_checks(tally, plan, made, series, got_bits):
         sat = made.satellites[sat_index]
         mine = [records.decode_bits(record) for record in got_bits if record.channel == channel]
         if not tally.check(len(mine) >= minimum, f"channel {channel}: {len(mine)} BITS records",
-                           f"at least {minimum} expected"):
+                           f"at least {minimum} expected") or not mine:
             continue
         locked = [(time, meas) for time, meas in series.get(channel, []) if meas["phase_lock"] and time < mine[0]["time"]
                   + 32 * GPS_BIT_MS * SLOTS_PER_MS]
@@ -405,7 +410,7 @@ def top_check(args):
     settings = plan["settings"]
     horizon = settings["horizon"]
     read_rows = trk_case.read_rows
-    tracking = np.fromfile(os.path.join(args.dir, "tracking.bin"), dtype=np.uint8)
+    tracking = np.fromfile(os.path.join(args.dir, "tracking_all.bin"), dtype=np.uint8)
     stream = trk.Stream(tracking, 0)
     config = hwloop.LoopConfig.from_registers(plan["registers"])
     made = sky.load_truth(os.path.join(args.dir, "truth.json"))
