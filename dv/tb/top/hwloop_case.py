@@ -453,7 +453,8 @@ def top_check(args):
     for commit in commits:
         if commit.kind == trk.FULL:
             starts[commit.channel] = commit.block
-    lock_checks(tally, plan, made, series, starts)
+    if "lock" in plan["checks"]:
+        lock_checks(tally, plan, made, series, starts)
     if "truth" in plan["checks"]:
         # The truth tolerances hold while a satellite is in the sky
         kept = dict(plan)
