@@ -68,7 +68,7 @@ the checks. The same checks run directly with
 
 ```
 make ci        # lint, elab, model, test, mutants (what .ci/run calls)
-make test-long # the cold-search budget, the acquisition-to-tracking proof, GPS bits
+make test-long # the cold-search budget, the two tracking proofs, GPS bits
 make accuracy  # RTL tracking error against the floating-point loop
 make detection # detection and false-alarm rates of the acquisition units
 make test TESTS=top_regs,tb_fe
@@ -103,6 +103,8 @@ in this repository's own runs. None of them comes from a layout.
 | Engine clock-enable fraction, eight satellites on channels 0, 2, ..., 14 | at most 25 % per engine | 20.2 % on each engine | `make test TESTS=top_trk_enable8` |
 | Engine clock-enable fraction, 24 channels | none | 60.2 % on each engine | `make test TESTS=top_trk_enable24` |
 | Four satellites acquired by one exhaustive job each (41 bins of 250 Hz, four 1 ms segments), programmed from the ACQ records and tracked from the rings with the loops closed by the firmware model | lock for 300 ms | all four detected, acquired within 0.27 chip and 100 Hz of the truth, carrier phase lock shown over 310 ms, worst code error 0.220 chip, worst frequency error 3.73 Hz, 3,620 DUMP and DISC records and 44 measurement epochs equal to the model | `make test-long` (`top_trk_track4`) |
+| Four satellites with GPS bits (45 to 50 dB-Hz) acquired by one exhaustive job each (21 bins of 250 Hz, four 1 ms segments), programmed from the ACQ records in hardware-loop mode and tracked with no host loop, run cut to 700 ms of receiver time | lock, and BITS records equal to the sky's bits | all four detected within 0.171 chip and 150 Hz of the truth, all 2,507 dumps on the loop interface, 2,507 loop updates and 60 measurement epochs equal to the model, lock flags set from 665 ms and bit sync found on every channel, worst code error 0.053 chip, frequency error 3.17 Hz, carrier phase residual 0.059 cycle, no BITS record yet | `top_trk_hwloop4` with a 700 ms copy of its case |
+| One of four hardware-loop satellites ends 13 ms into the run, the channels started from the truth | loss of lock reported, the others keep lock | LOSS_LOCK event and interrupt at 50.7 ms, a reacquisition job on a fresh capture ending not detected (E1 / E5 = 1.08), all 219 dumps, 219 loop updates, 135 MEAS_HDR and MEAS records, the event and the ACQ record equal to the model, lock flags of the other three channels set in every MEAS record | `make test TESTS=top_loss_lock` |
 | Carrier and code error standard deviation of the RTL against the floating-point loop on the same samples, hardware loops at reset gains, FLL off, 4 runs of 8 channels and 300 ms per point | within 10 % | 30 dB-Hz: carrier 0.977, code 0.977; 40 dB-Hz: carrier 1.005, code 1.001 (ratios) | `make accuracy` |
 | Detection rate of the RTL against the floating-point search on the same snapshots, and false alarms on absent PRNs | 200 snapshots per point, within 5 points, at most 1 % false alarms | measured on 8 snapshots per point only, see below | `make detection` |
 
@@ -145,6 +147,8 @@ time is that of the simulator process alone.
 | Cold-search budget | 21.6 million | 45.6 min | 19.6 min | `make test-long` (`top_acq_budget`) |
 | Acquisition into tracking | 48.3 million | 40.3 min | 23.7 min | `make test-long` (`top_trk_track4`) |
 | Acquisition into tracking, this tree, load average about 10 | 48.3 million | 37.0 min | 32.7 min | `top_trk_track4` from `dv/tests/long/long.list` |
+| Hardware-loop proof cut to 700 ms, load average about 35 | 57.3 million | 50.2 min | 26.1 min | `top_trk_hwloop4` with a 700 ms copy of its case |
+| Loss of lock and reacquisition, load average about 33 | 4.7 million | 225 s | 112 s | `make test TESTS=top_loss_lock` |
 | Four-satellite search | 3.0 million budget | 72.6 s | 61 s | `make test TESTS=top_acq_search` |
 | Build of the top-level bench, two compiler jobs | | 590 s | 612 s | `make test` |
 
@@ -265,6 +269,20 @@ and generates every input and expected value. The tests compare:
   channel reprogrammed with its dump in flight and a move between the loop
   modes (`trk_path_*`), and every MEAS record with its lock fields on the
   24-channel sky with twelve hardware-loop channels (`top_trk_meas24`);
+- the whole block with the hardware loops closed and no host loop, against
+  the model's closed-loop run on the same samples and commits bit for bit:
+  every dump on the engine-to-loop interface (a testbench monitor logs
+  them, because a hardware-loop channel writes no DUMP record, and checks
+  that each comes once and in epoch order), every loop update and the
+  block it arrived in, every MEAS, BITS and LOSS_LOCK record and every
+  reacquisition offer. Four satellites with GPS bits are acquired by
+  exhaustive jobs, programmed from the ACQ records and tracked for 1.2 s,
+  with the lock flags, C/N0, code, frequency and carrier phase checked
+  against the truth and every bit of the BITS records against the sky's
+  navigation bits (`top_trk_hwloop4`). One of four satellites ends in
+  mid-sky, and its channel declares loss of lock with the interrupt and a
+  reacquisition job whose ACQ record on the fresh capture equals the search
+  model's, while the others keep lock (`top_loss_lock`);
 - every loop update, lock flag and C/N0 value of `mnm_loop` against an
   independent implementation of the loop equations in the bench, with the
   reset coefficients and with random ones, bit-period intervals of GPS and
@@ -332,13 +350,26 @@ are reported without failing it. No test is marked `known`.
   reset PLL gains, bit-period updates (LOOP_CTRL.BIT_UPDATE) give a loop
   product B x N x T of 0.3, which is likely unstable, and nothing in
   hardware stops software from setting it.
-- BITS records, LOSS_LOCK events, reacquisition jobs and the MEAS C/N0
-  field are checked on the tracking-path bench and in unit benches, but no
-  top-level test checks them. The hardware-loop release proof (a
-  four-satellite sky with bits acquired and tracked with no host loop) and
-  the top-level loss-of-lock case are not built. The tracking-path bench
-  takes every reacquisition offer, so refusal, retry and the REACQ and
-  POST_DROPS counters are checked only in `loop_post` and `acq_intake`.
+- The hardware-loop release proof `top_trk_hwloop4` has not been run to
+  its end. Its first BITS records need 1.2 s of receiver time (about 106
+  million cycles, an estimated 1.5 hours of wall time at a load average
+  of 35). The same test with its case cut to 700 ms passed and is given
+  under Measured results, but it ends before the first BITS record, so no
+  completed top-level run has yet compared BITS records with the model
+  and the sky's navigation bits.
+- `top_loss_lock` and the tracking-path bench take every reacquisition
+  offer, so refusal, retry and the REACQ_REFUSED and POST_DROPS counters
+  are checked only in `loop_post` and `acq_intake`.
+- The MEAS C/N0 reads 3 to 5 dB below the C/N0 of the sky, in the model
+  and the RTL alike, and no accuracy of the estimate is specified. The
+  top-level tests accept 5 dB below (6 dB for windows of eight dumps) to
+  2 dB above. The front end quantizes to 2 bits before and after the
+  decimation, which explains part of it.
+- After an FLL pull-in from the up to 150 Hz that an acquisition in 250 Hz
+  bins leaves, the PLL rings at the reset gains and the phase lock flag
+  comes and goes for about 0.6 s, in the model as well. Bit sync and the
+  first BITS record wait for it, and `top_trk_hwloop4` checks the lock
+  flags only from 650 ms after the FULL commit.
 - `tb_loop` and the two-step references in `tb_acqctl` were written with
   the RTL, so they are not independent. The independent checks of the
   same logic are `trk_path_*` and `acqjob_*`.
