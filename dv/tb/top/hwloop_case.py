@@ -317,8 +317,8 @@ def bit_checks(tally, plan, made, series, got_bits):
         if not tally.check(len(mine) >= minimum, f"channel {channel}: {len(mine)} BITS records",
                            f"at least {minimum} expected") or not mine:
             continue
-        locked = [(time, meas) for time, meas in series.get(channel, []) if meas["phase_lock"] and time < mine[0]["time"]
-                  + 32 * GPS_BIT_MS * SLOTS_PER_MS]
+        before = mine[0]["time"] + 32 * GPS_BIT_MS * SLOTS_PER_MS
+        locked = [(time, meas) for time, meas in series.get(channel, []) if meas["phase_lock"] and time < before]
         if not tally.check(len(locked) >= 2, f"channel {channel}: no phase-locked MEAS record to resolve the sign"):
             continue
         residual = np.array([carrier_residual(sat, time_start, time, meas) for time, meas in locked])
