@@ -103,7 +103,7 @@ in this repository's own runs. None of them comes from a layout.
 | Engine clock-enable fraction, eight satellites on channels 0, 2, ..., 14 | at most 25 % per engine | 20.2 % on each engine | `make test TESTS=top_trk_enable8` |
 | Engine clock-enable fraction, 24 channels | none | 60.2 % on each engine | `make test TESTS=top_trk_enable24` |
 | Four satellites acquired by one exhaustive job each (41 bins of 250 Hz, four 1 ms segments), programmed from the ACQ records and tracked from the rings with the loops closed by the firmware model | lock for 300 ms | all four detected, acquired within 0.27 chip and 100 Hz of the truth, carrier phase lock shown over 310 ms, worst code error 0.220 chip, worst frequency error 3.73 Hz, 3,620 DUMP and DISC records and 44 measurement epochs equal to the model | `make test-long` (`top_trk_track4`) |
-| Four satellites with GPS bits (45 to 50 dB-Hz) acquired by one exhaustive job each (21 bins of 250 Hz, four 1 ms segments), programmed from the ACQ records in hardware-loop mode and tracked with no host loop, run cut to 700 ms of receiver time | lock, and BITS records equal to the sky's bits | all four detected within 0.171 chip and 150 Hz of the truth, all 2,507 dumps on the loop interface, 2,507 loop updates and 60 measurement epochs equal to the model, lock flags set from 665 ms and bit sync found on every channel, worst code error 0.053 chip, frequency error 3.17 Hz, carrier phase residual 0.059 cycle, no BITS record yet | `top_trk_hwloop4` with a 700 ms copy of its case |
+| Four satellites with GPS bits (45 to 50 dB-Hz) acquired by one exhaustive job each (21 bins of 250 Hz, four 1 ms segments), programmed from the ACQ records in hardware-loop mode and tracked with no host loop to 1,290 ms | lock, and BITS records equal to the sky's bits | all four detected within 0.171 chip and 150 Hz of the truth, all 4,867 dumps on the loop interface, 4,867 loop updates, 119 measurement epochs and 4 BITS records equal to the model, lock flags set in every MEAS record from 722 ms, worst code error 0.066 chip, frequency error 3.82 Hz, carrier phase residual 0.084 cycle, C/N0 1.4 to 4.5 dB below the sky, 128 bits equal to the sky's navigation bits (one channel inverted) | `make test-long` (`top_trk_hwloop4`) |
 | One of four hardware-loop satellites ends 13 ms into the run, the channels started from the truth | loss of lock reported, the others keep lock | LOSS_LOCK event and interrupt at 50.7 ms, a reacquisition job on a fresh capture ending not detected (E1 / E5 = 1.08), all 219 dumps, 219 loop updates, 135 MEAS_HDR and MEAS records, the event and the ACQ record equal to the model, lock flags of the other three channels set in every MEAS record | `make test TESTS=top_loss_lock` |
 | Carrier and code error standard deviation of the RTL against the floating-point loop on the same samples, hardware loops at reset gains, FLL off, 4 runs of 8 channels and 300 ms per point | within 10 % | 30 dB-Hz: carrier 0.977, code 0.977; 40 dB-Hz: carrier 1.005, code 1.001 (ratios) | `make accuracy` |
 | Detection rate of the RTL against the floating-point search on the same snapshots, and false alarms on absent PRNs | 200 snapshots per point, within 5 points, at most 1 % false alarms | measured on 8 snapshots per point only, see below | `make detection` |
@@ -147,7 +147,7 @@ time is that of the simulator process alone.
 | Cold-search budget | 21.6 million | 45.6 min | 19.6 min | `make test-long` (`top_acq_budget`) |
 | Acquisition into tracking | 48.3 million | 40.3 min | 23.7 min | `make test-long` (`top_trk_track4`) |
 | Acquisition into tracking, this tree, load average about 10 | 48.3 million | 37.0 min | 32.7 min | `top_trk_track4` from `dv/tests/long/long.list` |
-| Hardware-loop proof cut to 700 ms, load average about 35 | 57.3 million | 50.2 min | 26.1 min | `top_trk_hwloop4` with a 700 ms copy of its case |
+| Hardware-loop proof, load average about 35 | 105.6 million | 55.1 min | 43.5 min | `top_trk_hwloop4` from `dv/tests/long/long.list` |
 | Loss of lock and reacquisition, load average about 33 | 4.7 million | 225 s | 112 s | `make test TESTS=top_loss_lock` |
 | Four-satellite search | 3.0 million budget | 72.6 s | 61 s | `make test TESTS=top_acq_search` |
 | Build of the top-level bench, two compiler jobs | | 590 s | 612 s | `make test` |
@@ -350,17 +350,13 @@ are reported without failing it. No test is marked `known`.
   reset PLL gains, bit-period updates (LOOP_CTRL.BIT_UPDATE) give a loop
   product B x N x T of 0.3, which is likely unstable, and nothing in
   hardware stops software from setting it.
-- The hardware-loop release proof `top_trk_hwloop4` has not been run to
-  its end. Its first BITS records need 1.2 s of receiver time (about 106
-  million cycles, an estimated 1.5 hours of wall time at a load average
-  of 35). The same test with its case cut to 700 ms passed and is given
-  under Measured results, but it ends before the first BITS record, so no
-  completed top-level run has yet compared BITS records with the model
-  and the sky's navigation bits.
+- The hardware-loop release proof `top_trk_hwloop4` takes 55 minutes of
+  wall time at a load average of 35, because its first BITS records need
+  1.2 s of receiver time. It runs in `make test-long` only.
 - `top_loss_lock` and the tracking-path bench take every reacquisition
   offer, so refusal, retry and the REACQ_REFUSED and POST_DROPS counters
   are checked only in `loop_post` and `acq_intake`.
-- The MEAS C/N0 reads 3 to 5 dB below the C/N0 of the sky, in the model
+- The MEAS C/N0 reads 1.5 to 5 dB below the C/N0 of the sky, in the model
   and the RTL alike, and no accuracy of the estimate is specified. The
   top-level tests accept 5 dB below (6 dB for windows of eight dumps) to
   2 dB above. The front end quantizes to 2 bits before and after the
