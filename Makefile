@@ -91,20 +91,30 @@ sta:
 	  BUILD=$(CURDIR)/$(BUILD)/sta FLOW_HOME=$(FLOW_HOME) bash syn/sta/run.sh $$unit || status=1; \
 	done; exit $$status
 
+# The netlist of make synth, or of another flow run given by SYNTH_RESULTS
+SYNTH_RESULTS ?= $(CURDIR)/$(BUILD)/flow/results/ihp-sg13g2/menominee/base
+
+.PHONY: synth-sta
+synth-sta:
+	RESULTS=$(SYNTH_RESULTS) OUT_DIR=$(CURDIR)/$(BUILD)/synth_sta TOP=$(TOP) bash syn/sta/synth_sta.sh
+
 # -----------------------------------------------------------------------------
 # Detection and false alarms on the acquisition units, outside CI
 # -----------------------------------------------------------------------------
 DETECT_DIR       ?= $(BUILD)/detection
-DETECT_POINTS    ?= 40,43,46,49
+DETECT_POINTS    ?= 40,42,44,47
 DETECT_SNAPSHOTS ?= 200
-DETECT_RUNS      ?= 6
+DETECT_RUNS      ?= 3
 DETECT_BENCH      = $(DETECT_DIR)/bench/Vtb_acq_job
 
+# The model results are computed on one core while the simulations run
 .PHONY: detection
 detection:
 	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.detect prepare --out $(DETECT_DIR) --points $(DETECT_POINTS) \
 	  --snapshots $(DETECT_SNAPSHOTS) --jobs $(DETECT_RUNS)
-	verilator --binary --timing --assert -j 2 --timescale 1ns/1ps -MAKEFLAGS OPT_FAST=-O2 -Wno-WIDTHEXPAND \
-	  --top-module tb_acq_job --Mdir $(DETECT_DIR)/bench -o Vtb_acq_job -F dv/tb/acqctl/tb_acq_job.f > $(DETECT_DIR)/build.log
-	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.detect run --dir $(DETECT_DIR) --bench $(DETECT_BENCH) --runs $(DETECT_RUNS)
+	verilator --binary --timing --assert -j 2 -O3 --x-assign fast --timescale 1ns/1ps -MAKEFLAGS OPT_FAST=-O2 \
+	  -Wno-WIDTHEXPAND --top-module tb_acq_job --Mdir $(DETECT_DIR)/bench -o Vtb_acq_job \
+	  -F dv/tb/acqctl/tb_acq_job.f > $(DETECT_DIR)/build.log
+	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.detect run --dir $(DETECT_DIR) --bench $(DETECT_BENCH) \
+	  --runs $(DETECT_RUNS) --model-jobs 1
 	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.detect score --dir $(DETECT_DIR)

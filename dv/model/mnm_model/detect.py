@@ -17,7 +17,7 @@ from . import fe
 from . import gold
 from . import sky
 
-POINTS_DB_HZ = (40.0, 43.0, 46.0, 49.0)
+POINTS_DB_HZ = (40.0, 42.0, 44.0, 47.0)
 SNAPSHOTS = 200
 BINS = 5
 STEP_HZ = 500.0
@@ -98,41 +98,62 @@ def correct(result, job, truth):
 # Prepare: snapshot folders and model results
 # ------------------------------------------------------------------------------
 
+def snapshot_nibbles(cn0, number):
+    made, truth = snapshot_sky(cn0, number)
+    return acq.snapshot_stream(sky.all_slots(made), fe.FeConfig(), 0, acq.SNAPSHOT_SAMPLES), truth
+
+
 def prepare_one(task):
     out, number, cn0, index = task
-    made, truth = snapshot_sky(cn0, number)
-    nibbles = acq.snapshot_stream(sky.all_slots(made), fe.FeConfig(), 0, acq.SNAPSHOT_SAMPLES)
+    nibbles, truth = snapshot_nibbles(cn0, number)
     folder = os.path.join(out, f"snap_{index}")
     os.makedirs(folder, exist_ok=True)
     acq.write_hex_nibbles(os.path.join(folder, "samples.hex"), nibbles)
-    jobs = snapshot_jobs(truth)
     acq.write_lines(os.path.join(folder, "jobs.txt"),
-                    [[f"{word:08x}" for word in job.registers()] + [-1, 0, 0, 0] for job in jobs])
+                    [[f"{word:08x}" for word in job.registers()] + [-1, 0, 0, 0] for job in snapshot_jobs(truth)])
+    truth["index"] = index
+    with open(os.path.join(folder, "truth.json"), "w") as handle:
+        json.dump(truth, handle)
+
+    # Results of an earlier snapshot in this folder are stale
+    stale = os.path.join(folder, "expected.json")
+    if os.path.exists(stale):
+        os.remove(stale)
+    return index
+
+
+def expect_one(folder):
+    """Fixed-point records and float results of the jobs of one snapshot."""
+    with open(os.path.join(folder, "truth.json")) as handle:
+        truth = json.load(handle)
+    nibbles = acq.read_hex_nibbles(os.path.join(folder, "samples.hex"))
     floating = acq.float_energy(nibbles)
     fixed = []
     model = []
-    for job in jobs:
+    for job in snapshot_jobs(truth):
         result = acq.run_job(job, nibbles, snapshot=1)
         fixed.append([f"{word:08x}" for word in result.record().words])
         float_result = acq.search(job, nibbles, snapshot=1, energy_of=floating).result
         model.append({"status": float_result.status, "correct": correct(float_result, job, truth),
                       "fixed_correct": correct(result, job, truth)})
-    truth.update({"index": index, "expected": fixed, "float": model})
-    with open(os.path.join(folder, "truth.json"), "w") as handle:
-        json.dump(truth, handle)
-    return index
+    with open(os.path.join(folder, "expected.json"), "w") as handle:
+        json.dump({"expected": fixed, "float": model}, handle)
+    return folder
 
 
 def command_prepare(args):
     points = [float(value) for value in args.points.split(",")]
+
+    # Points interleaved, so that every run and every partial result
+    # covers all points alike
     tasks = []
-    for cn0 in points:
-        for number in range(args.snapshots):
+    for number in range(args.snapshots):
+        for cn0 in points:
             tasks.append((args.out, number, cn0, len(tasks)))
     os.makedirs(args.out, exist_ok=True)
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        for done, _ in enumerate(pool.map(prepare_one, tasks), 1):
-            if done % 50 == 0 or done == len(tasks):
+        for done, _ in enumerate(pool.map(prepare_one, tasks, chunksize=8), 1):
+            if done % 200 == 0 or done == len(tasks):
                 print(f"{done} of {len(tasks)} snapshots prepared", flush=True)
     with open(os.path.join(args.out, "plan.json"), "w") as handle:
         json.dump({"points": points, "snapshots": args.snapshots, "count": len(tasks)}, handle)
@@ -142,6 +163,16 @@ def command_prepare(args):
 # ------------------------------------------------------------------------------
 # Run: the snapshots split over parallel simulations
 # ------------------------------------------------------------------------------
+
+def expect_all(directory, order, jobs):
+    """Model results of every snapshot that has none yet."""
+    folders = [os.path.join(directory, f"snap_{index}") for index in order]
+    folders = [folder for folder in folders if not os.path.exists(os.path.join(folder, "expected.json"))]
+    with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+        for done, _ in enumerate(pool.map(expect_one, folders), 1):
+            if done % 200 == 0 or done == len(folders):
+                print(f"model results of {done} of {len(folders)} snapshots", flush=True)
+
 
 def command_run(args):
     with open(os.path.join(args.dir, "plan.json")) as handle:
@@ -160,6 +191,14 @@ def command_run(args):
                    f"+max_cycles={count * CYCLES_PER_SNAPSHOT}", f"+verilator+seed+{run + 1}",
                    "+verilator+rand+reset+2"]
         processes.append((run, count, log, subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT)))
+
+    # The model runs beside the simulations, at a lower priority, and keeps
+    # to the order in which the runs reach the snapshots
+    order = [run * share + offset for offset in range(share) for run in range(len(processes))]
+    os.nice(5)
+    expect_all(args.dir, [index for index in order if index < total], args.model_jobs)
+    print(f"model results ready after {time.monotonic() - started:.0f} s", flush=True)
+
     failed = 0
     for run, count, log, process in processes:
         process.wait()
@@ -205,15 +244,21 @@ def command_score(args):
     with open(os.path.join(args.dir, "plan.json")) as handle:
         plan = json.load(handle)
     seen = read_records(args.dir)
-    mismatched = missing = unrun = 0
+    mismatched = missing = unrun = unmodelled = 0
     table = {}
-    cycles = {mode: 0 for _, mode in JOBS}
+    cycles = {job: 0 for job in JOBS}
     for index in range(plan["count"]):
         if not any((index, number) in seen for number in range(len(JOBS))):
             unrun += 1
             continue
-        with open(os.path.join(args.dir, f"snap_{index}", "truth.json")) as handle:
+        folder = os.path.join(args.dir, f"snap_{index}")
+        if not os.path.exists(os.path.join(folder, "expected.json")):
+            unmodelled += 1
+            continue
+        with open(os.path.join(folder, "truth.json")) as handle:
             truth = json.load(handle)
+        with open(os.path.join(folder, "expected.json")) as handle:
+            truth.update(json.load(handle))
         jobs = snapshot_jobs(truth)
         for number, ((kind, mode), job) in enumerate(zip(JOBS, jobs)):
             words = seen.get((index, number))
@@ -230,7 +275,7 @@ def command_score(args):
                           f"   got  {' '.join(f'{word:08x}' for word in words)}\n"
                           f"   want {' '.join(f'{word:08x}' for word in want)}")
             result, used = result_of(words)
-            cycles[mode] += used
+            cycles[(kind, mode)] += used
             entry = table.setdefault((truth["cn0"], mode), {"trials": 0, "rtl": 0, "float": 0, "absent": 0,
                                                               "false": 0, "float_false": 0})
             if kind == "present":
@@ -242,12 +287,13 @@ def command_score(args):
                 entry["false"] += int(result.status == acq.DETECTED)
                 entry["float_false"] += int(truth["float"][number]["status"] == acq.DETECTED)
 
-    print(f"Detection on {plan['snapshots']} snapshots per point ({plan['count'] - unrun} of {plan['count']} run), {BINS} bins of {STEP_HZ:.0f} Hz around a centre "
-          f"within {TRUTH_SPREAD_HZ:.0f} Hz of the truth, one 2046-sample segment, CHECKPOINT {CHECKPOINT}, "
-          f"default thresholds. A detection is the true cell within {PHASE_TOLERANCE} half chips and "
+    scored = plan["count"] - unrun - unmodelled
+    print(f"Detection on {plan['snapshots']} snapshots per point ({scored} of {plan['count']} scored), "
+          f"{BINS} bins of {STEP_HZ:.0f} Hz around a centre within {TRUTH_SPREAD_HZ:.0f} Hz of the truth, "
+          f"one 2046-sample segment, CHECKPOINT {CHECKPOINT}, default thresholds. A detection is the true cell within {PHASE_TOLERANCE} half chips and "
           f"{BIN_TOLERANCE} bin.")
     print(f"{'C/N0':>6} {'mode':>10} {'trials':>6} {'RTL':>7} {'float':>7} {'diff':>6} {'false':>7} {'float':>7}  result")
-    failed = mismatched != 0 or missing != 0 or unrun != 0
+    failed = mismatched != 0 or missing != 0 or unrun != 0 or unmodelled != 0
     for (cn0, mode), entry in sorted(table.items()):
         rtl = entry["rtl"] / max(1, entry["trials"])
         floating = entry["float"] / max(1, entry["trials"])
@@ -262,13 +308,17 @@ def command_score(args):
         print(f"{cn0:6.1f} {MODE_NAMES[mode]:>10} {entry['trials']:6d} {100 * rtl:6.1f}% {100 * floating:6.1f}% "
               f"{100 * (rtl - floating):+5.1f} {100 * false_rate:6.1f}% {100 * float_false:6.1f}%  "
               f"{verdict}")
-    exhaustive = cycles[acq.MODE_EXHAUSTIVE]
-    for mode in sorted(cycles):
-        if mode != acq.MODE_EXHAUSTIVE and exhaustive:
-            print(f"cycles of {MODE_NAMES[mode]} jobs {cycles[mode]}, of exhaustive jobs {exhaustive} "
-                  f"({100.0 * cycles[mode] / exhaustive:.1f} % of exhaustive, same skies and jobs)")
+
+    # Cycles against exhaustive search on the same skies, a figure only
+    for kinds, name in ((("present", "absent"), "all"), (("present",), "present"), (("absent",), "absent")):
+        used = {mode: sum(cycles[(kind, mode)] for kind in kinds) for _, mode in JOBS}
+        exhaustive = used[acq.MODE_EXHAUSTIVE]
+        for mode in (acq.MODE_TWO_STEP, acq.MODE_FOLD):
+            if exhaustive:
+                print(f"{name} PRNs: {MODE_NAMES[mode]} jobs {used[mode]} cycles, exhaustive jobs {exhaustive} "
+                      f"({100.0 * used[mode] / exhaustive:.1f} % of exhaustive)")
     print(f"{len(seen)} RTL records, {mismatched} differ from the fixed-point model, {missing} missing, "
-          f"{unrun} snapshots not run")
+          f"{unrun} snapshots not run, {unmodelled} run but without model results")
     print("detection targets " + ("FAILED" if failed else "met"))
     return 1 if failed else 0
 
@@ -284,12 +334,13 @@ def main(argv=None):
     prepare.add_argument("--out", required=True)
     prepare.add_argument("--points", default=",".join(f"{value:g}" for value in POINTS_DB_HZ))
     prepare.add_argument("--snapshots", type=int, default=SNAPSHOTS)
-    prepare.add_argument("--jobs", type=int, default=6)
+    prepare.add_argument("--jobs", type=int, default=3)
     prepare.set_defaults(handler=command_prepare)
     run = commands.add_parser("run", help="split the snapshots over parallel runs of the testbench")
     run.add_argument("--dir", required=True)
     run.add_argument("--bench", required=True)
-    run.add_argument("--runs", type=int, default=6)
+    run.add_argument("--runs", type=int, default=3)
+    run.add_argument("--model-jobs", type=int, default=1)
     run.set_defaults(handler=command_run)
     score = commands.add_parser("score", help="detection and false alarms of the RTL records")
     score.add_argument("--dir", required=True)
