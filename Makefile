@@ -80,7 +80,7 @@ clean:
 	rm -rf $(BUILD)
 
 # -----------------------------------------------------------------------------
-# Unit synthesis and timing, outside CI
+# Synthesis timing, outside CI
 # -----------------------------------------------------------------------------
 STA_UNITS ?= mnm_fe mnm_tbase mnm_pwr mnm_snap mnm_acqcorr mnm_acqctl mnm_trkeng mnm_codegen \
              mnm_loop mnm_host

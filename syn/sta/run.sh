@@ -44,7 +44,14 @@ fi
 # -----------------------------------------------------------------------------
 # Synthesis and timing
 # -----------------------------------------------------------------------------
-export TOP=$unit OUT_DIR=$out FILE_LIST=$out/files.f SDC_FILE=$sdc CLOCK_PS=12219
+# Modules are kept above the same size as in the flow
+keep=$(sed -n 's/^export SYNTH_MINIMUM_KEEP_SIZE *= *//p' "$root/syn/config.mk")
+if [[ -z $keep ]]; then
+  echo "run.sh: no SYNTH_MINIMUM_KEEP_SIZE in syn/config.mk" >&2
+  exit 1
+fi
+
+export TOP=$unit OUT_DIR=$out FILE_LIST=$out/files.f SDC_FILE=$sdc CLOCK_PS=12219 KEEP_SIZE=$keep
 
 yosys -q -l "$out/yosys.log" -c "$root/syn/sta/unit_syn.tcl" > /dev/null \
   || { grep -E -A8 "error|ERROR" "$out/yosys.log" | head -40; exit 1; }

@@ -2,7 +2,7 @@
 # unit_syn.tcl : Yosys mapping of one unit to SG13G2 cells
 # =============================================================================
 
-foreach name {TOP FILE_LIST OUT_DIR PDK_ROOT FLOW_HOME CLOCK_PS} {
+foreach name {TOP FILE_LIST OUT_DIR PDK_ROOT FLOW_HOME CLOCK_PS KEEP_SIZE} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
     puts "unit_syn: $name is not set"
     exit 1
@@ -27,7 +27,7 @@ foreach cell $dont_use {
 # -----------------------------------------------------------------------------
 # The clock gate cell and the SRAM macros stay black boxes from Liberty
 yosys read_liberty -overwrite -setattr liberty_cell -lib $stdcell {*}$srams
-yosys read_slang -D SYNTHESIS --ignore-assertions --compat=vcs --unroll-limit 1000000 \
+yosys read_slang -D SYNTHESIS --keep-hierarchy --ignore-assertions --compat=vcs --unroll-limit 1000000 \
   -f $::env(FILE_LIST) --top $top
 yosys setattr -unset init
 yosys hierarchy -check -top $top
@@ -35,7 +35,20 @@ yosys hierarchy -check -top $top
 # -----------------------------------------------------------------------------
 # Generic synthesis
 # -----------------------------------------------------------------------------
-yosys synth -flatten -noabc -top $top -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
+# Modules over the size limit of syn/config.mk are kept and mapped on their
+# own, as make synth does. Liberty areas are given in NAND2 equivalents so
+# that a module holding a macro is costed like the flow costs it.
+set nand2 [rtlil::get_attr -mod -string sg13g2_nand2_1 area]
+foreach cell [yosys tee -q -s result.string select -list-mod =A:area =A:liberty_cell %i] {
+  set area [rtlil::get_attr -mod -string $cell area]
+  rtlil::set_attr -mod -uint $cell gate_cost_equivalent [expr {int($area / $nand2)}]
+}
+
+set extra_map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
+yosys synth -run :fine
+yosys keep_hierarchy -min_cost $::env(KEEP_SIZE)
+yosys synth -flatten -run coarse:fine -noabc -extra-map $extra_map
+yosys synth -top $top -run fine: -noabc -extra-map $extra_map
 yosys chformal -remove
 yosys delete t:\$print
 yosys opt -purge
@@ -66,6 +79,6 @@ yosys rename -wire -suffix _reg t:sg13g2_*df*
 # -----------------------------------------------------------------------------
 # Results
 # -----------------------------------------------------------------------------
-yosys tee -o $out_dir/$top.stat.txt stat -liberty $stdcell
+yosys tee -o $out_dir/$top.stat.txt stat -top $top -liberty $stdcell
 yosys check -assert -mapped
 yosys write_verilog -noattr -nohex -nodec $out_dir/$top.v
