@@ -62,11 +62,11 @@ report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
 # -----------------------------------------------------------------------------
 # Buffered netlist
 # -----------------------------------------------------------------------------
-# Nets of the synthesized netlist still drive their whole fanout (a lane
-# enable reaches 514 pins from one inverter), because each module was
-# buffered on its own. The buffers are therefore dropped and every net over
-# the Liberty limits gets a new tree, as the flow does before placement.
-# No cell is resized for timing.
+# A net that leaves a module still drives its whole fanout, because each
+# module was buffered on its own (the correlator's lane shift enable reaches
+# 514 pins from one inverter). The buffers are therefore dropped and every
+# net over the Liberty limits gets a new tree, as the flow does before
+# placement. No cell is resized for timing.
 remove_buffers
 repair_design -pre_placement
 set counts [count_cells]

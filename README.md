@@ -156,9 +156,57 @@ with a synthesis running beside it for part of the run. A mutant row that
 shares the compiler cache of the main build rebuilt `tb_fe` and ran its
 test in 18 s, against 52 s from an empty cache.
 
-Post-synthesis setup slack per unit at 12.219 ns (81.84 MHz), IHP SG13G2
-slow corner (1.08 V, 125 C), ideal clocks, default wire load, pre-layout,
-after buffering to the Liberty limits, from `make sta`:
+`make synth-sta` times the netlist of `make synth` at the IHP SG13G2 slow
+corner (1.08 V, 125 C) against `syn/constraint.sdc` at 12.219 ns
+(81.84 MHz), with ideal clocks and the Liberty default wire load. It reports
+the netlist as synthesized, and again after its buffers are removed and
+`repair_design` has buffered every net to the Liberty limits, as the flow
+does before placement. The second figure is the one that must be met. The
+netlist timed was the synthesis of the layout run of this tree
+(`make pnr`, below), whose cell counts equal the second row of the
+synthesis table.
+
+| Path class | Worst setup slack (ns) | Path |
+|---|---|---|
+| Register to register | 3.372 | `u_acqctl/u_step` threshold product to `u_acqcorr` sample count, 56 cells |
+| Input to register | 5.098 | `paddr` to a channel register of `u_host` |
+| Register to output | 5.360 | `u_acqctl` queue level to `pslverr` |
+| Input to output | 2.997 | `paddr` to `prdata` |
+| Recovery | 10.719 | core reset synchronizer to a lane flop |
+
+No path fails at 81.84 MHz. Repair added 51,725 buffers for the 39,892
+removed, giving 380,986 cells. As synthesized, the worst register path has
+-2.416 ns and the recovery paths -289.962 ns. Each module was buffered on
+its own, so a net that leaves a module still drives its whole fanout. The
+correlator's lane shift enable reaches 514 pins from one inverter (8.2 ns),
+and the core reset is not yet buffered. Eight outputs of the context RAM
+macro in `mnm_trkeng` stay 0.01 pF over their capacitance limit after
+repair. The run took 70 minutes of wall time at a load average of 30 to 40,
+most of it in `repair_design`.
+
+The table below gives the cells and flops of each instance as synthesized.
+
+| Instance | Cells | Buffers | Flops | SRAM macros |
+|---|---|---|---|---|
+| `u_acqcorr` | 191,994 | 18,397 | 19,625 | 1 |
+| `u_acqctl` | 38,811 | 4,613 | 5,166 | 0 |
+| `u_trkeng` | 31,299 | 3,832 | 7,223 | 1 |
+| `u_loop` | 30,219 | 3,966 | 4,073 | 2 |
+| `u_host` | 26,264 | 3,007 | 6,251 | 1 |
+| `u_tbase` | 23,400 | 2,988 | 4,063 | 1 |
+| `u_loop_post` | 12,726 | 1,490 | 3,121 | 1 |
+| `u_fe` | 4,320 | 425 | 756 | 0 |
+| `u_snap` | 3,241 | 500 | 651 | 5 |
+| `u_codegen0`, `u_codegen1` | 2,253 and 2,242 | 251 and 256 | 197 each | 0 |
+| `u_pwr` | 2,125 | 147 | 415 | 0 |
+| Top level, clock gates and reset synchronizers | 259 | 18 | 6 | 0 |
+
+The per-unit figures below come from `make sta`, which synthesizes each
+unit alone against `syn/sta/unit.sdc` and times it in the same two steps.
+They were measured while `make sta` still mapped every unit flat. It now
+keeps the same modules as `make synth` (above `SYNTH_MINIMUM_KEEP_SIZE` in
+`syn/config.mk`), and only `mnm_fe` was run again that way, giving 4,069
+cells and the same 4.888 ns.
 
 | Unit | Cells | Flops | Worst slack (ns) |
 |---|---|---|---|
@@ -212,23 +260,19 @@ kills would show, hold 9,145 of them. The flow now maps every module above
 second row. Its buffers fell to 39,890, of which 25,577 are the smallest
 size. Its flops include the loop filters, the bit and lock stage and the
 two-step control, and registers that feed nothing are kept at module
-boundaries, where the flat netlist removed them. This netlist has not been
-timed.
+boundaries, where the flat netlist removed them.
 
 | Tree | Cells | Buffers | Flops | SRAM macros | Make target |
 |---|---|---|---|---|---|
 | Before hierarchical mapping, flat | 576,472 | 306,446 | 36,205 | 11 | `make synth` |
 | This tree, modules mapped separately | 369,153 | 39,890 | 51,744 | 12 | `make synth` |
 
-The flat netlist was timed at the slow corner by `syn/sta/unit_sta.tcl` with
-`syn/constraint.sdc`, outside any make target. After the synthesis buffers
-were removed and `repair_design` added 45,419, the block had 315,445 cells
-and a worst setup slack of 0.941 ns (`paddr` to `pslverr`, inside the port
-budgets), with 2.538 ns from register to register. No path fails at
-81.84 MHz.
-
-`make pnr` was not run, so there is no routed result, no hold figure and no
-gate-level test yet.
+`make pnr` of this tree was started in the background. Synthesis took
+26 minutes. In the floorplan step, `repair_timing` spent 17 minutes on the
+unbuffered reset paths without changing them (worst slack -100.9 ns on
+`u_acqcorr` reset pins) before global placement began. At the time of
+writing it had not finished, so there is no routed result, no hold figure
+and no gate-level test yet.
 
 ## Verification
 
@@ -353,8 +397,10 @@ are reported without failing it. No test is marked `known`.
   a new test or a proof. The table holds 23 rows in control logic and 7 in
   datapath, drawn before the loop filters, the bit and lock stage and the
   two-step search existed.
-- The netlist of `make synth` with modules mapped separately has not been
-  timed, and `make sta` still maps each unit flat.
-  `make pnr` has not been run, so routability, hold timing and the
-  gate-level test from X are open.
+- `make pnr` has not finished on this tree, so routability, hold timing
+  and the gate-level test from X are open. Its floorplan step spends about
+  17 minutes in `repair_timing` on the reset recovery paths, which cannot
+  be repaired before the reset nets are buffered.
+- Eight outputs of the context RAM macro in `mnm_trkeng` are 0.01 pF over
+  their capacitance limit after pre-placement buffering (`make synth-sta`).
 - Not yet built: sleep and wake, and the coverage and formal targets.
