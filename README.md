@@ -104,7 +104,7 @@ in this repository's own runs. None of them comes from a layout.
 | Engine clock-enable fraction, 24 channels | none | 60.2 % on each engine | `make test TESTS=top_trk_enable24` |
 | Four satellites acquired by one exhaustive job each (41 bins of 250 Hz, four 1 ms segments), programmed from the ACQ records and tracked from the rings with the loops closed by the firmware model | lock for 300 ms | all four detected, acquired within 0.27 chip and 100 Hz of the truth, carrier phase lock shown over 310 ms, worst code error 0.220 chip, worst frequency error 3.73 Hz, 3,620 DUMP and DISC records and 44 measurement epochs equal to the model | `make test-long` (`top_trk_track4`) |
 | Carrier and code error standard deviation of the RTL against the floating-point loop on the same samples, hardware loops at reset gains, FLL off, 4 runs of 8 channels and 300 ms per point | within 10 % | 30 dB-Hz: carrier 0.977, code 0.977; 40 dB-Hz: carrier 1.005, code 1.001 (ratios) | `make accuracy` |
-| Detection rate of the RTL against the floating-point search on the same snapshots, and false alarms on absent PRNs | 200 snapshots per point, within 5 points, at most 1 % false alarms | measured on 8 snapshots per point only, see below | `make detection` |
+| Detection rate of the RTL against the floating-point search on the same snapshots, and false alarms on absent PRNs, at 40, 42, 44 and 47 dB-Hz, exhaustive and two-step | 200 snapshots per point, within 5 points, at most 1 % false alarms | not complete: 246 of 800 snapshots (61 to 62 per point), see below | `make detection` |
 
 The engine clock-enable figures were measured again on this tree in the
 run of `.ci/run`, and the tracking proof by a run of `top_trk_track4` alone,
@@ -113,27 +113,55 @@ before the hardware loops, the two-step search and the fold were merged. The acc
 come from an earlier merge of the loop branches, on which the tracking-path
 tests already matched the fixed-point model bit for bit.
 
-`make detection` was run once with 8 snapshots per C/N0 point instead of
-200, so one snapshot moves a rate by 12.5 points. It searched 5 bins of
-500 Hz around a truth within 750 Hz of the centre, one 2046-sample segment
-with a checkpoint every 2 segments, at the default thresholds. Every one of
-the 192 RTL records equalled the fixed-point model bit for bit. The rates
-below, RTL against floating point, therefore show the fixed-point effects
-and the small sample, not an RTL fault. False alarms were 0 % in every
-mode.
+`make detection` runs `tb_acq_job` on snapshots loaded through the RAM
+model's backdoor. Each snapshot holds one satellite whose Doppler lies
+within 750 Hz of the centre of 5 bins of 500 Hz, and gets six jobs. A
+present and an absent PRN are each searched exhaustively, in two steps and
+with a fold of 4, with one 2046-sample segment, a checkpoint every 2
+segments and the default thresholds. A detection is the true cell within 2
+half chips and one bin. The points 40, 42, 44 and 47 dB-Hz take exhaustive
+search from 1.6 % to 100 % detection. The snapshots of the four
+points are interleaved and split over three simulations, so a run stopped
+early still covers every point alike.
 
-| C/N0 | Exhaustive | Two-step | Fold (figure only) |
-|---|---|---|---|
-| 40 dB-Hz | 0 / 0 % | 0 / 0 % | 0 / 0 % |
-| 43 dB-Hz | 50 / 62.5 % | 12.5 / 12.5 % | 0 / 0 % |
-| 46 dB-Hz | 100 / 100 % | 100 / 100 % | 25 / 25 % |
-| 49 dB-Hz | 100 / 100 % | 87.5 / 62.5 % | 87.5 / 100 % |
+The run of 200 snapshots per point did not finish. The machine was shared
+with other builds at a load average of 30 to 43 for most of the run, and
+each simulation got 30 % of a core on average. The run was stopped after 139
+minutes with 246 of the 800 snapshots done (61 to 62 per point), so one
+snapshot moves a rate by about 1.6 points. Every one of the 1,476 RTL
+records equalled the fixed-point model bit for bit, so the gaps between RTL
+and floating point below are fixed-point effects on a small sample, not RTL
+faults. Every exhaustive and two-step row is within the 5-point margin on
+this sample. With about 61 absent-PRN jobs per row, one false alarm is
+1.6 %, above the 1 % limit, so the false-alarm target cannot be decided on
+this sample. The RTL gave one false alarm in each of two-step at 40 dB-Hz,
+two-step at 44 dB-Hz and exhaustive at 47 dB-Hz, and the floating-point
+search three (two in two-step at 44 dB-Hz and one in exhaustive at 47
+dB-Hz). The table gives the rates, RTL against floating point.
 
-On the same skies the two-step search used 215 % of the cycles of the
-exhaustive search and the fold search 41 %. The two-step figure is driven by
-the absent PRNs, which run every factor to its end. A detected two-step job
-of the 41-bin job tests took 78,359 cycles, against 671,088 for an
-exhaustive job (`acqjob_two_step`).
+| C/N0 | Snapshots | Exhaustive | Two-step | Fold (figure only) | False alarms, exhaustive | False alarms, two-step |
+|---|---|---|---|---|---|---|
+| 40 dB-Hz | 61 | 1.6 / 1.6 % | 1.6 / 1.6 % | 0 / 0 % | 0 / 0 % | 1.6 / 0 % |
+| 42 dB-Hz | 61 | 18 / 23 % | 9.8 / 11.5 % | 1.6 / 1.6 % | 0 / 0 % | 0 / 0 % |
+| 44 dB-Hz | 62 | 54.8 / 56.5 % | 41.9 / 43.5 % | 0 / 0 % | 0 / 0 % | 1.6 / 3.2 % |
+| 47 dB-Hz | 62 | 100 / 100 % | 93.5 / 93.5 % | 32.3 / 27.4 % | 1.6 / 1.6 % | 0 / 0 % |
+
+On the same skies the two-step search used 225.2 % of the cycles of the
+exhaustive search and the fold search 40.2 % (figures, not targets). The
+absent PRNs run every factor to its end and take 252.3 % in two steps,
+against 198.1 % for the present PRNs, of which the weak ones also run
+every factor. A detected two-step job of the 41-bin job tests took 78,359
+cycles, against 671,088 for an exhaustive job (`acqjob_two_step`).
+
+A snapshot takes about 650,000 cycles, with no idle cycle between its six
+jobs. Measured on one snapshot, three builds side by side, the bench built with
+Verilator `-O3` used 37 s of CPU time against 50 s with the earlier flags,
+and with two Verilator threads 207 s, because each thread waits by
+spinning on a loaded machine. The bench therefore runs on one thread. Most
+of its time goes to the 256 lanes. The model's records and floating-point
+results are computed on one core while the simulations run. They take
+about 2 s of CPU time per snapshot on an idle core and took three times
+that under the load of this run.
 
 The run times below were measured on the 8-core machine of this
 repository while other builds and simulations kept its load average
@@ -146,6 +174,7 @@ time is that of the simulator process alone.
 | Acquisition into tracking | 48.3 million | 40.3 min | 23.7 min | `make test-long` (`top_trk_track4`) |
 | Acquisition into tracking, this tree, load average about 10 | 48.3 million | 37.0 min | 32.7 min | `top_trk_track4` from `dv/tests/long/long.list` |
 | Four-satellite search | 3.0 million budget | 72.6 s | 61 s | `make test TESTS=top_acq_search` |
+| Detection, 246 snapshots in three runs, load average 30 to 43, later 5 | 149 million | 139 min | 124 min | `make detection` |
 | Build of the top-level bench, two compiler jobs | | 590 s | 612 s | `make test` |
 
 Before the bench and drain changes, under a lighter load, `top_acq_search`
@@ -267,12 +296,14 @@ boundaries, where the flat netlist removed them.
 | Before hierarchical mapping, flat | 576,472 | 306,446 | 36,205 | 11 | `make synth` |
 | This tree, modules mapped separately | 369,153 | 39,890 | 51,744 | 12 | `make synth` |
 
-`make pnr` of this tree was started in the background. Synthesis took
-26 minutes. In the floorplan step, `repair_timing` spent 17 minutes on the
-unbuffered reset paths without changing them (worst slack -100.9 ns on
-`u_acqcorr` reset pins) before global placement began. At the time of
-writing it had not finished, so there is no routed result, no hold figure
-and no gate-level test yet.
+`make pnr` of this tree was started in the background on the loaded
+machine. Synthesis took 26 minutes and the floorplan 25, of which
+`repair_timing` spent 17 on the unbuffered reset paths without changing
+them (worst slack -100.9 ns on `u_acqcorr` reset pins). Macro placement took
+17 minutes and the first global placement 10. Global placement with the
+pins placed was still running, with no error, when these results were
+written, so there is no routed result, no hold figure and no gate-level
+test yet.
 
 ## Verification
 
@@ -357,10 +388,11 @@ are reported without failing it. No test is marked `known`.
 - The tracking proof searches a snapshot of 4 ms at 1.5 times the fifth
   peak, which does not detect 42 dB-Hz, so its weakest satellite is at
   44 dB-Hz.
-- The detection target was measured on 8 snapshots per point, not 200, and
-  two rows lie outside the 5-point margin on that small sample. The full
-  run is estimated at 73 minutes on six unloaded cores, dominated by the
-  absent-PRN two-step jobs.
+- The detection target was measured on 61 to 62 snapshots per point, not
+  200, because the full run did not finish in the time it had on the shared
+  machine. One false alarm in about 61 absent-PRN jobs (1.6 %) appeared in
+  two-step at 40 and 44 dB-Hz and in exhaustive at 47 dB-Hz, so the 1 %
+  false-alarm limit needs the full 200 snapshots to be decided.
 - The two-step search scans the coarse bins in order and ends the coarse
   step at the first passing checkpoint. For a strong signal a neighbouring
   coarse bin can pass on its skirt first, and the fine window, one fine bin
