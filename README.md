@@ -113,7 +113,7 @@ in this repository's own runs. None of them comes from a layout.
 | Four satellites with GPS bits (45 to 50 dB-Hz) acquired by one exhaustive job each (21 bins of 250 Hz, four 1 ms segments), programmed from the ACQ records in hardware-loop mode and tracked with no host loop to 1,290 ms | lock, and BITS records equal to the sky's bits | all four detected within 0.171 chip and 150 Hz of the truth, all 4,867 dumps on the loop interface, 4,867 loop updates, 119 measurement epochs and 4 BITS records equal to the model, lock flags set in every MEAS record from 722 ms, worst code error 0.066 chip, frequency error 3.82 Hz, carrier phase residual 0.084 cycle, C/N0 1.4 to 4.5 dB below the sky, 128 bits equal to the sky's navigation bits (one channel inverted) | `make test-long` (`top_trk_hwloop4`) |
 | One of four hardware-loop satellites ends 13 ms into the run, the channels started from the truth | loss of lock reported, the others keep lock | LOSS_LOCK event and interrupt at 50.7 ms, a reacquisition job on a fresh capture ending not detected (E1 / E5 = 1.08), all 219 dumps, 219 loop updates, 135 MEAS_HDR and MEAS records, the event and the ACQ record equal to the model, lock flags of the other three channels set in every MEAS record | `make test TESTS=top_loss_lock` |
 | Carrier and code error standard deviation of the RTL against the floating-point loop on the same samples, hardware loops at reset gains, FLL off, 4 runs of 8 channels and 300 ms per point | within 10 % | 30 dB-Hz: carrier 0.977, code 0.977; 40 dB-Hz: carrier 1.005, code 1.001 (ratios) | `make accuracy` |
-| Detection rate of the RTL against the floating-point search on the same snapshots, and false alarms on absent PRNs | 200 snapshots per point, within 5 points, at most 1 % false alarms | measured on 8 snapshots per point only, see below | `make detection` |
+| Detection rate of the RTL against the floating-point search on the same snapshots, and false alarms on absent PRNs, at 40, 42, 44 and 47 dB-Hz, exhaustive and two-step | 200 snapshots per point, within 5 points, at most 1 % false alarms | not complete: 246 of 800 snapshots (61 to 62 per point), see below | `make detection` |
 
 The engine clock-enable figures were measured again on this tree in the
 run of `.ci/run`, and the tracking proof by a run of `top_trk_track4` alone,
@@ -124,27 +124,55 @@ count. The accuracy figures
 come from an earlier merge of the loop branches, on which the tracking-path
 tests already matched the fixed-point model bit for bit.
 
-`make detection` was run once with 8 snapshots per C/N0 point instead of
-200, so one snapshot moves a rate by 12.5 points. It searched 5 bins of
-500 Hz around a truth within 750 Hz of the centre, one 2046-sample segment
-with a checkpoint every 2 segments, at the default thresholds. Every one of
-the 192 RTL records equalled the fixed-point model bit for bit. The rates
-below, RTL against floating point, therefore show the fixed-point effects
-and the small sample, not an RTL fault. False alarms were 0 % in every
-mode.
+`make detection` runs `tb_acq_job` on snapshots loaded through the RAM
+model's backdoor. Each snapshot holds one satellite whose Doppler lies
+within 750 Hz of the centre of 5 bins of 500 Hz, and gets six jobs. A
+present and an absent PRN are each searched exhaustively, in two steps and
+with a fold of 4, with one 2046-sample segment, a checkpoint every 2
+segments and the default thresholds. A detection is the true cell within 2
+half chips and one bin. The points 40, 42, 44 and 47 dB-Hz take exhaustive
+search from 1.6 % to 100 % detection. The snapshots of the four
+points are interleaved and split over three simulations, so a run stopped
+early still covers every point alike.
 
-| C/N0 | Exhaustive | Two-step | Fold (figure only) |
-|---|---|---|---|
-| 40 dB-Hz | 0 / 0 % | 0 / 0 % | 0 / 0 % |
-| 43 dB-Hz | 50 / 62.5 % | 12.5 / 12.5 % | 0 / 0 % |
-| 46 dB-Hz | 100 / 100 % | 100 / 100 % | 25 / 25 % |
-| 49 dB-Hz | 100 / 100 % | 87.5 / 62.5 % | 87.5 / 100 % |
+The run of 200 snapshots per point did not finish. The machine was shared
+with other builds at a load average of 30 to 43 for most of the run, and
+each simulation got 30 % of a core on average. The run was stopped after 139
+minutes with 246 of the 800 snapshots done (61 to 62 per point), so one
+snapshot moves a rate by about 1.6 points. Every one of the 1,476 RTL
+records equalled the fixed-point model bit for bit, so the gaps between RTL
+and floating point below are fixed-point effects on a small sample, not RTL
+faults. Every exhaustive and two-step row is within the 5-point margin on
+this sample. With about 61 absent-PRN jobs per row, one false alarm is
+1.6 %, above the 1 % limit, so the false-alarm target cannot be decided on
+this sample. The RTL gave one false alarm in each of two-step at 40 dB-Hz,
+two-step at 44 dB-Hz and exhaustive at 47 dB-Hz, and the floating-point
+search three (two in two-step at 44 dB-Hz and one in exhaustive at 47
+dB-Hz). The table gives the rates, RTL against floating point.
 
-On the same skies the two-step search used 215 % of the cycles of the
-exhaustive search and the fold search 41 %. The two-step figure is driven by
-the absent PRNs, which run every factor to its end. A detected two-step job
-of the 41-bin job tests took 78,359 cycles, against 671,088 for an
-exhaustive job (`acqjob_two_step`).
+| C/N0 | Snapshots | Exhaustive | Two-step | Fold (figure only) | False alarms, exhaustive | False alarms, two-step |
+|---|---|---|---|---|---|---|
+| 40 dB-Hz | 61 | 1.6 / 1.6 % | 1.6 / 1.6 % | 0 / 0 % | 0 / 0 % | 1.6 / 0 % |
+| 42 dB-Hz | 61 | 18 / 23 % | 9.8 / 11.5 % | 1.6 / 1.6 % | 0 / 0 % | 0 / 0 % |
+| 44 dB-Hz | 62 | 54.8 / 56.5 % | 41.9 / 43.5 % | 0 / 0 % | 0 / 0 % | 1.6 / 3.2 % |
+| 47 dB-Hz | 62 | 100 / 100 % | 93.5 / 93.5 % | 32.3 / 27.4 % | 1.6 / 1.6 % | 0 / 0 % |
+
+On the same skies the two-step search used 225.2 % of the cycles of the
+exhaustive search and the fold search 40.2 % (figures, not targets). The
+absent PRNs run every factor to its end and take 252.3 % in two steps,
+against 198.1 % for the present PRNs, of which the weak ones also run
+every factor. A detected two-step job of the 41-bin job tests took 78,359
+cycles, against 671,088 for an exhaustive job (`acqjob_two_step`).
+
+A snapshot takes about 650,000 cycles, with no idle cycle between its six
+jobs. Measured on one snapshot, three builds side by side, the bench built with
+Verilator `-O3` used 37 s of CPU time against 50 s with the earlier flags,
+and with two Verilator threads 207 s, because each thread waits by
+spinning on a loaded machine. The bench therefore runs on one thread. Most
+of its time goes to the 256 lanes. The model's records and floating-point
+results are computed on one core while the simulations run. They take
+about 2 s of CPU time per snapshot on an idle core and took three times
+that under the load of this run.
 
 The run times below were measured on the 8-core machine of this
 repository while other builds and simulations kept its load average
@@ -162,6 +190,7 @@ alone.
 | Hardware-loop proof, load average about 35 | 105.6 million | 55.1 min | 43.5 min | `top_trk_hwloop4` from `dv/tests/long/long.list` |
 | Loss of lock and reacquisition, load average about 33 | 4.7 million | 225 s | 112 s | `make test TESTS=top_loss_lock` |
 | Four-satellite search | 3.0 million budget | 72.6 s | 61 s | `make test TESTS=top_acq_search` |
+| Detection, 246 snapshots in three runs, load average 30 to 43, later 5 | 149 million | 139 min | 124 min | `make detection` |
 | Build of the top-level bench, two compiler jobs | | 590 s | 612 s | `make test` |
 
 Before the bench and drain changes, under a lighter load, `top_acq_search`
@@ -213,9 +242,57 @@ rows that rebuild `tb_acqctl`, whose build took 12 min at that load. A mutant ro
 shares the compiler cache of the main build rebuilt `tb_fe` and ran its
 test in 18 s, against 52 s from an empty cache.
 
-Post-synthesis setup slack per unit at 12.219 ns (81.84 MHz), IHP SG13G2
-slow corner (1.08 V, 125 C), ideal clocks, default wire load, pre-layout,
-after buffering to the Liberty limits, from `make sta`:
+`make synth-sta` times the netlist of `make synth` at the IHP SG13G2 slow
+corner (1.08 V, 125 C) against `syn/constraint.sdc` at 12.219 ns
+(81.84 MHz), with ideal clocks and the Liberty default wire load. It reports
+the netlist as synthesized, and again after its buffers are removed and
+`repair_design` has buffered every net to the Liberty limits, as the flow
+does before placement. The second figure is the one that must be met. The
+netlist timed was the synthesis of the layout run of this tree
+(`make pnr`, below), whose cell counts equal the second row of the
+synthesis table.
+
+| Path class | Worst setup slack (ns) | Path |
+|---|---|---|
+| Register to register | 3.372 | `u_acqctl/u_step` threshold product to `u_acqcorr` sample count, 56 cells |
+| Input to register | 5.098 | `paddr` to a channel register of `u_host` |
+| Register to output | 5.360 | `u_acqctl` queue level to `pslverr` |
+| Input to output | 2.997 | `paddr` to `prdata` |
+| Recovery | 10.719 | core reset synchronizer to a lane flop |
+
+No path fails at 81.84 MHz. Repair added 51,725 buffers for the 39,892
+removed, giving 380,986 cells. As synthesized, the worst register path has
+-2.416 ns and the recovery paths -289.962 ns. Each module was buffered on
+its own, so a net that leaves a module still drives its whole fanout. The
+correlator's lane shift enable reaches 514 pins from one inverter (8.2 ns),
+and the core reset is not yet buffered. Eight outputs of the context RAM
+macro in `mnm_trkeng` stay 0.01 pF over their capacitance limit after
+repair. The run took 70 minutes of wall time at a load average of 30 to 40,
+most of it in `repair_design`.
+
+The table below gives the cells and flops of each instance as synthesized.
+
+| Instance | Cells | Buffers | Flops | SRAM macros |
+|---|---|---|---|---|
+| `u_acqcorr` | 191,994 | 18,397 | 19,625 | 1 |
+| `u_acqctl` | 38,811 | 4,613 | 5,166 | 0 |
+| `u_trkeng` | 31,299 | 3,832 | 7,223 | 1 |
+| `u_loop` | 30,219 | 3,966 | 4,073 | 2 |
+| `u_host` | 26,264 | 3,007 | 6,251 | 1 |
+| `u_tbase` | 23,400 | 2,988 | 4,063 | 1 |
+| `u_loop_post` | 12,726 | 1,490 | 3,121 | 1 |
+| `u_fe` | 4,320 | 425 | 756 | 0 |
+| `u_snap` | 3,241 | 500 | 651 | 5 |
+| `u_codegen0`, `u_codegen1` | 2,253 and 2,242 | 251 and 256 | 197 each | 0 |
+| `u_pwr` | 2,125 | 147 | 415 | 0 |
+| Top level, clock gates and reset synchronizers | 259 | 18 | 6 | 0 |
+
+The per-unit figures below come from `make sta`, which synthesizes each
+unit alone against `syn/sta/unit.sdc` and times it in the same two steps.
+They were measured while `make sta` still mapped every unit flat. It now
+keeps the same modules as `make synth` (above `SYNTH_MINIMUM_KEEP_SIZE` in
+`syn/config.mk`), and only `mnm_fe` was run again that way, giving 4,069
+cells and the same 4.888 ns.
 
 | Unit | Cells | Flops | Worst slack (ns) |
 |---|---|---|---|
@@ -293,23 +370,21 @@ kills would show, hold 9,145 of them. The flow now maps every module above
 second row. Its buffers fell to 39,890, of which 25,577 are the smallest
 size. Its flops include the loop filters, the bit and lock stage and the
 two-step control, and registers that feed nothing are kept at module
-boundaries, where the flat netlist removed them. This netlist has not been
-timed.
+boundaries, where the flat netlist removed them.
 
 | Tree | Cells | Buffers | Flops | SRAM macros | Make target |
 |---|---|---|---|---|---|
 | Before hierarchical mapping, flat | 576,472 | 306,446 | 36,205 | 11 | `make synth` |
 | This tree, modules mapped separately | 369,153 | 39,890 | 51,744 | 12 | `make synth` |
 
-The flat netlist was timed at the slow corner by `syn/sta/unit_sta.tcl` with
-`syn/constraint.sdc`, outside any make target. After the synthesis buffers
-were removed and `repair_design` added 45,419, the block had 315,445 cells
-and a worst setup slack of 0.941 ns (`paddr` to `pslverr`, inside the port
-budgets), with 2.538 ns from register to register. No path fails at
-81.84 MHz.
-
-`make pnr` was not run, so there is no routed result, no hold figure and no
-gate-level test yet.
+`make pnr` of this tree was started in the background on the loaded
+machine. Synthesis took 26 minutes and the floorplan 25, of which
+`repair_timing` spent 17 on the unbuffered reset paths without changing
+them (worst slack -100.9 ns on `u_acqcorr` reset pins). Macro placement took
+17 minutes and the first global placement 10. Global placement with the
+pins placed was still running, with no error, when these results were
+written, so there is no routed result, no hold figure and no gate-level
+test yet.
 
 ## Verification
 
@@ -425,10 +500,11 @@ are reported without failing it. No test is marked `known`.
 - The tracking proof searches a snapshot of 4 ms at 1.5 times the fifth
   peak, which does not detect 42 dB-Hz, so its weakest satellite is at
   44 dB-Hz.
-- The detection target was measured on 8 snapshots per point, not 200, and
-  two rows lie outside the 5-point margin on that small sample. The full
-  run is estimated at 73 minutes on six unloaded cores, dominated by the
-  absent-PRN two-step jobs.
+- The detection target was measured on 61 to 62 snapshots per point, not
+  200, because the full run did not finish in the time it had on the shared
+  machine. One false alarm in about 61 absent-PRN jobs (1.6 %) appeared in
+  two-step at 40 and 44 dB-Hz and in exhaustive at 47 dB-Hz, so the 1 %
+  false-alarm limit needs the full 200 snapshots to be decided.
 - The two-step search scans the coarse bins in order and ends the coarse
   step at the first passing checkpoint. For a strong signal a neighbouring
   coarse bin can pass on its skirt first, and the fine window, one fine bin
@@ -483,4 +559,10 @@ are reported without failing it. No test is marked `known`.
   timed, and `make sta` still maps each unit flat.
   `make pnr` has not been run, so routability, hold timing and the
   gate-level test from X are open.
+- `make pnr` has not finished on this tree, so routability, hold timing
+  and the gate-level test from X are open. Its floorplan step spends about
+  17 minutes in `repair_timing` on the reset recovery paths, which cannot
+  be repaired before the reset nets are buffered.
+- Eight outputs of the context RAM macro in `mnm_trkeng` are 0.01 pF over
+  their capacitance limit after pre-placement buffering (`make synth-sta`).
 - Not yet built: sleep and wake, and the coverage and formal targets.
