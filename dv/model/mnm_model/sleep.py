@@ -1,0 +1,420 @@
+# ------------------------------------------------------------------------------
+# sleep.py  Sleep, wake time and propagation of the tracked channels
+# ------------------------------------------------------------------------------
+
+import dataclasses
+import heapq
+
+from . import gold
+from . import hwloop
+from . import records
+from . import tbase
+from . import trk
+
+MASK32 = (1 << 32) - 1
+RXTIME_MASK = (1 << 48) - 1
+SLOTS_PER_BLOCK = 256
+SAMPLES_PER_BLOCK = trk.BLOCK
+CORE_PER_SLOT = 5
+RESUME_BLOCKS = 8
+CODE_LENGTH = gold.CODE_LENGTH
+
+
+# ------------------------------------------------------------------------------
+# Receiver time across a sleep
+# ------------------------------------------------------------------------------
+
+def calibration_window(cal_k, cal_avg):
+    """aon_clk ticks in one CAL_VALUE count."""
+    return 1 << (cal_k + cal_avg)
+
+
+def elapsed_slots(ticks, cal_value, cal_k, cal_avg):
+    """round(E x CAL_VALUE / (5 x 2^(CAL_K + CAL_AVG))), halves rounded up."""
+    divisor = CORE_PER_SLOT * calibration_window(cal_k, cal_avg)
+    return (2 * ticks * cal_value + divisor) // (2 * divisor)
+
+
+def wake_time(t0, ticks, cal_value, cal_k, cal_avg):
+    return (t0 + elapsed_slots(ticks, cal_value, cal_k, cal_avg)) & RXTIME_MASK
+
+
+def resume_block(t1):
+    return t1 // SLOTS_PER_BLOCK + RESUME_BLOCKS
+
+
+@dataclasses.dataclass
+class Sleep:
+    """One sleep as the block took it: the stop block S, receiver time t0
+    noted at entry, the ticks E from that edge to the wake edge and the
+    calibration in force. t1 and R follow from them."""
+    stop_block: int
+    t0: int
+    ticks: int
+    cal_value: int
+    cal_k: int = 11
+    cal_avg: int = 0
+
+    @property
+    def t1(self):
+        return wake_time(self.t0, self.ticks, self.cal_value, self.cal_k, self.cal_avg)
+
+    @property
+    def resume_block(self):
+        return resume_block(self.t1)
+
+    @property
+    def samples(self):
+        return SAMPLES_PER_BLOCK * (self.resume_block - self.stop_block)
+
+
+# ------------------------------------------------------------------------------
+# Propagation of one channel
+# ------------------------------------------------------------------------------
+
+@dataclasses.dataclass
+class Propagation:
+    carr_phase: int
+    carr_cycles: int
+    code_chip: int
+    code_frac: int
+    chip_steps: int
+    code_epochs: int
+    chip_carries: int
+
+
+def propagate(carr_phase, carr_freq, code_chip, code_frac, code_rate, samples):
+    """Channel NCO state at the stop block advanced by samples tracking
+    samples, with the whole carrier cycles and code epochs passed."""
+    carr_freq = trk.signed(carr_freq, 32)
+    carrier = (carr_phase & MASK32) + carr_freq * samples
+    code = (code_frac & MASK32) + (code_rate & MASK32) * samples
+    carries = code >> 32
+    chips = code_chip + carries
+    return Propagation(
+        carr_phase=carrier & MASK32,
+        carr_cycles=carrier >> 32,
+        code_chip=chips % CODE_LENGTH,
+        code_frac=code & MASK32,
+        chip_steps=carries % CODE_LENGTH,
+        code_epochs=chips // CODE_LENGTH,
+        chip_carries=carries,
+    )
+
+
+def gold_jump(g1, g2, steps):
+    """Generator registers after steps chips (modulo the code length)."""
+    return (gold.jump_register(g1, gold.G1_TAP_MASK, steps), gold.jump_register(g2, gold.G2_TAP_MASK, steps))
+
+
+def gold_state_at(g2_init, chip):
+    """Generator registers whose output is chip index chip of the code."""
+    return gold_jump(gold.ALL_ONES, g2_init, chip)
+
+
+# ------------------------------------------------------------------------------
+# Measurement epochs and PPS moved past the resume block
+# ------------------------------------------------------------------------------
+
+def moved_epochs(epochs, sleeps):
+    """Epoch slots that are still produced, and per sleep the skipped count.
+
+    An epoch whose latch block is at or after S and whose slot lies before
+    the start of block R falls in the sleep and is not produced.
+    """
+    kept = []
+    skipped = [0] * len(sleeps)
+    for slot in epochs:
+        block = tbase.latch_sample(slot) // SAMPLES_PER_BLOCK
+        inside = None
+        for index, sleep in enumerate(sleeps):
+            if block >= sleep.stop_block and slot < SLOTS_PER_BLOCK * sleep.resume_block:
+                inside = index
+                break
+        if inside is None:
+            kept.append(slot)
+        else:
+            skipped[inside] += 1
+    return kept, skipped
+
+
+def moved_pulses(pulses, sleeps):
+    """PPS pulses still driven, and per sleep the pulses skipped.
+
+    A pulse due from the stop block on and before the start of block R is
+    skipped. The one after it is due at its own slot.
+    """
+    kept = []
+    skipped = [0] * len(sleeps)
+    for pulse in pulses:
+        inside = None
+        for index, sleep in enumerate(sleeps):
+            if SLOTS_PER_BLOCK * sleep.stop_block <= pulse.rise_slot < SLOTS_PER_BLOCK * sleep.resume_block:
+                inside = index
+                break
+        if inside is None:
+            kept.append(pulse)
+        else:
+            skipped[inside] += 1
+    return kept, skipped
+
+
+def skipped_record(sleep, count):
+    """EVENT SKIPPED of one wake, stamped with the start of block R."""
+    return records.event_record(records.EVENT_SKIPPED, SLOTS_PER_BLOCK * sleep.resume_block, 0, count)
+
+
+# ------------------------------------------------------------------------------
+# Engines and loop across sleeps
+# ------------------------------------------------------------------------------
+
+@dataclasses.dataclass
+class PropReport:
+    """Wide report of one channel at wake, taken by the receiver time unit
+    as if it were a block report of the stop block."""
+    channel: int
+    block: int
+    generation: int
+    wraps: int
+    epoch: int
+    restart: bool = False
+    latch: bool = False
+    wraps_after: int = 0
+    epoch_after: bool = False
+
+
+@dataclasses.dataclass
+class ChannelWake:
+    """A channel's state at the resume block after one sleep."""
+    channel: int
+    generation: int
+    sleep: int
+    stop_block: int
+    resume_block: int
+    before: hwloop.NcoState
+    after: hwloop.NcoState
+    propagation: Propagation
+    gold_before: tuple
+    gold_after: tuple
+    updates_merged: list
+
+
+class SleepRunner(hwloop.ChannelRunner):
+    """A channel on the engine model that stops at every stop block,
+    merges its pending loop updates there, and resumes at block R with its
+    phases propagated and its accumulators restarted."""
+
+    def __init__(self, stream, channel, commits, last_block, sleeps, latches=(), host_loop=None):
+        super().__init__(stream, channel, commits, last_block, latches, host_loop)
+        self.sleeps = sorted(sleeps, key=lambda item: item.stop_block)
+        self.wakes = []
+        self.prop_reports = []
+
+    def next_sleep(self):
+        return next((sleep for sleep in self.sleeps if sleep.stop_block >= self.block), None)
+
+    def sleep_now(self, sleep):
+        state = self.state
+        merged = []
+        for update in self.updates:
+            update["applied"] = state.enabled and state.generation == update["generation"]
+            update["merged_at_stop"] = True
+            if update["applied"]:
+                state.freq = trk.signed(update["carr_freq"], 32)
+                state.rate = update["code_rate"] & MASK32
+            merged.append(update)
+        self.updates = []
+        resume = sleep.resume_block
+        if not state.enabled:
+            self.block = resume
+            return
+
+        before = hwloop.NcoState(channel=state.channel, generation=state.generation, sample=state.sample,
+                                 carr_phase=state.phase, chip=state.chip, code_frac=state.frac,
+                                 carr_freq=state.freq & MASK32, code_rate=state.rate & MASK32)
+        moved = propagate(state.phase, state.freq, state.chip, state.frac, state.rate, sleep.samples)
+        gold_before = gold_state_at(state.program.g2_init, (state.chip + 2) % CODE_LENGTH)
+        gold_after = gold_jump(*gold_before, moved.chip_steps)
+
+        state.phase = moved.carr_phase
+        state.chip = moved.code_chip
+        state.frac = moved.code_frac
+        state.sample = resume * SAMPLES_PER_BLOCK
+        state.epochs += moved.code_epochs
+        state.wraps += moved.carr_cycles
+        state.epoch_flag = False
+        state.wrap_flag = 0
+        state.seen_epoch = False
+        state.acc = state.acc * 0
+        self.block = resume
+
+        after = hwloop.NcoState(channel=state.channel, generation=state.generation, sample=state.sample,
+                                carr_phase=state.phase, chip=state.chip, code_frac=state.frac,
+                                carr_freq=state.freq & MASK32, code_rate=state.rate & MASK32)
+        self.wakes.append(ChannelWake(channel=state.channel, generation=state.generation,
+                                      sleep=self.sleeps.index(sleep), stop_block=sleep.stop_block,
+                                      resume_block=resume, before=before, after=after, propagation=moved,
+                                      gold_before=gold_before, gold_after=gold_after, updates_merged=merged))
+        self.prop_reports.append(PropReport(channel=state.channel, block=sleep.stop_block,
+                                            generation=state.generation, wraps=moved.carr_cycles,
+                                            epoch=moved.code_epochs))
+
+    def next_dumps(self):
+        state = self.state
+        while self.block <= self.last_block:
+            sleep = self.next_sleep()
+            if sleep is not None and sleep.stop_block == self.block:
+                if self.pending and self.pending[0].block < sleep.resume_block:
+                    raise ValueError("host commit inside a sleep")
+                self.sleep_now(sleep)
+                continue
+            block = self.block
+            while self.pending and self.pending[0].block == block:
+                commit = self.pending.pop(0)
+                state.apply(commit)
+                self.applied.append(commit)
+            if self.pending and self.pending[0].block < block:
+                raise ValueError(f"commit for block {self.pending[0].block} comes after block {block}")
+            self.take_updates(block)
+
+            if not state.enabled:
+                self.block = self.pending[0].block if self.pending else self.last_block + 1
+                if sleep is not None and sleep.stop_block < self.block:
+                    self.block = sleep.stop_block
+                self.take_updates(self.block - 1)
+                continue
+
+            stop = min(self.last_block + 1, block + trk.MAX_RUN_BLOCKS)
+            if sleep is not None:
+                stop = min(stop, sleep.stop_block)
+            if self.pending:
+                stop = min(stop, self.pending[0].block)
+            if self.updates:
+                stop = min(stop, self.updates[0]["target_block"])
+            epoch_sample = state.next_epoch_sample()
+            if epoch_sample is not None:
+                stop = min(stop, epoch_sample // trk.BLOCK + 1)
+            stop = max(stop, block + 1)
+
+            carr_freq, code_rate = state.freq & MASK32, state.rate & MASK32
+            dumps, reports, latch_values = trk.advance(state, self.stream, stop * trk.BLOCK, self.latches)
+            self.reports.extend(reports)
+            self.latch_values.extend(latch_values)
+            self.nco.append(hwloop.NcoState(channel=state.channel, generation=state.generation, sample=state.sample,
+                                            carr_phase=state.phase, chip=state.chip, code_frac=state.frac,
+                                            carr_freq=state.freq & MASK32, code_rate=state.rate & MASK32))
+            self.block = stop
+            if dumps:
+                program = state.program
+                return [hwloop.dump_dict(dump, carr_freq, code_rate, sbas=program.sbas,
+                                         reacq_enable=program.reacq_enable) for dump in dumps]
+        return []
+
+
+@dataclasses.dataclass
+class SleepLoopResult(hwloop.ClosedLoopResult):
+    wakes: list = None
+    prop_reports: list = None
+    sleeps: list = None
+
+    def measurements(self, epochs, epoch_count_base=0):
+        """MEAS_HDR and MEAS records of the epochs that are still produced,
+        with the wide reports of every wake added to the counts."""
+        kept, _ = moved_epochs(epochs, self.sleeps)
+        reports = sorted(self.reports + self.prop_reports, key=lambda report: (report.block, report.channel))
+        return tbase.measurements(reports, kept, epoch_count_base, self.history().meas_status)
+
+    def wakes_of(self, sleep_index):
+        return [wake for wake in self.wakes if wake.sleep == sleep_index]
+
+
+def wake_bit_state(unit, wakes):
+    """Advance the bit and lock stage of every propagated channel.
+
+    The channel's next dump comes at the second epoch after R, because the
+    first one restarts the accumulators without a dump. Its dump count
+    therefore moves by the N epochs of the propagation and one more.
+    """
+    for wake in wakes:
+        state = unit.bit_stage.channels.get(wake.channel)
+        if state is None or state.generation != wake.generation:
+            continue
+        state.count += wake.propagation.code_epochs + 1
+        state.bit_sum = 0
+        loop_state = unit.channel_state(wake.channel)
+        loop_state.previous_prompt = None
+        loop_state.previous_length = 0
+        loop_state.bit_sums = None
+        loop_state.bit_count = 0
+
+
+def run_closed_loop(stream, commits, last_block, sleeps, config=None, unit=None, latches=(), host_loops=None,
+                    wake_rule=wake_bit_state):
+    """hwloop.run_closed_loop with the engines and the loop taken through
+    every sleep. Dumps are processed in arrival order. A sleep waits for
+    every dump made before its stop block, so the wake rule for the loop
+    state is applied once no such dump remains."""
+    unit = unit if unit is not None else hwloop.LoopUnit(config)
+    host_loops = host_loops or {}
+    sleeps = sorted(sleeps, key=lambda item: item.stop_block)
+    history = hwloop.enable_history(commits)
+    runners = {}
+    for channel in sorted({commit.channel for commit in commits}):
+        mine = [commit for commit in commits if commit.channel == channel]
+        runners[channel] = SleepRunner(stream, channel, mine, last_block, sleeps, latches, host_loops.get(channel))
+
+    queue = []
+    for channel, runner in runners.items():
+        for dump in runner.next_dumps():
+            heapq.heappush(queue, (hwloop.dump_order(history, dump), channel, dump))
+
+    accepts = []
+    generations = {}
+    for commit in sorted(commits, key=lambda item: item.block):
+        if commit.kind == trk.FULL:
+            generations[commit.channel] = (generations.get(commit.channel, 0) + 1) & 0xFF
+            accepts.append((commit.block - 1, commit.channel, generations[commit.channel], commit.program.g2_init))
+
+    out = SleepLoopResult(dumps=[], results=[], updates=[], records=[], reports=[], latches=[], commits=[], nco=[],
+                          unit=unit, delay_blocks=unit.delay_blocks, wakes=[], prop_reports=[], sleeps=sleeps)
+    woken = set()
+
+    def wake_pending(before_block):
+        for index, sleep in enumerate(sleeps):
+            if index in woken or sleep.resume_block > before_block:
+                continue
+            woken.add(index)
+            wake_rule(unit, [wake for runner in runners.values() for wake in runner.wakes if wake.sleep == index])
+
+    while queue:
+        _, channel, dump = heapq.heappop(queue)
+        runner = runners[channel]
+        wake_pending(dump["block"])
+        while accepts and accepts[0][0] <= dump["block"]:
+            unit.full_commit(*accepts.pop(0)[1:])
+        result = unit.process_dump(dump)
+        out.dumps.append(dump)
+        out.results.append(result)
+        out.records.extend(result.records)
+        if result.update is not None:
+            update = dict(result.update, applied=False)
+            out.updates.append(update)
+            runner.add_update(update)
+        runner.host_commits(dump)
+        if not any(item[1] == channel for item in queue):
+            for dump in runner.next_dumps():
+                heapq.heappush(queue, (hwloop.dump_order(history, dump), channel, dump))
+    wake_pending(last_block + 1)
+
+    for runner in runners.values():
+        out.reports.extend(runner.reports)
+        out.latches.extend(runner.latch_values)
+        out.commits.extend(runner.applied)
+        out.nco.extend(runner.nco)
+        out.wakes.extend(runner.wakes)
+        out.prop_reports.extend(runner.prop_reports)
+    out.reports.sort(key=lambda report: (report.block, report.channel))
+    out.latches.sort(key=lambda value: (value.sample, value.channel))
+    out.commits.sort(key=lambda commit: (commit.block, commit.channel))
+    out.wakes.sort(key=lambda wake: (wake.sleep, wake.channel))
+    return out

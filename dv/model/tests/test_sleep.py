@@ -1,0 +1,246 @@
+# ------------------------------------------------------------------------------
+# test_sleep.py  Wake time, propagation and tracking across sleep
+# ------------------------------------------------------------------------------
+
+import sys
+
+import numpy as np
+
+from check import expect, finish, run
+from mnm_model import fe, gold, hwloop, sky, sleep, tbase, trk
+
+MASK32 = (1 << 32) - 1
+
+
+# ------------------------------------------------------------------------------
+# Receiver time at wake
+# ------------------------------------------------------------------------------
+
+def check_wake_time():
+    # 2^11 ticks of 32.768 kHz are 62.5 ms, or 5,115,000 core cycles
+    cal = 5_115_000
+    expect(sleep.elapsed_slots(2048, cal, 11, 0) == 1_023_000, "one window of ticks gives its slots")
+    expect(sleep.elapsed_slots(1, cal, 11, 0) == 500, "one tick is 499.51 slots, rounded to 500")
+    expect(sleep.elapsed_slots(3, 5 * 2048 + 5 * 1024, 11, 0) == 5, "a half slot rounds up",
+           sleep.elapsed_slots(3, 5 * 2048 + 5 * 1024, 11, 0))
+    expect(sleep.elapsed_slots(4096, 4 * cal, 11, 2) == 2 * 1_023_000, "CAL_AVG windows divide the count")
+    t1 = sleep.wake_time((1 << 48) - 10, 1, cal, 11, 0)
+    expect(t1 == 490, "receiver time wraps at 2^48", t1)
+    expect(sleep.resume_block(255) == 8 and sleep.resume_block(256) == 9, "R is floor(t1 / 256) + 8")
+    span = sleep.Sleep(stop_block=1000, t0=1000 * 256 + 37, ticks=9830, cal_value=cal)
+    expect(span.samples == 64 * (span.resume_block - 1000) and span.t1 == 1000 * 256 + 37 + 4_910_200,
+           "sleep of 9830 ticks", (span.t1, span.resume_block))
+
+
+# ------------------------------------------------------------------------------
+# Propagation against stepping one sample at a time
+# ------------------------------------------------------------------------------
+
+def step_reference(phase, freq, chip, frac, rate, count):
+    """Section 6.2 step 4 and the wrap and epoch rules of Section 6.3,
+    applied sample by sample."""
+    freq = trk.signed(freq, 32)
+    wraps = epochs = carries = 0
+    for _ in range(count):
+        new_phase = (phase + freq) & MASK32
+        if freq >= 0 and new_phase < phase:
+            wraps += 1
+        elif freq < 0 and new_phase > phase:
+            wraps -= 1
+        phase = new_phase
+        frac += rate
+        if frac >> 32:
+            frac &= MASK32
+            carries += 1
+            chip += 1
+            if chip == gold.CODE_LENGTH:
+                chip = 0
+                epochs += 1
+    return phase, wraps, chip, frac, epochs, carries
+
+
+PROPAGATION_CASES = (
+    # phase, freq (signed), chip, frac, rate, samples
+    (0x12345678, 1_570_000, 1022, 0xFFFFFF00, 0x40000000, 4096),
+    (0x00000010, -1_570_000, 1022, 0xC0000000, 0x40000000 + 3000, 3072),
+    (0xFFFFFFF0, 0, 0, 0, 0x3FFFF000, 2048),
+    (0x80000000, -2_000_000_000, 511, 0x7FFFFFFF, 0x40001234, 5000),
+    (0x00000000, 2_147_483_647, 1021, 0xFFFFFFFF, 0xFFFFFFFF, 1030),
+    (0x00000001, -1, 1022, 0, 1 << 30, 64),
+)
+
+
+def check_propagation_arithmetic():
+    for case in PROPAGATION_CASES:
+        phase, freq, chip, frac, rate, count = case
+        moved = sleep.propagate(phase, freq & MASK32, chip, frac, rate, count)
+        want = step_reference(phase, freq, chip, frac, rate, count)
+        got = (moved.carr_phase, moved.carr_cycles, moved.code_chip, moved.code_frac, moved.code_epochs,
+               moved.chip_carries)
+        expect(got == want and moved.chip_steps == want[5] % gold.CODE_LENGTH,
+               f"propagation over {count} samples at F = {freq}, chip {chip}", (got, want))
+
+
+def check_propagation_engine():
+    """The engine model run over the same blocks sums the same wraps and
+    epochs and ends at the same phases."""
+    blocks = 48
+    zeros = np.zeros(blocks * trk.BLOCK, dtype=np.uint8)
+    stream = trk.Stream(zeros, 0)
+    for case in PROPAGATION_CASES[:4]:
+        phase, freq, chip, frac, rate, _ = case
+        count = blocks * trk.BLOCK
+        program = trk.Program(g2_init=gold.g2_init(9), code_chip=chip, code_frac=frac, code_rate=rate,
+                              carr_phase=phase, carr_freq=freq)
+        state = trk.ChannelState(channel=0)
+        state.full(0, program)
+        trk.advance(state, stream, count)
+        # The flags of sample 0 are clear after a commit, and those of the
+        # sample after the run belong to the propagated interval.
+        engine = (state.phase, state.wraps + state.wrap_flag, state.chip, state.frac,
+                  state.epochs + int(state.epoch_flag))
+        moved = sleep.propagate(phase, freq & MASK32, chip, frac, rate, count)
+        got = (moved.carr_phase, moved.carr_cycles, moved.code_chip, moved.code_frac, moved.code_epochs)
+        expect(got == engine, f"propagation equals the engine model over {blocks} blocks at F = {freq}",
+               (got, engine))
+
+
+def check_gold_jump():
+    for prn, chip, steps in ((1, 1020, 3), (14, 1022, 1022), (22, 0, 517), (131, 700, 1000), (31, 5, 0)):
+        g2_init = gold.g2_init(prn)
+        g1, g2 = sleep.gold_state_at(g2_init, chip)
+        generator = gold.GoldGenerator(g2_init)
+        for _ in range(chip):
+            generator.step()
+        expect((g1, g2) == generator.state(), f"PRN {prn}: registers for chip {chip} by jump and by stepping")
+        for _ in range(steps):
+            generator.step()
+        jumped = sleep.gold_jump(g1, g2, steps)
+        code = gold.ca_bits(g2_init)
+        expect(jumped == generator.state() and (jumped[0] ^ jumped[1]) & 1 == code[(chip + steps) % 1023],
+               f"PRN {prn}: jump of {steps} chips equals single steps and gives chip {(chip + steps) % 1023}")
+
+
+# ------------------------------------------------------------------------------
+# Epochs and pulses in a sleep
+# ------------------------------------------------------------------------------
+
+def check_moved_events():
+    period = 10 * sky.SLOTS_PER_MS
+    epochs = list(range(0, 60 * period + 1, period))
+    span = sleep.Sleep(stop_block=(12 * period) // 256, t0=(12 * period) // 256 * 256 + 100, ticks=10000,
+                       cal_value=5_115_000)
+    kept, skipped = sleep.moved_epochs(epochs, [span])
+    start = 256 * span.resume_block
+    inside = [slot for slot in epochs if slot // 4 // 64 >= span.stop_block and slot < start]
+    expect(skipped == [len(inside)] and len(inside) == 31 and kept[11] == 11 * period
+           and kept[12] == -(-start // period) * period, "epochs in the sleep skipped, next at a multiple after R",
+           (skipped, kept[11:13]))
+    # An epoch whose latch block is the block before S is still produced
+    last = (12 * period) // 256
+    edge = sleep.Sleep(stop_block=last + 1, t0=(last + 1) * 256, ticks=100, cal_value=5_115_000)
+    kept, skipped = sleep.moved_epochs([12 * period, 13 * period], [edge])
+    expect(kept == [12 * period, 13 * period] and skipped == [0], "epoch latched in the block before S kept")
+    edge = sleep.Sleep(stop_block=last, t0=last * 256, ticks=100, cal_value=5_115_000)
+    kept, skipped = sleep.moved_epochs([12 * period, 13 * period], [edge])
+    expect(kept == [13 * period] and skipped == [1], "epoch latched in block S skipped")
+    pulses = tbase.pps_pulses(3 * period, 25 * period, 10, 2, 0, 60 * period)
+    kept, skipped = sleep.moved_pulses(pulses, [span])
+    expect([pulse.rise_slot for pulse in kept] == [3 * period, 53 * period] and skipped == [1],
+           "pulse in the sleep skipped", ([pulse.rise_slot for pulse in kept], skipped))
+
+
+# ------------------------------------------------------------------------------
+# Tracking across a sleep on a sky
+# ------------------------------------------------------------------------------
+
+def sleep_sky(ms, seed):
+    made = sky.make_preset("four_sats", seed, int(sky.SLOTS_PER_MS * ms))
+    path = fe.stream_from_sky(made, fe.FeConfig(), 0, made.slots)
+    return made, trk.Stream(path.tracking, path.tracking_first), path.tracking.size // trk.BLOCK - 1
+
+
+def check_truth_after_sleep():
+    """Channels programmed from the truth, propagated over 300 ms with the
+    wake time from the calibration, stay within the pull-in range."""
+    made = sky.make_preset("four_sats", "sleep_truth", int(sky.SLOTS_PER_MS * 10))
+    cal = 5_115_000
+    worst_code = worst_freq = worst_phase = 0.0
+    for index, sat in enumerate(made.satellites):
+        block = 100 + index
+        program = trk.program_from_truth(made, sat, block, 0, 0, host_loop=False)
+        ticks = 9830 + 7 * index
+        t0 = block * 256 + 13 * index
+        span = sleep.Sleep(stop_block=block, t0=t0, ticks=ticks, cal_value=cal)
+        true_slots = ticks * sky.SLOT_RATE_HZ / 32768.0
+        expect(abs(span.t1 - t0 - true_slots) <= 0.5, f"satellite {index}: t1 within half a slot of the truth",
+               span.t1 - t0 - true_slots)
+        moved = sleep.propagate(program.carr_phase, program.carr_freq & MASK32, program.code_chip,
+                                program.code_frac, program.code_rate, span.samples)
+        state = hwloop.NcoState(channel=index, generation=1, sample=span.resume_block * trk.BLOCK,
+                                carr_phase=moved.carr_phase, chip=moved.code_chip, code_frac=moved.code_frac,
+                                carr_freq=program.carr_freq & MASK32, code_rate=program.code_rate)
+        (_, phase, freq, code), = hwloop.truth_errors([state], made, sat)
+        # Whole epochs against the truth's code count
+        start_slot = block * 256 + 1.5
+        end_slot = span.resume_block * 256 + 1.5
+        truth_epochs = int(sat.code_epoch_at(int(end_slot))) - int(sat.code_epoch_at(int(start_slot)))
+        truth_cycles = float(sat.carrier_cycles_at(end_slot) - sat.carrier_cycles_at(start_slot))
+        cycles = moved.carr_cycles + (moved.carr_phase - program.carr_phase) / 2.0**32
+        expect(abs(moved.code_epochs - truth_epochs) <= 1 and abs(cycles - truth_cycles) < 0.25,
+               f"satellite {index}: {moved.code_epochs} epochs and {cycles:.2f} cycles against the truth",
+               (truth_epochs, truth_cycles))
+        worst_code = max(worst_code, abs(code))
+        worst_freq = max(worst_freq, abs(freq))
+        worst_phase = max(worst_phase, abs(phase))
+    # A DLL with one-chip spacing pulls in from half a chip, and the carrier
+    # was not moved by a rate, so only the Doppler rate is left.
+    expect(worst_code < 0.1 and worst_freq < 1.0, "code and frequency after 300 ms of sleep inside the pull-in range",
+           (worst_code, worst_freq, worst_phase))
+
+
+def check_closed_loop_sleep():
+    made, stream, last_block = sleep_sky(260, "sleep_closed")
+    commits = [trk.Commit(block=20 + channel, channel=channel, kind=trk.FULL,
+                          program=trk.program_from_truth(made, made.satellites[channel], 20 + channel, 0, 0,
+                                                         host_loop=False, code_error=0.05, doppler_error=5.0))
+               for channel in range(2)]
+    cal = 5_115_000
+    stop = 1500
+    ticks = 130
+    spans = [sleep.Sleep(stop_block=stop, t0=stop * 256 + 40, ticks=ticks, cal_value=cal)]
+    resume = spans[0].resume_block
+    out = sleep.run_closed_loop(stream, commits, last_block, spans)
+    plain = hwloop.run_closed_loop(stream, commits, stop - 1)
+
+    expect(len(out.wakes) == 2 and all(wake.resume_block == resume for wake in out.wakes),
+           "both channels propagated to R", [wake.resume_block for wake in out.wakes])
+    expect([dump["block"] for dump in out.dumps if dump["block"] < stop]
+           == [dump["block"] for dump in plain.dumps if dump["block"] < stop], "dumps before S unchanged")
+    expect(not [dump for dump in out.dumps if stop <= dump["block"] < resume], "no dump between S and R")
+    for channel in range(2):
+        dumps = [dump for dump in out.dumps if dump["channel"] == channel]
+        blocks = [dump["block"] * 64 + dump["position"] for dump in dumps]
+        first_after = next(dump for dump in dumps if dump["block"] >= resume)
+        wake = next(wake for wake in out.wakes if wake.channel == channel)
+        epoch_after_r = resume * 64 + -(-((gold.CODE_LENGTH - wake.after.chip << 32) - wake.after.code_frac)
+                                           // wake.after.code_rate)
+        expect(all(b > a for a, b in zip(blocks, blocks[1:])), f"channel {channel}: dumps in epoch order once")
+        expect(first_after["block"] * 64 + first_after["position"] > epoch_after_r,
+               f"channel {channel}: first epoch after R gives no dump")
+        merged = [update for update in wake.updates_merged if update["applied"]]
+        expect(wake.before.carr_freq == (merged[-1]["carr_freq"] if merged else wake.before.carr_freq),
+               f"channel {channel}: pending update merged at S")
+        rows = hwloop.truth_errors([state for state in out.nco if state.channel == channel
+                                    and state.sample > resume * 64 + 70 * 64], made, made.satellites[channel])
+        codes = np.array([row[3] for row in rows])
+        results = [result for result in out.results_of(channel) if result.block >= resume]
+        expect(len(rows) > 100 and np.max(np.abs(codes)) < 0.25 and all(result.code_lock for result in results),
+               f"channel {channel}: code error after wake within 0.25 chip and code lock kept",
+               (float(np.max(np.abs(codes))), sum(result.code_lock for result in results), len(results)))
+
+
+if __name__ == "__main__":
+    run([check_wake_time, check_propagation_arithmetic, check_propagation_engine, check_gold_jump,
+         check_moved_events, check_truth_after_sleep, check_closed_loop_sleep])
+    sys.exit(finish())
