@@ -24,19 +24,18 @@ CODE_LENGTH = gold.CODE_LENGTH
 # Receiver time across a sleep
 # ------------------------------------------------------------------------------
 
-def calibration_window(cal_k, cal_avg):
-    """aon_clk ticks in one CAL_VALUE count."""
-    return 1 << (cal_k + cal_avg)
+NOMINAL_CAL_VALUE = 639375
+NOMINAL_CAL_LOG = 8
 
 
-def elapsed_slots(ticks, cal_value, cal_k, cal_avg):
-    """round(E x CAL_VALUE / (5 x 2^(CAL_K + CAL_AVG))), halves rounded up."""
-    divisor = CORE_PER_SLOT * calibration_window(cal_k, cal_avg)
-    return (2 * ticks * cal_value + divisor) // (2 * divisor)
+def elapsed_slots(ticks, cal_value, cal_log):
+    """E x C / (5 x 2^D) rounded to the nearest slot, halves up, in the
+    integer steps of the power unit."""
+    return ((2 * ticks * cal_value >> cal_log) + 5) // 10
 
 
-def wake_time(t0, ticks, cal_value, cal_k, cal_avg):
-    return (t0 + elapsed_slots(ticks, cal_value, cal_k, cal_avg)) & RXTIME_MASK
+def wake_time(t0, ticks, cal_value, cal_log):
+    return (t0 + elapsed_slots(ticks, cal_value, cal_log)) & RXTIME_MASK
 
 
 def resume_block(t1):
@@ -46,18 +45,18 @@ def resume_block(t1):
 @dataclasses.dataclass
 class Sleep:
     """One sleep as the block took it: the stop block S, receiver time t0
-    noted at entry, the ticks E from that edge to the wake edge and the
-    calibration in force. t1 and R follow from them."""
+    noted at entry, the ticks E from the noted edge to the wake edge and the
+    calibration in force (CAL_VALUE over 2^D ticks, D = CAL_K + CAL_AVG).
+    t1 and R follow from them."""
     stop_block: int
     t0: int
     ticks: int
-    cal_value: int
-    cal_k: int = 11
-    cal_avg: int = 0
+    cal_value: int = NOMINAL_CAL_VALUE
+    cal_log: int = NOMINAL_CAL_LOG
 
     @property
     def t1(self):
-        return wake_time(self.t0, self.ticks, self.cal_value, self.cal_k, self.cal_avg)
+        return wake_time(self.t0, self.ticks, self.cal_value, self.cal_log)
 
     @property
     def resume_block(self):
@@ -197,6 +196,17 @@ class ChannelWake:
     gold_before: tuple
     gold_after: tuple
     updates_merged: list
+    start_epoch: int = 0
+    start_wrap: int = 0
+
+    @property
+    def epochs(self):
+        """E = N + a, the epochs of samples 64S to 64R."""
+        return self.propagation.code_epochs + self.start_epoch
+
+    @property
+    def carr_cycles(self):
+        return self.propagation.carr_cycles + self.start_wrap
 
 
 class SleepRunner(hwloop.ChannelRunner):
@@ -236,12 +246,16 @@ class SleepRunner(hwloop.ChannelRunner):
         gold_before = gold_state_at(state.program.g2_init, (state.chip + 2) % CODE_LENGTH)
         gold_after = gold_jump(*gold_before, moved.chip_steps)
 
+        # The flags of sample 64S join the wide report, because block S is
+        # never processed.
+        start_epoch = int(state.epoch_flag)
+        start_wrap = state.wrap_flag
         state.phase = moved.carr_phase
         state.chip = moved.code_chip
         state.frac = moved.code_frac
         state.sample = resume * SAMPLES_PER_BLOCK
-        state.epochs += moved.code_epochs
-        state.wraps += moved.carr_cycles
+        state.epochs += moved.code_epochs + start_epoch
+        state.wraps += moved.carr_cycles + start_wrap
         state.epoch_flag = False
         state.wrap_flag = 0
         state.seen_epoch = False
@@ -254,10 +268,11 @@ class SleepRunner(hwloop.ChannelRunner):
         self.wakes.append(ChannelWake(channel=state.channel, generation=state.generation,
                                       sleep=self.sleeps.index(sleep), stop_block=sleep.stop_block,
                                       resume_block=resume, before=before, after=after, propagation=moved,
-                                      gold_before=gold_before, gold_after=gold_after, updates_merged=merged))
+                                      gold_before=gold_before, gold_after=gold_after, updates_merged=merged,
+                                      start_epoch=start_epoch, start_wrap=start_wrap))
         self.prop_reports.append(PropReport(channel=state.channel, block=sleep.stop_block,
-                                            generation=state.generation, wraps=moved.carr_cycles,
-                                            epoch=moved.code_epochs))
+                                            generation=state.generation, wraps=moved.carr_cycles + start_wrap,
+                                            epoch=moved.code_epochs + start_epoch))
 
     def next_dumps(self):
         state = self.state
@@ -324,37 +339,129 @@ class SleepLoopResult(hwloop.ClosedLoopResult):
         reports = sorted(self.reports + self.prop_reports, key=lambda report: (report.block, report.channel))
         return tbase.measurements(reports, kept, epoch_count_base, self.history().meas_status)
 
+    def history(self):
+        return SleepStatusHistory(self.results, self.sleeps, self.delay_blocks)
+
     def wakes_of(self, sleep_index):
         return [wake for wake in self.wakes if wake.sleep == sleep_index]
 
 
-def wake_bit_state(unit, wakes):
-    """Advance the bit and lock stage of every propagated channel.
+class SleepBitStage(hwloop.BitStage):
+    """Bit and lock stage with the advance at propagation: the dump number
+    moves on by E + 1, the first dump after wake counts no transition, and
+    the bits around the sleep are discarded so that every BITS record after
+    wake holds 32 whole bits."""
 
-    The channel's next dump comes at the second epoch after R, because the
-    first one restarts the accumulators without a dump. Its dump count
-    therefore moves by the N epochs of the propagation and one more.
-    """
+    def wake(self, channel, generation, epochs):
+        state = self.channels.get(channel)
+        if state is None or state.generation != generation:
+            return
+        period = len(state.histogram)
+        if state.synced:
+            last = state.count - 1
+            index = (last - state.lead) % period
+            containing = state.bit_number - (1 if index == period - 1 else 0)
+            first_after = containing + (index + epochs + 2) // period
+            state.bit_number = first_after & hwloop.MASK32
+            state.discard_bit = True
+            state.record_base = (first_after + 1) & hwloop.MASK32
+            state.bit_sum = 0
+            state.word = 0
+        state.count += epochs + 1
+        state.no_transition = True
+
+    def process(self, dump, result):
+        state = self.channel(dump["channel"])
+        if getattr(state, "no_transition", False):
+            state.no_transition = False
+            if state.generation == dump["generation"]:
+                state.negative = dump["p_i"] < 0
+        super().process(dump, result)
+
+    def restart(self, state, dump):
+        super().restart(state, dump)
+        state.discard_bit = False
+        state.record_base = 0
+
+    def finish_bit(self, state, dump, result):
+        if getattr(state, "discard_bit", False):
+            state.discard_bit = False
+            state.bit_number = (state.bit_number + 1) & hwloop.MASK32
+            return
+        base = getattr(state, "record_base", 0)
+        position = (state.bit_number - base) % 32
+        if position == 0:
+            state.word = 0
+            state.record_time = state.bit_start
+        if state.bit_sum < 0:
+            state.word |= 1 << position
+        result.bits.append((state.bit_number, int(state.bit_sum < 0)))
+        if position == 31:
+            words = records.bits_record(dump["channel"], dump["generation"], dump["sbas"],
+                                        (state.bit_number - 31) & MASK32, state.record_time, state.word).words
+            result.records.append((hwloop.BIT_RING, words))
+        state.bit_number = (state.bit_number + 1) & MASK32
+
+
+def wake_loop_state(unit, wakes):
+    """Loop state of Section 9.8.2 and the bit advance of Section 9.8.3 at
+    the propagation of each channel."""
     for wake in wakes:
-        state = unit.bit_stage.channels.get(wake.channel)
-        if state is None or state.generation != wake.generation:
-            continue
-        state.count += wake.propagation.code_epochs + 1
-        state.bit_sum = 0
         loop_state = unit.channel_state(wake.channel)
-        loop_state.previous_prompt = None
-        loop_state.previous_length = 0
-        loop_state.bit_sums = None
-        loop_state.bit_count = 0
+        if loop_state.generation == wake.generation:
+            loop_state.previous_prompt = None
+            loop_state.previous_length = 0
+            loop_state.bit_sums = None
+            loop_state.bit_count = 0
+        if isinstance(unit.bit_stage, SleepBitStage):
+            unit.bit_stage.wake(wake.channel, wake.generation, wake.epochs)
+
+
+def sleep_unit(config=None, unit=None):
+    """A loop unit whose bit and lock stage takes the propagation advance."""
+    unit = unit if unit is not None else hwloop.LoopUnit(config)
+    stage = SleepBitStage(unit)
+    stage.channels = unit.bit_stage.channels
+    stage.commits = unit.bit_stage.commits
+    stage.counters = unit.bit_stage.counters
+    stage.jobs = unit.bit_stage.jobs
+    unit.bit_stage = stage
+    return unit
+
+
+class SleepStatusHistory(hwloop.StatusHistory):
+    """Loop status with the values of dumps before a stop block taken at the
+    mask strobe of block R."""
+
+    def __init__(self, results, sleeps, delay_blocks=hwloop.UPDATE_DELAY_BLOCKS):
+        super().__init__(results, delay_blocks)
+        self.sleeps = sleeps
+
+    def boundary(self, block):
+        edge = block - self.delay_blocks + 1
+        for sleep in self.sleeps:
+            if block >= sleep.resume_block:
+                edge = max(edge, sleep.stop_block)
+        return edge
+
+    def status_at(self, channel, block):
+        last = self.held(channel, self.boundary(block))
+        return (False, False, 0) if last is None else (last.phase_lock, last.code_lock, int(last.cn0))
+
+    def meas_status(self, channel, latch_block):
+        last = self.held(channel, self.boundary(latch_block))
+        if last is None:
+            return 0, 0
+        return records.meas_flags(last.phase_lock, last.code_lock, last.bit_sync), int(last.cn0)
 
 
 def run_closed_loop(stream, commits, last_block, sleeps, config=None, unit=None, latches=(), host_loops=None,
-                    wake_rule=wake_bit_state):
+                    wake_rule=wake_loop_state):
     """hwloop.run_closed_loop with the engines and the loop taken through
     every sleep. Dumps are processed in arrival order. A sleep waits for
     every dump made before its stop block, so the wake rule for the loop
     state is applied once no such dump remains."""
-    unit = unit if unit is not None else hwloop.LoopUnit(config)
+    unit = sleep_unit(config, unit)
     host_loops = host_loops or {}
     sleeps = sorted(sleeps, key=lambda item: item.stop_block)
     history = hwloop.enable_history(commits)

@@ -7,7 +7,7 @@ import sys
 import numpy as np
 
 from check import expect, finish, run
-from mnm_model import fe, gold, hwloop, sky, sleep, tbase, trk
+from mnm_model import fe, gold, hwloop, records, sky, sleep, tbase, trk
 
 MASK32 = (1 << 32) - 1
 
@@ -19,15 +19,17 @@ MASK32 = (1 << 32) - 1
 def check_wake_time():
     # 2^11 ticks of 32.768 kHz are 62.5 ms, or 5,115,000 core cycles
     cal = 5_115_000
-    expect(sleep.elapsed_slots(2048, cal, 11, 0) == 1_023_000, "one window of ticks gives its slots")
-    expect(sleep.elapsed_slots(1, cal, 11, 0) == 500, "one tick is 499.51 slots, rounded to 500")
-    expect(sleep.elapsed_slots(3, 5 * 2048 + 5 * 1024, 11, 0) == 5, "a half slot rounds up",
-           sleep.elapsed_slots(3, 5 * 2048 + 5 * 1024, 11, 0))
-    expect(sleep.elapsed_slots(4096, 4 * cal, 11, 2) == 2 * 1_023_000, "CAL_AVG windows divide the count")
-    t1 = sleep.wake_time((1 << 48) - 10, 1, cal, 11, 0)
+    expect(sleep.elapsed_slots(2048, cal, 11) == 1_023_000, "one window of ticks gives its slots")
+    expect(sleep.elapsed_slots(1, cal, 11) == 500, "one tick is 499.51 slots, rounded to 500")
+    expect(sleep.elapsed_slots(3, 5 * 2048 + 5 * 1024, 11) == 5, "a half slot rounds up",
+           sleep.elapsed_slots(3, 5 * 2048 + 5 * 1024, 11))
+    expect(sleep.elapsed_slots(4096, 4 * cal, 13) == 2 * 1_023_000, "CAL_AVG windows divide the count")
+    expect(sleep.elapsed_slots(1000, sleep.NOMINAL_CAL_VALUE, sleep.NOMINAL_CAL_LOG) == 499_512,
+           "nominal calibration is 499.51171875 slots per tick")
+    t1 = sleep.wake_time((1 << 48) - 10, 1, cal, 11)
     expect(t1 == 490, "receiver time wraps at 2^48", t1)
     expect(sleep.resume_block(255) == 8 and sleep.resume_block(256) == 9, "R is floor(t1 / 256) + 8")
-    span = sleep.Sleep(stop_block=1000, t0=1000 * 256 + 37, ticks=9830, cal_value=cal)
+    span = sleep.Sleep(stop_block=1000, t0=1000 * 256 + 37, ticks=9830, cal_value=cal, cal_log=11)
     expect(span.samples == 64 * (span.resume_block - 1000) and span.t1 == 1000 * 256 + 37 + 4_910_200,
            "sleep of 9830 ticks", (span.t1, span.resume_block))
 
@@ -129,7 +131,7 @@ def check_moved_events():
     period = 10 * sky.SLOTS_PER_MS
     epochs = list(range(0, 60 * period + 1, period))
     span = sleep.Sleep(stop_block=(12 * period) // 256, t0=(12 * period) // 256 * 256 + 100, ticks=10000,
-                       cal_value=5_115_000)
+                       cal_value=5_115_000, cal_log=11)
     kept, skipped = sleep.moved_epochs(epochs, [span])
     start = 256 * span.resume_block
     inside = [slot for slot in epochs if slot // 4 // 64 >= span.stop_block and slot < start]
@@ -138,10 +140,10 @@ def check_moved_events():
            (skipped, kept[11:13]))
     # An epoch whose latch block is the block before S is still produced
     last = (12 * period) // 256
-    edge = sleep.Sleep(stop_block=last + 1, t0=(last + 1) * 256, ticks=100, cal_value=5_115_000)
+    edge = sleep.Sleep(stop_block=last + 1, t0=(last + 1) * 256, ticks=100, cal_value=5_115_000, cal_log=11)
     kept, skipped = sleep.moved_epochs([12 * period, 13 * period], [edge])
     expect(kept == [12 * period, 13 * period] and skipped == [0], "epoch latched in the block before S kept")
-    edge = sleep.Sleep(stop_block=last, t0=last * 256, ticks=100, cal_value=5_115_000)
+    edge = sleep.Sleep(stop_block=last, t0=last * 256, ticks=100, cal_value=5_115_000, cal_log=11)
     kept, skipped = sleep.moved_epochs([12 * period, 13 * period], [edge])
     expect(kept == [13 * period] and skipped == [1], "epoch latched in block S skipped")
     pulses = tbase.pps_pulses(3 * period, 25 * period, 10, 2, 0, 60 * period)
@@ -171,7 +173,7 @@ def check_truth_after_sleep():
         program = trk.program_from_truth(made, sat, block, 0, 0, host_loop=False)
         ticks = 9830 + 7 * index
         t0 = block * 256 + 13 * index
-        span = sleep.Sleep(stop_block=block, t0=t0, ticks=ticks, cal_value=cal)
+        span = sleep.Sleep(stop_block=block, t0=t0, ticks=ticks, cal_value=cal, cal_log=11)
         true_slots = ticks * sky.SLOT_RATE_HZ / 32768.0
         expect(abs(span.t1 - t0 - true_slots) <= 0.5, f"satellite {index}: t1 within half a slot of the truth",
                span.t1 - t0 - true_slots)
@@ -208,7 +210,7 @@ def check_closed_loop_sleep():
     cal = 5_115_000
     stop = 1500
     ticks = 130
-    spans = [sleep.Sleep(stop_block=stop, t0=stop * 256 + 40, ticks=ticks, cal_value=cal)]
+    spans = [sleep.Sleep(stop_block=stop, t0=stop * 256 + 40, ticks=ticks, cal_value=cal, cal_log=11)]
     resume = spans[0].resume_block
     out = sleep.run_closed_loop(stream, commits, last_block, spans)
     plain = hwloop.run_closed_loop(stream, commits, stop - 1)
@@ -240,7 +242,60 @@ def check_closed_loop_sleep():
                (float(np.max(np.abs(codes))), sum(result.code_lock for result in results), len(results)))
 
 
+# ------------------------------------------------------------------------------
+# Bit and lock stage across a sleep
+# ------------------------------------------------------------------------------
+
+def sign_dump(m, sign, channel=3, generation=1):
+    dump = {"channel": channel, "generation": generation, "block": 1000 + 64 * m, "position": m % 64,
+            "host_loop": True, "sbas": False, "reacq_enable": False, "carr_freq": 0, "code_rate": 1 << 30}
+    dump.update(zip(trk.ACC_NAMES, [20000 * sign, 500, 0, 0, 0, 0, 300, -200, 100, 50]))
+    return dump
+
+
+def check_bits_across_sleep():
+    # Bit edges at dumps with m mod 20 = 7
+    bits = [int(bit) for bit in np.random.default_rng(11).integers(0, 2, size=260)]
+    signs = [1 - 2 * bits[(m + 13) // 20] for m in range(5000)]
+    for last, epochs in ((900, 317), (911, 0), (926, 19), (906, 40)):
+        unit = sleep.sleep_unit()
+        results = [unit.process_dump(sign_dump(m, signs[m])) for m in range(last + 1)]
+        sync = next(index for index, result in enumerate(results) if result.bit_sync)
+        first_bit = (sync + 13) // 20
+        state = unit.bit_stage.channel(3)
+        unit.bit_stage.wake(3, 1, epochs)
+        first_after = last + epochs + 2
+        expect(unit.bit_stage.next_phase(sign_dump(first_after, 1)) == (first_after - 7) % 20,
+               f"dump {last} and {epochs} epochs: phase of the first dump after wake")
+        after = [unit.process_dump(sign_dump(m, signs[m])) for m in range(first_after, first_after + 700)]
+        made = [records.decode(records.Record(words)) for result in after for ring, words in result.records
+                if ring == hwloop.BIT_RING]
+        start = (first_after + 13) // 20 - first_bit + 1
+        want = []
+        for k in range(len(made)):
+            number = start + 32 * k
+            begin = 20 * (first_bit + number) - 13
+            before = sign_dump(begin - 1, 1)
+            want.append({"first_bit": number, "bits": sum(bits[first_bit + number + i] << i for i in range(32)),
+                         "time": 4 * (64 * before["block"] + before["position"])})
+        got = [{key: record[key] for key in ("first_bit", "bits", "time")} for record in made]
+        expect(len(made) >= 1 and got == want, f"dump {last} and {epochs} epochs: BITS records after wake",
+               (got[:1], want[:1]))
+        expect(state.synced and all(result.bit_sync for result in after), "bit sync kept across the sleep")
+
+    # Without sync the first dump after wake counts no transition
+    unit = sleep.sleep_unit()
+    unit.process_dump(sign_dump(0, 1))
+    unit.process_dump(sign_dump(1, 1))
+    unit.bit_stage.wake(3, 1, 5)
+    unit.process_dump(sign_dump(8, -1))
+    unit.process_dump(sign_dump(9, 1))
+    histogram = unit.bit_stage.channel(3).histogram
+    expect(sum(histogram) == 1 and histogram[9] == 1, "no transition at the first dump after wake, dump 9 in bin 9",
+           histogram)
+
+
 if __name__ == "__main__":
     run([check_wake_time, check_propagation_arithmetic, check_propagation_engine, check_gold_jump,
-         check_moved_events, check_truth_after_sleep, check_closed_loop_sleep])
+         check_moved_events, check_bits_across_sleep, check_truth_after_sleep, check_closed_loop_sleep])
     sys.exit(finish())
