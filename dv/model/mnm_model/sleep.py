@@ -140,15 +140,16 @@ def moved_epochs(epochs, sleeps):
 def moved_pulses(pulses, sleeps):
     """PPS pulses still driven, and per sleep the pulses skipped.
 
-    A pulse due from the stop block on and before the start of block R is
-    skipped. The one after it is due at its own slot.
+    No pulse starts from the note until the move at the set, and the next
+    pulse not made moves to its first slot at or after the start of block
+    R, so a pulse due after t0 and before that slot is skipped.
     """
     kept = []
     skipped = [0] * len(sleeps)
     for pulse in pulses:
         inside = None
         for index, sleep in enumerate(sleeps):
-            if SLOTS_PER_BLOCK * sleep.stop_block <= pulse.rise_slot < SLOTS_PER_BLOCK * sleep.resume_block:
+            if sleep.t0 < pulse.rise_slot < SLOTS_PER_BLOCK * sleep.resume_block:
                 inside = index
                 break
         if inside is None:
@@ -158,9 +159,15 @@ def moved_pulses(pulses, sleeps):
     return kept, skipped
 
 
-def skipped_record(sleep, count):
-    """EVENT SKIPPED of one wake, stamped with the start of block R."""
-    return records.event_record(records.EVENT_SKIPPED, SLOTS_PER_BLOCK * sleep.resume_block, 0, count)
+def skipped_record(sleep, epochs, pulses, lost_count=0):
+    """EVENT SKIPPED of one wake: t1, the epochs and pulses skipped and t0."""
+    lost = min(lost_count, 255)
+    words = records.event_record(records.EVENT_SKIPPED, sleep.t1).words
+    words[1] |= (int(lost_count > 0) << 8) | (lost << 16)
+    words[4] = min(epochs, 0xFFFF) | (min(pulses, 0xFFFF) << 16)
+    words[5] = sleep.t0 & MASK32
+    words[6] = (sleep.t0 >> 32) & 0xFFFF
+    return records.Record(words)
 
 
 # ------------------------------------------------------------------------------

@@ -150,6 +150,10 @@ def check_moved_events():
     kept, skipped = sleep.moved_pulses(pulses, [span])
     expect([pulse.rise_slot for pulse in kept] == [3 * period, 53 * period] and skipped == [1],
            "pulse in the sleep skipped", ([pulse.rise_slot for pulse in kept], skipped))
+    record = sleep.skipped_record(span, 31, 1, lost_count=300)
+    expect(record.words[1] == 3 | 1 << 8 | 255 << 16 and record.words[2] | record.words[3] << 32 == span.t1
+           and record.words[4] == 31 | 1 << 16 and record.words[5] | record.words[6] << 32 == span.t0,
+           "SKIPPED record words", record.words)
 
 
 # ------------------------------------------------------------------------------

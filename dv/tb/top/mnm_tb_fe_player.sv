@@ -20,6 +20,15 @@ module mnm_tb_fe_player (
   int unsigned  gap_remaining;
   byte unsigned next_value;
 
+  // With edge_period set, edges missed while fe_clk was stopped advance the
+  // file, so the sky's time runs on through a stop.
+  longint unsigned edge_period = 0;
+  longint unsigned last_edge = 0;
+  longint unsigned skipped_edges = 0;
+
+  // With gap_advances set, a gap drives invalid entries without pausing the file.
+  bit gap_advances = 1'b0;
+
   // File read in 64 KiB chunks
   localparam int unsigned CHUNK_BYTES = 1 << 16;
 
@@ -81,9 +90,20 @@ module mnm_tb_fe_player (
   // where the DUT sees it at the next rising edge as before. A delayed
   // assignment after the edge would cost a time step of its own.
   always @(posedge fe_clk) begin
+    if (edge_period != 0 && last_edge != 0 && $time > last_edge + edge_period + edge_period / 2) begin
+      longint unsigned missed;
+      missed = ($time - last_edge + edge_period / 2) / edge_period - 1;
+      skipped_edges = skipped_edges + missed;
+      if (playing) begin
+        position = position + int'(missed);
+        if (repeat_file && samples.size() != 0) position = position % samples.size();
+      end
+    end
+    last_edge  = $time;
     next_value = 8'h00;
     if (gap_remaining != 0) begin
       gap_remaining = gap_remaining - 1;
+      if (gap_advances && playing && position < samples.size()) position = position + 1;
     end else if (playing && position < samples.size()) begin
       next_value = samples[position];
       position   = position + 1;

@@ -22,19 +22,38 @@ module tb_top;
   logic aon_rst_n = 1'b1;
   logic core_clk_running = 1'b1;
   int unsigned fe_phase_ps = 0;
+  bit fe_clk_follows_enable = 1'b0;
 
-  always #(CORE_HALF_PS) core_clk = ~core_clk & core_clk_running;
+  // A stopped clock waits for its restart instead of ticking low, so a long
+  // sleep costs no simulation time per core cycle.
+  always begin
+    #(CORE_HALF_PS) core_clk = ~core_clk & core_clk_running;
+    if (!core_clk_running && !core_clk) wait (core_clk_running);
+  end
   always #(AON_HALF_PS) aon_clk = ~aon_clk;
 
+  // The SoC stops core_clk once it acknowledges a stop request.
+  always @(core_clk_ack) core_clk_running = (core_clk_ack !== 1'b0);
+
+  // With fe_clk_follows_enable set the front end stops its clock while
+  // fe_enable is low and restarts it on its own time grid.
   initial begin
+    longint unsigned grid_start;
+    longint unsigned period;
     if (!$value$plusargs("FE_PHASE_PS=%d", fe_phase_ps)) fe_phase_ps = 0;
     fe_phase_ps = fe_phase_ps % (10 * CORE_HALF_PS);
+    period = 10 * CORE_HALF_PS;
     #(fe_phase_ps + 1);
+    grid_start = $time;
     forever begin
       fe_clk = 1'b1;
       #(5 * CORE_HALF_PS);
       fe_clk = 1'b0;
       #(5 * CORE_HALF_PS);
+      if (fe_clk_follows_enable && fe_enable === 1'b0) begin
+        wait (fe_enable !== 1'b0 || !fe_clk_follows_enable);
+        if (($time - grid_start) % period != 0) #(period - ($time - grid_start) % period);
+      end
     end
   end
 

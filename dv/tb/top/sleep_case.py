@@ -1,0 +1,420 @@
+#!/usr/bin/env python3
+# ==============================================================================
+# sleep_case.py : sleep stimulus and checks from the reference model
+# ==============================================================================
+
+import argparse
+import json
+import math
+import os
+import sys
+
+import numpy as np
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "tb", "trkeng"))
+
+import trk_case  # noqa: E402
+from mnm_model import fe, gold, hwloop, records, samples, sky, sleep, tbase, trk  # noqa: E402
+
+SLOTS_PER_BLOCK = 256
+SLOTS_PER_MS = sky.SLOTS_PER_MS
+MASK32 = trk.MASK32
+Tally = trk_case.Tally
+
+
+# ------------------------------------------------------------------------------
+# Preparation
+# ------------------------------------------------------------------------------
+
+def prep(args):
+    status = trk_case.top_prep(args)
+    if status:
+        return status
+    entries = trk_case.read_case(args.case)
+    spec = trk_case.first(entries, "sleep") or {}
+    settings = {
+        "sleep_ticks": int(spec.get("ticks", 100)),
+        "wake_ms": int(spec.get("wake_ms", 10)),
+        "sleep_count": int(spec.get("count", 1)),
+        "sleep_start": int(round(float(spec.get("start_ms", 20)) * SLOTS_PER_MS)),
+        "duty": int(str(spec.get("mode", "request")) == "duty"),
+        "cal_k": int(spec.get("cal_k", 11)),
+        "gap_edges": int(spec.get("gap_edges", 0)),
+        "pps_period": int(round(float(spec.get("pps_ms", 0)) * SLOTS_PER_MS)),
+        "bit_ring": int(spec.get("bit_ring", 0)),
+    }
+    with open(os.path.join(args.out, "top.txt"), "a") as handle:
+        for key, value in settings.items():
+            handle.write(f"{key} {value}\n")
+    plan_path = os.path.join(args.out, "plan.json")
+    with open(plan_path) as handle:
+        plan = json.load(handle)
+    plan["settings"].update(settings)
+    plan["sleep"] = spec
+    with open(plan_path, "w") as handle:
+        json.dump(plan, handle, indent=1)
+    return 0
+
+
+# ------------------------------------------------------------------------------
+# Log of the run
+# ------------------------------------------------------------------------------
+
+def read_log(path):
+    """Lines of 'kind value value ...' as (kind, [int, ...])."""
+    out = []
+    if not os.path.exists(path):
+        return out
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields:
+                out.append((fields[0], [int(value) for value in fields[1:]]))
+    return out
+
+
+def of_kind(log, kind):
+    return [values for name, values in log if name == kind]
+
+
+def sleeps_from_log(tally, log):
+    """The sleeps as the block took them, with t1 and R left to the model."""
+    helds = of_kind(log, "held")
+    notes = of_kind(log, "note")
+    wakes = of_kind(log, "wake")
+    out = []
+    count = min(len(helds), len(notes), len(wakes))
+    tally.check(len(helds) == len(notes) == len(wakes), "one stop, note and wake per sleep",
+                f"{len(helds)} stops, {len(notes)} notes, {len(wakes)} wakes")
+    for index in range(count):
+        _, stop_block = helds[index][:2]
+        _, t0 = notes[index][:2]
+        _, ticks, _, _, cal_value, cal_log = wakes[index][:6]
+        out.append(sleep.Sleep(stop_block=stop_block, t0=t0, ticks=ticks, cal_value=cal_value, cal_log=cal_log))
+    return out
+
+
+def check_wake_times(tally, log, sleeps):
+    """t1, R and the slot count against the power unit's signals."""
+    sets = of_kind(log, "set")
+    starts = of_kind(log, "start")
+    jumps = of_kind(log, "jump")
+    wakes = of_kind(log, "wake")
+    for index, span in enumerate(sleeps):
+        want_delta = span.t1 - span.t0
+        if tally.check(index < len(sets), f"sleep {index}: set strobe seen"):
+            tally.check(sets[index][1] == want_delta, f"sleep {index}: elapsed slots",
+                        f"seen {sets[index][1]} want {want_delta} (E {span.ticks}, C {span.cal_value}, "
+                        f"D {span.cal_log})")
+        if tally.check(index < len(jumps), f"sleep {index}: receiver time set"):
+            tally.check(jumps[index][2] in (span.t1, span.t1 + 1), f"sleep {index}: receiver time after the set",
+                        f"seen {jumps[index][2]} want t1 = {span.t1}")
+        if tally.check(index < len(starts), f"sleep {index}: start strobe seen"):
+            tally.check(starts[index][1] == span.resume_block, f"sleep {index}: resume block",
+                        f"seen {starts[index][1]} want {span.resume_block}")
+        tally.check(wakes[index][2] == span.resume_block & MASK32, f"sleep {index}: SLEEP_RESUME",
+                    f"seen {wakes[index][2]} want {span.resume_block}")
+        print(f"figure: sleep {index}: S {span.stop_block}, t0 {span.t0}, E {span.ticks} ticks, t1 {span.t1}, "
+              f"R {span.resume_block}, {span.samples} samples propagated")
+
+
+# ------------------------------------------------------------------------------
+# Samples after each wake
+# ------------------------------------------------------------------------------
+
+SEARCH_BEFORE = 32
+SEARCH_AFTER = 160
+MATCH_SAMPLES = 1024
+
+
+def with_gaps(made_slots, gaps):
+    data = np.array(made_slots, dtype=np.uint8)
+    for first, count in gaps:
+        data[first:first + count] &= ~np.uint8(samples.VALID)
+    return data
+
+
+def decimated(data, file_first, time_first, sample_first, count):
+    """Tracking samples sample_first onward with slot t holding file slot
+    file_first + (t - time_first)."""
+    start = 4 * sample_first
+    index = file_first + np.arange(start, start + 4 * count, dtype=np.int64) - time_first
+    if index[0] < 0 or index[-1] >= data.size:
+        return None
+    path = fe.run(data[index], fe.FeConfig(), first_slot=start)
+    return path.tracking[:count]
+
+
+def file_map(tally, log, settings, sleeps, data):
+    """Segments of the sky file by receiver time: from the start, and from
+    every jump of receiver time at a wake. The file slot of the first
+    slot after a jump depends on the phase of the FIFO refill, so it is
+    found among the slots written just after the jump by matching the
+    tracking samples that the engines took from block R."""
+    jumps = of_kind(log, "jump")
+    taken = {}
+    for values in of_kind(log, "sample"):
+        taken.setdefault(values[0], []).append((values[1], values[2]))
+    segments = [(settings["time_start"], 0)]
+    for index, span in enumerate(sleeps):
+        if not tally.check(index < len(jumps), f"sleep {index}: jump of receiver time seen"):
+            break
+        _, _, new, position = jumps[index][:4]
+        seen = sorted(taken.get(index, []))
+        if not tally.check(len(seen) >= MATCH_SAMPLES, f"sleep {index}: {len(seen)} samples from block R logged"):
+            break
+        first = seen[0][0]
+        want = np.array([value for _, value in seen[:MATCH_SAMPLES]], dtype=np.uint8)
+        found = []
+        for file_first in range(position - SEARCH_BEFORE, position + SEARCH_AFTER):
+            stream = decimated(data, file_first, new, first, MATCH_SAMPLES)
+            if stream is not None and np.array_equal(stream, want):
+                found.append(file_first)
+        if tally.check(len(found) == 1, f"sleep {index}: file slot of receiver time t1 found once",
+                       f"found {found[:4]} near file slot {position}"):
+            segments.append((new, found[0]))
+            tally.note(f"sleep {index}: slot {new} holds file slot {found[0]}, "
+                       f"{found[0] - position} after the slot written at the jump")
+    return segments
+
+
+def tracking_stream(data, segments, last_slot):
+    placed = []
+    for number, (time_start, file_start) in enumerate(segments):
+        length = data.size - file_start
+        if number + 1 < len(segments):
+            length = min(length, segments[number + 1][0] - time_start)
+        placed.append(fe.Segment(time_start, file_start, max(length, 0)))
+    slots = fe.place(data, placed, last_slot)
+    path = fe.run(slots, fe.FeConfig())
+    return trk.Stream(path.tracking, path.tracking_first)
+
+
+def sky_slot(segments, time):
+    """Sky file slot that the block holds at receiver time (fractional)."""
+    chosen = segments[0]
+    for segment in segments:
+        if segment[0] <= time:
+            chosen = segment
+    return chosen[1] + (time - chosen[0])
+
+
+# ------------------------------------------------------------------------------
+# Checks
+# ------------------------------------------------------------------------------
+
+def check_propagation(tally, log, result, sleeps):
+    requests = of_kind(log, "req")
+    answers = of_kind(log, "rsp")
+    reports = of_kind(log, "rep")
+    want_requests = []
+    want_answers = []
+    want_reports = []
+    for wake in result.wakes:
+        before = wake.before
+        moved = wake.propagation
+        want_requests.append([wake.channel, wake.after.sample - before.sample, before.carr_phase, before.carr_freq,
+                              before.chip, before.code_frac, before.code_rate, wake.start_epoch])
+        want_answers.append([wake.channel, moved.carr_phase, moved.code_chip, moved.code_frac, moved.chip_steps,
+                             moved.carr_cycles & MASK32, moved.code_epochs])
+        want_reports.append([wake.channel, wake.carr_cycles & MASK32, wake.epochs])
+    trk_case.compare_lists(tally, "propagation requests", [row[:8] for row in requests], want_requests)
+    trk_case.compare_lists(tally, "propagation answers", [row[:7] for row in answers], want_answers)
+    trk_case.compare_lists(tally, "wide reports to the receiver time unit", [row[:3] for row in reports],
+                           want_reports)
+    for wake in result.wakes:
+        print(f"figure: sleep {wake.sleep} channel {wake.channel}: {wake.carr_cycles} carrier cycles, "
+              f"{wake.epochs} code epochs, chip {wake.before.chip} to {wake.after.chip}")
+
+
+def check_dumps(tally, log, result, offsets):
+    """Every dump delivered once, in epoch order, equal to the model."""
+    got = {}
+    for values in of_kind(log, "dump"):
+        channel, generation, block, position = values[:4]
+        got.setdefault(channel, []).append((generation, block, position, tuple(trk.signed(v, 18)
+                                                                               for v in values[4:14])))
+    want = {}
+    for dump in result.dumps:
+        generation = (dump["generation"] + offsets.get(dump["channel"], 0)) & 0xFF
+        acc = tuple(dump[name] for name in trk.ACC_NAMES)
+        want.setdefault(dump["channel"], []).append((generation, dump["block"], dump["position"], acc))
+    total = 0
+    for channel in sorted(set(got) | set(want)):
+        mine = want.get(channel, [])
+        theirs = got.get(channel, [])[:len(mine)]
+        total += len(mine)
+        trk_case.compare_lists(tally, f"channel {channel} dumps", theirs, mine)
+        order = [(block, position) for _, block, position, _ in got.get(channel, [])]
+        tally.check(len(set(order)) == len(order) and order == sorted(order),
+                    f"channel {channel}: dumps once and in epoch order")
+    tally.note(f"{total} dumps compared")
+
+
+def check_truth(tally, plan, result, segments, made, meas, sleeps):
+    """Code and carrier of the MEAS records after every wake against the
+    sky, read at the file slot that the block holds."""
+    limits = plan["checks"].get("truth", {})
+    code_limit = float(limits.get("code_chips", 0.25))
+    freq_limit = float(limits.get("freq_hz", 15.0))
+    sats = {channel: sat for channel, _, _, sat in plan["loop_init"]}
+    for index, span in enumerate(sleeps):
+        resume_slot = span.resume_block * SLOTS_PER_BLOCK
+        for channel, sat_index in sorted(sats.items()):
+            sat = made.satellites[sat_index]
+            wake = next((w for w in result.wakes if w.sleep == index and w.channel == channel), None)
+            if not tally.check(wake is not None, f"sleep {index} channel {channel} propagated"):
+                continue
+            slot = sky_slot(segments, resume_slot) + 1.5
+            code_truth = float(sat.code_phase_at(slot))
+            code = wake.after.chip + wake.after.code_frac / 2.0**32
+            error = (code_truth - code + 511.5) % 1023.0 - 511.5
+            freq = trk.signed(wake.after.carr_freq, 32) * trk.TRACKING_RATE_HZ / 2.0**32
+            freq_error = freq - float(sat.doppler_at(slot))
+            tally.check(abs(error) <= code_limit, f"sleep {index} channel {channel}: code error at R {error:.3f} chip",
+                        f"limit {code_limit}")
+            tally.check(abs(freq_error) <= freq_limit,
+                        f"sleep {index} channel {channel}: frequency error at R {freq_error:.2f} Hz",
+                        f"limit {freq_limit}")
+            print(f"figure: sleep {index} channel {channel}: code error {error:+.4f} chip and frequency error "
+                  f"{freq_error:+.2f} Hz at the resume block")
+    by_channel = {}
+    header = None
+    for record in meas:
+        if record.type == records.MEAS_HDR:
+            header = records.decode_meas_hdr(record)
+        elif header is not None:
+            value = records.decode_meas(record)
+            by_channel.setdefault(value["channel"], []).append((header["latch_time"], value, record.flags))
+    after = [span.resume_block * SLOTS_PER_BLOCK for span in sleeps]
+    for channel, sat_index in sorted(sats.items()):
+        sat = made.satellites[sat_index]
+        worst = 0.0
+        unlocked = 0
+        seen = 0
+        for latch_time, value, flags in by_channel.get(channel, []):
+            if not after or latch_time < after[0]:
+                continue
+            seen += 1
+            slot = sky_slot(segments, latch_time) + 1.5
+            error = (float(sat.code_phase_at(slot)) - value["chip"] - value["code_frac"] / 2.0**32 + 511.5) % 1023.0
+            worst = max(worst, abs(error - 511.5))
+            unlocked += (flags & 0x3) != 0x3
+        tally.check(seen > 0, f"channel {channel}: MEAS records after the first wake")
+        tally.check(worst <= code_limit, f"channel {channel}: code error after wake {worst:.3f} chip",
+                    f"limit {code_limit}")
+        tally.check(unlocked == 0, f"channel {channel}: {unlocked} MEAS records after wake without phase and code lock")
+        print(f"figure: channel {channel}: worst code error {worst:.3f} chip over {seen} MEAS records after wake")
+
+
+def check(args):
+    tally = Tally()
+    with open(os.path.join(args.dir, "plan.json")) as handle:
+        plan = json.load(handle)
+    settings = plan["settings"]
+    horizon = settings["horizon"]
+    log = read_log(os.path.join(args.dir, "sleep.log"))
+    tally.check(bool(log), "sleep log written")
+    sleeps = sleeps_from_log(tally, log)
+    tally.check(len(sleeps) >= int(settings.get("sleep_count", 1)), f"{len(sleeps)} sleeps completed",
+                f"{settings.get('sleep_count')} expected")
+    check_wake_times(tally, log, sleeps)
+
+    made = sky.load_truth(os.path.join(args.dir, "truth.json"))
+    gaps = [tuple(values[:2]) for values in of_kind(log, "gap")]
+    data = with_gaps(samples.read(os.path.join(args.dir, "stimulus.bin")), gaps)
+    segments = file_map(tally, log, settings, sleeps, data)
+    stream = tracking_stream(data, segments, (horizon + 16) * SLOTS_PER_BLOCK)
+
+    commits = [trk_case.commit_from_log(row) for row in trk_case.read_rows(os.path.join(args.dir, "commits.log"))]
+    tally.check(len(commits) > 0, "commit log is empty")
+    commits = [commit for commit in commits if commit.block <= horizon]
+    ring_path = os.path.join(args.dir, "ring.hex")
+    got = records.read_hex(ring_path) if os.path.exists(ring_path) else []
+    bits_path = os.path.join(args.dir, "bits.hex")
+    got_bits = records.read_hex(bits_path) if os.path.exists(bits_path) else []
+    offsets = trk_case.record_offsets(commits, got, horizon)
+
+    meas_rows = trk_case.read_rows(os.path.join(args.dir, "meas.log"))
+    epochs = []
+    if meas_rows:
+        epochs = tbase.epoch_slots(meas_rows[0][0], settings["period_ms"], horizon * SLOTS_PER_BLOCK)
+    kept, skipped = sleep.moved_epochs(epochs, sleeps)
+    latches = [tbase.latch_sample(slot) for slot in kept]
+    result = sleep.run_closed_loop(stream, commits, horizon, sleeps, latches=latches)
+
+    check_propagation(tally, log, result, sleeps)
+    check_dumps(tally, log, result, offsets)
+
+    # Ring records of each source in order
+    steps = {(b.seq - a.seq) & 0xFF for a, b in zip(got, got[1:])}
+    tally.check(steps <= {1}, "SEQ does not step by one", f"steps {sorted(steps)}")
+
+    def shifted(words):
+        record = records.Record(list(words))
+        offset = offsets.get(record.channel, 0)
+        if record.type in (records.DUMP, records.DISC, records.BITS, records.EVENT, records.MEAS):
+            generation = (record.generation + offset) & 0xFF
+            record.words[0] = (record.words[0] & ~0x00FF0000) | (generation << 16)
+        return record.without_seq()
+
+    want_loop = [shifted(words) for ring, words in result.records if ring == hwloop.MEAS_RING]
+    have_loop = [record.without_seq() for record in got
+                 if record.type in (records.DUMP, records.DISC)
+                 or (record.type == records.EVENT and records.decode_event(record)["code"] == records.EVENT_LOSS_LOCK)]
+    have_loop = [record for record in have_loop if record.type != records.DUMP and record.type != records.DISC
+                 or trk_case.block_of(record, horizon) <= horizon]
+    trk_case.compare_lists(tally, "DUMP, DISC and LOSS_LOCK records", have_loop, want_loop)
+
+    want_bits = [shifted(words) for ring, words in result.records if ring == hwloop.BIT_RING]
+    if settings.get("bit_ring"):
+        trk_case.compare_lists(tally, "BITS records", [record.without_seq() for record in got_bits][:len(want_bits)],
+                               want_bits)
+        tally.note(f"{len(want_bits)} BITS records compared")
+
+    if epochs:
+        want = [shifted(record.words) for record in result.measurements(epochs)]
+        have = [record.without_seq() for record in got if record.type in (records.MEAS_HDR, records.MEAS)][:len(want)]
+        trk_case.compare_lists(tally, "MEAS_HDR and MEAS records", have, want)
+        tally.note(f"{sum(1 for words in want if words[0] & 0xFF == records.MEAS_HDR)} measurement epochs compared, "
+                   f"{sum(skipped)} skipped in sleep")
+
+    # One SKIPPED record per wake
+    pulses = []
+    if settings.get("pps_period"):
+        pulse_rows = trk_case.read_rows(os.path.join(args.dir, "pps.log"))
+        if pulse_rows:
+            first, period, width, offset, enabled_at = pulse_rows[0][:5]
+            pulses = tbase.pps_pulses(first, period, width, offset, enabled_at, horizon * SLOTS_PER_BLOCK)
+    _, pulses_skipped = sleep.moved_pulses(pulses, sleeps)
+    want = [sleep.skipped_record(span, skipped[index] if epochs else 0, pulses_skipped[index]).without_seq()
+            for index, span in enumerate(sleeps)]
+    have = [record.without_seq() for record in got if record.type == records.EVENT
+            and records.decode_event(record)["code"] == records.EVENT_SKIPPED]
+    trk_case.compare_lists(tally, "EVENT SKIPPED records", have, want)
+
+    if "truth" in plan["checks"]:
+        meas = [record for record in got if record.type in (records.MEAS_HDR, records.MEAS)]
+        check_truth(tally, plan, result, segments, made, meas, sleeps)
+    return tally.done()
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="sleep_case.py")
+    commands = parser.add_subparsers(dest="command", required=True)
+    command = commands.add_parser("prep")
+    command.add_argument("--case", required=True)
+    command.add_argument("--out", required=True)
+    command.set_defaults(handler=prep)
+    command = commands.add_parser("check")
+    command.add_argument("--dir", required=True)
+    command.set_defaults(handler=check)
+    args = parser.parse_args(argv)
+    sky.tune_allocator()
+    return args.handler(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
