@@ -172,9 +172,10 @@ The power handshakes are four-phase: a request rises, the acknowledge
 rises, the request falls, the acknowledge falls. A request never changes
 while it differs from its acknowledge, except that a core reset lowers
 the ACQ and SNAP requests at once, so the SoC power controller must accept
-a request that falls before its acknowledge has risen. ``core_clk_req`` stays high in this
-version because sleep is not yet built (Section 9.4). ``aon_wake_req`` is
-synchronized and readable, and has no other effect in this version.
+a request that falls before its acknowledge has risen. ``core_clk_req``
+falls only in sleep entry and rises at the end of the sleep (Section
+9.5.3). ``aon_wake_req`` ends a sleep and is readable in
+PWR_STATUS.WAKE_REQ.
 
 4 Sample Path
 =============
@@ -302,7 +303,9 @@ after reset), and MEAS_COUNT advances once the epoch's last record has been
 taken. If a channel has not reported the latch block by the time receiver
 time is three blocks past it (for example because it was disabled), the
 epoch is closed with the channels that did report. Clearing MEAS_EN
-cancels an epoch that is not yet complete. Records of
+cancels an epoch that is not yet complete. Across a sleep the three-block
+rule is suspended for an epoch whose latch block has not started, and that
+epoch is moved past the resume block (Section 9.7.3). Records of
 epoch *e* are all written before any record of epoch *e* + 1. The counts of
 a channel are set to 0 when a full commit takes effect (Section 6.5).
 
@@ -316,6 +319,9 @@ For channel *c* at latch sample L the record gives:
   the last full commit, and the carrier phase of sample L, so the
   accumulated carrier is W + phase / 2^32 cycles.
 
+Both counts are kept modulo 2^32. Each propagation since the last full
+commit adds its whole cycles and code epochs to them (Section 9.7.7).
+
 5.3 PPS
 -------
 
@@ -324,7 +330,8 @@ after the slot strobe of slot PPS_TIME and stays high for PPS_CTRL.WIDTH
 slots (0 is taken as 1). With PPS_PERIOD not 0 it repeats at PPS_TIME +
 k x PPS_PERIOD. A pulse whose slot has passed before it becomes due, for
 example because EN was set late, is skipped, and the next one is due one
-period later.
+period later. A sleep ends the pulse in progress and moves the next pulse
+past the resume block (Section 9.7.4).
 
 5.4 Timemark
 ------------
@@ -338,7 +345,10 @@ an EVENT record (code TIMEMARK) is written to the measurement ring. The
 stored value lies two to three core cycles after the edge at the pin. The
 input must stay high and then low for at least four core cycles each. Up
 to four EVENT records can wait while measurement records are being
-written, so timemarks should be at least 1,200 core cycles apart.
+written, so timemarks should be at least 1,200 core cycles apart. A
+timemark that finds four records waiting, or that comes while receiver
+time is not known during a sleep, is lost. Lost timemarks are counted in
+TMARK_LOST and flagged in the next EVENT record (Section 9.7.6).
 
 6 Tracking
 ==========
@@ -861,6 +871,11 @@ time of the epoch sample of a dump in block B at position K is
 4 x (64 x B + K) modulo 2^48. The loop unit carries the whole 40-bit block
 number, so the time is exact for the life of the receiver time counter.
 
+After a sleep the bits count on through the sleep, and the packing of
+bits into records starts again at the first whole bit after wake, as
+given in Section 9.8.3. The first bit number of such a record need not be
+a multiple of 32.
+
 7.10 Loss of lock
 -----------------
 
@@ -1355,7 +1370,178 @@ once, and the core leaves reset awake with receiver time marked unknown.
 9.5 Sleep registers and timing
 ------------------------------
 
-Not yet written.
+The sleep registers are given in Section 10.2. SLEEP_TICKS holds the sleep
+length M in ``aon_clk`` ticks and WAKE_MS the wake period N of the duty
+cycle in milliseconds. A write of SLEEP_REQ starts one sleep. With
+SLEEP_CTRL.DUTY_EN = 1 the block starts a sleep itself at the end of each
+wake period. SLEEP_STATUS gives the sequence state, and SLEEP_COUNT,
+SLEEP_ELAPSED and SLEEP_RESUME describe the last completed sleep.
+
+9.5.1 Sequence states
+^^^^^^^^^^^^^^^^^^^^^
+
+The states of SLEEP_STATUS.STATE are listed below in the order in which a
+sleep passes through them. Each state ends when its condition is met.
+
+===== ========== ============================================================
+Value Name       Condition to leave
+===== ========== ============================================================
+0     AWAKE      a sleep request (SLEEP_REQ or the duty cycle)
+1     ACQ_STOP   ``acqctl_pwr_idle`` high (entry step 1)
+2     TRK_STOP   ``trk_pwr_sleep.held`` and ``loop_pwr_idle`` high (step 2)
+3     TIME_STOP  ``tbase_pwr_idle`` high (step 3)
+4     DRAIN      ``host_pwr_drained`` high and both domains settled (step 4)
+5     NOTE       a tick edge seen by the core (step 5)
+6     ASLEEP     the AON domain reports that the core clock is requested
+7     WAKE_TIME  receiver time set at a tick edge (wake steps 1 and 2)
+8     PROPAGATE  ``trk_pwr_sleep.done`` (wake step 3)
+9     RESUME     the AON domain has closed the sleep (wake steps 4 and 5)
+===== ========== ============================================================
+
+Each state is held for at least one cycle. ``pwr_acq_stop`` and
+``pwr_trk_sleep.hold`` are high from the first cycle of ACQ_STOP and
+TRK_STOP respectively, ``pwr_tbase_sleep.asleep`` from the first cycle of
+TIME_STOP and ``pwr_host_drain`` from the first cycle of DRAIN, and all
+four are high until the end of PROPAGATE. ``pwr_fe_disable`` is high from
+the note cycle to the end of ASLEEP.
+
+From DRAIN to the end of PROPAGATE the ACQ domain is released unless
+SLEEP_CTRL.ACQ_RETAIN is 1, whatever PWR_CTRL.ACQ_KEEP says. The SNAP
+domain follows its own rule of Section 8.1, so it is released once the
+jobs are flushed unless SNAP_CTRL.RETAIN is 1. A domain
+has *settled* when its request equals its synchronized acknowledge and its
+want. A snapshot whose SNAP power was released is no longer valid after
+wake. The power-up after wake follows Section 9.2.
+
+9.5.2 Entry
+^^^^^^^^^^^
+
+A capture in progress at entry step 1 is not stopped, because the
+snapshot unit has no abort. It runs to its end (at most 20 ms) and
+ACQ_STOP waits for it. While ``pwr_acq_stop`` is high, reacquisition jobs
+are refused as if the queue were full and JOB_PUSH and a capture through
+SNAP_CTRL are refused with ``pslverr``.
+
+While ``pwr_host_drain`` is high the host takes no new record from any
+source. A record offered then is held back by ready low and is taken after
+wake, so nothing is lost. ``host_pwr_drained`` is high while no burst
+awaits its response and the record FIFO of every running ring is empty. A
+ring that is not running (CTRL.EN = 0 or stopped by an error) keeps its
+records in its FIFO through the sleep, so it does not hold up entry.
+
+A *tick edge seen by the core* is a core cycle in which the synchronized
+TICK_COUNT differs from its value in the cycle before. It is a *step* if
+the new value is the old one plus one. In NOTE, the first step gives the
+note cycle. In that cycle ``pwr_tbase_sleep.note`` is high, t0 is the
+receiver time (``tbase_rxtime``) of the cycle and T0 is TICK_COUNT of the
+cycle, ``pwr_fe_disable`` rises, and the sleep request with M goes to the
+AON domain. M is the value of SLEEP_TICKS in the note cycle. FE_EN keeps
+its register value and ``fe_enable`` is FE_EN and not
+``pwr_fe_disable``.
+
+9.5.3 Always-on sequence
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The AON domain accepts the sleep at the first ``aon_clk`` edge at which it
+sees the synchronized request, two or three ticks after the note cycle.
+There it lowers ``core_clk_req`` and starts the sleep timer at M. The
+timer counts down by one at every later edge and stops at 0. The AON
+domain raises ``core_clk_req`` again at the first edge at which the
+synchronized ``core_clk_ack`` is low and at least one of these holds:
+
+* the timer is 0, so the clock is stopped for at least M ticks;
+* ``aon_wake_req`` is 1 (it is sampled on ``aon_clk`` and is a level);
+* the request from the core has fallen, which happens only through a core
+  reset.
+
+The AON domain then reports the wake to the core, and closes the sleep
+when the core withdraws its request in RESUME. A wake request that is
+high at acceptance therefore gives the shortest sleep: the clock stops
+and is requested again as soon as its acknowledge has fallen. A wake
+request that falls before acceptance has no effect, so the SoC must hold
+``aon_wake_req`` until the core clock runs. A wake request while no sleep
+is accepted has no effect beyond PWR_STATUS.WAKE_REQ.
+
+9.5.4 Wake
+^^^^^^^^^^
+
+When the core sees the wake report, ``pwr_fe_disable`` falls and the state
+is WAKE_TIME. The core takes the next tick step a and computes the
+arithmetic below for the edge after it, which takes at most 128 cycles.
+At the next tick step b, if TICK_COUNT(b) = TICK_COUNT(a) + 1 and the
+arithmetic is done, ``pwr_tbase_sleep.set`` is high with ``elapsed`` = Δ,
+and receiver time becomes t1 = (t0 + Δ) modulo 2^48. Otherwise b is taken
+as a new a. The elapsed ticks are E = (TICK_COUNT(b) - T0) modulo 2^32.
+
+With C = CAL_VALUE and D = CAL_K + CAL_AVG of the window that produced
+CAL_VALUE, the elapsed slots are computed exactly as
+
+  Δ = floor((floor(2 x E x C / 2^D) + 5) / 10),
+
+which is E x C / (5 x 2^D) rounded to the nearest slot, with halves
+rounded up. A calibration window that spans a sleep is discarded, and
+CAL_VALUE keeps the value of the last complete window. If CAL_VALID is 0, C = 639375 and D = 8 are used, which is
+the nominal 499.51171875 slots per tick, and SLEEP_STATUS.NOMINAL is set
+for this sleep. An error of 20 ppm between the clocks gives about 10
+slots per second of sleep, so software should enable calibration before
+duty cycling.
+
+In the cycle after the set strobe the resume block is computed as R =
+floor(t1 / 256) + 8, and ``pwr_trk_sleep.start`` is high for one cycle
+with ``resume_block`` = R. When ``trk_pwr_sleep.done`` arrives,
+``pwr_tbase_sleep.resume`` is high for one cycle with ``resume_block`` =
+R, in the first cycle of RESUME. The four levels of entry are already
+low in that cycle, so tracking resumes with block R and the records are
+unblocked. In RESUME the core withdraws its request from the AON domain
+and waits until the AON domain has closed the sleep, which takes two to
+four ticks. In the last cycle of RESUME SLEEP_COUNT advances,
+SLEEP_ELAPSED takes E, SLEEP_RESUME takes R[31:0] and the WAKE interrupt
+cause is set. The state then returns to AWAKE.
+
+9.5.5 Duty cycle
+^^^^^^^^^^^^^^^^
+
+A wake period ends at slot Tw = Ts + N x 16368, where Ts is 256 x R of
+the last wake, or the receiver time in the cycle after the write that
+sets DUTY_EN from 0 to 1. N is WAKE_MS at the start of the period. The
+sleep request is made at the first slot strobe at which the state is
+AWAKE and receiver time is at or after Tw. A SLEEP_REQ write during a
+wake period starts the sleep at once, and the next wake period starts
+after that sleep. Clearing DUTY_EN ends the duty cycle without effect on
+a sleep in progress.
+
+9.5.6 Resets and register access
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A core reset while the core clock is stopped clears the request to the AON
+domain at once (the request flop has the asynchronous core reset), so the
+AON domain raises ``core_clk_req`` within three ticks. The core then
+leaves reset awake, in state AWAKE. SLEEP_STATUS.TIME_UNKNOWN is 1 after
+every core reset and is cleared by software by writing 1, because
+receiver time restarts at 0. A core reset during entry or wake has the
+same effect. Records held in the FIFOs and every channel are lost as for
+any core reset.
+
+An AON reset raises ``core_clk_req`` at once and ends the sleep timer. The
+AON domain keeps a flag that is set by its reset and cleared when the
+core starts a sleep sequence (entering ACQ_STOP). If the flag is set at
+wake step 2, E is taken as 0, so t1 = t0, and TIME_UNKNOWN is set. The
+channels are then propagated over the blocks from S to R only and will
+in general lose lock. An AON reset while the core is awake only restarts
+the tick counter (Section 2).
+
+The core clock is stopped only in ASLEEP. An APB access while it is
+stopped is not answered until the clock runs again, so the SoC bus stalls
+and software must not make one. In every other state APB accesses are
+served as usual. Writes of SLEEP_TICKS and WAKE_MS take effect at the
+next note cycle and the next wake period.
+
+The sleep refusals, each answered with ``pslverr`` and no effect, are:
+
+* SLEEP_REQ while the state is not AWAKE;
+* SLEEP_TICKS or WAKE_MS with the value 0;
+* JOB_PUSH, and SNAP_CTRL with CAPTURE = 1, while ``pwr_acq_stop`` is
+  high.
 
 9.6 Propagation
 ---------------
@@ -1375,6 +1561,474 @@ values below, in exact integer arithmetic.
 W and N are added to the channel's carrier cycle and code epoch counts in
 the receiver time unit, and the bit phase and bit count of the channel
 advance by N epochs in the bit and lock stage.
+
+9.6.1 Stop
+^^^^^^^^^^
+
+A *block boundary* is the cycle in which the processing of a block would
+start, which is also the cycle of the ``trk_tbase_mask`` strobe of that
+block. The stop block S is the block whose boundary is the first one at
+which ``pwr_trk_sleep.hold`` is high. No channel of block S or of any later
+block below R is processed, so these blocks give no mask strobe, block
+report, dump or context access. Block S - 1 is processed completely.
+``trk_pwr_sleep.held`` rises once the last context of block S - 1 is
+written back and the engines are idle, and ``stop_block`` then holds S.
+If ``hold`` falls before any boundary has seen it high, nothing is stopped.
+Once S is fixed, the engines stay stopped until block R, whatever
+``hold`` does, so the power unit must send ``start`` for every stop.
+
+A loop update is stored while the engines are stopped, as at any time. The
+update store is not read until propagation, where the stored update of
+each channel is merged as if its target block were S. An update whose
+generation differs from the channel's current generation is dropped as at
+a fetch. One whose target block is below S would have been late at a
+fetch, so it is dropped and reported as late. An update for a channel
+that has already been propagated is not allowed.
+
+A commit follows the rule of Section 6.5 with the stop in place: it takes
+effect at the first block whose processing starts after the CH_COMMIT
+write. A commit that would take effect at S or later therefore stays
+pending, and takes effect at block R. The cases are given below for a
+commit written during entry or sleep.
+
+=============================== ===========================================
+Commit                          Effect
+=============================== ===========================================
+FULL of an enabled channel      the channel is propagated, then set from the
+                                shadow registers at block R
+FULL of a disabled channel      not propagated, joins the schedule at
+                                block R as after a FULL commit
+RATE                            the channel is propagated with the old F
+                                and V, then F and V are set at block R
+DISABLE of an enabled channel   the channel is propagated and reported to
+                                the receiver time unit, then leaves the
+                                schedule at block R
+DISABLE of a disabled channel   completes at once
+=============================== ===========================================
+
+CH_STATUS.PENDING stays set through the sleep, so the limit of 2 x 1280
+cycles of Section 6.5 does not hold for such a commit.
+
+9.6.2 Propagation sequence
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The *propagated channels* are the channels enabled at the stop, which are
+those that block S would have been processed with if no commit were still
+pending. Propagation starts with the ``pwr_trk_sleep.start`` strobe, which
+gives R. The channels are handled one at a time in ascending channel
+order. For each one the engines do the following.
+
+1. The context words are read through the context arbiter, and the update
+   store is read and merged as in Section 9.6.1. A merged update sets F
+   and V before the request is made.
+2. One ``trk_loop_prop`` request is sent with the values below. The next
+   request is not sent before the answer to this one.
+3. On the ``loop_trk_prop`` answer the Gold state is found by a jump to
+   chip C', as for a FULL commit. The jump starts from chip 0 of the
+   channel's G2_INIT and applies the stored powers of the step matrices,
+   at most ten per register, to reach chip C' - 2 modulo 1023, and four
+   single steps then fill the chip history with chips C' - 2 to C' + 1
+   and leave the registers on chip C' + 2. The result equals the state
+   before the sleep stepped by ``chip_steps``.
+4. The context is written back with P', Rc', C', the new Gold state and
+   history, cleared accumulators, the epoch and wrap flags of the next
+   sample cleared and the first-epoch flag set. F, V, the configuration
+   and the generation are unchanged apart from a merged update.
+5. One ``trk_tbase_prop`` strobe reports the channel, in the cycle in
+   which its last context word is written.
+
+The request fields are given in the table below. The context holds the
+chip index of the first sample of block S (sample 64S), and separately the
+epoch and wrap flags of that sample, which were found at the end of block
+S - 1 and would have been reported in block S. The epoch flag goes with
+the request as ``start_epoch``, so that the loop unit counts that epoch as
+well.
+
+=============== ==========================================================
+Field           Value
+=============== ==========================================================
+``channel``     the channel
+``samples``     n = 64 x (R - S), below 2^32 for any sleep of up to 2^24
+                ticks
+``carr_phase``  P, carrier phase of sample 64S
+``carr_freq``   F, after a merged update
+``code_chip``   C, chip index of sample 64S
+``code_frac``   Rc, code fraction of sample 64S
+``code_rate``   V, after a merged update
+``start_epoch`` a, 1 when sample 64S has an epoch
+=============== ==========================================================
+
+The answer gives P', C', Rc', ``chip_steps`` = K modulo 1023, W and N by
+the formulas above. The report to the receiver time unit gives
+``carr_cycles`` = W + w and ``code_epochs`` = N + a, where w is the wrap
+of sample 64S (+1, -1 or 0). W and N count the wraps and epochs of samples
+64S + 1 to 64R, and w and a add those of sample 64S, so the report holds
+the wraps and epochs of every sample from 64S to 64R.
+
+``trk_pwr_sleep.done`` pulses for one cycle after the report of the last
+propagated channel, or at most four cycles after ``start`` when no channel
+is propagated. R is at least S + 8, because t0 is noted after block S is
+filled.
+
+9.6.3 Resume
+^^^^^^^^^^^^
+
+The engines resume at the boundary of block R, which gives the mask
+strobe of R, and process blocks from R on as in Section 6. Sample 64R is
+processed with P', C', Rc' and the new Gold state, without an epoch or a
+wrap, because both are counted in the report. Every accumulator starts
+with the contribution of sample 64R alone. The first epoch after 64R
+restarts the accumulators and gives no dump, as after a full commit, but
+the generation is kept. The second epoch gives the first dump after the
+sleep, which covers one whole code period, so no dump spans the sleep.
+Block reports, the latch split and loop updates work as usual from block
+R. A commit still pending is taken at block R as in Section 6.5.
+
+9.6.4 Propagation time
+^^^^^^^^^^^^^^^^^^^^^^
+
+One channel takes at most 304 cycles from the start of its context read to
+its report. The loop unit answers within 256 of them, and the fixed part
+is given below.
+
+================================== ========
+Step                               Cycles
+================================== ========
+channel selection                  1
+context read, seven words          8
+request                            1
+loop answer                        256
+Gold jump and history              13
+write-back, thirteen words         13
+margin                             12
+================================== ========
+
+With 24 channels, propagation ends at most 24 x 304 + 4 = 7,300 cycles
+after ``start``. Block R is processed from the strobe of its last sample,
+slot 256R + 255. Receiver time t1 is at most 256 floor(t1 / 256) + 255,
+and R = floor(t1 / 256) + 8, so that slot lies at least 2048 slots, or
+10,240 cycles, after the slot strobe of t1. The power unit sends
+``start`` within 1,024 cycles of the ``set`` strobe that loads t1, which
+leaves 9,216 cycles for the 7,300 and a margin of 1,916 cycles.
+
+9.7 Time across sleep
+---------------------
+
+Receiver time is noted at entry and set at wake by the strobes of
+``pwr_tbase_sleep``. The receiver time unit moves the measurement epoch and
+the PPS past the resume block, counts what was skipped in one EVENT record,
+and adds the propagation counts to its per-channel table. The sample path
+stops writing the FIFO while the front end is off and restarts its
+decimators where receiver time jumps. Without a sleep nothing in this
+section has any effect.
+
+9.7.1 Receiver time
+^^^^^^^^^^^^^^^^^^^
+
+The ``note`` strobe stores t0, the receiver time in the cycle of the
+strobe. Receiver time keeps advancing after the note, holds while
+``core_clk`` is stopped, and continues from where it stopped once the clock
+runs again. The ``set`` strobe gives t1 = (t0 + ``elapsed``) modulo 2^48.
+The first slot strobe at least two cycles after the ``set`` strobe then has
+receiver time t1, and later slots advance from t1 as usual. If t1 is not
+greater than the receiver time in the cycle after the ``set`` strobe,
+receiver time is left unchanged, which can only happen when the clock did
+not stop. T_R = 256 x R is the first slot of the resume block R of
+Section 9.4, which follows from t1.
+
+The values are given in the registers below.
+
+============= ==============================================================
+Register      Content
+============= ==============================================================
+WAKE_T1_LO/HI t1 of the last ``set``, 0 after reset
+SKIP_COUNT    [15:0] epochs and [31:16] pulses skipped at the last wake
+TMARK_LOST    timemarks lost since reset, saturating (Section 9.7.6)
+============= ==============================================================
+
+9.7.2 Sample path
+^^^^^^^^^^^^^^^^^
+
+``fe_enable`` is FE_EN and not ``pwr_fe_disable``. While ``pwr_fe_disable``
+is high, the write side stores no entry in the FIFO and counts no overflow.
+It sees the level through a two-flop synchronizer on ``fe_clk``, so it
+stops and starts writing two to three ``fe_clk`` edges after the level
+changes. The core side meanwhile empties the FIFO at its slots and refills
+as in Section 4.1, so every slot is a gap until four entries written after
+the front end was enabled again are present.
+
+A slot whose receiver time is not one more than that of the slot before is
+a *jump*, and only the ``set`` makes one. From the jump the core side pops
+and discards one entry per core cycle until it finds the FIFO empty, and
+then refills as in Section 4.1. The jump slot and every slot until popping
+resumes are gaps, counted in FE_GAPS. FE_START then holds the receiver time
+of the first slot that pops, and input entry *k*, counted from the first
+entry written after the FIFO was found empty, is the sample of slot
+FE_START + k.
+
+The decimators restart at the jump. Tracking sample n = floor(t1 / 4) is
+the sum of slots t1 to 4n+3 alone, snapshot sample m = floor(t1 / 8) the
+sum of slots t1 to 8m+7, and the sample in progress before the jump is not
+delivered. Later samples follow Section 4.6 and their indices follow
+receiver time. The engines are held from entry step 2 until block R, so no
+engine processes a sample made between the stop block and block R. Block R
+starts at least seven blocks after the jump, so it holds samples made after
+the jump alone.
+
+9.7.3 Measurement epochs
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+While ``asleep`` is high, an epoch whose latch block has started processing
+(its block is before S) completes as in Section 5.2, by its reports or by
+the three-block rule. An epoch whose latch block has not started processing
+is not taken. It is not closed by the three-block rule or by a later block
+while ``asleep`` is high, and it is moved at the ``set``.
+
+Let E be the slot of the epoch not taken and P = PERIOD_MS x 16368. If E is
+at or after T_R it is kept and no epoch is skipped. Otherwise the next epoch
+becomes E' = E + k x P with k = ceil((T_R - E) / P), the first multiple of P
+at or after T_R, and k epochs are skipped. A skipped epoch makes no record
+and does not advance MEAS_COUNT. With MEAS_EN = 0 nothing moves. An epoch
+whose first slot is still being computed at the ``set`` (MEAS_EN written
+shortly before it) is moved by the same rule once its slot is known.
+
+If tracking resumes without a ``set`` (a wake before the note), the epoch
+not taken is moved in the same way at the ``resume`` strobe, with
+T_R = 256 x ``resume_block``.
+
+9.7.4 PPS
+^^^^^^^^^
+
+A pulse that is high at the ``note`` ends in the cycle after the strobe, and
+no pulse starts from the note until the move at the ``set``. Let Q be the
+slot of the next pulse not yet made and P = PPS_PERIOD. If PPS_CTRL.EN = 0,
+no pulse remains (PPS_PERIOD = 0 after its pulse), or Q is at or after T_R,
+nothing moves. Otherwise, with PPS_PERIOD = 0 the pulse is skipped and none
+follows, and with P not 0 the next pulse moves to Q + k x P with
+k = ceil((T_R - Q) / P) and k pulses are skipped. Pulses keep
+PPS_CTRL.OFFSET and WIDTH. A wake before the note moves no pulse.
+
+9.7.5 SKIPPED record
+^^^^^^^^^^^^^^^^^^^^
+
+Exactly one EVENT record with code SKIPPED is made per wake, even when
+nothing was skipped. It is queued with the timemark records within 128
+cycles after the ``set`` strobe, or after the ``resume`` strobe for a wake
+before the note, and goes to the measurement ring. Its words are listed
+below.
+
+==== =======================================================================
+Word Content
+==== =======================================================================
+0    EVENT header, CHANNEL 0, GEN 0
+1    [7:0] 3 (SKIPPED) [8] LOST [23:16] LOST_COUNT (Section 9.7.6)
+2    t1 [31:0]
+3    [15:0] t1 [47:32]
+4    [15:0] epochs skipped [31:16] pulses skipped, each saturating at
+     65535
+5    t0 [31:0]
+6    [15:0] t0 [47:32]
+7    0
+==== =======================================================================
+
+For a wake before the note, t0 and t1 are both the receiver time in the
+cycle of the ``resume`` strobe. SKIP_COUNT holds word 4 of the last SKIPPED
+record.
+
+9.7.6 Timemarks
+^^^^^^^^^^^^^^^
+
+A timemark detected from the cycle after the ``note`` strobe until the slot
+at which t1 takes effect (or, when the set leaves receiver time unchanged,
+until the slot after the ``set`` strobe) is lost, because receiver time is
+not known then. It changes neither TMARK_LO nor TMARK_HI, sets no
+interrupt cause and makes no record. A pulse on ``timemark`` that starts
+and ends while ``core_clk`` is stopped is not seen at all, and one still
+high when the clock runs again is detected then and lost. A timemark before
+the note or after the set is recorded against receiver time as in
+Section 5.4, and its record waits while records are blocked.
+
+The unit queues up to five EVENT records. A timemark finds a place only
+while fewer than four are waiting, and the SKIPPED record always finds one.
+A timemark that finds four waiting is lost. It still updates TMARK_LO and
+TMARK_HI and sets the TIMEMARK cause, but makes no record.
+
+Every lost timemark, for either reason, increments TMARK_LOST. The next
+EVENT record that the unit forms (TIMEMARK or SKIPPED, formed when it is
+taken from the queue to be sent) has LOST = 1 and gives in LOST_COUNT the
+number of timemarks lost since the previous EVENT record of the unit was
+formed, saturating at 255. A timemark lost in the cycle in which a record is
+formed is reported in the record after it.
+
+9.7.7 Counts
+^^^^^^^^^^^^
+
+A ``trk_tbase_prop`` strobe adds ``carr_cycles`` (signed) to the channel's
+carrier cycle count and ``code_epochs`` to its code epoch count, both modulo
+2^32, within three cycles. The strobes come only while the engines are held,
+at most one per cycle and one per channel and wake, so the count table never
+takes a propagation report and a block report in the same cycle. The block
+reports of block R do not restart the counts.
+
+9.7.8 Idle
+^^^^^^^^^^
+
+``tbase_pwr_idle`` is high while no measurement epoch waits for records:
+either no epoch is armed or its latch block has not started processing, and
+every MEAS_HDR and MEAS record of the last closed epoch has been accepted by
+the host. With MEAS_EN = 0 it is high once the records of a closed epoch are
+accepted. Timemark and SKIPPED records do not hold it low.
+
+9.8 Loops across sleep
+----------------------
+
+The loop unit and its bit and lock stage hold their state across sleep
+like the rest of the core. Propagation (Section 9.6) is computed by the
+loop unit, one channel per request, and the same request advances the
+bit phase and bit count of the channel in the bit and lock stage. A
+channel's generation is not changed by a sleep.
+
+9.8.1 Propagation request
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The tracking unit sends one ``trk_loop_prop`` request per enabled channel
+with the channel's state at sample 64S and the sample count n = 64 x (R -
+S), and sends the next request only after the answer. The request also
+carries the flag a, which is 1 when sample 64S has an epoch, that is, when
+the step from sample 64S - 1 to sample 64S carried the chip index from
+1022 to 0. That epoch lies in the stop block, so it gives no dump and is
+not part of N. The loop unit answers on ``loop_trk_prop`` with the fields
+below, computed exactly as in Section 9.6.
+
+============== ==============================================================
+Field          Value
+============== ==============================================================
+carr_phase     P' = (P + F x n) modulo 2^32
+carr_cycles    W = floor((P + F x n) / 2^32), signed
+code_frac      Rc' = (Rc + V x n) modulo 2^32
+code_chip      C' = (C + K) modulo 1023, with K = floor((Rc + V x n) / 2^32)
+chip_steps     K modulo 1023
+code_epochs    N = floor((C + K) / 1023)
+============== ==============================================================
+
+P, Rc, V and n are unsigned and F is signed. For every input W lies in
+-2^31 to 2^31 - 1 and K and N fit in 32 bits, so none of the fields
+saturates. The answer comes at most 160 core cycles after the request,
+once the bit and lock stage has applied the advance of Section 9.8.3. The
+tracking unit can therefore send 24 requests within 24 x 160 = 3,840
+cycles.
+
+A dump must not reach the loop unit between a request and its answer,
+and a request must not be sent while ``loop_pwr_idle`` is low. Neither
+can happen in the sleep sequence of Section 9.4, because tracking is
+stopped from the stop block until the resume block. The checkers assert
+both rules, and the loop behaviour is undefined if they are broken.
+
+9.8.2 Loop state
+^^^^^^^^^^^^^^^^
+
+The first dump of a channel after wake is the one made at the second
+epoch after sample 64R (Section 9.4). It follows a gap of at least one
+code period, and the table below gives how the loop state of Sections 7.3
+to 7.7 treats it.
+
+=============================== =============================================
+State                           Across the sleep
+=============================== =============================================
+A, B, C, F0, V0                 kept, so the first interval after wake
+                                steps the filters from their values before
+                                the sleep
+previous prompt                 not used, so the first interval after wake
+                                has FLL_VALID = 0 and e_f = 0, and a
+                                host-loop channel gets FLL_VALID = 0 in the
+                                DISC record of its first dump after wake
+bit sums and k (Section 7.3.1)  discarded, so k = 0 at the first dump after
+                                wake, which is then handled by the rules of
+                                Section 7.3.1 with the phase of Section
+                                9.8.3
+P_f, Q_f, N_f, PHASE_LOCK,      kept, and updated by the first dump after
+CODE_LOCK                       wake as by any dump, so the hysteresis
+                                carries across the sleep
+C/N0 window, S_p, S_n, C/N0     kept, so a window open at the sleep is
+                                completed by the dumps after wake
+loop status (Section 7.7.1)     kept; a value still waiting for its block
+                                k_e + D is taken at the first
+                                ``trk_loop_mask`` strobe after the
+                                propagation of its channel, that of block R
+bad-dump count, LOST_STATUS     kept
+pending reacquisition job       kept, and offered at the first dump after
+                                wake as at any later dump (Section 7.11)
+bit sync histogram and flag     kept, with the changes of Section 9.8.3
+=============================== =============================================
+
+Loop updates of dumps made before the stop block are all merged by the
+engines at entry step 2, so no update of the loop unit is in flight
+across the sleep. The loop unit sends no update from a propagation.
+
+9.8.3 Bit phase and bit count
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Let E = N + a be the number of code epochs from sample 64S to sample 64R,
+both included, and let m_L be the number (Section 7.8) of the channel's
+last dump before the sleep. The epochs after that dump are numbered on:
+the one at sample 64S (when a = 1), the E - a epochs up to sample 64R,
+the first epoch after 64R (which gives no dump), and then the first dump
+after wake. So the first dump after wake has the number
+
+    m_F = m_L + E + 2,
+
+and the code period index of Section 7.8 and the bit numbers of Section
+7.9 count on through the sleep as if every code period had given a dump.
+For a channel that has had no dump in its generation, the propagation
+changes nothing in the bit and lock stage, because its next dump is the
+first of its generation.
+
+The stage applies the following at the propagation of a channel.
+
+1. The index given to the loop for the channel's next dump
+   (``bit_state_t`` phase) becomes (m_F - b) mod P for a synchronized
+   channel, with b the leading bin of Section 7.8. The dump number of an
+   unsynchronized channel advances in the same way, so its next dump adds
+   to bin m_F mod P.
+2. The first dump after wake counts no transition, because the dump
+   before it in its channel lies before the sleep. It therefore cannot
+   declare synchronization.
+3. For a synchronized channel, the bit that was being summed at the stop
+   block, and the bits already packed into the BITS record not yet made,
+   are discarded without a record.
+4. For a synchronized channel, the bit that contains dump m_F is also
+   discarded, whether or not m_F starts it, because the epoch at which it
+   starts is not observed. With B_L the number of the bit that contains
+   dump m_L and p_L the index of dump m_L in it, that bit has the number
+   B_L + floor((p_L + E + 2) / P).
+5. The next bit, number B_0 = B_L + floor((p_L + E + 2) / P) + 1, is the
+   first bit of the next BITS record. After a sleep, records hold bits
+   B_0 + 32j to B_0 + 32j + 31, bit B_0 + 32j + i in bit i of word 4, with
+   B_0 + 32j in word 1, and the time of word 2 is that of Section 7.9.
+
+So every BITS record after wake holds 32 whole bits, each summed over P
+dumps made after the wake, and every bit keeps the number it would have
+had without the sleep. Besides the bits inside the sleep, a channel loses
+the bit in progress at the stop block, the bit that contains its first
+dump after wake, and the bits of the record being filled at the stop
+block.
+
+9.8.4 Idle
+^^^^^^^^^^
+
+``loop_pwr_idle`` is registered. It is high in the cycle after all of the
+following hold, and low otherwise:
+
+* no dump is being written into the dump store or is waiting in the
+  channel queue;
+* the loop sequencer is idle, with no DUMP or DISC record waiting for the
+  host;
+* no propagation request is being worked on;
+* the bit and lock stage handles no result and no propagation, its four
+  record places are empty, and no reacquisition offer is being made.
+
+It falls in the cycle after a dump strobe from an engine, so the power
+unit sees it low before the dump's effects are complete.
 
 10 Host Interface
 =================
@@ -1433,6 +2087,10 @@ Offset  Name              Type Reset       Fields
 0x0A0   TMARK_LO          RO   0x00000000  receiver time [31:0]
 0x0A4   TMARK_HI          RO   0x00000000  [15:0] time [47:32]
                                            [18:16] PHASE [31] VALID
+0x0A8   TMARK_LOST        RO   0x00000000  saturating count
+0x0AC   SKIP_COUNT        RO   0x00000000  [15:0] epochs [31:16] pulses
+0x0B0   WAKE_T1_LO        RO   0x00000000  receiver time [31:0]
+0x0B4   WAKE_T1_HI        RO   0x00000000  [15:0] time [47:32]
 0x0C0   PWR_CTRL          RW   0x0000B001  [0] GATE_EN [1] ACQ_KEEP
                                            [8] CAL_EN [15:12] CAL_K
                                            [18:16] CAL_AVG
@@ -1446,6 +2104,16 @@ Offset  Name              Type Reset       Fields
 0x0D4   ENG0_ON           RO   0x00000000  engine 0 gate-on cycles
 0x0D8   ENG1_ON           RO   0x00000000  engine 1 gate-on cycles
 0x0DC   COUNT_CLEAR       WO   -           any write clears 0x0D0 to 0x0D8
+0x0E0   SLEEP_CTRL        RW   0x00000000  [0] DUTY_EN [1] ACQ_RETAIN
+0x0E4   SLEEP_REQ         WO   -           any write requests a sleep
+0x0E8   SLEEP_TICKS       RW   0x00008000  [23:0] M, ticks of aon_clk
+0x0EC   WAKE_MS           RW   0x00000064  [15:0] N, milliseconds
+0x0F0   SLEEP_STATUS      W1C  0x00000100  [3:0] STATE (RO)
+                                           [8] TIME_UNKNOWN
+                                           [9] NOMINAL (RO)
+0x0F4   SLEEP_COUNT       RO   0x00000000  completed sleeps
+0x0F8   SLEEP_ELAPSED     RO   0x00000000  E of the last sleep
+0x0FC   SLEEP_RESUME      RO   0x00000000  R[31:0] of the last sleep
 0x100   JOB_PRN           RW   0x00000000  [9:0] G2_INIT [23:16] TAG
 0x104   JOB_DOPPLER       RW   0x00000000  centre Doppler word (signed)
 0x108   JOB_STEP          RW   0x00000000  bin step word
@@ -1551,6 +2219,7 @@ Bit Name         Set when
 7   LOSS_LOCK    loss of lock was declared on a channel (Section 7.10)
 8   AGC          an AGC window ended
 9   TIMEMARK     a timemark was recorded
+10  WAKE         a sleep ended and records were unblocked (Section 9.5.4)
 === ============ ============================================================
 
 The refusals, each answered with ``pslverr`` and no effect, are:
@@ -1569,6 +2238,7 @@ The refusals, each answered with ``pslverr`` and no effect, are:
   and xRING_RPTR at or above xRING_SIZE.
 * LOOP_CTRL with CN0_LOG above 8;
 * PLOCK_THR or CLOCK_THR with OFF above ON.
+* the sleep refusals of Section 9.5.6.
 
 10.3 Rings
 ----------
@@ -1708,13 +2378,16 @@ EVENT (0x06)
   ==== ========================================================================
   Word Content
   ==== ========================================================================
-  1    [7:0] event code: 1 TIMEMARK, 2 CAPTURE, 3 SKIPPED, 4 LOSS_LOCK
+  1    [7:0] event code: 1 TIMEMARK, 2 CAPTURE, 3 SKIPPED, 4 LOSS_LOCK,
+       and for TIMEMARK and SKIPPED [8] LOST [23:16] LOST_COUNT
+       (Section 9.7.6)
   2    receiver time [31:0]
   3    [15:0] receiver time [47:32] [18:16] phase (TIMEMARK)
-  4    [7:0] snapshot number (CAPTURE), count (SKIPPED), or for LOSS_LOCK
+  4    [7:0] snapshot number (CAPTURE), skipped counts (SKIPPED, Section
+       9.7.5), or for LOSS_LOCK
        [15:0] C/N0 [16] CN0_VALID (an estimate of the generation exists)
        [17] PHASE_LOCK [18] REACQ (a job was made pending)
-  5-7  0
+  5-7  0, except t0 for SKIPPED (Section 9.7.5)
   ==== ========================================================================
 
 An EVENT record with code LOSS_LOCK carries the channel and generation in
@@ -1835,7 +2508,16 @@ AXI error response                ring stopped at the failed record,
 RXTIME_LO read against its        the read returns the value before the
 increment                         increment and RXTIME_HI is latched from
                                   the same value
-sleep against wake                not yet built, order will be free
-core reset while core clock is    not yet built (the clock is never stopped
-stopped                           in this version)
+wake request during sleep entry   the sleep completes with the shortest
+                                  sleep if the request is still high when
+                                  the AON domain accepts the sleep, and has
+                                  no effect if it fell before
+SLEEP_REQ against the end of a    one sleep, the duty cycle restarts after
+wake period in the same cycle     it
+SLEEP_REQ during a sleep          refused with ``pslverr``
+core reset while core clock is    ``core_clk_req`` rises within three ticks,
+stopped                           the core leaves reset awake with
+                                  TIME_UNKNOWN set
+AON reset during a sleep          the sleep ends, t1 = t0 and TIME_UNKNOWN
+                                  is set
 ================================= ===========================================
