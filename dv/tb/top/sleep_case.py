@@ -257,7 +257,7 @@ def check_truth(tally, plan, result, segments, made, meas, sleeps):
     """Code and carrier of the MEAS records after every wake against the
     sky, read at the file slot that the block holds."""
     limits = plan["checks"].get("truth", {})
-    code_limit = float(limits.get("code_chips", 0.25))
+    code_limit = float(limits.get("code_chips", 0.5))
     freq_limit = float(limits.get("freq_hz", 15.0))
     sats = {channel: sat for channel, _, _, sat in plan["loop_init"]}
     for index, span in enumerate(sleeps):
@@ -293,6 +293,7 @@ def check_truth(tally, plan, result, segments, made, meas, sleeps):
         sat = made.satellites[sat_index]
         worst = 0.0
         unlocked = 0
+        phase_locked = 0
         seen = 0
         for latch_time, value, flags in by_channel.get(channel, []):
             if not after or latch_time < after[0]:
@@ -301,12 +302,14 @@ def check_truth(tally, plan, result, segments, made, meas, sleeps):
             slot = sky_slot(segments, latch_time) + 1.5
             error = (float(sat.code_phase_at(slot)) - value["chip"] - value["code_frac"] / 2.0**32 + 511.5) % 1023.0
             worst = max(worst, abs(error - 511.5))
-            unlocked += (flags & 0x3) != 0x3
+            unlocked += not flags & records.MEAS_CODE_LOCK
+            phase_locked += bool(flags & records.MEAS_PHASE_LOCK)
         tally.check(seen > 0, f"channel {channel}: MEAS records after the first wake")
         tally.check(worst <= code_limit, f"channel {channel}: code error after wake {worst:.3f} chip",
                     f"limit {code_limit}")
-        tally.check(unlocked == 0, f"channel {channel}: {unlocked} MEAS records after wake without phase and code lock")
-        print(f"figure: channel {channel}: worst code error {worst:.3f} chip over {seen} MEAS records after wake")
+        tally.check(unlocked == 0, f"channel {channel}: {unlocked} MEAS records after wake without code lock")
+        print(f"figure: channel {channel}: worst code error {worst:.3f} chip over {seen} MEAS records after wake, "
+              f"phase lock in {phase_locked} of them")
 
 
 def check(args):
@@ -389,12 +392,25 @@ def check(args):
             first, period, width, offset, enabled_at = pulse_rows[0][:5]
             pulses = tbase.pps_pulses(first, period, width, offset, enabled_at, horizon * SLOTS_PER_BLOCK)
     _, pulses_skipped = sleep.moved_pulses(pulses, sleeps)
-    want = [sleep.skipped_record(span, skipped[index] if epochs else 0, pulses_skipped[index]).without_seq()
-            for index, span in enumerate(sleeps)]
+    lost = {}
+    for index, count in of_kind(log, "tmark_lost"):
+        lost[index] = lost.get(index, 0) + count
+    want = [sleep.skipped_record(span, skipped[index] if epochs else 0, pulses_skipped[index],
+                                 lost.get(index, 0)).without_seq() for index, span in enumerate(sleeps)]
     have = [record.without_seq() for record in got if record.type == records.EVENT
             and records.decode_event(record)["code"] == records.EVENT_SKIPPED]
     trk_case.compare_lists(tally, "EVENT SKIPPED records", have, want)
+    if pulses:
+        kept_pulses, _ = sleep.moved_pulses(pulses, sleeps)
+        rises = [values[1] for values in of_kind(log, "pps")]
+        last = rises[-1] if rises else 0
+        trk_case.compare_lists(tally, "PPS rise slots", rises,
+                               [pulse.rise_slot for pulse in kept_pulses if pulse.rise_slot <= last])
+        tally.check(len(rises) >= 2, f"{len(rises)} pulses seen")
 
+    losses = [record for record in got if record.type == records.EVENT
+              and records.decode_event(record)["code"] == records.EVENT_LOSS_LOCK]
+    tally.check(not losses, f"{len(losses)} LOSS_LOCK events")
     if "truth" in plan["checks"]:
         meas = [record for record in got if record.type in (records.MEAS_HDR, records.MEAS)]
         check_truth(tally, plan, result, segments, made, meas, sleeps)

@@ -12,6 +12,7 @@ localparam logic [11:0] SLP_PPS_TIME_LO  = 12'h090;
 localparam logic [11:0] SLP_PPS_TIME_HI  = 12'h094;
 localparam logic [11:0] SLP_PPS_PERIOD   = 12'h098;
 localparam logic [11:0] SLP_PPS_CTRL     = 12'h09C;
+localparam logic [11:0] SLP_TMARK_LOST   = 12'h0A8;
 localparam logic [11:0] SLP_SKIP_COUNT   = 12'h0AC;
 localparam logic [11:0] SLP_WAKE_T1_LO   = 12'h0B0;
 localparam logic [11:0] SLP_WAKE_T1_HI   = 12'h0B4;
@@ -56,6 +57,7 @@ int              slp_log = 0;
 int unsigned     slp_wakes_seen = 0;
 longint unsigned slp_resume_block = '1;
 int unsigned     slp_samples_logged = 0;
+int unsigned     slp_starts = 0;
 longint unsigned slp_rxtime_before = 0;
 bit              slp_held_before = 1'b0;
 bit              slp_pps_before = 1'b0;
@@ -82,6 +84,7 @@ always @(posedge core_clk) begin
       $fdisplay(slp_log, "start %0d %0d", cycle, longint'(dut.pwr_trk_sleep.resume_block));
       slp_resume_block   <= longint'(dut.pwr_trk_sleep.resume_block);
       slp_samples_logged <= 0;
+      slp_starts         <= slp_starts + 1;
     end
 
     // Receiver time jumps only at the set
@@ -95,7 +98,7 @@ always @(posedge core_clk) begin
     // Tracking samples from block R, for the file position after the jump
     if (dut.fe_trk_sample.valid && slp_samples_logged < SLP_SAMPLES_LOGGED && slp_resume_block != '1 &&
         longint'(dut.fe_trk_index) >= 64 * slp_resume_block) begin
-      $fdisplay(slp_log, "sample %0d %0d %0d", slp_wakes_seen, longint'(dut.fe_trk_index),
+      $fdisplay(slp_log, "sample %0d %0d %0d", slp_starts - 1, longint'(dut.fe_trk_index),
                 dut.fe_trk_sample.sample);
       slp_samples_logged <= slp_samples_logged + 1;
     end
@@ -109,10 +112,10 @@ always @(posedge core_clk) begin
     if (dut.loop_trk_prop.valid) begin
       $fdisplay(slp_log, "rsp %0d %0d %0d %0d %0d %0d %0d", dut.loop_trk_prop.channel,
                 dut.loop_trk_prop.carr_phase, dut.loop_trk_prop.code_chip, dut.loop_trk_prop.code_frac,
-                dut.loop_trk_prop.chip_steps, 32'(dut.loop_trk_prop.carr_cycles), dut.loop_trk_prop.code_epochs);
+                dut.loop_trk_prop.chip_steps, $unsigned(dut.loop_trk_prop.carr_cycles), dut.loop_trk_prop.code_epochs);
     end
     if (dut.trk_tbase_prop.valid) begin
-      $fdisplay(slp_log, "rep %0d %0d %0d", dut.trk_tbase_prop.channel, 32'(dut.trk_tbase_prop.carr_cycles),
+      $fdisplay(slp_log, "rep %0d %0d %0d", dut.trk_tbase_prop.channel, $unsigned(dut.trk_tbase_prop.carr_cycles),
                 dut.trk_tbase_prop.code_epochs);
     end
     for (int e = 0; e < NUM_ENGINES; e++) begin
@@ -501,15 +504,32 @@ task automatic test_top_sleep_gap();
   slp_finish();
 endtask
 
+// A timemark while the clock runs again and before receiver time is set is
+// lost, counted in TMARK_LOST and flagged in the SKIPPED record.
 task automatic test_top_sleep_events();
   logic [31:0] value;
+  logic [31:0] lost_before;
   slp_prepare("top_sleep_events");
   slp_start(1'b1);
   slp_wait_calibration();
   trk_service(trk_settings["sleep_start"]);
-  slp_request(trk_settings["sleep_ticks"]);
+  reg_read(SLP_TMARK_LOST, lost_before);
+  fork
+    slp_request(trk_settings["sleep_ticks"]);
+    begin
+      wait (core_clk_running === 1'b0);
+      wait (core_clk_running === 1'b1);
+      core_cycles(20);
+      #1 timemark = 1'b1;
+      core_cycles(8);
+      #1 timemark = 1'b0;
+      $fdisplay(slp_log, "tmark_lost 0 1");
+    end
+  join
   reg_read(SLP_SKIP_COUNT, value);
   check(value[15:0] != 0 && value[31:16] != 0, $sformatf("SKIP_COUNT 0x%08h counts epochs and pulses", value));
+  reg_read(SLP_TMARK_LOST, value);
+  check_eq(value - lost_before, 1, "TMARK_LOST after a timemark before the set");
   slp_service(trk_settings["end_slot"]);
   slp_finish();
 endtask
