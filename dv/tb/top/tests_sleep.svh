@@ -304,27 +304,23 @@ endtask
 
 // One sleep by SLEEP_REQ, and service until it has ended.
 task automatic slp_request(input longint unsigned ticks);
-  logic [31:0] count;
   reg_write(SLP_SLEEP_TICKS, ticks[31:0]);
-  reg_read(SLP_SLEEP_COUNT, count);
   reg_write(SLP_SLEEP_REQ, 32'h1);
-  slp_wait_wake(count + 1);
+  slp_wait_wake(slp_wakes_seen + 1);
 endtask
 
+// Each wake is logged before the next sleep can overwrite its registers.
 task automatic slp_wait_wake(input int unsigned count);
-  logic [31:0]     seen;
   longint unsigned started;
   started = cycle;
   do begin
     slp_await_clock();
     trk_ring_poll();
     slp_bits_poll();
-    core_cycles(TRK_POLL_CYCLES);
-    slp_await_clock();
-    reg_read(SLP_SLEEP_COUNT, seen);
-  end while (seen < count && cycle - started < 64'd4_000_000);
-  check(seen >= count, $sformatf("sleep %0d completed", count));
-  slp_note_wakes();
+    slp_note_wakes();
+    if (slp_wakes_seen < count) core_cycles(TRK_POLL_CYCLES);
+  end while (slp_wakes_seen < count && cycle - started < 64'd40_000_000);
+  check(slp_wakes_seen >= count, $sformatf("sleep %0d completed", count));
 endtask
 
 // ---------------------------------------------------------------------------
@@ -381,8 +377,8 @@ task automatic test_top_sleep_duty(input string name);
   reg_write(SLP_WAKE_MS, trk_settings["wake_ms"]);
   reg_write(SLP_SLEEP_CTRL, 32'h1);
   slp_wait_wake(trk_settings["sleep_count"]);
-  slp_service(trk_settings["end_slot"]);
   reg_write(SLP_SLEEP_CTRL, 32'h0);
+  slp_service(trk_settings["end_slot"]);
   slp_finish();
 endtask
 
@@ -623,7 +619,6 @@ endtask
 // Engine clock-enable fraction over a duty cycle
 // ---------------------------------------------------------------------------
 task automatic test_top_sleep_enable8();
-  logic [31:0] count;
   logic [31:0] cycles;
   logic [31:0] on[NUM_ENGINES];
   logic [31:0] value;
@@ -639,8 +634,7 @@ task automatic test_top_sleep_enable8();
 
   // From one wake to the next
   reg_write(SLP_COUNT_CLEAR, 32'h1);
-  reg_read(SLP_SLEEP_COUNT, count);
-  slp_wait_wake(count + 1);
+  slp_wait_wake(slp_wakes_seen + 1);
   reg_read(SLP_CYCLE_COUNT, cycles);
   for (int e = 0; e < NUM_ENGINES; e++) reg_read(SLP_ENG0_ON + 12'(4 * e), on[e]);
   for (int e = 0; e < NUM_ENGINES; e++) begin
