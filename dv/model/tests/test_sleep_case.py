@@ -30,7 +30,7 @@ def quiet(function, *args):
     return status, out.getvalue()
 
 
-def loopback(out, plant=None):
+def loopback(out, plant=None, count=1):
     """Write the logs that a correct block would give, from the model."""
     settings = {}
     with open(os.path.join(out, "top.txt")) as handle:
@@ -53,29 +53,39 @@ def loopback(out, plant=None):
     with open(os.path.join(out, "meas.log"), "w") as handle:
         handle.write(f"{settings['meas_write']} {settings['meas_write']}\n")
 
+    spans = []
+    segments = [(time_start, 0)]
+    gaps = []
     stop = settings["sleep_start"] // 256 + 3
-    t0 = stop * 256 + 300
-    span = sleep.Sleep(stop_block=stop, t0=t0, ticks=settings["sleep_ticks"], cal_value=159_830, cal_log=6)
-    new = span.t1
-    file_first = new - time_start + FILE_OFFSET
-    gap_first = file_first - 900
-    gaps = [(gap_first, settings["gap_edges"])]
+    for index in range(count):
+        t0 = stop * 256 + 300 + 17 * index
+        span = sleep.Sleep(stop_block=stop, t0=t0, ticks=settings["sleep_ticks"] + index, cal_value=159_830,
+                           cal_log=6)
+        spans.append(span)
+        file_first = span.t1 - time_start + FILE_OFFSET + index
+        segments.append((span.t1, file_first))
+        gaps.append((file_first - 900, settings["gap_edges"]))
+        stop = span.resume_block + 20
     data = sleep_case.with_gaps(samples.read(os.path.join(out, "stimulus.bin")), gaps)
-    segments = [(time_start, 0), (new, file_first)]
     stream = sleep_case.tracking_stream(data, segments, (horizon + 16) * 256)
     epochs = tbase.epoch_slots(settings["meas_write"], settings["period_ms"], horizon * 256)
-    kept, skipped = sleep.moved_epochs(epochs, [span])
-    result = sleep.run_closed_loop(stream, commits, horizon, [span], latches=[tbase.latch_sample(s) for s in kept])
+    kept, skipped = sleep.moved_epochs(epochs, spans)
+    result = sleep.run_closed_loop(stream, commits, horizon, spans, latches=[tbase.latch_sample(s) for s in kept])
 
-    lines = [f"held 100 {stop}", f"note 101 {t0}", f"set 200 {span.t1 - t0}", f"start 201 {span.resume_block}",
-             f"jump 202 {t0 + 1400} {new} {file_first - POSITION_LAG}", f"gap {gap_first} {settings['gap_edges']}"]
-    first = 64 * span.resume_block
-    taken = stream_bytes(data, segments, 4 * (first + 1100))
-    for n in range(first, first + 1100):
-        lines.append(f"sample 0 {n} {taken[n]}")
+    lines = []
+    taken = stream_bytes(data, segments, 4 * (64 * spans[-1].resume_block + 1100))
+    for index, span in enumerate(spans):
+        lines += [f"held 100 {span.stop_block}", f"note 101 {span.t0}", f"set 200 {span.t1 - span.t0}",
+                  f"start 201 {span.resume_block}",
+                  f"jump 202 {span.t0 + 1400} {span.t1} {segments[index + 1][1] - POSITION_LAG}",
+                  f"gap {gaps[index][0]} {gaps[index][1]}",
+                  f"wake {index} {span.ticks} {span.resume_block} 0 159830 6"]
+        first = 64 * span.resume_block
+        for n in range(first, first + 1100):
+            lines.append(f"sample {index} {n} {taken[n]}")
     for wake in result.wakes:
         before, moved = wake.before, wake.propagation
-        lines.append(f"req {wake.channel} {span.samples} {before.carr_phase} {before.carr_freq} {before.chip} "
+        lines.append(f"req {wake.channel} {spans[wake.sleep].samples} {before.carr_phase} {before.carr_freq} {before.chip} "
                      f"{before.code_frac} {before.code_rate} {wake.start_epoch}")
         steps = moved.chip_steps if plant != "steps" else (moved.chip_steps + 1) % 1023
         lines.append(f"rsp {wake.channel} {moved.carr_phase} {moved.code_chip} {moved.code_frac} {steps} "
@@ -87,12 +97,11 @@ def loopback(out, plant=None):
     for dump in dumps:
         acc = " ".join(str(dump[name] & 0x3FFFF) for name in trk.ACC_NAMES)
         lines.append(f"dump {dump['channel']} {dump['generation']} {dump['block']} {dump['position']} {acc}")
-    lines.append(f"wake 0 {span.ticks} {span.resume_block} 0 159830 6")
     with open(os.path.join(out, "sleep.log"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
 
     ring = [record for record in result.measurements(epochs)]
-    ring.append(sleep.skipped_record(span, skipped[0], 0))
+    ring += [sleep.skipped_record(span, skipped[index], 0) for index, span in enumerate(spans)]
     with open(os.path.join(out, "ring.hex"), "w") as handle:
         for seq, record in enumerate(ring):
             words = list(record.words)
@@ -100,7 +109,7 @@ def loopback(out, plant=None):
             if plant == "meas" and record.type == records.MEAS and seq == len(ring) - 3:
                 words[3] ^= 1
             handle.write(" ".join(f"{word:08x}" for word in words) + "\n")
-    return span, result
+    return spans, result
 
 
 def stream_bytes(data, segments, last_slot):
@@ -128,15 +137,18 @@ def prepared(name):
 
 
 def check_loopback():
-    out = prepared("sleep_case_loopback")
-    span, result = loopback(out)
-    status, text = quiet(sleep_case.main, ["check", "--dir", out])
-    errors = [line for line in text.splitlines() if line.startswith("ERROR")]
-    expect(status == 0 and not errors, "checks pass on the model's own run", errors[:5])
-    expect(f"file slot {span.t1 - 16384 + FILE_OFFSET}" in text, "file slot after the jump found",
-           [line for line in text.splitlines() if "file slot" in line])
-    expect(len(result.wakes) == 3 and any(dump["block"] >= span.resume_block for dump in result.dumps),
-           "three channels propagated and tracked after wake")
+    for count in (1, 2):
+        out = prepared(f"sleep_case_loopback{count}")
+        spans, result = loopback(out, count=count)
+        status, text = quiet(sleep_case.main, ["check", "--dir", out])
+        errors = [line for line in text.splitlines() if line.startswith("ERROR")]
+        expect(status == 0 and not errors, f"{count} sleeps: checks pass on the model's own run", errors[:5])
+        expect(all(f"file slot {span.t1 - 16384 + FILE_OFFSET + index}" in text for index, span in enumerate(spans)),
+               f"{count} sleeps: file slot after each jump found",
+               [line for line in text.splitlines() if "file slot" in line])
+        expect(len(result.wakes) == 3 * count and any(dump["block"] >= spans[-1].resume_block
+                                                      for dump in result.dumps),
+               f"{count} sleeps: three channels propagated and tracked after wake")
 
 
 def check_planted():
