@@ -116,6 +116,8 @@ def check_wake_times(tally, log, sleeps):
                         f"seen {starts[index][1]} want {span.resume_block}")
         tally.check(wakes[index][2] == span.resume_block & MASK32, f"sleep {index}: SLEEP_RESUME",
                     f"seen {wakes[index][2]} want {span.resume_block}")
+        if len(wakes[index]) > 6:
+            tally.check(wakes[index][6] == span.t1, f"sleep {index}: WAKE_T1", f"seen {wakes[index][6]} want {span.t1}")
         print(f"figure: sleep {index}: S {span.stop_block}, t0 {span.t0}, E {span.ticks} ticks, t1 {span.t1}, "
               f"R {span.resume_block}, {span.samples} samples propagated")
 

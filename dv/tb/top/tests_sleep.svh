@@ -270,6 +270,8 @@ task automatic slp_note_wakes();
   logic [31:0] fe_start;
   logic [31:0] cal;
   logic [31:0] control;
+  logic [31:0] t1_low;
+  logic [31:0] t1_high;
   reg_read(SLP_SLEEP_COUNT, count);
   while (slp_wakes_seen < count) begin
     reg_read(SLP_SLEEP_ELAPSE, elapsed);
@@ -277,8 +279,10 @@ task automatic slp_note_wakes();
     reg_read(SLP_FE_START_LO, fe_start);
     reg_read(SLP_CAL_VALUE, cal);
     reg_read(SLP_PWR_CTRL, control);
-    $fdisplay(slp_log, "wake %0d %0d %0d %0d %0d %0d", slp_wakes_seen, elapsed, resume, fe_start, cal,
-              control[15:12] + control[18:16]);
+    reg_read(SLP_WAKE_T1_LO, t1_low);
+    reg_read(SLP_WAKE_T1_HI, t1_high);
+    $fdisplay(slp_log, "wake %0d %0d %0d %0d %0d %0d %0d", slp_wakes_seen, elapsed, resume, fe_start, cal,
+              control[15:12] + control[18:16], {t1_high[15:0], t1_low});
     check(count == slp_wakes_seen + 1, $sformatf("SLEEP_COUNT %0d read after %0d wakes", count, slp_wakes_seen));
     slp_wakes_seen++;
   end
