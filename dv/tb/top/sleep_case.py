@@ -102,6 +102,7 @@ def check_wake_times(tally, log, sleeps):
     starts = of_kind(log, "start")
     jumps = of_kind(log, "jump")
     wakes = of_kind(log, "wake")
+    tally.check(len(jumps) == len(sleeps), f"{len(jumps)} jumps of receiver time in {len(sleeps)} sleeps")
     for index, span in enumerate(sleeps):
         want_delta = span.t1 - span.t0
         if tally.check(index < len(sets), f"sleep {index}: set strobe seen"):

@@ -346,6 +346,10 @@ module tb_top;
     reg_write(ring + 12'h08, rptr);
   endtask
 
+  // Set by tests in which the core clock stops and receiver time is set at
+  // wake, so that checks of a free-running receiver time stand aside.
+  bit tb_clock_may_stop = 1'b0;
+
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------

@@ -132,7 +132,7 @@ endfunction
 always @(posedge core_clk or negedge core_rst_n) begin
   if (!core_rst_n) begin
     host_anchor = -1;
-  end else if (dut.core_rst_sync_n === 1'b1) begin
+  end else if (dut.core_rst_sync_n === 1'b1 && !tb_clock_may_stop) begin
     longint seen_cycle;
     longint offset;
     seen_cycle = host_cycle_now() - 1;

@@ -65,6 +65,8 @@ bit              slp_reset_test = 1'b0;
 record_words_t   slp_bit_records[$];
 int unsigned     slp_bit_rptr = 0;
 int unsigned     slp_clock_stop_errors = 0;
+int unsigned     slp_strobe_errors = 0;
+longint unsigned slp_strobe_cycle = 0;
 
 // ---------------------------------------------------------------------------
 // Probes of the unit signals, written to sleep.log for the model
@@ -87,12 +89,19 @@ always @(posedge core_clk) begin
       slp_starts         <= slp_starts + 1;
     end
 
-    // Receiver time jumps only at the set
+    // Receiver time jumps only at the set, and slots stay five core cycles
+    // apart through a stop of the clock.
     if (dut.tbase_slot) begin
       if (now != slp_rxtime_before + 1 && slp_rxtime_before != 0) begin
         $fdisplay(slp_log, "jump %0d %0d %0d %0d", cycle, slp_rxtime_before, now, fe_player.position);
       end
+      if (slp_strobe_cycle != 0 && cycle != slp_strobe_cycle + CORE_PER_SLOT) begin
+        slp_strobe_errors++;
+        if (slp_strobe_errors <= 3) $display("[%0t] ERROR slot strobe %0d cycles after the one before", $time,
+                                             cycle - slp_strobe_cycle);
+      end
       slp_rxtime_before <= now;
+      slp_strobe_cycle  <= cycle;
     end
 
     // Tracking samples from block R, for the file position after the jump
@@ -153,6 +162,7 @@ task automatic slp_prepare(input string name);
   longint unsigned value;
   if (!$value$plusargs("case=%s", trk_case)) trk_case = {"dv/tests/cases/", name, ".txt"};
   if (!$value$plusargs("work=%s", trk_dir)) trk_dir = {"build/tests/sleep/", name};
+  tb_clock_may_stop = 1'b1;
   void'($system({"mkdir -p ", trk_dir, " && rm -f ", trk_dir, "/*.log ", trk_dir, "/*.hex"}));
   begin
     int status;
@@ -342,6 +352,7 @@ task automatic slp_finish();
   reg_read(SLP_SLEEP_STATUS, value);
   check_eq(value[9], 0, "SLEEP_STATUS.NOMINAL after calibration");
   check_eq(slp_clock_stop_errors, 0, "clock stops with AXI traffic outstanding");
+  check_eq(slp_strobe_errors, 0, "slot strobes not five cycles apart");
   check_eq(acq_pwr.protocol_errors + snap_pwr.protocol_errors, 0, "power handshake errors");
   $fclose(trk_commit_log);
   fd = $fopen({trk_dir, "/ring.hex"}, "w");
@@ -580,7 +591,7 @@ task automatic test_top_sleep_reset();
   ticks = 0;
   while (core_clk_req !== 1'b1 && ticks < 16) begin
     @(posedge aon_clk);
-    ticks++;
+    #1 ticks++;
   end
   check(ticks <= SLP_CLOCK_TICKS, $sformatf("core_clk_req rose %0d ticks after the core reset", ticks));
   repeat (SLP_RESET_TICKS) @(posedge aon_clk);
