@@ -1418,9 +1418,13 @@ wake. The power-up after wake follows Section 9.2.
 
 A capture in progress at entry step 1 is not stopped, because the
 snapshot unit has no abort. It runs to its end (at most 20 ms) and
-ACQ_STOP waits for it. While ``pwr_acq_stop`` is high, reacquisition jobs
-are refused as if the queue were full and JOB_PUSH and a capture through
-SNAP_CTRL are refused with ``pslverr``.
+ACQ_STOP waits for it. ``acqctl_pwr_idle`` is high once no job is queued
+or running, no capture is requested or running, no abort or flush is
+pending and every ACQ record has been handed to the host. While
+``pwr_acq_stop`` is high, every job that reaches the queue or starts is
+aborted as by ACQ_ABORT with FLUSH, reacquisition jobs are refused as if
+the queue were full, and JOB_PUSH and a capture through SNAP_CTRL are
+refused with ``pslverr``.
 
 While ``pwr_host_drain`` is high the host takes no new record from any
 source. A record offered then is held back by ready low and is taken after
@@ -1428,6 +1432,13 @@ wake, so nothing is lost. ``host_pwr_drained`` is high while no burst
 awaits its response and the record FIFO of every running ring is empty. A
 ring that is not running (CTRL.EN = 0 or stopped by an error) keeps its
 records in its FIFO through the sleep, so it does not hold up entry.
+
+When the sequence starts, the core raises an arm level to the AON
+domain, which clears the AON reset flag of Section 9.5.6 while it sees
+the level and echoes it. The core lowers the level when the echo
+arrives, and DRAIN ends only once the echo has fallen again, so the
+handshake is over before t0 is noted. It takes two to four ticks and
+runs in parallel with the entry steps.
 
 A *tick edge seen by the core* is a core cycle in which the synchronized
 TICK_COUNT differs from its value in the cycle before. It is a *step* if
@@ -1443,13 +1454,17 @@ its register value and ``fe_enable`` is FE_EN and not
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
 The AON domain accepts the sleep at the first ``aon_clk`` edge at which it
-sees the synchronized request, two or three ticks after the note cycle.
-There it lowers ``core_clk_req`` and starts the sleep timer at M. The
+sees the synchronized request rise while the synchronized
+``core_clk_ack`` is high, two or three ticks after the note cycle. There
+it lowers ``core_clk_req`` and starts the sleep timer at M. A request
+that is already high when the AON domain leaves its reset is not taken
+as a new sleep. The
 timer counts down by one at every later edge and stops at 0. The AON
 domain raises ``core_clk_req`` again at the first edge at which the
 synchronized ``core_clk_ack`` is low and at least one of these holds:
 
-* the timer is 0, so the clock is stopped for at least M ticks;
+* the timer is 0, so ``core_clk_req`` is low for exactly M + 1 ticks when
+  the acknowledge has fallen by then;
 * ``aon_wake_req`` is 1 (it is sampled on ``aon_clk`` and is a level);
 * the request from the core has fallen, which happens only through a core
   reset.
@@ -1457,7 +1472,9 @@ synchronized ``core_clk_ack`` is low and at least one of these holds:
 The AON domain then reports the wake to the core, and closes the sleep
 when the core withdraws its request in RESUME. A wake request that is
 high at acceptance therefore gives the shortest sleep: the clock stops
-and is requested again as soon as its acknowledge has fallen. A wake
+and is requested again as soon as its acknowledge has fallen, so
+``core_clk_req`` is low for at most three ticks when the SoC stops the
+clock within one tick. A wake
 request that falls before acceptance has no effect, so the SoC must hold
 ``aon_wake_req`` until the core clock runs. A wake request while no sleep
 is accepted has no effect beyond PWR_STATUS.WAKE_REQ.
@@ -1480,30 +1497,34 @@ CAL_VALUE, the elapsed slots are computed exactly as
 
 which is E x C / (5 x 2^D) rounded to the nearest slot, with halves
 rounded up. A calibration window that spans a sleep is discarded, and
-CAL_VALUE keeps the value of the last complete window. If CAL_VALID is 0, C = 639375 and D = 8 are used, which is
-the nominal 499.51171875 slots per tick, and SLEEP_STATUS.NOMINAL is set
+CAL_VALUE keeps the value of the last complete window. If CAL_VALID is 0,
+C = 639375 and D = 8 are used, which is the nominal 499.51171875 slots
+per tick, and SLEEP_STATUS.NOMINAL is set
 for this sleep. An error of 20 ppm between the clocks gives about 10
 slots per second of sleep, so software should enable calibration before
 duty cycling.
 
 In the cycle after the set strobe the resume block is computed as R =
-floor(t1 / 256) + 8, and ``pwr_trk_sleep.start`` is high for one cycle
-with ``resume_block`` = R. When ``trk_pwr_sleep.done`` arrives,
+floor(T / 256) + 8, where T is t1, or the receiver time of that cycle if
+t1 is not greater than it (receiver time is then left unchanged,
+Section 9.7.1). In the next cycle ``pwr_trk_sleep.start`` is high for one
+cycle with ``resume_block`` = R. When ``trk_pwr_sleep.done`` arrives,
 ``pwr_tbase_sleep.resume`` is high for one cycle with ``resume_block`` =
 R, in the first cycle of RESUME. The four levels of entry are already
 low in that cycle, so tracking resumes with block R and the records are
 unblocked. In RESUME the core withdraws its request from the AON domain
 and waits until the AON domain has closed the sleep, which takes two to
-four ticks. In the last cycle of RESUME SLEEP_COUNT advances,
-SLEEP_ELAPSED takes E, SLEEP_RESUME takes R[31:0] and the WAKE interrupt
-cause is set. The state then returns to AWAKE.
+four ticks. The state then returns to AWAKE. In the first cycle of AWAKE
+SLEEP_COUNT has advanced, SLEEP_ELAPSED holds E and SLEEP_RESUME holds
+R[31:0], and the WAKE interrupt cause is set in the cycle after.
 
 9.5.5 Duty cycle
 ^^^^^^^^^^^^^^^^
 
 A wake period ends at slot Tw = Ts + N x 16368, where Ts is 256 x R of
 the last wake, or the receiver time in the cycle after the write that
-sets DUTY_EN from 0 to 1. N is WAKE_MS at the start of the period. The
+sets DUTY_EN from 0 to 1. N is WAKE_MS in that cycle, or in the last
+cycle of PROPAGATE of the last wake. The
 sleep request is made at the first slot strobe at which the state is
 AWAKE and receiver time is at or after Tw. A SLEEP_REQ write during a
 wake period starts the sleep at once, and the next wake period starts
@@ -1523,9 +1544,11 @@ same effect. Records held in the FIFOs and every channel are lost as for
 any core reset.
 
 An AON reset raises ``core_clk_req`` at once and ends the sleep timer. The
-AON domain keeps a flag that is set by its reset and cleared when the
-core starts a sleep sequence (entering ACQ_STOP). If the flag is set at
-wake step 2, E is taken as 0, so t1 = t0, and TIME_UNKNOWN is set. The
+AON domain keeps a flag that is set by its reset and cleared by the arm
+handshake of Section 9.5.2. If the flag is seen set from ASLEEP to the
+set of receiver time, the sleep ends at once if it has not yet, E is
+taken as 0, so t1 = t0, receiver time is left unchanged and R follows
+from it, and TIME_UNKNOWN is set. The
 channels are then propagated over the blocks from S to R only and will
 in general lose lock. An AON reset while the core is awake only restarts
 the tick counter (Section 2).
@@ -1576,6 +1599,12 @@ written back and the engines are idle, and ``stop_block`` then holds S.
 If ``hold`` falls before any boundary has seen it high, nothing is stopped.
 Once S is fixed, the engines stay stopped until block R, whatever
 ``hold`` does, so the power unit must send ``start`` for every stop.
+
+A new sleep can be asked for after ``done`` and before block R is
+processed. When ``hold`` has been low after ``done`` and rises again in
+that time, the new stop block is R of the ending sleep, because the
+contexts already describe sample 64R. ``held`` then rises in the next
+cycle, and the new ``start`` propagates the channels from that block.
 
 A loop update is stored while the engines are stopped, as at any time. The
 update store is not read until propagation, where the stored update of
@@ -1634,8 +1663,8 @@ order. For each one the engines do the following.
    history, cleared accumulators, the epoch and wrap flags of the next
    sample cleared and the first-epoch flag set. F, V, the configuration
    and the generation are unchanged apart from a merged update.
-5. One ``trk_tbase_prop`` strobe reports the channel, in the cycle in
-   which its last context word is written.
+5. One ``trk_tbase_prop`` strobe reports the channel, in the cycle after
+   its last context word is written.
 
 The request fields are given in the table below. The context holds the
 chip index of the first sample of block S (sample 64S), and separately the
@@ -1687,29 +1716,30 @@ R. A commit still pending is taken at block R as in Section 6.5.
 9.6.4 Propagation time
 ^^^^^^^^^^^^^^^^^^^^^^
 
-One channel takes at most 304 cycles from the start of its context read to
-its report. The loop unit answers within 256 of them, and the fixed part
+One channel takes at most 294 cycles from its selection to the selection
+of the next. The loop unit answers within 256 of them, and the fixed part
 is given below.
 
 ================================== ========
 Step                               Cycles
 ================================== ========
 channel selection                  1
-context read, seven words          8
+context read, seven words          10
 request                            1
 loop answer                        256
 Gold jump and history              13
 write-back, thirteen words         13
-margin                             12
 ================================== ========
 
-With 24 channels, propagation ends at most 24 x 304 + 4 = 7,300 cycles
-after ``start``. Block R is processed from the strobe of its last sample,
-slot 256R + 255. Receiver time t1 is at most 256 floor(t1 / 256) + 255,
-and R = floor(t1 / 256) + 8, so that slot lies at least 2048 slots, or
-10,240 cycles, after the slot strobe of t1. The power unit sends
-``start`` within 1,024 cycles of the ``set`` strobe that loads t1, which
-leaves 9,216 cycles for the 7,300 and a margin of 1,916 cycles.
+With 24 channels, ``done`` comes at most 24 x 294 + 2 = 7,058 cycles
+after ``start`` (``make test TESTS=trkeng_sleep_full24`` measured 7,058
+cycles with every answer taking 256). Block R is processed from the strobe
+of its last sample, slot 256R + 255. Receiver time t1 is at most
+256 floor(t1 / 256) + 255, and R = floor(t1 / 256) + 8, so that slot lies
+at least 2048 slots, or 10,240 cycles, after the slot strobe of t1. The
+power unit sends ``start`` in the cycle after the ``set`` strobe, before
+that slot strobe (Sections 9.5.4 and 9.7.1), so the margin is at least
+10,240 - 7,058 = 3,182 cycles.
 
 9.7 Time across sleep
 ---------------------
@@ -1730,11 +1760,11 @@ strobe. Receiver time keeps advancing after the note, holds while
 ``core_clk`` is stopped, and continues from where it stopped once the clock
 runs again. The ``set`` strobe gives t1 = (t0 + ``elapsed``) modulo 2^48.
 The first slot strobe at least two cycles after the ``set`` strobe then has
-receiver time t1, and later slots advance from t1 as usual. If t1 is not
-greater than the receiver time in the cycle after the ``set`` strobe,
-receiver time is left unchanged, which can only happen when the clock did
-not stop. T_R = 256 x R is the first slot of the resume block R of
-Section 9.4, which follows from t1.
+receiver time t1, and later slots advance from t1 as usual. t1 is loaded
+even when it is not later than the running receiver time, which happens
+when an AON reset made the elapsed time 0 (Section 9.5.6), because the
+resume block is derived from t1. T_R = 256 x R is the first slot of the
+resume block R of Section 9.4.
 
 The values are given in the registers below.
 
@@ -1758,7 +1788,7 @@ as in Section 4.1, so every slot is a gap until four entries written after
 the front end was enabled again are present.
 
 A slot whose receiver time is not one more than that of the slot before is
-a *jump*, and only the ``set`` makes one. From the jump the core side pops
+a *jump*, forwards or backwards, and only the ``set`` makes one. From the jump the core side pops
 and discards one entry per core cycle until it finds the FIFO empty, and
 then refills as in Section 4.1. The jump slot and every slot until popping
 resumes are gaps, counted in FE_GAPS. FE_START then holds the receiver time
@@ -1838,10 +1868,9 @@ record.
 9.7.6 Timemarks
 ^^^^^^^^^^^^^^^
 
-A timemark detected from the cycle after the ``note`` strobe until the slot
-at which t1 takes effect (or, when the set leaves receiver time unchanged,
-until the slot after the ``set`` strobe) is lost, because receiver time is
-not known then. It changes neither TMARK_LO nor TMARK_HI, sets no
+A timemark detected from the cycle after the ``note`` strobe until the
+cycle before the slot strobe at which t1 takes effect is lost, because
+receiver time is not known then. It changes neither TMARK_LO nor TMARK_HI, sets no
 interrupt cause and makes no record. A pulse on ``timemark`` that starts
 and ends while ``core_clk`` is stopped is not seen at all, and one still
 high when the clock runs again is detected then and lost. A timemark before
@@ -1873,10 +1902,11 @@ reports of block R do not restart the counts.
 9.7.8 Idle
 ^^^^^^^^^^
 
-``tbase_pwr_idle`` is high while no measurement epoch waits for records:
-either no epoch is armed or its latch block has not started processing, and
-every MEAS_HDR and MEAS record of the last closed epoch has been accepted by
-the host. With MEAS_EN = 0 it is high once the records of a closed epoch are
+``tbase_pwr_idle`` is high in the cycle after one in which no measurement
+epoch waits for records: either no epoch is armed or its latch block has
+not started processing, and every MEAS_HDR and MEAS record of the last
+closed epoch has been accepted by the host. It is low in the first cycle
+after a core reset. With MEAS_EN = 0 it is high once the records of a closed epoch are
 accepted. Timemark and SKIPPED records do not hold it low.
 
 9.8 Loops across sleep
@@ -1894,11 +1924,12 @@ channel's generation is not changed by a sleep.
 The tracking unit sends one ``trk_loop_prop`` request per enabled channel
 with the channel's state at sample 64S and the sample count n = 64 x (R -
 S), and sends the next request only after the answer. The request also
-carries the flag a, which is 1 when sample 64S has an epoch, that is, when
-the step from sample 64S - 1 to sample 64S carried the chip index from
-1022 to 0. That epoch lies in the stop block, so it gives no dump and is
-not part of N. The loop unit answers on ``loop_trk_prop`` with the fields
-below, computed exactly as in Section 9.6.
+carries the flag a (``start_epoch``), which is 1 when sample 64S has an
+epoch, that is, when the step from sample 64S - 1 to sample 64S carried
+the chip index from 1022 to 0. That epoch lies in the stop block, so it
+gives no dump and is not part of N. The loop unit answers on
+``loop_trk_prop`` with the fields below, computed exactly as in Section
+9.6.
 
 ============== ==============================================================
 Field          Value
@@ -1951,8 +1982,8 @@ CODE_LOCK                       wake as by any dump, so the hysteresis
                                 carries across the sleep
 C/N0 window, S_p, S_n, C/N0     kept, so a window open at the sleep is
                                 completed by the dumps after wake
-loop status (Section 7.7.1)     kept; a value still waiting for its block
-                                k_e + D is taken at the first
+loop status (Section 7.7.1)     kept, and a value still waiting for its
+and MEAS bit sync flag          block k_e + D is taken at the first
                                 ``trk_loop_mask`` strobe after the
                                 propagation of its channel, that of block R
 bad-dump count, LOST_STATUS     kept

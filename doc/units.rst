@@ -65,7 +65,9 @@ Signal                           Rule
                                  channel's next dump is processed, and 0
                                  from an accepted FULL commit of the
                                  channel until the first result of the new
-                                 generation
+                                 generation; a propagation of the channel
+                                 sets the phase of its first dump after
+                                 wake before ``post_loop_prop_done``
 ``loop_status``                  registered, changes only in the cycle after
                                  a ``trk_loop_mask`` strobe
 ``post_tbase_sync``              per channel bit sync flag, changed at the
@@ -125,8 +127,9 @@ Signal                           Rule
 ``acqcorr_acqctl_idle``          no pass in flight
 ``pwr_acq_stop``,                level from sleep entry step 1 until
 ``acqctl_pwr_idle``              records are unblocked; idle is high while
-                                 no job is queued or running and no capture
-                                 is in progress
+                                 no job is queued or running, no capture
+                                 is in progress and no ACQ record waits
+                                 for the host
 ``pwr_trk_sleep``                ``hold`` level from entry step 2 until
                                  tracking resumes; ``start`` strobe in wake
                                  step 3 with ``resume_block``
@@ -155,11 +158,15 @@ Signal                           Rule
                                  ``resume_block``
 ``tbase_pwr_idle``               no measurement epoch waits for records
 ``pwr_fe_disable``               level from entry step 5 until wake step 1;
-                                 ``fe_enable`` is FE_EN and not this
+                                 ``fe_enable`` is FE_EN and not this; it is
+                                 driven from a flop, because the front end
+                                 synchronizes it to ``fe_clk``
 ``pwr_host_drain``,              drain level from entry step 4 until
 ``host_pwr_drained``             records are unblocked; drained is high
-                                 while every record FIFO is empty and no
-                                 AXI write awaits its response
+                                 while the record FIFO of every running
+                                 ring is empty and no AXI write awaits its
+                                 response (a stopped ring keeps its
+                                 records through the sleep)
 ``*_host_record``,               valid/ready; the host takes a record from
 ``host_*_record_ready``          every source within 48 cycles, and drops
                                  it itself when its ring cannot take it;

@@ -134,6 +134,19 @@ module mnm_top
   logic                      pwr_acq_rst_n;
   logic                      snap_pwr_want;
   logic                      pwr_snap_ready;
+  logic                      pwr_acq_stop;
+  logic                      acqctl_pwr_idle;
+  sleep_trk_ctrl_t           pwr_trk_sleep;
+  sleep_tbase_ctrl_t         pwr_tbase_sleep;
+  logic                      pwr_fe_disable;
+  logic                      pwr_host_drain;
+  logic                      host_pwr_drained;
+  logic                      tbase_pwr_idle;
+  logic                      loop_pwr_idle;
+  sleep_trk_status_t         trk_pwr_sleep;
+  prop_req_t                 trk_loop_prop;
+  prop_rsp_t                 loop_trk_prop;
+  prop_report_t              trk_tbase_prop;
 
   acq_job_t                  host_acq_job;
   logic                      host_acq_push;
@@ -181,6 +194,11 @@ module mnm_top
   post_status_t              post_host_status;
   acq_job_req_t              post_acq_job;
   logic                      acq_post_job_ready;
+
+
+  logic                      post_loop_prop_done;
+  prop_post_t                loop_post_prop;
+  logic                      post_loop_idle;
 
   mnm_trk_pkg::codegen_ctrl_t trkeng_codegen_ctrl[NUM_ENGINES];
   mnm_trk_pkg::codegen_out_t  codegen_trkeng_out [NUM_ENGINES];
@@ -246,6 +264,7 @@ module mnm_top
     .fe_q_mag      (fe_q_mag),
     .fe_valid      (fe_valid),
     .fe_enable     (fe_enable),
+    .pwr_fe_disable(pwr_fe_disable),
     .tbase_slot    (tbase_slot),
     .tbase_rxtime  (tbase_rxtime),
     .host_fe_cfg   (host_fe_cfg),
@@ -274,8 +293,12 @@ module mnm_top
     .post_tbase_sync        (post_tbase_sync),
     .trk_tbase_mask         (trk_tbase_mask),
     .tbase_host_record      (tbase_host_record),
-    .host_tbase_record_ready(host_tbase_record_ready)
+    .host_tbase_record_ready(host_tbase_record_ready),
+    .pwr_tbase_sleep        (pwr_tbase_sleep),
+    .tbase_pwr_idle         (tbase_pwr_idle),
+    .trk_tbase_prop         (trk_tbase_prop)
   );
+
 
   // ---------------------------------------------------------------------------
   // Power
@@ -306,7 +329,19 @@ module mnm_top
     .snap_iso_en        (snap_iso_en),
     .core_clk_req       (core_clk_req),
     .core_clk_ack       (core_clk_ack),
-    .aon_wake_req       (aon_wake_req)
+    .aon_wake_req       (aon_wake_req),
+    .tbase_slot         (tbase_slot),
+    .tbase_rxtime       (tbase_rxtime),
+    .acqctl_pwr_idle    (acqctl_pwr_idle),
+    .pwr_acq_stop       (pwr_acq_stop),
+    .pwr_trk_sleep      (pwr_trk_sleep),
+    .trk_pwr_sleep      (trk_pwr_sleep),
+    .loop_pwr_idle      (loop_pwr_idle),
+    .pwr_tbase_sleep    (pwr_tbase_sleep),
+    .tbase_pwr_idle     (tbase_pwr_idle),
+    .pwr_fe_disable     (pwr_fe_disable),
+    .pwr_host_drain     (pwr_host_drain),
+    .host_pwr_drained   (host_pwr_drained)
   );
 
   // ---------------------------------------------------------------------------
@@ -402,6 +437,8 @@ module mnm_top
     .acqctl_snap_hold         (acqctl_snap_hold),
     .acqctl_pwr_acq_want      (acqctl_pwr_acq_want),
     .pwr_acq_ready            (pwr_acq_ready),
+    .pwr_acq_stop             (pwr_acq_stop),
+    .acqctl_pwr_idle          (acqctl_pwr_idle),
     .acq_host_record          (acq_host_record),
     .host_acq_record_ready    (host_acq_record_ready)
   );
@@ -439,6 +476,11 @@ module mnm_top
     .trk_tbase_report   (trk_tbase_report),
     .trk_tbase_mask     (trk_tbase_mask),
     .trk_pwr_eng_busy   (trk_pwr_eng_busy),
+    .pwr_trk_sleep      (pwr_trk_sleep),
+    .trk_pwr_sleep      (trk_pwr_sleep),
+    .trk_loop_prop      (trk_loop_prop),
+    .loop_trk_prop      (loop_trk_prop),
+    .trk_tbase_prop     (trk_tbase_prop),
     .trkeng_codegen_ctrl(trkeng_codegen_ctrl),
     .codegen_trkeng_out (codegen_trkeng_out)
   );
@@ -459,7 +501,13 @@ module mnm_top
     .loop_status           (loop_status),
     .loop_pwr_busy         (loop_pwr_busy),
     .loop_host_record      (loop_host_record),
-    .host_loop_record_ready(host_loop_record_ready)
+    .host_loop_record_ready(host_loop_record_ready),
+    .trk_loop_prop         (trk_loop_prop),
+    .loop_trk_prop         (loop_trk_prop),
+    .loop_post_prop        (loop_post_prop),
+    .post_loop_prop_done   (post_loop_prop_done),
+    .post_loop_idle        (post_loop_idle),
+    .loop_pwr_idle         (loop_pwr_idle)
   );
 
   mnm_loop_post u_loop_post (
@@ -475,7 +523,10 @@ module mnm_top
     .post_host_record      (post_host_record),
     .host_post_record_ready(host_post_record_ready),
     .post_acq_job          (post_acq_job),
-    .acq_post_job_ready    (acq_post_job_ready)
+    .acq_post_job_ready    (acq_post_job_ready),
+    .loop_post_prop        (loop_post_prop),
+    .post_loop_prop_done   (post_loop_prop_done),
+    .post_loop_idle        (post_loop_idle)
   );
 
   // ---------------------------------------------------------------------------
@@ -533,6 +584,8 @@ module mnm_top
     .host_loop_cfg          (host_loop_cfg),
     .host_post_cfg          (host_post_cfg),
     .post_host_status       (post_host_status),
+    .pwr_host_drain         (pwr_host_drain),
+    .host_pwr_drained       (host_pwr_drained),
     .loop_host_record       (loop_host_record),
     .host_loop_record_ready (host_loop_record_ready),
     .tbase_host_record      (tbase_host_record),
