@@ -6,6 +6,7 @@
 `include "tests_sample.svh"
 `include "tests_acq.svh"
 `include "tests_trk.svh"
+`include "tests_sleep.svh"
 
 // Each area task sets known when it owns the name.
 task automatic run_test(input string name, output bit known);
@@ -14,4 +15,5 @@ task automatic run_test(input string name, output bit known);
   if (!known) run_sample_test(name, known);
   if (!known) run_acq_test(name, known);
   if (!known) run_trk_test(name, known);
+  if (!known) run_sleep_test(name, known);
 endtask
