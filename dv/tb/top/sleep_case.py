@@ -130,6 +130,7 @@ def check_wake_times(tally, log, sleeps):
 SEARCH_BEFORE = 32
 SEARCH_AFTER = 160
 MATCH_SAMPLES = 1024
+MATCH_TAIL = 512
 
 
 def with_gaps(made_slots, gaps):
@@ -150,7 +151,38 @@ def decimated(data, file_first, time_first, sample_first, count):
     return path.tracking[:count]
 
 
-def file_map(tally, log, settings, sleeps, data):
+def place_gap(tally, index, data, gaps, file_first, time_first, seen):
+    """The file slots of a gap that the front end drove at wake, from the
+    tracking samples of block R. The bench logs where it started the gap,
+    but when it starts it at the first fe_clk edge after a stop it can log
+    the file position before the edge that skipped the stopped time, so the
+    gap end is searched among the slots that these samples cover."""
+    first = seen[0][0]
+    want = np.array([value for _, value in seen], dtype=np.uint8)
+    count = len(want)
+    if not gaps:
+        return data
+    logged, length = gaps[0]
+    start = file_first + 4 * first - time_first
+    found = []
+    for end in range(start - 4, start + 4 * count + 4):
+        trial = np.array(data[start - length - 16:start + 4 * count + 16], dtype=np.uint8)
+        base = start - length - 16
+        low = max(end - length, base)
+        trial[low - base:end - base] &= ~np.uint8(samples.VALID)
+        index_slots = np.arange(4 * first, 4 * (first + count), dtype=np.int64) + file_first - time_first - base
+        path = fe.run(trial[index_slots], fe.FeConfig(), first_slot=4 * first)
+        if np.array_equal(path.tracking[:count], want):
+            found.append(end - length)
+    if tally.check(len(found) >= 1, f"sleep {index}: gap of {length} slots placed against the samples of block R"):
+        tally.note(f"sleep {index}: gap starts at file slot {found[0]}, logged at {logged}")
+        out = np.array(data, dtype=np.uint8)
+        out[found[0]:found[0] + length] &= ~np.uint8(samples.VALID)
+        return out
+    return data
+
+
+def file_map(tally, log, settings, sleeps, data, gaps=()):
     """Segments of the sky file by receiver time: from the start, and from
     every jump of receiver time at a wake. The file slot of the first
     slot after a jump depends on the phase of the FIFO refill, so it is
@@ -168,11 +200,13 @@ def file_map(tally, log, settings, sleeps, data):
         seen = sorted(taken.get(index, []))
         if not tally.check(len(seen) >= MATCH_SAMPLES, f"sleep {index}: {len(seen)} samples from block R logged"):
             break
-        first = seen[0][0]
-        want = np.array([value for _, value in seen[:MATCH_SAMPLES]], dtype=np.uint8)
+        # Match on the later samples, which a gap at wake no longer reaches
+        late = seen[len(seen) - MATCH_TAIL:]
+        first = late[0][0]
+        want = np.array([value for _, value in late], dtype=np.uint8)
         found = []
         for file_first in range(position - SEARCH_BEFORE, position + SEARCH_AFTER):
-            stream = decimated(data, file_first, new, first, MATCH_SAMPLES)
+            stream = decimated(data, file_first, new, first, len(want))
             if stream is not None and np.array_equal(stream, want):
                 found.append(file_first)
         if tally.check(len(found) == 1, f"sleep {index}: file slot of receiver time t1 found once",
@@ -180,7 +214,11 @@ def file_map(tally, log, settings, sleeps, data):
             segments.append((new, found[0]))
             tally.note(f"sleep {index}: slot {new} holds file slot {found[0]}, "
                        f"{found[0] - position} after the slot written at the jump")
-    return segments
+            head = seen[:MATCH_SAMPLES]
+            stream = decimated(data, found[0], new, head[0][0], len(head))
+            if not np.array_equal(stream, np.array([value for _, value in head], dtype=np.uint8)):
+                data = place_gap(tally, index, data, gaps, found[0], new, head)
+    return segments, data
 
 
 def tracking_stream(data, segments, last_slot):
@@ -331,7 +369,7 @@ def check(args):
     made = sky.load_truth(os.path.join(args.dir, "truth.json"))
     gaps = [tuple(values[:2]) for values in of_kind(log, "gap")]
     data = with_gaps(samples.read(os.path.join(args.dir, "stimulus.bin")), gaps)
-    segments = file_map(tally, log, settings, sleeps, data)
+    segments, data = file_map(tally, log, settings, sleeps, data, gaps)
     stream = tracking_stream(data, segments, (horizon + 16) * SLOTS_PER_BLOCK)
 
     commits = [trk_case.commit_from_log(row) for row in trk_case.read_rows(os.path.join(args.dir, "commits.log"))]

@@ -502,6 +502,7 @@ task automatic test_top_sleep_gap();
       wait (core_clk_running === 1'b0);
       wait (fe_enable === 1'b1);
       @(posedge fe_clk);
+      @(negedge fe_clk);
       fe_player.gap_advances = 1'b1;
       fe_player.insert_gap(trk_settings["gap_edges"]);
       $fdisplay(slp_log, "gap %0d %0d", fe_player.position, trk_settings["gap_edges"]);
