@@ -406,10 +406,8 @@ def check(args):
 
     want_loop = [shifted(words) for ring, words in result.records if ring == hwloop.MEAS_RING]
     have_loop = [record.without_seq() for record in got
-                 if record.type in (records.DUMP, records.DISC)
+                 if (record.type in (records.DUMP, records.DISC) and trk_case.block_of(record, horizon) <= horizon)
                  or (record.type == records.EVENT and records.decode_event(record)["code"] == records.EVENT_LOSS_LOCK)]
-    have_loop = [record for record in have_loop if record.type != records.DUMP and record.type != records.DISC
-                 or trk_case.block_of(record, horizon) <= horizon]
     trk_case.compare_lists(tally, "DUMP, DISC and LOSS_LOCK records", have_loop, want_loop)
 
     want_bits = [shifted(words) for ring, words in result.records if ring == hwloop.BIT_RING]
