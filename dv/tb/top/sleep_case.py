@@ -429,7 +429,8 @@ def check(args):
         pulse_rows = trk_case.read_rows(os.path.join(args.dir, "pps.log"))
         if pulse_rows:
             first, period, width, offset, enabled_at = pulse_rows[0][:5]
-            pulses = tbase.pps_pulses(first, period, width, offset, enabled_at, horizon * SLOTS_PER_BLOCK)
+            last_rise = max([values[1] for values in of_kind(log, "pps")] + [horizon * SLOTS_PER_BLOCK])
+            pulses = tbase.pps_pulses(first, period, width, offset, enabled_at, last_rise)
     _, pulses_skipped = sleep.moved_pulses(pulses, sleeps)
     lost = {}
     for index, count in of_kind(log, "tmark_lost"):
