@@ -102,6 +102,8 @@ in this repository's own runs. None of them comes from a layout.
 | Exhaustive cold search, 32 PRNs, 41 bins, one 2046-sample segment, SNAP_CTRL write to last ACQ record in memory | at most 24,000,000 cycles | 21,555,033 cycles | `make test-long` (`top_acq_budget`) |
 | Engine clock-enable fraction, eight satellites on channels 0, 2, ..., 14 | at most 25 % per engine | 20.2 % on each engine | `make test TESTS=top_trk_enable8` |
 | Engine clock-enable fraction, 24 channels | none | 60.2 % on each engine | `make test TESTS=top_trk_enable24` |
+| Engine clock-enable fraction with duty cycling, eight satellites on channels 0, 2, ..., 14 in hardware-loop mode, 6 ms awake and 150 ticks asleep, from one wake to the next | at most 25 % per engine, snapshot SRAM powered down | 18.6 % on each engine over 532,088 cycles, SNAP request and acknowledge low | `make test TESTS=top_sleep_enable8` |
+| Phase continuity across sleep, four satellites in hardware-loop mode through three duty cycles of 50 ms awake and 9,830 ticks (300 ms) asleep | after every wake, phases and counters equal to the model, code and carrier errors inside the pull-in range, lock kept, every dump once and in epoch order | 12 propagations, 1,273 dumps and 22 measurement epochs (91 skipped in sleep) equal to the model; at the resume block code error at most 0.156 chip and frequency error at most 2.77 Hz; code lock in every MEAS record after wake, phase lock in 47 of 68 | `make test-long` (`top_sleep_proof`) |
 | Four satellites acquired by one exhaustive job each (41 bins of 250 Hz, four 1 ms segments), programmed from the ACQ records and tracked from the rings with the loops closed by the firmware model | lock for 300 ms | all four detected, acquired within 0.27 chip and 100 Hz of the truth, carrier phase lock shown over 310 ms, worst code error 0.220 chip, worst frequency error 3.73 Hz, 3,620 DUMP and DISC records and 44 measurement epochs equal to the model | `make test-long` (`top_trk_track4`) |
 | Carrier and code error standard deviation of the RTL against the floating-point loop on the same samples, hardware loops at reset gains, FLL off, 4 runs of 8 channels and 300 ms per point | within 10 % | 30 dB-Hz: carrier 0.977, code 0.977; 40 dB-Hz: carrier 1.005, code 1.001 (ratios) | `make accuracy` |
 | Detection rate of the RTL against the floating-point search on the same snapshots, and false alarms on absent PRNs | 200 snapshots per point, within 5 points, at most 1 % false alarms | measured on 8 snapshots per point only, see below | `make detection` |
@@ -147,6 +149,18 @@ time is that of the simulator process alone.
 | Acquisition into tracking, this tree, load average about 10 | 48.3 million | 37.0 min | 32.7 min | `top_trk_track4` from `dv/tests/long/long.list` |
 | Four-satellite search | 3.0 million budget | 72.6 s | 61 s | `make test TESTS=top_acq_search` |
 | Build of the top-level bench, two compiler jobs | | 590 s | 612 s | `make test` |
+| Phase continuity through three sleeps, load average about 35 | 26.6 million | 22.4 min | 9.9 min | `top_sleep_proof` from `dv/tests/long/long.list` |
+
+The duty-cycled enable figure and the phase-continuity figures come from
+runs of `top_sleep_enable8` and `top_sleep_proof` on a
+local merge of the four sleep design branches made before their last
+changes to the time base, the power unit and the checkers were merged, so
+they were not measured on this tree. On those runs the free-running
+receiver time check of the host tests still reported the stopped clock,
+which the bench now leaves to the sleep checks. The phase lock is lost after some
+wakes and regained later, because each channel is propagated with its
+last carrier frequency, which carries the noise of the PLL's proportional
+term (see Known issues).
 
 Before the bench and drain changes, under a lighter load, `top_acq_search`
 took 228 s and `top_trk_enable8` 18.8 s (12.8 s after).
@@ -283,7 +297,21 @@ and generates every input and expected value. The tests compare:
   `top_axi_*`, `top_irq_*`, `top_reset_*`), all with and without random AXI
   backpressure;
 - PPS, timemark, power handshakes under random acknowledge delays and
-  calibration (`top_pps`, `top_timemark`, `top_pwr_*`).
+  calibration (`top_pps`, `top_timemark`, `top_pwr_*`);
+- sleep and wake against the model's run through the same sleeps
+  (`top_sleep_*`): t1, the resume block and WAKE_T1 from the noted time,
+  the elapsed ticks and the calibration, every propagation request, answer
+  and wide report, every dump that the engines deliver, and every MEAS_HDR,
+  MEAS, SKIPPED, DUMP, DISC, LOSS_LOCK and BITS record, with the sky file
+  slot after each wake found from the tracking samples of block R; sleep
+  requested with AXI responses outstanding and W beats waiting, with a
+  search and a capture running, a front-end gap at wake, epochs, pulses
+  and a lost timemark inside a sleep, a wake request during entry and a
+  core reset while the clock is stopped followed by an access in the first
+  cycle after it. The model's self-checks compare propagation with the
+  engine model stepped sample by sample, the Gold jumps with single steps,
+  the bits across a sleep with a reference of the bit rules, and the
+  propagated code and carrier with the sky's truth after 300 ms.
 
 Each unit also has its own testbench (`tb_fe`, `tb_tbase`, `tb_pwr`,
 `tb_snap`, `tb_acqctl`, `tb_acq_path`, `acqcorr_smoke`, `trk_smoke`,
@@ -374,4 +402,21 @@ are reported without failing it. No test is marked `known`.
   timed, and `make sta` still maps each unit flat.
   `make pnr` has not been run, so routability, hold timing and the
   gate-level test from X are open.
-- Not yet built: sleep and wake, and the coverage and formal targets.
+- Not yet built: the coverage and formal targets.
+- After a wake, a channel is propagated with the carrier frequency and
+  code rate in force at the stop block, which include the proportional
+  terms of the PLL and DLL. At the reset gains this leaves 1 to 3 Hz of
+  frequency error over 300 ms, about a carrier cycle, so in
+  `top_sleep_proof` phase lock is lost after some wakes on two of the four
+  channels and held in 47 of 68 MEAS records after wake, while code lock
+  is kept throughout. The model predicts the same. Propagating with the
+  filter frequency B / 2^16 would avoid it but is not what the
+  specification says.
+- No BITS record is made in the awake time of `top_sleep_proof`, so the
+  bit count and packing across a sleep are checked only by the model's
+  self-checks against a reference of the bit rules.
+- The file slot that the block holds after each wake is found by matching
+  the tracking samples of block R against the sky file near the slot
+  written at the jump, and a gap driven at wake is placed the same way,
+  because the refill phase of the sample FIFO is not visible at the pins.
+  The model then predicts everything after block R from the file alone.
