@@ -72,7 +72,10 @@ longint unsigned slp_strobe_cycle = 0;
 // Probes of the unit signals, written to sleep.log for the model
 // ---------------------------------------------------------------------------
 always @(posedge core_clk) begin
-  if (slp_log != 0 && core_rst_n === 1'b1) begin
+  if (core_rst_n !== 1'b1) begin
+    slp_strobe_cycle  <= 0;
+    slp_rxtime_before <= 0;
+  end else if (slp_log != 0) begin
     longint unsigned now;
     now = longint'(dut.tbase_rxtime);
 
