@@ -150,6 +150,7 @@ time is that of the simulator process alone.
 | Four-satellite search | 3.0 million budget | 72.6 s | 61 s | `make test TESTS=top_acq_search` |
 | Build of the top-level bench, two compiler jobs | | 590 s | 612 s | `make test` |
 | Phase continuity through three sleeps, load average about 35 | 26.6 million | 22.4 min | 9.9 min | `top_sleep_proof` from `dv/tests/long/long.list` |
+| Sleep tests of `dv/tests/sleep.list`, two at a time, load average about 35 | 1.5 to 6.5 million budget | 18 s (`top_sleep_reset`) to 180 s (`top_sleep_acq`), 44 to 55 s for the others | | `make test TEST_LISTS=dv/tests/sleep.list` |
 
 The duty-cycled enable figure and the phase-continuity figures come from
 runs of `top_sleep_enable8` and `top_sleep_proof` on a
@@ -338,7 +339,14 @@ formal proofs are not set up yet.
 ## Known issues
 
 The items below are open. Tests marked `known` in the lists run in CI and
-are reported without failing it. No test is marked `known`.
+are reported without failing it. One test is marked `known`.
+
+- `top_sleep_reset` passed every check of the test in its last run, the
+  core clock request rising within three ticks of a core reset during
+  sleep and the first access after the reset answered, but the run failed
+  on the bench's slot-spacing message, which did not restart at the core
+  reset. The bench now restarts it there, and the test has not been run
+  since.
 
 - `top_acq_budget` was not run again after the hardware loops, the
   two-step search and the fold were merged, so its figure comes from the
