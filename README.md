@@ -27,16 +27,16 @@ The features below are built and tested at the level stated in
 
 | Unit          | Function                                                                 |
 |---------------|--------------------------------------------------------------------------|
-| `mnm_fe`      | fe_clk to core_clk sample FIFO with refill and gap samples, fs/4 mix, pulse blanking, AGC statistics, boxcar decimation by 4 and 8 locked to receiver time |
-| `mnm_tbase`   | 48-bit receiver time, measurement epochs with an atomic latch across channels, PPS, timemark |
-| `mnm_pwr`     | engine, acquisition and loop clock-gate enables, ACQ and SNAP power handshakes with an ACQ domain reset, 32.768 kHz tick counter, clock calibration |
+| `mnm_fe`      | fe_clk to core_clk sample FIFO with refill and gap samples, fs/4 mix, pulse blanking, AGC statistics, boxcar decimation by 4 and 8 locked to receiver time, front-end disable in sleep, FIFO flush at a receiver time jump |
+| `mnm_tbase`   | 48-bit receiver time, measurement epochs with an atomic latch across channels, PPS, timemark, receiver time set at wake, epochs and PPS moved past a sleep with a SKIPPED record |
+| `mnm_pwr`     | engine, acquisition and loop clock-gate enables, ACQ and SNAP power handshakes with an ACQ domain reset, 32.768 kHz tick counter, clock calibration, sleep and wake sequence, always-on sleep timer, elapsed slots, duty cycle |
 | `mnm_snap`    | 20 ms snapshot in five 1024 x 32 SRAM banks, capture at a receiver time or at once, replay at one sample per cycle behind the capture |
 | `mnm_acqcorr` | 256-lane systolic correlator with shared wipeoff or a fold of two or four carrier NCOs summed before the delay line, two code lines loaded at a code block or at any half-chip centre, pipelined drain into a 256 x 32 noncoherent SRAM |
 | `mnm_acqctl`  | eight-job queue for host and reacquisition jobs with snapshot tagging and overtaking, exhaustive search, two-step search with early decision at checkpoints over search factors 8, 6, 4 and 2 and a fine step, fold search with group resolution, top-five peak list with neighbour merging, abort and flush, result records |
 | `mnm_codegen` | C/A Gold generator from a software G2 state, code NCO, five replicas with programmable spacing, jump by stored LFSR matrix powers |
-| `mnm_trkeng`  | two engines at one sample per cycle, shared context RAM, alternating schedule, FULL, RATE and DISABLE commits, latch split, block reports |
-| `mnm_loop`    | dump store with a channel queue in epoch order, microcoded CORDIC, divider, MAC and 48-bit filter ALU computing the discriminators, the FLL-assisted third-order PLL, the carrier-aided DLL, phase and code lock detectors and C/N0, with NCO updates applied ten blocks after the epoch |
-| `mnm_loop_post` | bit sync histograms, bit and symbol extraction into BITS records, loss-of-lock events and interrupt, reacquisition jobs into the acquisition queue |
+| `mnm_trkeng`  | two engines at one sample per cycle, shared context RAM, alternating schedule, FULL, RATE and DISABLE commits, latch split, block reports, stop at a block boundary, context propagation at wake |
+| `mnm_loop`    | dump store with a channel queue in epoch order, microcoded CORDIC, divider, MAC and 48-bit filter ALU computing the discriminators, the FLL-assisted third-order PLL, the carrier-aided DLL, phase and code lock detectors and C/N0, with NCO updates applied ten blocks after the epoch, carrier and code propagation over a sleep |
+| `mnm_loop_post` | bit sync histograms, bit and symbol extraction into BITS records, loss-of-lock events and interrupt, reacquisition jobs into the acquisition queue, bit phase and bit count advanced over a sleep |
 | `mnm_host`    | APB registers with shadow-and-commit channel programming, two record rings over AXI4 with drop counting and error stop, coalesced interrupts |
 
 The specification is [doc/interface.rst](doc/interface.rst). The unit
@@ -44,8 +44,10 @@ interfaces are in [doc/units.rst](doc/units.rst) and the review of the plan
 in [doc/design_review.rst](doc/design_review.rst). The register header for
 software is [sw/include/mnm_regs.h](sw/include/mnm_regs.h).
 
-Not yet built: duty-cycled sleep with wake propagation (`core_clk_req`
-stays high), and the coverage and formal targets.
+Duty-cycled sleep with wake propagation is built, and `core_clk_req` falls
+while the core sleeps. It is checked on the unit benches only, because no
+top-level test puts the block to sleep yet. The coverage and formal
+targets are not yet built.
 
 ## Layout
 
@@ -67,7 +69,7 @@ compiler cache in `build/ccache` and the packages in `build/venv`, and runs
 the checks. The same checks run directly with
 
 ```
-make ci        # lint, elab, model, test, mutants (what .ci/run calls)
+make ci        # lint, elab, model and test side by side, then mutants (what .ci/run calls)
 make test-long # the cold-search budget, the acquisition-to-tracking proof, GPS bits
 make accuracy  # RTL tracking error against the floating-point loop
 make detection # detection and false-alarm rates of the acquisition units
@@ -84,13 +86,18 @@ testbench with Verilator and runs every list in `dv/tests/` with fixed seeds,
 random initial state and assertions on. `JOBS` sets the number of
 simulations run side by side (the default is the core count, at most 8).
 
-The runner compiles Verilator's C++ through ccache when it is installed. It
+The runner compiles Verilator's C++ through ccache when it is installed,
+with `-O2` for both the generated model and Verilator's runtime library. It
 builds the bench whose tests take longest first, with as many compiler jobs
 as there are build slots (half of `JOBS`), and starts each bench's tests as
-soon as that bench is built, longest first. `make mutants` applies each row
-to its own copy of the tree, one row per core. The copies share the
+soon as that bench is built, longest first. Every bench runs on one thread,
+and the runner limits NumPy in the model scripts that a test starts to one
+thread as well. `make mutants` applies each row to its own copy of the
+tree, one row per core or `JOBS` rows at a time. The copies share the
 compiler cache of the main build, so a row recompiles only the generated
-files that its changed line touches.
+files that its changed line touches. `make ci` runs lint, elaboration and
+the model checks beside the test builds and starts the mutant rows once
+the tests are done.
 
 ## Measured results
 
@@ -111,7 +118,9 @@ in this repository's own runs. None of them comes from a layout.
 The engine clock-enable figures were measured again on this tree in the
 run of `.ci/run`, and the tracking proof by a run of `top_trk_track4` alone,
 each with the same result. The cold-search figure was measured on the tree
-before the hardware loops, the two-step search and the fold were merged. The accuracy figures
+before the hardware loops, the two-step search and the fold were merged,
+and a run of `top_acq_budget` alone on this tree gave the same cycle
+count. The accuracy figures
 come from an earlier merge of the loop branches, on which the tracking-path
 tests already matched the fixed-point model bit for bit.
 
@@ -139,14 +148,17 @@ exhaustive job (`acqjob_two_step`).
 
 The run times below were measured on the 8-core machine of this
 repository while other builds and simulations kept its load average
-between 25 and 35, so each simulation had about 40 % of one core. The CPU
-time is that of the simulator process alone.
+between 25 and 35, so each simulation had about 40 % of one core, unless a
+row names another load. The CPU time is that of the simulator process
+alone.
 
 | Run | Core cycles | Wall time | CPU time | Make target |
 |---|---|---|---|---|
 | Cold-search budget | 21.6 million | 45.6 min | 19.6 min | `make test-long` (`top_acq_budget`) |
+| Cold-search budget, this tree, load average about 40 | 21.6 million | 32.6 min | 30.0 min | `top_acq_budget` from `dv/tests/long/long.list` |
 | Acquisition into tracking | 48.3 million | 40.3 min | 23.7 min | `make test-long` (`top_trk_track4`) |
-| Acquisition into tracking, this tree, load average about 10 | 48.3 million | 37.0 min | 32.7 min | `top_trk_track4` from `dv/tests/long/long.list` |
+| Acquisition into tracking, before the changes below, load average about 10 | 48.3 million | 37.0 min | 32.7 min | `top_trk_track4` from `dv/tests/long/long.list` |
+| Acquisition into tracking, this tree, load average about 40 | 48.3 million | 26.4 min | 24.2 min | `top_trk_track4` from `dv/tests/long/long.list` |
 | Four-satellite search | 3.0 million budget | 72.6 s | 61 s | `make test TESTS=top_acq_search` |
 | Build of the top-level bench, two compiler jobs | | 590 s | 612 s | `make test` |
 | Phase continuity through three sleeps, load average about 35 | 26.6 million | 22.4 min | 9.9 min | `top_sleep_proof` from `dv/tests/long/long.list` |
@@ -165,9 +177,50 @@ term (see Known issues).
 
 Before the bench and drain changes, under a lighter load, `top_acq_search`
 took 228 s and `top_trk_enable8` 18.8 s (12.8 s after).
-`.ci/run` on a fresh clone of this tree, with an empty home folder and an
-empty compiler cache, took 15 min 5 s of wall time (72 min of CPU time),
-with a synthesis running beside it for part of the run. A mutant row that
+
+The top-level bench was profiled with perf on `top_trk_enable8`, which
+tracks with the ACQ domain off, and on `top_acq_search`, running the bench
+binary with the arguments that `make test` gives it. Before the changes
+listed below, the assertion-control calls that Verilator makes for
+sequence and repetition properties took 19 % of the tracking run, the
+sampled copies of the signals that assertions read 11 %, and the kill
+decode of the 256 lanes, evaluated in every core cycle with the array
+clock stopped, 6 %. In the search, the lanes took 58 %, most of it in the
+bit-by-bit evaluation of their ripple-carry accumulators. The property
+changes and the lane change leave the assertion control at 11 % and the
+sampling at 16 % of the tracking run, and the lanes below 1 %. Run side
+by side at a load average of about 38, the bench of the tree before these
+changes and that of this tree used 9.5 s and 7.3 s of simulator CPU time
+for `top_trk_enable8`, and 93.9 s and 88.5 s for `top_acq_search`. The
+search gains little because its time goes to the lane accumulators, whose
+ripple-carry form saves area in every lane.
+
+| Change | Effect in simulation |
+|---|---|
+| Counters and shift registers instead of repetitions and delay ranges in the sample path and receiver time checkers | no per-cycle state machine or assertion-control calls for those properties |
+| Kill lines of a lane decoded inside its clocked processes | lane logic evaluated only on the array clock |
+| Verilator runtime library compiled with `-O2` instead of `-Os` | cheaper assertion-control calls |
+| NumPy limited to one thread in the model scripts a test starts | no spinning BLAS threads beside the simulations |
+
+Verilator threads were measured on the same bench, built with
+`--threads 2`, at a load average of about 30. `top_trk_enable8` took 42 s
+of wall time (39 s of simulator CPU time) against 16 s (14 s) on one
+thread, and the first 700,000 cycles of `top_acq_search` took 445 s
+(335 s) against 100 s (72 s). Every bench therefore runs on one thread.
+
+`.ci/run` on a fresh clone of the tree before these changes, with an empty
+home folder and an empty compiler cache, took 15 min 5 s of wall time (72
+min of CPU time), with a synthesis running beside it for part of the run.
+`make ci JOBS=4` on this tree took 54 min 10 s of wall time and passed
+(95 tests, 357 model checks, 25 mutants killed, 2 waived, 3 known
+survivors). It ran niced at a load average between 30 and 40, beside the
+two release proof runs above for its first half hour, with the top-level
+bench and three unit benches already built. The wall time therefore says
+little about an unloaded run. Its simulations used 943 s of simulator CPU
+time in all, led by `top_pwr_job` (197 s) and `top_acq_search` (93 s), and
+the model checks took 9 min of wall time, 541 s of it in
+`test_hwloop.py`. The mutant rows took 13.5 min, most of it in the three
+rows that rebuild `tb_acqctl`, whose build took 12 min at that load. A mutant row that
 shares the compiler cache of the main build rebuilt `tb_fe` and ran its
 test in 18 s, against 52 s from an empty cache.
 
@@ -179,14 +232,14 @@ after buffering to the Liberty limits, from `make sta`:
 |---|---|---|---|
 | `mnm_fe` | 4,520 | 809 | 4.171 |
 | `mnm_tbase` | 33,584 | 4,763 | 3.870 |
-| `mnm_pwr` | 2,032 | 415 | 7.054 |
+| `mnm_pwr` | 8,845 | 1,199 | 0.650 |
 | `mnm_snap` | 3,085 | 651 | 4.055 |
 | `mnm_acqcorr` | 312,615 | 19,283 | not measured |
-| `mnm_acqctl` | 21,366 | 3,299 | 4.103 |
+| `mnm_acqctl` | 37,358 | 5,044 | 3.813 |
 | `mnm_codegen` | 2,169 | 197 | 5.073 |
-| `mnm_trkeng` | 38,429 | 7,043 | 4.629 |
-| `mnm_loop` | 35,962 | 4,073 | 3.844 |
-| `mnm_host` | 32,967 | 5,873 | 2.968 |
+| `mnm_trkeng` | 34,213 | 7,926 | 4.610 |
+| `mnm_loop` | 32,221 | 4,587 | 3.134 |
+| `mnm_host` | 30,794 | 6,297 | 2.569 |
 | `mnm_top` | 577,237 | 36,204 | 0.974 |
 
 The `mnm_top` figure comes from a netlist of an earlier tree, before the
@@ -217,9 +270,25 @@ were 4,229 cells, 756 flops and 4.888 ns, and 21,790 cells, 3,584 flops and
 pulse target, and the worst `mnm_fe` path the receiver time input to the
 jump detector.
 
-The `mnm_loop` row was measured with `make sta STA_UNITS=mnm_loop` after
-the loop filters, lock detectors, C/N0 and bit-period intervals were
-added. The other rows and `mnm_top` predate them.
+The `mnm_pwr`, `mnm_acqctl`, `mnm_trkeng`, `mnm_loop` and `mnm_host` rows
+were measured again after the sleep and wake work was merged, one unit per
+run of `make sta STA_UNITS=<unit>`. Before that they were 2,032 cells, 415
+flops and 7.054 ns for `mnm_pwr`, 21,366 cells, 3,299 flops and 4.103 ns
+for `mnm_acqctl`, 38,429 cells, 7,043 flops and 4.629 ns for `mnm_trkeng`,
+35,962 cells, 4,073 flops and 3.844 ns for `mnm_loop`, and 32,967 cells,
+5,873 flops and 2.968 ns for `mnm_host`. The `mnm_snap`, `mnm_acqcorr`,
+`mnm_codegen` and `mnm_top` rows predate the sleep work.
+
+The worst `mnm_pwr` path now starts at the WAKE_MS input and ends at the
+end slot of the duty-cycle wake period, a multiply by 16,368 and a 48-bit
+add in one cycle behind the 30 % input delay. Its worst path from register
+to register is the shift-and-add of the elapsed slots, at 4.543 ns. The
+worst `mnm_loop` path is the epoch count of a propagation on its way to the
+bit and lock stage, and the 65-bit sums of the propagation leave 3.521 ns.
+The worst `mnm_trkeng` path runs from a code generator input to an engine
+busy output and the worst `mnm_host` path from `paddr` to `prdata`. The
+propagation answer reaches the `mnm_trkeng` report register with 4.764 ns
+to spare.
 
 `make synth` ran the OpenROAD flow's synthesis of the whole block once,
 before the flow mapped modules separately, with the result below. ABC sizes
@@ -328,13 +397,17 @@ SKIPPED records, propagation counts in later MEAS records, timemarks lost
 during sleep and behind four waiting records), and the sample path across
 the front-end disable and every phase of a receiver time jump in
 `tb_fe_sleep`. Every run uses a fixed seed, random initial state and
-the bound checkers. The mutant table `dv/mutants/table.tsv` holds 30
-deliberate one-line faults, three per unit, each run against its test by
-`make mutants`. The model's own checks (`make model`) compare it with
-physics: loop pull-in, fixed against floating point, C/N0 within 1 dB at
-35 and 45 dB-Hz, bits equal to the sky's, loss of lock when the signal is
-removed, and every search surface against an FFT correlation. Coverage and
-formal proofs are not set up yet.
+the bound checkers. The mutant table `dv/mutants/table.tsv` holds 49
+deliberate one-line faults, each run against its test by `make mutants`.
+Thirty were drawn by `dv/mutants/draw.sh`, three per unit, and 19 were
+chosen by hand on lines of the loop filters, the bit and lock stage, the
+two-step search and fold, and the sleep and wake logic. In the last run of
+`make mutants`, 44 rows were killed, two survived as waived equivalents
+and three as known survivors. The model's own checks (`make model`)
+compare it with physics: loop pull-in, fixed against floating point, C/N0
+within 1 dB at 35 and 45 dB-Hz, bits equal to the sky's, loss of lock when
+the signal is removed, and every search surface against an FFT
+correlation. Coverage and formal proofs are not set up yet.
 
 ## Known issues
 
@@ -348,18 +421,25 @@ are reported without failing it. One test is marked `known`.
   reset. The bench now restarts it there, and the test has not been run
   since.
 
-- `top_acq_budget` was not run again after the hardware loops, the
-  two-step search and the fold were merged, so its figure comes from the
-  earlier tree.
 - Each release proof should run in `make test-long` in under 30 minutes.
-  Neither does: the cold search took 45.6 minutes and the tracking proof
-  40.3 minutes on the earlier tree, and the tracking proof 37.0 minutes of
-  wall time and 32.7 of CPU time on this tree, which computes lock flags
-  and C/N0 for host-loop channels too. The cold search spends its time in
-  the 256 lanes, and about a third of the tracking time goes to the
-  simulator's assertion control and sampling. Verilator threads were not
-  tried. With the ACQ domain off, the lanes' combinational logic is still
-  evaluated in every core cycle (about 7 % of a tracking run).
+  On this tree, at a load average of about 40, the tracking proof took
+  26.4 minutes of wall time (24.2 of CPU time) and the cold search 32.6
+  minutes (30.0 of CPU time), so the cold search still misses the limit.
+  It spends most of its time in the bit-by-bit evaluation of the lanes'
+  ripple-carry accumulators. The two runs were made one beside the other
+  with a wall-clock limit of 7,000 s instead of the hour that `make
+  test-long` gives each run. The hardware-loop and sleep proofs are not
+  in this tree, so their run times are not known.
+- CI aims at ten minutes. `make ci` was measured only under heavy load
+  (54 minutes), so whether it meets the aim unloaded is not known. Its
+  longest path is the build of the top-level bench followed by
+  `top_pwr_job`, whose 6.5 million cycles include acquisition jobs with
+  the correlator lanes clocked.
+- The reset checks of the FIFO, APB and AXI checkers are still two-cycle
+  sequences, whose assertion-control calls take about 11 % of a tracking
+  run. Written with `$past`, the same checks fail at the first edge,
+  because Verilator starts the register behind `$past` from a random value
+  under `--x-initial unique`.
 - The tracking proof searches a snapshot of 4 ms at 1.5 times the fifth
   peak, which does not detect 42 dB-Hz, so its weakest satellite is at
   44 dB-Hz.
@@ -400,12 +480,14 @@ are reported without failing it. One test is marked `known`.
   the same effect there.
 - Mutants: two rows are waived as equivalent with their reasons. Three
   rows survive their tests and are listed as known in the table
-  (`mnm_fe_agc.sv:48`, `mnm_pwr_cal.sv:62`, `mnm_host_cfg.sv:379`). Each
-  changes a reset value that the design overwrites or ignores before any
-  port can observe it, but none is proved equivalent, so each still needs
-  a new test or a proof. The table holds 23 rows in control logic and 7 in
-  datapath, drawn before the loop filters, the bit and lock stage and the
-  two-step search existed.
+  (`mnm_fe_agc.sv:48`, `mnm_pwr_cal.sv:67`, `mnm_host_cfg.sv:437`). Each
+  changes a reset value. The first two are equivalent, because the changed
+  value cannot alter any output before it is replaced, but neither is
+  proved with eqy, so both stay known rather than waived. The third raises the abort strobe of
+  the host unit in the first cycle after reset. The acquisition unit drops
+  that abort because no job runs, and `tb_host` does not check the port
+  then, so a check there would kill it. The table holds 30 rows in control
+  logic and 19 in datapath.
 - The netlist of `make synth` with modules mapped separately has not been
   timed, and `make sta` still maps each unit flat.
   `make pnr` has not been run, so routability, hold timing and the
