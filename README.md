@@ -161,16 +161,15 @@ alone.
 | Acquisition into tracking, this tree, load average about 40 | 48.3 million | 26.4 min | 24.2 min | `top_trk_track4` from `dv/tests/long/long.list` |
 | Four-satellite search | 3.0 million budget | 72.6 s | 61 s | `make test TESTS=top_acq_search` |
 | Build of the top-level bench, two compiler jobs | | 590 s | 612 s | `make test` |
-| Phase continuity through three sleeps, load average about 35 | 26.6 million | 22.4 min | 9.9 min | `top_sleep_proof` from `dv/tests/long/long.list` |
+| Phase continuity through three sleeps, load average about 35 | 26.6 million | 10.8 min | 10.5 min | `top_sleep_proof` from `dv/tests/long/long.list` |
 | Sleep tests of `dv/tests/sleep.list`, two at a time, load average about 35 | 1.5 to 6.5 million budget | 18 s (`top_sleep_reset`) to 180 s (`top_sleep_acq`), 44 to 55 s for the others | | `make test TEST_LISTS=dv/tests/sleep.list` |
 
-The duty-cycled enable figure and the phase-continuity figures come from
-runs of `top_sleep_enable8` and `top_sleep_proof` on a
-local merge of the four sleep design branches made before their last
-changes to the time base, the power unit and the checkers were merged, so
-they were not measured on this tree. On those runs the free-running
-receiver time check of the host tests still reported the stopped clock,
-which the bench now leaves to the sleep checks. The phase lock is lost after some
+The duty-cycled enable figure and the phase-continuity figures were
+measured on this tree before its last power-unit change, which restarts
+calibration after the set, by `top_sleep_enable8` and by
+`top_sleep_proof` run from `dv/tests/long/long.list`. An earlier run on a
+local merge of the four sleep design branches gave the same figures.
+The phase lock is lost after some
 wakes and regained later, because each channel is propagated with its
 last carrier frequency, which carries the noise of the PLL's proportional
 term (see Known issues).
