@@ -168,11 +168,10 @@ The duty-cycled enable figure and the phase-continuity figures were
 measured on this tree before its last power-unit change, which restarts
 calibration after the set, by `top_sleep_enable8` and by
 `top_sleep_proof` run from `dv/tests/long/long.list`. An earlier run on a
-local merge of the four sleep design branches gave the same figures.
-The phase lock is lost after some
-wakes and regained later, because each channel is propagated with its
-last carrier frequency, which carries the noise of the PLL's proportional
-term (see Known issues).
+local merge of the four sleep design branches gave the same figures. The
+phase lock is lost after some wakes and regained later, because each
+channel is propagated with its last carrier frequency, which carries the
+noise of the PLL's proportional term (see Known issues).
 
 Before the bench and drain changes, under a lighter load, `top_acq_search`
 took 228 s and `top_trk_enable8` 18.8 s (12.8 s after).
