@@ -109,6 +109,8 @@ in this repository's own runs. None of them comes from a layout.
 | Exhaustive cold search, 32 PRNs, 41 bins, one 2046-sample segment, SNAP_CTRL write to last ACQ record in memory | at most 24,000,000 cycles | 21,555,033 cycles | `make test-long` (`top_acq_budget`) |
 | Engine clock-enable fraction, eight satellites on channels 0, 2, ..., 14 | at most 25 % per engine | 20.2 % on each engine | `make test TESTS=top_trk_enable8` |
 | Engine clock-enable fraction, 24 channels | none | 60.2 % on each engine | `make test TESTS=top_trk_enable24` |
+| Engine clock-enable fraction with duty cycling, eight satellites on channels 0, 2, ..., 14 in hardware-loop mode, 6 ms awake and 150 ticks asleep, from one wake to the next | at most 25 % per engine, snapshot SRAM powered down | 18.6 % on each engine over 532,088 cycles, SNAP request and acknowledge low | `make test TESTS=top_sleep_enable8` |
+| Phase continuity across sleep, four satellites in hardware-loop mode through three duty cycles of 50 ms awake and 9,830 ticks (300 ms) asleep | after every wake, phases and counters equal to the model, code and carrier errors inside the pull-in range, lock kept, every dump once and in epoch order | 12 propagations, 1,273 dumps and 22 measurement epochs (91 skipped in sleep) equal to the model; at the resume block code error at most 0.156 chip and frequency error at most 2.77 Hz; code lock in every MEAS record after wake, phase lock in 47 of 68 | `make test-long` (`top_sleep_proof`) |
 | Four satellites acquired by one exhaustive job each (41 bins of 250 Hz, four 1 ms segments), programmed from the ACQ records and tracked from the rings with the loops closed by the firmware model | lock for 300 ms | all four detected, acquired within 0.27 chip and 100 Hz of the truth, carrier phase lock shown over 310 ms, worst code error 0.220 chip, worst frequency error 3.73 Hz, 3,620 DUMP and DISC records and 44 measurement epochs equal to the model | `make test-long` (`top_trk_track4`) |
 | Four satellites with GPS bits (45 to 50 dB-Hz) acquired by one exhaustive job each (21 bins of 250 Hz, four 1 ms segments), programmed from the ACQ records in hardware-loop mode and tracked with no host loop to 1,290 ms | lock, and BITS records equal to the sky's bits | all four detected within 0.171 chip and 150 Hz of the truth, all 4,867 dumps on the loop interface, 4,867 loop updates, 119 measurement epochs and 4 BITS records equal to the model, lock flags set in every MEAS record from 722 ms, worst code error 0.066 chip, frequency error 3.82 Hz, carrier phase residual 0.084 cycle, C/N0 1.4 to 4.5 dB below the sky, 128 bits equal to the sky's navigation bits (one channel inverted) | `make test-long` (`top_trk_hwloop4`) |
 | One of four hardware-loop satellites ends 13 ms into the run, the channels started from the truth | loss of lock reported, the others keep lock | LOSS_LOCK event and interrupt at 50.7 ms, a reacquisition job on a fresh capture ending not detected (E1 / E5 = 1.08), all 219 dumps, 219 loop updates, 135 MEAS_HDR and MEAS records, the event and the ACQ record equal to the model, lock flags of the other three channels set in every MEAS record | `make test TESTS=top_loss_lock` |
@@ -192,6 +194,17 @@ alone.
 | Four-satellite search | 3.0 million budget | 72.6 s | 61 s | `make test TESTS=top_acq_search` |
 | Detection, 246 snapshots in three runs, load average 30 to 43, later 5 | 149 million | 139 min | 124 min | `make detection` |
 | Build of the top-level bench, two compiler jobs | | 590 s | 612 s | `make test` |
+| Phase continuity through three sleeps, load average about 35 | 26.6 million | 10.8 min | 10.5 min | `top_sleep_proof` from `dv/tests/long/long.list` |
+| Sleep tests of `dv/tests/sleep.list`, two at a time, load average about 35 | 1.5 to 6.5 million budget | 18 s (`top_sleep_reset`) to 180 s (`top_sleep_acq`), 44 to 55 s for the others | | `make test TEST_LISTS=dv/tests/sleep.list` |
+
+The duty-cycled enable figure and the phase-continuity figures were
+measured on this tree before its last power-unit change, which restarts
+calibration after the set, by `top_sleep_enable8` and by
+`top_sleep_proof` run from `dv/tests/long/long.list`. An earlier run on a
+local merge of the four sleep design branches gave the same figures. The
+phase lock is lost after some wakes and regained later, because each
+channel is propagated with its last carrier frequency, which carries the
+noise of the PLL's proportional term (see Known issues).
 
 Before the bench and drain changes, under a lighter load, `top_acq_search`
 took 228 s and `top_trk_enable8` 18.8 s (12.8 s after).
@@ -445,7 +458,21 @@ and generates every input and expected value. The tests compare:
   `top_axi_*`, `top_irq_*`, `top_reset_*`), all with and without random AXI
   backpressure;
 - PPS, timemark, power handshakes under random acknowledge delays and
-  calibration (`top_pps`, `top_timemark`, `top_pwr_*`).
+  calibration (`top_pps`, `top_timemark`, `top_pwr_*`);
+- sleep and wake against the model's run through the same sleeps
+  (`top_sleep_*`): t1, the resume block and WAKE_T1 from the noted time,
+  the elapsed ticks and the calibration, every propagation request, answer
+  and wide report, every dump that the engines deliver, and every MEAS_HDR,
+  MEAS, SKIPPED, DUMP, DISC, LOSS_LOCK and BITS record, with the sky file
+  slot after each wake found from the tracking samples of block R; sleep
+  requested with AXI responses outstanding and W beats waiting, with a
+  search and a capture running, a front-end gap at wake, epochs, pulses
+  and a lost timemark inside a sleep, a wake request during entry and a
+  core reset while the clock is stopped followed by an access in the first
+  cycle after it. The model's self-checks compare propagation with the
+  engine model stepped sample by sample, the Gold jumps with single steps,
+  the bits across a sleep with a reference of the bit rules, and the
+  propagated code and carrier with the sky's truth after 300 ms.
 
 Each unit also has its own testbench (`tb_fe`, `tb_tbase`, `tb_pwr`,
 `tb_snap`, `tb_acqctl`, `tb_acq_path`, `acqcorr_smoke`, `trk_smoke`,
@@ -476,7 +503,14 @@ correlation. Coverage and formal proofs are not set up yet.
 ## Known issues
 
 The items below are open. Tests marked `known` in the lists run in CI and
-are reported without failing it. No test is marked `known`.
+are reported without failing it. One test is marked `known`.
+
+- `top_sleep_reset` passed every check of the test in its last run, the
+  core clock request rising within three ticks of a core reset during
+  sleep and the first access after the reset answered, but the run failed
+  on the bench's slot-spacing message, which did not restart at the core
+  reset. The bench now restarts it there, and the test has not been run
+  since.
 
 - Each release proof should run in `make test-long` in under 30 minutes.
   On this tree, at a load average of about 40, the tracking proof took
@@ -566,3 +600,21 @@ are reported without failing it. No test is marked `known`.
 - Eight outputs of the context RAM macro in `mnm_trkeng` are 0.01 pF over
   their capacitance limit after pre-placement buffering (`make synth-sta`).
 - Not yet built: sleep and wake, and the coverage and formal targets.
+- Not yet built: the coverage and formal targets.
+- After a wake, a channel is propagated with the carrier frequency and
+  code rate in force at the stop block, which include the proportional
+  terms of the PLL and DLL. At the reset gains this leaves 1 to 3 Hz of
+  frequency error over 300 ms, about a carrier cycle, so in
+  `top_sleep_proof` phase lock is lost after some wakes on two of the four
+  channels and held in 47 of 68 MEAS records after wake, while code lock
+  is kept throughout. The model predicts the same. Propagating with the
+  filter frequency B / 2^16 would avoid it but is not what the
+  specification says.
+- No BITS record is made in the awake time of `top_sleep_proof`, so the
+  bit count and packing across a sleep are checked only by the model's
+  self-checks against a reference of the bit rules.
+- The file slot that the block holds after each wake is found by matching
+  the tracking samples of block R against the sky file near the slot
+  written at the jump, and a gap driven at wake is placed the same way,
+  because the refill phase of the sample FIFO is not visible at the pins.
+  The model then predicts everything after block R from the file alone.
