@@ -61,7 +61,9 @@ and the test or run that covers it.
        (propagation answers against exact integer arithmetic, each within
        160 cycles); ``loop_post_sleep`` (bit phase and bit numbers after
        wake); ``tb_tbase_sleep`` (propagation counts in later MEAS
-       records)
+       records); ``top_sleep_proof`` (four hardware-loop channels through
+       three sleeps of 300 ms, every propagation, dump and measurement
+       epoch against the model)
    * - DR4
      - A measurement epoch or PPS falls inside sleep. Its block is never
        processed, so the time unit waits for it forever.
@@ -73,7 +75,8 @@ and the test or run that covers it.
      - ``tb_tbase_sleep`` (sets forwards and backwards, epochs and pulses
        moved and counted in SKIPPED records, an epoch in flight at
        entry completed before the unit is idle); ``tb_pwr_sleep`` (entry
-       waits for an open epoch)
+       waits for an open epoch); ``top_sleep_events`` (an epoch and a PPS
+       inside sleep, the SKIPPED record and the next epoch and pulse)
    * - DR5
      - 24 dumps leave the engines within one block while the loop takes 60
        to 200 cycles per dump, and the loop waits on a stalled ring, so
@@ -93,7 +96,9 @@ and the test or run that covers it.
        reset, so a core reset while asleep withdraws it and
        ``core_clk_req`` rises within three ticks. The core leaves reset
        awake with receiver time marked unknown.
-     - ``tb_pwr_sleep`` (core reset and AON reset while asleep)
+     - ``tb_pwr_sleep`` (core reset and AON reset while asleep);
+       ``top_sleep_reset`` (core reset while asleep, then an APB access in
+       the first cycle after the reset ends)
    * - DR7
      - An update computed late in a block is merged one block later, while
        the model applies it at block k + D, so the loop cannot match the
@@ -123,7 +128,7 @@ and the test or run that covers it.
      - Statistical targets are measured on the acquisition units with the
        snapshot loaded by backdoor, and tracking accuracy on the engines
        fed with the model's streams.
-     - ``make detection`` (acquisition units, snapshot by backdoor, seeds split over parallel runs) and ``make accuracy`` (engines, code generators and loop fed with the model's streams); the detection run was made with 8 snapshots per point, not 200, see the README
+     - ``make detection`` (acquisition units, snapshot by backdoor, seeds split over parallel runs) and ``make accuracy`` (engines, code generators and loop fed with the model's streams); the detection run covered 61 to 62 snapshots per point, not 200, see the README
    * - DR11
      - Stepping the Gold generators one chip at a time after wake takes up
        to 1022 steps per channel, nearly ten blocks for twelve channels.
@@ -175,8 +180,10 @@ and the test or run that covers it.
      - ``tb_host`` (drain with slow responses and a stalled W channel,
        records offered during the drain taken after it, nothing lost);
        ``tb_pwr_sleep`` (entry order against stalled bench models of the
-       other units). No unit bench drives the acquisition stop, so it is
-       left to the top-level sleep tests
+       other units); ``top_sleep_axi`` (sleep requested with a response
+       outstanding and W beats in flight), ``top_sleep_acq`` (sleep
+       requested with a search and a capture running). No unit bench
+       drives the acquisition stop
    * - R4
      - A FULL commit merged just before a code epoch makes a short dump,
        and the channel's next dump comes one block later and overwrites
@@ -196,8 +203,9 @@ and the test or run that covers it.
      - ``tb_pwr``, ``top_pwr_cal`` (calibration in core cycles);
        ``tb_pwr_sleep`` (elapsed slots against a wide division, at every
        wake and for 300 random vectors); ``tb_pwr_duty`` (duty cycle
-       with calibration running). The code error after wake against the
-       true sky is not checked yet
+       with calibration running); ``top_sleep_proof`` (code error at most
+       0.156 chip and frequency error at most 2.77 Hz at the resume block
+       after 300 ms sleeps)
    * - R6
      - In host-loop mode every carrier update is a commit that restarts the
        accumulators, so each dump is cut short by the firmware latency.

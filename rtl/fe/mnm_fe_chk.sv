@@ -90,7 +90,7 @@ module mnm_fe_chk
   localparam int unsigned JUMP_QUIET = 48;
 
   // Deadlines are tracked by shift registers rather than delay ranges, which
-  // Verilator evaluates as a state machine of one stage per cycle. Each
+  // the simulator evaluates as a state machine of one stage per cycle. Each
   // assertion reads the value before the edge, so it sees the pending
   // deadlines by age.
   localparam int unsigned LATE_CYCLES = 8;

@@ -44,10 +44,9 @@ interfaces are in [doc/units.rst](doc/units.rst) and the review of the plan
 in [doc/design_review.rst](doc/design_review.rst). The register header for
 software is [sw/include/mnm_regs.h](sw/include/mnm_regs.h).
 
-Duty-cycled sleep with wake propagation is built, and `core_clk_req` falls
-while the core sleeps. It is checked on the unit benches only, because no
-top-level test puts the block to sleep yet. The coverage and formal
-targets are not yet built.
+Duty-cycled sleep with holdover and wake propagation is built, and
+`core_clk_req` falls while the core sleeps. The coverage and formal targets
+are not yet built.
 
 ## Layout
 
@@ -503,29 +502,50 @@ correlation. Coverage and formal proofs are not set up yet.
 ## Known issues
 
 The items below are open. Tests marked `known` in the lists run in CI and
-are reported without failing it. One test is marked `known`.
+are reported without failing it. KNOWN_COUNT_SENTENCE
 
-- `top_sleep_reset` passed every check of the test in its last run, the
-  core clock request rising within three ticks of a core reset during
-  sleep and the first access after the reset answered, but the run failed
-  on the bench's slot-spacing message, which did not restart at the core
-  reset. The bench now restarts it there, and the test has not been run
-  since.
-
+- After a wake each channel is propagated with the carrier frequency and
+  code rate in force at the stop block, which include the proportional
+  terms of the PLL and DLL. At the reset gains this leaves 1 to 3 Hz of
+  frequency error over a 300 ms sleep, about a carrier cycle, so in
+  `top_sleep_proof` phase lock is lost after some wakes on two of the four
+  channels and held in 47 of 68 MEAS records after wake, while code lock
+  is kept throughout and the model predicts the same. Propagating a
+  hardware-loop channel with its filter frequency (B / 2^16) would avoid
+  it, but the specification does not say so yet.
+- A sleep discards the bit being summed at the stop block, the bits
+  already packed into a BITS record not yet made, and the bit that holds
+  the first dump after wake. A GPS channel whose wake periods are shorter
+  than about 640 ms therefore never makes a BITS record. No BITS record is
+  made in the awake time of `top_sleep_proof`, so bits across a sleep are
+  checked by `loop_post_sleep` and the model's self-checks only.
+- Propagation runs on its own serial multiplier and divider in `mnm_loop`
+  (`mnm_loop_prop.sv`, about 400 flops), not on the microprogram's
+  multiplier-accumulator and ALU, whose multiplier is 26 x 18.
+- The top-level sleep tests do not cover commits made during sleep, an AON
+  reset during sleep or a timemark lost behind four waiting EVENT records.
+  These are checked in `trkeng_sleep_commits`, `tb_pwr_sleep` and
+  `tb_tbase_sleep`. The acquisition stop of sleep entry has no unit test
+  and is checked by `top_sleep_acq` only.
+- The path of `mnm_tbase` for a wake before the note cannot be reached
+  with the power unit's sequence, in which a wake request during entry
+  gives the shortest sleep. It is kept and tested in `tb_tbase_sleep`.
+- After each wake, the sleep tests find the sky-file slot that block R
+  holds by matching its tracking samples against the file near the slot
+  written at the receiver time jump, because the refill phase of the
+  sample FIFO is not visible at the pins. A gap driven at wake is placed
+  the same way. The model predicts everything after block R from that
+  slot.
 - Each release proof should run in `make test-long` in under 30 minutes.
-  On this tree, at a load average of about 40, the tracking proof took
-  26.4 minutes of wall time (24.2 of CPU time) and the cold search 32.6
-  minutes (30.0 of CPU time), so the cold search still misses the limit.
-  It spends most of its time in the bit-by-bit evaluation of the lanes'
-  ripple-carry accumulators. The two runs were made one beside the other
-  with a wall-clock limit of 7,000 s instead of the hour that `make
-  test-long` gives each run. The hardware-loop and sleep proofs are not
-  in this tree, so their run times are not known.
-- CI aims at ten minutes. `make ci` was measured only under heavy load
-  (54 minutes), so whether it meets the aim unloaded is not known. Its
-  longest path is the build of the top-level bench followed by
-  `top_pwr_job`, whose 6.5 million cycles include acquisition jobs with
-  the correlator lanes clocked.
+  At a load average of 35 to 40 the tracking proof took 26.4 minutes of
+  wall time, the sleep proof 10.8, the cold search 32.6 and the
+  hardware-loop proof 55.1, so the last two miss the limit. The cold
+  search spends most of its time in the bit-by-bit evaluation of the
+  lanes' ripple-carry accumulators, and the hardware-loop proof needs
+  1.2 s of receiver time for its first BITS records. Verilator threads made
+  both slower on this loaded machine.
+- CI aims at ten minutes. CI_TIME_SENTENCE Its longest path is the build
+  of the top-level bench followed by its longest tests.
 - The reset checks of the FIFO, APB and AXI checkers are still two-cycle
   sequences, whose assertion-control calls take about 11 % of a tracking
   run. Written with `$past`, the same checks fail at the first edge,
@@ -534,42 +554,41 @@ are reported without failing it. One test is marked `known`.
 - The tracking proof searches a snapshot of 4 ms at 1.5 times the fifth
   peak, which does not detect 42 dB-Hz, so its weakest satellite is at
   44 dB-Hz.
-- The detection target was measured on 61 to 62 snapshots per point, not
-  200, because the full run did not finish in the time it had on the shared
-  machine. One false alarm in about 61 absent-PRN jobs (1.6 %) appeared in
-  two-step at 40 and 44 dB-Hz and in exhaustive at 47 dB-Hz, so the 1 %
-  false-alarm limit needs the full 200 snapshots to be decided.
+- The detection target is not met as stated, after two runs of
+  `make detection`. The second, the best so far, covered 61 to 62
+  snapshots per point, not 200, because it did not finish in the time it
+  had on the shared machine. Every detection rate on it is within the
+  5-point margin, but one false alarm in about 61 absent-PRN jobs (1.6 %)
+  appeared in two-step at 40 and 44 dB-Hz and in exhaustive at 47 dB-Hz,
+  so the 1 % false-alarm limit is undecided, and the floating-point search
+  also gave false alarms at those thresholds.
 - The two-step search scans the coarse bins in order and ends the coarse
   step at the first passing checkpoint. For a strong signal a neighbouring
   coarse bin can pass on its skirt first, and the fine window, one fine bin
   wider than that coarse bin on each side, then misses the truth
   (`acqjob_two_step`: a 56 dB-Hz satellite at -2250 Hz is reported at
-  -4000 Hz). This follows the method as specified.
+  -4000 Hz). This follows the method as specified. On the detection skies
+  the two-step search used 225 % of the cycles of exhaustive search,
+  driven by absent and weak PRNs that run every factor to its end.
 - The specified third-order PLL has a damping of about 0.21 and rings for
   about a second after pull-in. With a PLL bandwidth well below the FLL's
   the phase stays 40 to 60 degrees off, phase lock is never declared and
   the FLL never hands over, so software lowers the FLL gains with the PLL
-  gains. After the handover a frequency error of about 5 Hz can persist
-  for 100 ms (`trk_path_handover`, the floating-point loop alike). With the
+  gains. After an FLL pull-in from the up to 150 Hz that acquisition in
+  250 Hz bins leaves, the phase lock flag comes and goes for about 0.6 s
+  (the model alike), and `top_trk_hwloop4` checks the lock flags only from
+  650 ms after the FULL commit, a margin taken from a model run. With the
   reset PLL gains, bit-period updates (LOOP_CTRL.BIT_UPDATE) give a loop
   product B x N x T of 0.3, which is likely unstable, and nothing in
   hardware stops software from setting it.
-- The hardware-loop release proof `top_trk_hwloop4` takes 55 minutes of
-  wall time at a load average of 35, because its first BITS records need
-  1.2 s of receiver time. It runs in `make test-long` only.
-- `top_loss_lock` and the tracking-path bench take every reacquisition
-  offer, so refusal, retry and the REACQ_REFUSED and POST_DROPS counters
-  are checked only in `loop_post` and `acq_intake`.
 - The MEAS C/N0 reads 1.5 to 5 dB below the C/N0 of the sky, in the model
   and the RTL alike, and no accuracy of the estimate is specified. The
   top-level tests accept 5 dB below (6 dB for windows of eight dumps) to
-  2 dB above. The front end quantizes to 2 bits before and after the
-  decimation, which explains part of it.
-- After an FLL pull-in from the up to 150 Hz that an acquisition in 250 Hz
-  bins leaves, the PLL rings at the reset gains and the phase lock flag
-  comes and goes for about 0.6 s, in the model as well. Bit sync and the
-  first BITS record wait for it, and `top_trk_hwloop4` checks the lock
-  flags only from 650 ms after the FULL commit.
+  2 dB above.
+- `top_loss_lock` and the tracking-path bench take every reacquisition
+  offer, so refusal, retry and the REACQ_REFUSED and POST_DROPS counters
+  are checked only in `loop_post` and `acq_intake`. Bit sync at the top
+  level is checked on GPS only.
 - `tb_loop` and the two-step references in `tb_acqctl` were written with
   the RTL, so they are not independent. The independent checks of the
   same logic are `trk_path_*` and `acqjob_*`.
@@ -577,44 +596,27 @@ are reported without failing it. One test is marked `known`.
   zero, so the reset synchronizer inside the sample FIFO sees no edge and
   the FIFO checker fires at the first clock edge (seed 642139, which is
   also the default seed of `tb_fe_sleep`). `tb_fe_sleep` therefore runs
-  with seed 1. `tb_tbase` now drops its raw reset at 1 ps, which avoids
-  the same effect there.
-- Mutants: two rows are waived as equivalent with their reasons. Three
-  rows survive their tests and are listed as known in the table
-  (`mnm_fe_agc.sv:48`, `mnm_pwr_cal.sv:67`, `mnm_host_cfg.sv:437`). Each
-  changes a reset value. The first two are equivalent, because the changed
-  value cannot alter any output before it is replaced, but neither is
-  proved with eqy, so both stay known rather than waived. The third raises the abort strobe of
-  the host unit in the first cycle after reset. The acquisition unit drops
-  that abort because no job runs, and `tb_host` does not check the port
-  then, so a check there would kill it. The table holds 30 rows in control
-  logic and 19 in datapath.
-- The netlist of `make synth` with modules mapped separately has not been
-  timed, and `make sta` still maps each unit flat.
-  `make pnr` has not been run, so routability, hold timing and the
-  gate-level test from X are open.
-- `make pnr` has not finished on this tree, so routability, hold timing
-  and the gate-level test from X are open. Its floorplan step spends about
-  17 minutes in `repair_timing` on the reset recovery paths, which cannot
-  be repaired before the reset nets are buffered.
+  with seed 1. `tb_tbase` drops its raw reset at 1 ps, which avoids the
+  same effect there.
+- Mutants: the table holds the 30 rows drawn by `dv/mutants/draw.sh` and
+  19 rows chosen by hand on the loop filters, the bit and lock stage, the
+  two-step search and fold, and the sleep logic. The requirement is that
+  rows are drawn by the script, so the hand-chosen rows are additional to
+  the drawn set and several use faults outside its operator list. Two
+  drawn rows are waived as equivalent with their reasons. Two more
+  (`mnm_fe_agc.sv:48`, `mnm_pwr_cal.sv:67`) survive and are listed known:
+  each changes a reset value that cannot alter an output before it is
+  replaced, and a SymbiYosys comparison outside the repository agreed,
+  but no eqy proof is committed and the two waivers allowed are used.
+- `make pnr` has not finished, so routability, hold timing and the
+  gate-level test from X are open. Its floorplan step spends about 17
+  minutes in `repair_timing` on the reset recovery paths, which cannot be
+  repaired before the reset nets are buffered.
 - Eight outputs of the context RAM macro in `mnm_trkeng` are 0.01 pF over
   their capacitance limit after pre-placement buffering (`make synth-sta`).
-- Not yet built: sleep and wake, and the coverage and formal targets.
+  `mnm_pwr` has 0.650 ns of slack in `make sta`, on the duty-cycle end
+  (WAKE_MS x 16368 and a 48-bit add behind the input delay).
+- `mnm_acqctl.sv` (778 lines) and `mnm_loop_post.sv` (690) are past the
+  house split size. The queue intake of `mnm_acqctl` should move into its
+  own module.
 - Not yet built: the coverage and formal targets.
-- After a wake, a channel is propagated with the carrier frequency and
-  code rate in force at the stop block, which include the proportional
-  terms of the PLL and DLL. At the reset gains this leaves 1 to 3 Hz of
-  frequency error over 300 ms, about a carrier cycle, so in
-  `top_sleep_proof` phase lock is lost after some wakes on two of the four
-  channels and held in 47 of 68 MEAS records after wake, while code lock
-  is kept throughout. The model predicts the same. Propagating with the
-  filter frequency B / 2^16 would avoid it but is not what the
-  specification says.
-- No BITS record is made in the awake time of `top_sleep_proof`, so the
-  bit count and packing across a sleep are checked only by the model's
-  self-checks against a reference of the bit rules.
-- The file slot that the block holds after each wake is found by matching
-  the tracking samples of block R against the sky file near the slot
-  written at the jump, and a gap driven at wake is placed the same way,
-  because the refill phase of the sample FIFO is not visible at the pins.
-  The model then predicts everything after block R from the file alone.
