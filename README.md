@@ -116,14 +116,16 @@ in this repository's own runs. None of them comes from a layout.
 | Carrier and code error standard deviation of the RTL against the floating-point loop on the same samples, hardware loops at reset gains, FLL off, 4 runs of 8 channels and 300 ms per point | within 10 % | 30 dB-Hz: carrier 0.977, code 0.977; 40 dB-Hz: carrier 1.005, code 1.001 (ratios) | `make accuracy` |
 | Detection rate of the RTL against the floating-point search on the same snapshots, and false alarms on absent PRNs, at 40, 42, 44 and 47 dB-Hz, exhaustive and two-step | 200 snapshots per point, within 5 points, at most 1 % false alarms | not complete: 246 of 800 snapshots (61 to 62 per point), see below | `make detection` |
 
-The engine clock-enable figures were measured again on this tree in the
-run of `.ci/run`, and the tracking proof by a run of `top_trk_track4` alone,
-each with the same result. The cold-search figure was measured on the tree
-before the hardware loops, the two-step search and the fold were merged,
-and a run of `top_acq_budget` alone on this tree gave the same cycle
-count. The accuracy figures
-come from an earlier merge of the loop branches, on which the tracking-path
-tests already matched the fixed-point model bit for bit.
+The engine clock-enable figures, with and without duty cycling, and
+`top_loss_lock` were measured again on this tree in the run of `.ci/run`,
+with the same results. The long runs were made on the branches of this
+tree before they were merged: the cold search and the tracking proof
+after the simulation-speed changes (the cold search gave the same cycle
+count as on the tree before the hardware loops), the hardware-loop proof
+before the sleep work was merged, and the phase-continuity proof on the
+merged sleep branches. None of them was repeated on the merged tree. The
+accuracy figures come from an earlier merge of the loop branches, on which
+the tracking-path tests already matched the fixed-point model bit for bit.
 
 `make detection` runs `tb_acq_job` on snapshots loaded through the RAM
 model's backdoor. Each snapshot holds one satellite whose Doppler lies
@@ -196,12 +198,7 @@ alone.
 | Phase continuity through three sleeps, load average about 35 | 26.6 million | 10.8 min | 10.5 min | `top_sleep_proof` from `dv/tests/long/long.list` |
 | Sleep tests of `dv/tests/sleep.list`, two at a time, load average about 35 | 1.5 to 6.5 million budget | 18 s (`top_sleep_reset`) to 180 s (`top_sleep_acq`), 44 to 55 s for the others | | `make test TEST_LISTS=dv/tests/sleep.list` |
 
-The duty-cycled enable figure and the phase-continuity figures were
-measured on this tree before its last power-unit change, which restarts
-calibration after the set, by `top_sleep_enable8` and by
-`top_sleep_proof` run from `dv/tests/long/long.list`. An earlier run on a
-local merge of the four sleep design branches gave the same figures. The
-phase lock is lost after some wakes and regained later, because each
+The phase lock is lost after some wakes and regained later, because each
 channel is propagated with its last carrier frequency, which carries the
 noise of the PLL's proportional term (see Known issues).
 
@@ -238,19 +235,13 @@ of wall time (39 s of simulator CPU time) against 16 s (14 s) on one
 thread, and the first 700,000 cycles of `top_acq_search` took 445 s
 (335 s) against 100 s (72 s). Every bench therefore runs on one thread.
 
-`.ci/run` on a fresh clone of the tree before these changes, with an empty
-home folder and an empty compiler cache, took 15 min 5 s of wall time (72
-min of CPU time), with a synthesis running beside it for part of the run.
-`make ci JOBS=4` on this tree took 54 min 10 s of wall time and passed
-(95 tests, 357 model checks, 25 mutants killed, 2 waived, 3 known
-survivors). It ran niced at a load average between 30 and 40, beside the
-two release proof runs above for its first half hour, with the top-level
-bench and three unit benches already built. The wall time therefore says
-little about an unloaded run. Its simulations used 943 s of simulator CPU
-time in all, led by `top_pwr_job` (197 s) and `top_acq_search` (93 s), and
-the model checks took 9 min of wall time, 541 s of it in
-`test_hwloop.py`. The mutant rows took 13.5 min, most of it in the three
-rows that rebuild `tb_acqctl`, whose build took 12 min at that load. A mutant row that
+`.ci/run` on a fresh clone of this tree, with an empty home folder and an
+empty compiler cache, passed in 37 min 41 s of wall time (127 min of CPU
+time) on the otherwise idle machine, beside the layout run at the lowest
+priority: lint, elab, 444 model checks, 113 tests and 49 mutant rows. The
+build of the top-level bench took 1,680 s of it. An earlier `make ci
+JOBS=4` under a load average of 30 to 40 spent 943 s of simulator CPU time
+in all, led by `top_pwr_job` (197 s) and `top_acq_search` (93 s). A mutant row that
 shares the compiler cache of the main build rebuilt `tb_fe` and ran its
 test in 18 s, against 52 s from an empty cache.
 
@@ -492,8 +483,8 @@ deliberate one-line faults, each run against its test by `make mutants`.
 Thirty were drawn by `dv/mutants/draw.sh`, three per unit, and 19 were
 chosen by hand on lines of the loop filters, the bit and lock stage, the
 two-step search and fold, and the sleep and wake logic. In the last run of
-`make mutants`, 44 rows were killed, two survived as waived equivalents
-and three as known survivors. The model's own checks (`make model`)
+`make mutants` (inside `.ci/run` on this tree), 45 rows were killed, two
+survived as waived equivalents and two as known survivors. The model's own checks (`make model`)
 compare it with physics: loop pull-in, fixed against floating point, C/N0
 within 1 dB at 35 and 45 dB-Hz, bits equal to the sky's, loss of lock when
 the signal is removed, and every search surface against an FFT
@@ -502,7 +493,7 @@ correlation. Coverage and formal proofs are not set up yet.
 ## Known issues
 
 The items below are open. Tests marked `known` in the lists run in CI and
-are reported without failing it. KNOWN_COUNT_SENTENCE
+are reported without failing it. No test is marked `known`.
 
 - After a wake each channel is propagated with the carrier frequency and
   code rate in force at the stop block, which include the proportional
@@ -544,8 +535,12 @@ are reported without failing it. KNOWN_COUNT_SENTENCE
   lanes' ripple-carry accumulators, and the hardware-loop proof needs
   1.2 s of receiver time for its first BITS records. Verilator threads made
   both slower on this loaded machine.
-- CI aims at ten minutes. CI_TIME_SENTENCE Its longest path is the build
-  of the top-level bench followed by its longest tests.
+- CI aims at ten minutes and takes much longer. `.ci/run` on a fresh
+  clone of this tree took 37 min 41 s, of which the build of the
+  top-level bench took 28 minutes, because its test tasks compile into one
+  C++ file of 11 MB whose single function takes most of that time. The
+  tests would have to be split over smaller benches or builds to bring it
+  down.
 - The reset checks of the FIFO, APB and AXI checkers are still two-cycle
   sequences, whose assertion-control calls take about 11 % of a tracking
   run. Written with `$past`, the same checks fail at the first edge,
