@@ -235,8 +235,10 @@ of wall time (39 s of simulator CPU time) against 16 s (14 s) on one
 thread, and the first 700,000 cycles of `top_acq_search` took 445 s
 (335 s) against 100 s (72 s). Every bench therefore runs on one thread.
 
-`.ci/run` on a fresh clone of this tree, with an empty home folder and an
-empty compiler cache, passed in 37 min 41 s of wall time (127 min of CPU
+`.ci/run` on a fresh clone of this tree, before its last commit (the
+README and the known marker of `top_sleep_reset`, which passed in that
+run), with an empty home folder and an empty compiler cache, passed in
+37 min 41 s of wall time (127 min of CPU
 time) on the otherwise idle machine, beside the layout run at the lowest
 priority: lint, elab, 444 model checks, 113 tests and 49 mutant rows. The
 build of the top-level bench took 1,680 s of it. An earlier `make ci
