@@ -123,7 +123,8 @@ tree before they were merged: the cold search and the tracking proof
 after the simulation-speed changes (the cold search gave the same cycle
 count as on the tree before the hardware loops), the hardware-loop proof
 before the sleep work was merged, and the phase-continuity proof on the
-merged sleep branches. None of them was repeated on the merged tree. The
+merged sleep branches. Of these only the phase-continuity proof was
+repeated on the merged tree, with the same figures. The
 accuracy figures come from an earlier merge of the loop branches, on which
 the tracking-path tests already matched the fixed-point model bit for bit.
 
@@ -196,6 +197,7 @@ alone.
 | Detection, 246 snapshots in three runs, load average 30 to 43, later 5 | 149 million | 139 min | 124 min | `make detection` |
 | Build of the top-level bench, two compiler jobs | | 590 s | 612 s | `make test` |
 | Phase continuity through three sleeps, load average about 35 | 26.6 million | 10.8 min | 10.5 min | `top_sleep_proof` from `dv/tests/long/long.list` |
+| Phase continuity through three sleeps, merged tree, load average about 3 | 26.6 million | 7.4 min | | `top_sleep_proof` from `dv/tests/long/long.list` |
 | Sleep tests of `dv/tests/sleep.list`, two at a time, load average about 35 | 1.5 to 6.5 million budget | 18 s (`top_sleep_reset`) to 180 s (`top_sleep_acq`), 44 to 55 s for the others | | `make test TEST_LISTS=dv/tests/sleep.list` |
 
 The phase lock is lost after some wakes and regained later, because each
@@ -531,7 +533,8 @@ are reported without failing it. No test is marked `known`.
   slot.
 - Each release proof should run in `make test-long` in under 30 minutes.
   At a load average of 35 to 40 the tracking proof took 26.4 minutes of
-  wall time, the sleep proof 10.8, the cold search 32.6 and the
+  wall time, the sleep proof 10.8 (7.4 on the merged tree at a load of
+  about 3), the cold search 32.6 and the
   hardware-loop proof 55.1, so the last two miss the limit. The cold
   search spends most of its time in the bit-by-bit evaluation of the
   lanes' ripple-carry accumulators, and the hardware-loop proof needs
