@@ -928,6 +928,13 @@ class NcoState:
     carr_freq: int
     code_rate: int
 
+    @classmethod
+    def of(cls, state):
+        """The NCO of an engine-model channel as it stands."""
+        return cls(channel=state.channel, generation=state.generation, sample=state.sample,
+                   carr_phase=state.phase, chip=state.chip, code_frac=state.frac,
+                   carr_freq=state.freq & MASK32, code_rate=state.rate & MASK32)
+
 
 class StatusHistory:
     """Loop status as the loop unit holds it, per channel and dump."""
@@ -1070,9 +1077,20 @@ class ChannelRunner:
                 state.freq = signed(update["carr_freq"], 32)
                 state.rate = update["code_rate"] & MASK32
 
+    def break_block(self):
+        """First block at which the run must stop for an outside event, or None."""
+        return None
+
+    def take_break(self):
+        """Handle an outside event at the current block; True when one was taken."""
+        return False
+
     def next_dumps(self):
         state = self.state
         while self.block <= self.last_block:
+            if self.take_break():
+                continue
+            break_block = self.break_block()
             block = self.block
             while self.pending and self.pending[0].block == block:
                 commit = self.pending.pop(0)
@@ -1084,10 +1102,14 @@ class ChannelRunner:
 
             if not state.enabled:
                 self.block = self.pending[0].block if self.pending else self.last_block + 1
+                if break_block is not None and break_block < self.block:
+                    self.block = break_block
                 self.take_updates(self.block - 1)
                 continue
 
             stop = min(self.last_block + 1, block + trk.MAX_RUN_BLOCKS)
+            if break_block is not None:
+                stop = min(stop, break_block)
             if self.pending:
                 stop = min(stop, self.pending[0].block)
             if self.updates:
@@ -1101,9 +1123,7 @@ class ChannelRunner:
             dumps, reports, latch_values = trk.advance(state, self.stream, stop * trk.BLOCK, self.latches)
             self.reports.extend(reports)
             self.latch_values.extend(latch_values)
-            self.nco.append(NcoState(channel=state.channel, generation=state.generation, sample=state.sample,
-                                     carr_phase=state.phase, chip=state.chip, code_frac=state.frac,
-                                     carr_freq=state.freq & MASK32, code_rate=state.rate & MASK32))
+            self.nco.append(NcoState.of(state))
             self.block = stop
             if dumps:
                 program = state.program

@@ -246,9 +246,7 @@ class SleepRunner(hwloop.ChannelRunner):
             self.block = resume
             return
 
-        before = hwloop.NcoState(channel=state.channel, generation=state.generation, sample=state.sample,
-                                 carr_phase=state.phase, chip=state.chip, code_frac=state.frac,
-                                 carr_freq=state.freq & MASK32, code_rate=state.rate & MASK32)
+        before = hwloop.NcoState.of(state)
         moved = propagate(state.phase, state.freq, state.chip, state.frac, state.rate, sleep.samples)
         gold_before = gold_state_at(state.program.g2_init, (state.chip + 2) % CODE_LENGTH)
         gold_after = gold_jump(*gold_before, moved.chip_steps)
@@ -269,9 +267,7 @@ class SleepRunner(hwloop.ChannelRunner):
         state.acc = state.acc * 0
         self.block = resume
 
-        after = hwloop.NcoState(channel=state.channel, generation=state.generation, sample=state.sample,
-                                carr_phase=state.phase, chip=state.chip, code_frac=state.frac,
-                                carr_freq=state.freq & MASK32, code_rate=state.rate & MASK32)
+        after = hwloop.NcoState.of(state)
         self.wakes.append(ChannelWake(channel=state.channel, generation=state.generation,
                                       sleep=self.sleeps.index(sleep), stop_block=sleep.stop_block,
                                       resume_block=resume, before=before, after=after, propagation=moved,
@@ -281,56 +277,18 @@ class SleepRunner(hwloop.ChannelRunner):
                                             generation=state.generation, wraps=moved.carr_cycles + start_wrap,
                                             epoch=moved.code_epochs + start_epoch))
 
-    def next_dumps(self):
-        state = self.state
-        while self.block <= self.last_block:
-            sleep = self.next_sleep()
-            if sleep is not None and sleep.stop_block == self.block:
-                if self.pending and self.pending[0].block < sleep.resume_block:
-                    raise ValueError("host commit inside a sleep")
-                self.sleep_now(sleep)
-                continue
-            block = self.block
-            while self.pending and self.pending[0].block == block:
-                commit = self.pending.pop(0)
-                state.apply(commit)
-                self.applied.append(commit)
-            if self.pending and self.pending[0].block < block:
-                raise ValueError(f"commit for block {self.pending[0].block} comes after block {block}")
-            self.take_updates(block)
+    def break_block(self):
+        sleep = self.next_sleep()
+        return None if sleep is None else sleep.stop_block
 
-            if not state.enabled:
-                self.block = self.pending[0].block if self.pending else self.last_block + 1
-                if sleep is not None and sleep.stop_block < self.block:
-                    self.block = sleep.stop_block
-                self.take_updates(self.block - 1)
-                continue
-
-            stop = min(self.last_block + 1, block + trk.MAX_RUN_BLOCKS)
-            if sleep is not None:
-                stop = min(stop, sleep.stop_block)
-            if self.pending:
-                stop = min(stop, self.pending[0].block)
-            if self.updates:
-                stop = min(stop, self.updates[0]["target_block"])
-            epoch_sample = state.next_epoch_sample()
-            if epoch_sample is not None:
-                stop = min(stop, epoch_sample // trk.BLOCK + 1)
-            stop = max(stop, block + 1)
-
-            carr_freq, code_rate = state.freq & MASK32, state.rate & MASK32
-            dumps, reports, latch_values = trk.advance(state, self.stream, stop * trk.BLOCK, self.latches)
-            self.reports.extend(reports)
-            self.latch_values.extend(latch_values)
-            self.nco.append(hwloop.NcoState(channel=state.channel, generation=state.generation, sample=state.sample,
-                                            carr_phase=state.phase, chip=state.chip, code_frac=state.frac,
-                                            carr_freq=state.freq & MASK32, code_rate=state.rate & MASK32))
-            self.block = stop
-            if dumps:
-                program = state.program
-                return [hwloop.dump_dict(dump, carr_freq, code_rate, sbas=program.sbas,
-                                         reacq_enable=program.reacq_enable) for dump in dumps]
-        return []
+    def take_break(self):
+        sleep = self.next_sleep()
+        if sleep is None or sleep.stop_block != self.block:
+            return False
+        if self.pending and self.pending[0].block < sleep.resume_block:
+            raise ValueError("host commit inside a sleep")
+        self.sleep_now(sleep)
+        return True
 
 
 @dataclasses.dataclass
