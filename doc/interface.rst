@@ -871,9 +871,10 @@ time of the epoch sample of a dump in block B at position K is
 4 x (64 x B + K) modulo 2^48. The loop unit carries the whole 40-bit block
 number, so the time is exact for the life of the receiver time counter.
 
-After a sleep the bits count on through the sleep, and the packing of
-bits into records starts again at the first whole bit after wake, as
-given in Section 9.8.3. The first bit number of such a record need not be
+At sleep entry the record being filled is written early with the bits it
+holds (Section 9.8.4). After a sleep the bits count on through the sleep,
+and the packing of bits into records starts again at the first whole bit
+after wake, as given in Section 9.8.3. The first bit number of such a record need not be
 a multiple of 32.
 
 7.10 Loss of lock
@@ -1332,9 +1333,10 @@ it to complete.
    records of the ended jobs are written as usual.
 2. The engines stop at the next block boundary. The first block that is
    not processed is the *stop block* S. Every dump made before S is
-   processed by the loop unit and the bit and lock stage, and every loop
+   processed by the loop unit and the bit and lock stage, every loop
    update still pending is merged into its context at once, as if its
-   target block were S.
+   target block were S, and the bit and lock stage writes its partial
+   BITS records (Section 9.8.4).
 3. A measurement epoch whose latch block is before S is completed and its
    records are made. One whose latch block is at or after S is moved as in
    step 4 of wake.
@@ -1571,9 +1573,10 @@ The sleep refusals, each answered with ``pslverr`` and no effect, are:
 9.6 Propagation
 ---------------
 
-A channel at the stop block has carrier phase P, frequency F, chip index
-C, code fraction Rc and code rate V. Propagation over n samples gives the
-values below, in exact integer arithmetic.
+A channel at the stop block has carrier phase P, chip index C and code
+fraction Rc, and is propagated with the carrier frequency F and code rate
+V given below (the *propagation rates*). Propagation over n samples gives
+the values that follow, in exact integer arithmetic.
 
 * P' = (P + F x n) modulo 2^32, with F signed, and the whole carrier
   cycles W = floor((P + F x n) / 2^32), which is the sum of the wraps of
@@ -1586,6 +1589,23 @@ values below, in exact integer arithmetic.
 W and N are added to the channel's carrier cycle and code epoch counts in
 the receiver time unit, and the bit phase and bit count of the channel
 advance by N epochs in the bit and lock stage.
+
+For a channel in hardware-loop mode whose loop state belongs to its
+current generation, that is, whose loop has processed a dump of that
+generation (Section 7.3), the propagation rates are the filter rates of
+its loops:
+
+* F = bits [47:16] of B;
+* d = F - F0 as a signed 32-bit value, clamped to -2^25 to 2^25 - 1;
+* V = bits [47:16] of (V0 x 2^16 + C_d + CODE_AID(d)) modulo 2^48,
+
+where B, F0, V0 and the DLL state C_d are those of Sections 7.4 and 7.5
+after the channel's last interval before the stop. These are the rates
+that the loops would send for an interval with e_p = e_d = 0. The PLL and
+DLL proportional terms follow the noise of the last interval, so they are
+not carried across the sleep. For any other channel the propagation rates
+are F and V of the context, after a merged update (Section 9.6.1). The
+channel resumes with its propagation rates as F and V.
 
 9.6.1 Stop
 ^^^^^^^^^^
@@ -1629,8 +1649,9 @@ FULL of an enabled channel      the channel is propagated, then set from the
                                 shadow registers at block R
 FULL of a disabled channel      not propagated, joins the schedule at
                                 block R as after a FULL commit
-RATE                            the channel is propagated with the old F
-                                and V, then F and V are set at block R
+RATE                            the channel is propagated with its
+                                propagation rates, then F and V are set
+                                from the commit at block R
 DISABLE of an enabled channel   the channel is propagated and reported to
                                 the receiver time unit, then leaves the
                                 schedule at block R
@@ -1662,9 +1683,10 @@ order. For each one the engines do the following.
    and leave the registers on chip C' + 2. The result equals the state
    before the sleep stepped by ``chip_steps``.
 4. The context is written back with P', Rc', C', the new Gold state and
-   history, cleared accumulators, the epoch and wrap flags of the next
-   sample cleared and the first-epoch flag set. F, V, the configuration
-   and the generation are unchanged apart from a merged update.
+   history, F and V set to the propagation rates of the answer, cleared
+   accumulators, the epoch and wrap flags of the next sample cleared and
+   the first-epoch flag set. The configuration and the generation are
+   unchanged.
 5. One ``trk_tbase_prop`` strobe reports the channel, in the cycle after
    its last context word is written.
 
@@ -1687,10 +1709,12 @@ Field           Value
 ``code_frac``   Rc, code fraction of sample 64S
 ``code_rate``   V, after a merged update
 ``start_epoch`` a, 1 when sample 64S has an epoch
+``host_loop``   CH_MODE.HOST_LOOP of the channel
+``generation``  the channel's generation
 =============== ==========================================================
 
-The answer gives P', C', Rc', ``chip_steps`` = K modulo 1023, W and N by
-the formulas above. The report to the receiver time unit gives
+The answer gives the propagation rates F and V, P', C', Rc',
+``chip_steps`` = K modulo 1023, W and N by the formulas above. The report to the receiver time unit gives
 ``carr_cycles`` = W + w and ``code_epochs`` = N + a, where w is the wrap
 of sample 64S (+1, -1 or 0). W and N count the wraps and epochs of samples
 64S + 1 to 64R, and w and a add those of sample 64S, so the report holds
@@ -1924,8 +1948,10 @@ channel's generation is not changed by a sleep.
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The tracking unit sends one ``trk_loop_prop`` request per enabled channel
-with the channel's state at sample 64S and the sample count n = 64 x (R -
-S), and sends the next request only after the answer. The request also
+with the channel's state at sample 64S, its mode and generation, and the
+sample count n = 64 x (R - S), and sends the next request only after the
+answer. The loop unit chooses the propagation rates of Section 9.6 from
+the request and its own state of the channel. The request also
 carries the flag a (``start_epoch``), which is 1 when sample 64S has an
 epoch, that is, when the step from sample 64S - 1 to sample 64S carried
 the chip index from 1022 to 0. That epoch lies in the stop block, so it
@@ -1936,6 +1962,8 @@ gives no dump and is not part of N. The loop unit answers on
 ============== ==============================================================
 Field          Value
 ============== ==============================================================
+carr_freq      F, the carrier propagation rate
+code_rate      V, the code propagation rate
 carr_phase     P' = (P + F x n) modulo 2^32
 carr_cycles    W = floor((P + F x n) / 2^32), signed
 code_frac      Rc' = (Rc + V x n) modulo 2^32
@@ -2027,8 +2055,9 @@ The stage applies the following at the propagation of a channel.
    before it in its channel lies before the sleep. It therefore cannot
    declare synchronization.
 3. For a synchronized channel, the bit that was being summed at the stop
-   block, and the bits already packed into the BITS record not yet made,
-   are discarded without a record.
+   block is discarded. The whole bits already packed into the BITS record
+   being filled were written as a partial record at entry (Section
+   9.8.4).
 4. For a synchronized channel, the bit that contains dump m_F is also
    discarded, whether or not m_F starts it, because the epoch at which it
    starts is not observed. With B_L the number of the bit that contains
@@ -2039,14 +2068,31 @@ The stage applies the following at the propagation of a channel.
    B_0 + 32j to B_0 + 32j + 31, bit B_0 + 32j + i in bit i of word 4, with
    B_0 + 32j in word 1, and the time of word 2 is that of Section 7.9.
 
-So every BITS record after wake holds 32 whole bits, each summed over P
-dumps made after the wake, and every bit keeps the number it would have
-had without the sleep. Besides the bits inside the sleep, a channel loses
-the bit in progress at the stop block, the bit that contains its first
-dump after wake, and the bits of the record being filled at the stop
-block.
+So every BITS record made after wake, before the next sleep, holds 32
+whole bits, each summed over P dumps made after the wake, and every bit
+keeps the number it would have had without the sleep. Besides the bits
+inside the sleep, a channel loses the bit in progress at the stop block
+and the bit that contains its first dump after wake.
 
-9.8.4 Idle
+9.8.4 Partial BITS records at entry
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+At entry step 2, once every dump made before the stop block has been
+processed by the bit and lock stage, the stage makes a *partial* BITS
+record for every synchronized channel whose record being filled holds at
+least one whole bit, in ascending channel order. The record has the
+format of Section 10.5 with the number of its bits (1 to 31) in word 5.
+Word 1 holds the number of its first bit and words 2 and 3 the time at
+which that bit starts, as for a whole record, and bits of word 4 beyond
+the count are 0. The record being filled is then empty. A partial record
+takes its place among the stage's four record places like any other, and
+is dropped and counted in POST_DROPS when they are full. A stop that is
+cancelled before any block boundary has seen it (Section 9.6.1) makes no
+partial record. A new sleep asked for before block R, which has the stop
+block R of the ending sleep, makes none either, because every record is
+empty after a propagation.
+
+9.8.5 Idle
 ^^^^^^^^^^
 
 ``loop_pwr_idle`` is registered. It is high in the cycle after all of the
@@ -2058,7 +2104,9 @@ following hold, and low otherwise:
   host;
 * no propagation request is being worked on;
 * the bit and lock stage handles no result and no propagation, its four
-  record places are empty, and no reacquisition offer is being made.
+  record places are empty, and no reacquisition offer is being made;
+* no partial BITS record of Section 9.8.4 remains to be made for a stop
+  that has been fixed.
 
 It falls in the cycle after a dump strobe from an engine, so the power
 unit sees it low before the dump's effects are complete.
@@ -2437,7 +2485,9 @@ BITS (0x07), written to the bit ring. Word 0 bit 13 is SBAS (symbols of
   2    receiver time at which the first bit starts [31:0]
   3    [15:0] receiver time [47:32]
   4    32 bits, the first bit in bit 0
-  5-7  0
+  5    [5:0] number of bits, 32 except in a partial record made at sleep
+       entry (Section 9.8.4)
+  6-7  0
   ==== ========================================================================
 
 Records of one source reach a ring in the order in which the source made
@@ -2457,7 +2507,8 @@ millisecond, all of which can fall in one block. A measurement period of
 1 ms adds 25. Within any 1 ms the measurement ring receives at most 121
 records. LOSS_LOCK events add at most 24 records per LOSS_CFG.COUNT
 milliseconds. The bit ring receives one BITS record per 640 ms from a GPS
-channel and one per 64 ms from an SBAS channel.
+channel and one per 64 ms from an SBAS channel, and a sleep entry adds at
+most one partial record per channel.
 
 11 Collisions
 =============
