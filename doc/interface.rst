@@ -1510,7 +1510,7 @@ duty cycling.
 
 In the cycle after the set strobe the resume block is computed as R =
 floor(T / 256) + 8, where T is t1, or the receiver time of that cycle if
-t1 is not greater than it (receiver time is then left unchanged,
+t1 is not greater than it (receiver time then jumps back to t1,
 Section 9.7.1). In the next cycle ``pwr_trk_sleep.start`` is high for one
 cycle with ``resume_block`` = R. When ``trk_pwr_sleep.done`` arrives,
 ``pwr_tbase_sleep.resume`` is high for one cycle with ``resume_block`` =
@@ -1551,8 +1551,8 @@ An AON reset raises ``core_clk_req`` at once and ends the sleep timer. The
 AON domain keeps a flag that is set by its reset and cleared by the arm
 handshake of Section 9.5.2. If the flag is seen set from ASLEEP to the
 set of receiver time, the sleep ends at once if it has not yet, E is
-taken as 0, so t1 = t0, receiver time is left unchanged and R follows
-from it, and TIME_UNKNOWN is set. The
+taken as 0, so t1 = t0, receiver time jumps back to t1, R follows from
+the running receiver time, and TIME_UNKNOWN is set. The
 channels are then propagated over the blocks from S to R only and will
 in general lose lock. An AON reset while the core is awake only restarts
 the tick counter (Section 2).
@@ -1788,8 +1788,9 @@ runs again. The ``set`` strobe gives t1 = (t0 + ``elapsed``) modulo 2^48.
 The first slot strobe at least two cycles after the ``set`` strobe then has
 receiver time t1, and later slots advance from t1 as usual. t1 is loaded
 even when it is not later than the running receiver time, which happens
-when an AON reset made the elapsed time 0 (Section 9.5.6), because the
-resume block is derived from t1. T_R = 256 x R is the first slot of the
+when an AON reset made the elapsed time 0 (Section 9.5.6). Receiver time
+then jumps back to t1, and the resume block is derived from the running
+receiver time instead (Section 9.5.4). T_R = 256 x R is the first slot of the
 resume block R of Section 9.4.
 
 The values are given in the registers below.
@@ -1905,12 +1906,13 @@ Section 5.4, and its record waits while records are blocked.
 
 The unit queues up to five EVENT records. A timemark finds a place only
 while fewer than four are waiting, and the SKIPPED record always finds one.
-A timemark that finds four waiting is lost. It still updates TMARK_LO and
+A timemark that finds four waiting is lost. The record being offered to
+the host is not among the four waiting. It still updates TMARK_LO and
 TMARK_HI and sets the TIMEMARK cause, but makes no record.
 
 Every lost timemark, for either reason, increments TMARK_LOST. The next
-EVENT record that the unit forms (TIMEMARK or SKIPPED, formed when it is
-taken from the queue to be sent) has LOST = 1 and gives in LOST_COUNT the
+EVENT record that the unit forms (TIMEMARK or SKIPPED, formed when the
+unit offers it to the host) has LOST = 1 and gives in LOST_COUNT the
 number of timemarks lost since the previous EVENT record of the unit was
 formed, saturating at 255. A timemark lost in the cycle in which a record is
 formed is reported in the record after it.

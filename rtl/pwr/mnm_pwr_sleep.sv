@@ -323,10 +323,9 @@ module mnm_pwr_sleep
 
   assign calc_ready  = calc_ready_q;
 
-  // The receiver time unit keeps its time when t1 is not ahead of it, which
-  // happens only when the clock did not stop or the AON domain was reset,
-  // so the resume block is taken from whichever is later in the cycle after
-  // the set.
+  // t1 is behind receiver time only when the clock did not stop or the AON
+  // domain was reset. Receiver time then jumps back to t1, so the resume
+  // block is taken from the running time to keep it ahead of the jump.
   assign resume_time = t1_q > tbase_rxtime ? t1_q : tbase_rxtime;
 
   always_ff @(posedge clk or negedge rst_n) begin
