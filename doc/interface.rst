@@ -2082,8 +2082,10 @@ and the bit that contains its first dump after wake.
 At entry step 2, once every dump made before the stop block has been
 processed by the bit and lock stage, the stage makes a *partial* BITS
 record for every synchronized channel whose record being filled holds at
-least one whole bit, in ascending channel order. The record has the
-format of Section 10.5 with the number of its bits (1 to 31) in word 5.
+least one whole bit, in ascending channel order. A channel whose FULL or
+DISABLE commit is pending at the stop makes its partial record all the
+same. The record has the format of Section 10.5 with the number of its
+bits (1 to 31) in word 5 and the generation of its bits in word 0.
 Word 1 holds the number of its first bit and words 2 and 3 the time at
 which that bit starts, as for a whole record, and bits of word 4 beyond
 the count are 0. The record being filled is then empty. A partial record
