@@ -94,10 +94,26 @@ module mnm_tbase_chk
   assert property (@(posedge clk) disable iff (!rst_n) sleep_note || sleep_set |-> sleep_asleep)
   else $error("%m: note or set outside sleep");
 
+  // The resume block follows t1, or the running time when t1 is behind it
+  logic                set_after_q;
+  logic [RXTIME_W-9:0] resume_slot_block_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_after_q <= 1'b0;
+      resume_slot_block_q <= '0;
+    end else begin
+      set_after_q <= sleep_set;
+      if (set_after_q) begin
+        resume_slot_block_q <= t1 > tbase_rxtime ? t1[RXTIME_W-1:8] : tbase_rxtime[RXTIME_W-1:8];
+      end
+    end
+  end
+
   a_resume_block :
   assert property (@(posedge clk) disable iff (!rst_n) sleep_resume && set_seen |->
-      resume_block == t1[RXTIME_W-1:8] + BLOCK_W'(RESUME_BLOCKS))
-  else $error("%m: resume block differs from the one that t1 gives");
+      resume_block == resume_slot_block_q + BLOCK_W'(RESUME_BLOCKS))
+  else $error("%m: resume block differs from the one that t1 or the running time gives");
 
   a_one_skipped :
   assert property (@(posedge clk) disable iff (!rst_n) skip_valid |-> !skip_pending)
