@@ -728,6 +728,7 @@ module tb_tbase;
     longint unsigned set_position;
     longint unsigned t0;
     longint unsigned t1;
+    longint unsigned running;
     longint unsigned resume_block;
     longint unsigned limit;
     longint unsigned epochs;
@@ -760,9 +761,13 @@ module tb_tbase;
     sleep_ctrl.set <= 1'b0;
     set_position = sampled_position();
     t1 = 48'(t0 + sleep_ctrl.elapsed);
+
+    // The power unit takes R from the running time when t1 is behind it
+    @(negedge core_clk);
+    running = tbase_rxtime;
     slot_position = (set_position + 2 + 4) / 5 * 5;
     set_base(slot_position, t1);
-    resume_block = t1 / 256 + RESUME_BLOCKS;
+    resume_block = (t1 > running ? t1 : running) / 256 + RESUME_BLOCKS;
     limit        = resume_block * 256;
     epochs       = meas_enabled ? move_count(next_epoch, period_slots, limit) : 0;
     pulses       = cfg.pps_enable ? move_count(pps_target, pps_period, limit) : 0;
