@@ -20,11 +20,18 @@ module tb_fe;
   logic        fe_rst_raw_n = 1'b1;
 
   // The raw resets fall just after time 0, so that flops starting from
-  // random values see a reset edge
+  // random values see a reset edge. The bench synchronizers pass them
+  // through with scan_en until then, because a synchronizer that starts low
+  // gives the DUT no edge, and the synchronizers inside the sample FIFO then
+  // keep their random state until the first clock.
+  logic        bench_scan_en = 1'b1;
+
   initial begin
     #1;
     core_rst_raw_n = 1'b0;
     fe_rst_raw_n   = 1'b0;
+    #1;
+    bench_scan_en = 1'b0;
   end
   logic        core_rst_n;
   logic        fe_rst_n;
@@ -53,14 +60,14 @@ module tb_fe;
   mnm_rst_sync u_core_rst_sync (
       .clk      (core_clk),
       .rst_n_in (core_rst_raw_n),
-      .scan_en  (1'b0),
+      .scan_en  (bench_scan_en),
       .rst_n_out(core_rst_n)
   );
 
   mnm_rst_sync u_fe_rst_sync (
       .clk      (fe_clk),
       .rst_n_in (fe_rst_raw_n && core_rst_raw_n),
-      .scan_en  (1'b0),
+      .scan_en  (bench_scan_en),
       .rst_n_out(fe_rst_n)
   );
 
@@ -642,8 +649,7 @@ module tb_fe;
   task automatic sleep_sequence();
     fe_cfg_t phase_cfg;
 
-    // Let the raw resets fall at 1 ps first, so that every flop sees an edge
-    #2;
+    #3;
     apply_reset(default_cfg());
     wait_slots(500);
     check_drained("before sleep");
@@ -704,7 +710,8 @@ module tb_fe;
       $finish;
     end
 
-    // Plain 2-bit stream with invalid entries
+    // Plain 2-bit stream with invalid entries, once the resets have fallen
+    #3;
     apply_reset(default_cfg());
     wait_slots(4000);
     check_drained("2-bit, no mix");

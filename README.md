@@ -592,12 +592,6 @@ are reported without failing it. No test is marked `known`.
 - `tb_loop` and the two-step references in `tb_acqctl` were written with
   the RTL, so they are not independent. The independent checks of the
   same logic are `trk_path_*` and `acqjob_*`.
-- In `tb_fe` some seeds leave the bench reset synchronizer low from time
-  zero, so the reset synchronizer inside the sample FIFO sees no edge and
-  the FIFO checker fires at the first clock edge (seed 642139, which is
-  also the default seed of `tb_fe_sleep`). `tb_fe_sleep` therefore runs
-  with seed 1. `tb_tbase` drops its raw reset at 1 ps, which avoids the
-  same effect there.
 - Mutants: the table holds the 30 rows drawn by `dv/mutants/draw.sh` and
   19 rows chosen by hand on the loop filters, the bit and lock stage, the
   two-step search and fold, and the sleep logic. The requirement is that
