@@ -401,6 +401,8 @@ module tb_acqctl;
   logic                acq_ready;
   record_req_t         record;
   logic                record_ready;
+  logic                acq_stop = 1'b0;
+  logic                acq_idle;
 
   mnm_acqctl u_dut (
       .core_clk                 (clk),
@@ -430,8 +432,8 @@ module tb_acqctl;
       .acqctl_snap_hold         (snap_hold),
       .acqctl_pwr_acq_want      (acq_want),
       .pwr_acq_ready            (acq_ready),
-      .pwr_acq_stop             (1'b0),
-      .acqctl_pwr_idle          (),
+      .pwr_acq_stop             (acq_stop),
+      .acqctl_pwr_idle          (acq_idle),
       .acq_host_record          (record),
       .host_acq_record_ready    (record_ready)
   );
@@ -772,13 +774,16 @@ module tb_acqctl;
   // ---------------------------------------------------------------------------
   // Records
   // ---------------------------------------------------------------------------
-  record_t         expected         [int];
-  logic            check_body       [int];
-  longint unsigned pushed_at        [int];
-  longint unsigned minimum_cycles   [int];
-  int unsigned     record_order     [$];
+  record_t         expected           [int];
+  logic            check_body         [int];
+  longint unsigned pushed_at          [int];
+  longint unsigned minimum_cycles     [int];
+  int unsigned     record_order       [$];
   int unsigned     records_seen = 0;
   int unsigned     record_wait;
+  logic            may_abort          [int];
+  int unsigned     stop_aborted = 0;
+  int unsigned     stop_completed = 0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -808,6 +813,20 @@ module tb_acqctl;
           got = record.record;
           used = longint'(got[95:72]);
           got[95:72] = '0;
+
+          // A stop in the cycle the job ends may abort it or let it finish
+          if (may_abort.exists(tag)) begin
+            if (got[15:13] == 3'(ACQ_ABORTED)) begin
+              stop_aborted++;
+              check_body[tag] = 1'b0;
+              want[15:13] = ACQ_ABORTED;
+              want[63:32] = '0;
+              want[255:96] = '0;
+            end else begin
+              stop_completed++;
+            end
+            may_abort.delete(tag);
+          end
           if (!check_body[tag]) begin
             // Aborted: status, tag and snapshot only
             got[63:32]  = '0;
@@ -964,6 +983,11 @@ module tb_acqctl;
 
     if ($test$plusargs("steps")) begin
       run_steps();
+      finish_test();
+      @(posedge clk);
+    end
+    if ($test$plusargs("stop")) begin
+      run_stop();
       finish_test();
       @(posedge clk);
     end
@@ -1245,6 +1269,198 @@ module tb_acqctl;
 
     finish_test();
   end
+
+  // ---------------------------------------------------------------------------
+  // Sleep entry stop
+  // ---------------------------------------------------------------------------
+  // While the stop is high, idle may only be seen with nothing left to end,
+  // no capture running and no record waiting for the host.
+  logic        idle_watch = 1'b0;
+  int unsigned idle_errors = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && idle_watch && acq_idle) begin
+      if (snap_status.capturing || record.valid || expected.size() != 0) begin
+        idle_errors++;
+        if (idle_errors <= 5) begin
+          fail($sformatf(
+               "idle with capturing %0b, record waiting %0b, %0d jobs outstanding",
+               snap_status.capturing,
+               record.valid,
+               expected.size()
+               ));
+        end
+      end
+    end
+  end
+
+  // A job that is pushed whatever the queue says, for the cycle the stop rises
+  task automatic push_now(input acq_job_t job_in);
+    acq_job_t job;
+    job = job_in;
+    job.tag = 8'(next_tag);
+    next_tag = next_tag == 255 ? 1 : next_tag + 1;
+    expected[job.tag] = expected_record(job, newest_snapshot, ACQ_ABORTED);
+    check_body[job.tag] = 1'b0;
+    pushed_at[job.tag] = cycle;
+    minimum_cycles[job.tag] = 0;
+    host_job  <= job;
+    host_push <= 1'b1;
+    @(posedge clk);
+    host_push <= 1'b0;
+  endtask
+
+  function automatic acq_job_t short_job();
+    acq_job_t job;
+    job = random_job(4'd3);
+    job.bin_count = 8'd1;
+    job.doppler_centre = signal_doppler(job.g2_init);
+    job.segment_length = 15'd256;
+    job.segment_count = 8'd1;
+    job.checkpoint_spacing = 8'd0;
+    job.threshold_coarse = 16'h0200;
+    return job;
+  endfunction
+
+  // Raise the stop, wait for idle, check the record order and release
+  task automatic stop_and_release(input int first_tag, input int count, input string what);
+    int unsigned waited;
+    waited = 0;
+    while (!(acq_idle && expected.size() == 0) && waited < 200_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 200_000) begin
+      fail($sformatf("%s: idle not reached, %0d jobs outstanding", what, expected.size()));
+    end
+    wait_cycles(50);
+    if (!acq_idle || status.busy || status.queue_level != 0 || pass.valid || record.valid) begin
+      fail($sformatf(
+           "%s: idle %0b busy %0b level %0d with the stop held",
+           what,
+           acq_idle,
+           status.busy,
+           status.queue_level
+           ));
+    end
+    if (record_order.size() != count) begin
+      fail($sformatf("%s: %0d records, expected %0d", what, record_order.size(), count));
+    end
+    for (int index = 0; index < record_order.size() && index < count; index++) begin
+      if (record_order[index] != (first_tag + index - 1) % 255 + 1) begin
+        fail($sformatf(
+             "%s: record %0d is job %0d, expected %0d",
+             what,
+             index,
+             record_order[index],
+             (first_tag + index - 1) % 255 + 1
+             ));
+      end
+    end
+    @(posedge clk);
+    idle_watch <= 1'b0;
+    acq_stop   <= 1'b0;
+    wait_cycles(10);
+  endtask
+
+  task automatic run_stop();
+    acq_job_t        job;
+    int              first_tag;
+    longint unsigned started;
+    longint unsigned end_delay;
+    snap_cfg.retain <= 1'b1;
+    host_capture_now();
+    wait (!snap_status.capturing);
+
+    // A running job and three queued ones, and a push in the stop cycle
+    $display("[%0d] stop with a job running and three queued", cycle);
+    job = random_job(4'd0);
+    job.bin_count = 8'd4;
+    push_job(job, ACQ_DETECTED);
+    first_tag = tag_of_last_push();
+    for (int count = 0; count < 3; count++) begin
+      push_job(random_job(4'd1), ACQ_DETECTED);
+    end
+    wait_first_pass(job.g2_init);
+    wait_cycles(1500);
+    for (int tag = first_tag; tag < first_tag + 4; tag++) begin
+      expect_aborted(tag);
+    end
+    record_order.delete();
+    acq_stop   <= 1'b1;
+    idle_watch <= 1'b1;
+    if (!host_full) begin
+      push_now(random_job(4'd2));
+      stop_and_release(first_tag, 5, "running and queued");
+    end else begin
+      stop_and_release(first_tag, 4, "running and queued");
+    end
+
+    // Normal operation after the stop
+    job = random_job(4'd3);
+    push_job(job, ACQ_DETECTED);
+    push_job(random_job(4'd1), ACQ_DETECTED);
+    wait_all_records();
+
+    // A capture running at the stop keeps idle low until it ends
+    $display("[%0d] stop with a capture running", cycle);
+    host_capture_now();
+    captured_snapshot = newest_snapshot;
+    job = short_job();
+    push_job(job, ACQ_DETECTED);
+    first_tag = tag_of_last_push();
+    expect_aborted(first_tag);
+    record_order.delete();
+    wait_cycles(20);
+    if (!snap_status.capturing) begin
+      fail("capture over before the stop");
+    end
+    acq_stop   <= 1'b1;
+    idle_watch <= 1'b1;
+    stop_and_release(first_tag, 1, "capture running");
+    push_job(short_job(), ACQ_DETECTED);
+    wait_all_records();
+
+    // The stop swept across the end of a short job with one queued behind it.
+    // The first run measures the end, then the stop comes from 40 cycles
+    // before it to 2 after.
+    $display("[%0d] stop around the end of a job", cycle);
+    job = short_job();
+    push_job(job, ACQ_DETECTED);
+    wait_first_pass(job.g2_init);
+    started = cycle;
+    wait (record.valid);
+    end_delay = cycle - started;
+    wait_all_records();
+    for (int offset = -40; offset <= 2; offset++) begin
+      job = short_job();
+      push_job(job, ACQ_DETECTED);
+      first_tag = tag_of_last_push();
+      may_abort[first_tag] = 1'b1;
+      push_job(short_job(), ACQ_DETECTED);
+      expect_aborted(tag_of_last_push());
+      record_order.delete();
+      wait_first_pass(job.g2_init);
+      started = cycle;
+      while (longint'(cycle) < longint'(started + end_delay) + longint'(offset)) begin
+        @(posedge clk);
+      end
+      acq_stop   <= 1'b1;
+      idle_watch <= 1'b1;
+      stop_and_release(first_tag, 2, $sformatf("stop %0d cycles from the end", offset));
+    end
+    $display(
+        "stop around the end: %0d jobs aborted, %0d completed, end %0d cycles after the first pass",
+        stop_aborted, stop_completed, end_delay);
+    if (stop_aborted == 0 || stop_completed == 0) begin
+      fail("the sweep did not cross the end of the job");
+    end
+    if (idle_errors != 0) begin
+      fail($sformatf("%0d idle errors", idle_errors));
+    end
+    push_job(random_job(4'd3), ACQ_DETECTED);
+    wait_all_records();
+  endtask
 
   task automatic finish_test();
     string name;
