@@ -8,6 +8,7 @@
 `include "tests_trk.svh"
 `include "tests_hwloop.svh"
 `include "tests_sleep.svh"
+`include "tests_sleep_gaps.svh"
 
 // Each area task sets known when it owns the name.
 task automatic run_test(input string name, output bit known);
@@ -18,4 +19,5 @@ task automatic run_test(input string name, output bit known);
   if (!known) run_trk_test(name, known);
   if (!known) run_hwloop_test(name, known);
   if (!known) run_sleep_test(name, known);
+  if (!known) run_sleep_gaps_test(name, known);
 endtask

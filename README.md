@@ -463,7 +463,13 @@ and generates every input and expected value. The tests compare:
   search and a capture running, a front-end gap at wake, epochs, pulses
   and a lost timemark inside a sleep, a wake request during entry and a
   core reset while the clock is stopped followed by an access in the first
-  cycle after it. The model's self-checks compare propagation with the
+  cycle after it. FULL, RATE and DISABLE commits written in entry, after
+  the note and after the set stay pending through the sleep and take
+  effect at block R (`top_sleep_commits_entry`, `top_sleep_commits_asleep`),
+  an AON reset while the clock is stopped ends the sleep with t1 = t0 and
+  TIME_UNKNOWN set before a normal sleep (`top_sleep_aon_reset`), and a
+  timemark after t1 that finds four EVENT records waiting is lost and
+  flagged in the next one (`top_sleep_tmark`). The model's self-checks compare propagation with the
   engine model stepped sample by sample, the Gold jumps with single steps,
   the bits across a sleep with a reference of the bit rules, and the
   propagated code and carrier with the sky's truth after 300 ms.
@@ -475,7 +481,10 @@ reference of its specification in `loop_post` and `loop_post_stall` (bit
 sync, BITS and EVENT records, reacquisition offers, counts and the record
 buffer under a stalled host), and the two job sources of the acquisition
 queue in `acq_intake` (overtaking, snapshot numbers, free places,
-refusals during a host capture and a flush, flushed jobs of both sources). Receiver time, epochs, PPS and timemarks across sleep are
+refusals during a host capture and a flush, flushed jobs of both sources),
+and the acquisition stop of sleep entry in `tb_acqctl_stop` (a running job
+with jobs queued, a capture running, and the stop swept across the end of
+a job, with the idle level checked in every cycle). Receiver time, epochs, PPS and timemarks across sleep are
 checked in `tb_tbase_sleep` against bench models of the power and tracking
 sides (set forwards and backwards, epochs and pulses moved and counted in
 SKIPPED records, propagation counts in later MEAS records, timemarks lost
@@ -517,11 +526,6 @@ are reported without failing it. No test is marked `known`.
 - Propagation runs on its own serial multiplier and divider in `mnm_loop`
   (`mnm_loop_prop.sv`, about 400 flops), not on the microprogram's
   multiplier-accumulator and ALU, whose multiplier is 26 x 18.
-- The top-level sleep tests do not cover commits made during sleep, an AON
-  reset during sleep or a timemark lost behind four waiting EVENT records.
-  These are checked in `trkeng_sleep_commits`, `tb_pwr_sleep` and
-  `tb_tbase_sleep`. The acquisition stop of sleep entry has no unit test
-  and is checked by `top_sleep_acq` only.
 - The path of `mnm_tbase` for a wake before the note cannot be reached
   with the power unit's sequence, in which a wake request during entry
   gives the shortest sleep. It is kept and tested in `tb_tbase_sleep`.
