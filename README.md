@@ -506,8 +506,15 @@ correlation. Coverage and formal proofs are not set up yet.
 ## Known issues
 
 The items below are open. Tests marked `known` in the lists run in CI and
-are reported without failing it. No test is marked `known`.
+are reported without failing it. One test is marked `known`.
 
+- `top_sleep_aon_reset` stops at the bound checker
+  `mnm_tbase_chk.a_resume_block`, which asserts R = floor(t1 / 256) + 8 at
+  every resume. After an AON reset t1 = t0 lies behind the running
+  receiver time, and Section 9.5.4 takes R from the running time, as the
+  power unit does. Run past the checker (`+verilator+error+limit+1000`),
+  the test equals the model: receiver time jumps back to t0, R follows from
+  the running time, TIME_UNKNOWN is set and the next sleep is normal.
 - After a wake each channel is propagated with the carrier frequency and
   code rate in force at the stop block, which include the proportional
   terms of the PLL and DLL. At the reset gains this leaves 1 to 3 Hz of
