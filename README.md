@@ -463,7 +463,13 @@ and generates every input and expected value. The tests compare:
   search and a capture running, a front-end gap at wake, epochs, pulses
   and a lost timemark inside a sleep, a wake request during entry and a
   core reset while the clock is stopped followed by an access in the first
-  cycle after it. The model's self-checks compare propagation with the
+  cycle after it. FULL, RATE and DISABLE commits written in entry, after
+  the note and after the set stay pending through the sleep and take
+  effect at block R (`top_sleep_commits_entry`, `top_sleep_commits_asleep`),
+  an AON reset while the clock is stopped ends the sleep with t1 = t0 and
+  TIME_UNKNOWN set before a normal sleep (`top_sleep_aon_reset`), and a
+  timemark after t1 that finds four EVENT records waiting is lost and
+  flagged in the next one (`top_sleep_tmark`). The model's self-checks compare propagation with the
   engine model stepped sample by sample, the Gold jumps with single steps,
   the bits across a sleep with a reference of the bit rules, and the
   propagated code and carrier with the sky's truth after 300 ms.
@@ -475,7 +481,10 @@ reference of its specification in `loop_post` and `loop_post_stall` (bit
 sync, BITS and EVENT records, reacquisition offers, counts and the record
 buffer under a stalled host), and the two job sources of the acquisition
 queue in `acq_intake` (overtaking, snapshot numbers, free places,
-refusals during a host capture and a flush, flushed jobs of both sources). Receiver time, epochs, PPS and timemarks across sleep are
+refusals during a host capture and a flush, flushed jobs of both sources),
+and the acquisition stop of sleep entry in `tb_acqctl_stop` (a running job
+with jobs queued, a capture running, and the stop swept across the end of
+a job, with the idle level checked in every cycle). Receiver time, epochs, PPS and timemarks across sleep are
 checked in `tb_tbase_sleep` against bench models of the power and tracking
 sides (set forwards and backwards, epochs and pulses moved and counted in
 SKIPPED records, propagation counts in later MEAS records, timemarks lost
@@ -497,8 +506,15 @@ correlation. Coverage and formal proofs are not set up yet.
 ## Known issues
 
 The items below are open. Tests marked `known` in the lists run in CI and
-are reported without failing it. No test is marked `known`.
+are reported without failing it. One test is marked `known`.
 
+- `top_sleep_aon_reset` stops at the bound checker
+  `mnm_tbase_chk.a_resume_block`, which asserts R = floor(t1 / 256) + 8 at
+  every resume. After an AON reset t1 = t0 lies behind the running
+  receiver time, and Section 9.5.4 takes R from the running time, as the
+  power unit does. Run past the checker (`+verilator+error+limit+1000`),
+  the test equals the model: receiver time jumps back to t0, R follows from
+  the running time, TIME_UNKNOWN is set and the next sleep is normal.
 - After a wake each channel is propagated with the carrier frequency and
   code rate in force at the stop block, which include the proportional
   terms of the PLL and DLL. At the reset gains this leaves 1 to 3 Hz of
@@ -517,11 +533,6 @@ are reported without failing it. No test is marked `known`.
 - Propagation runs on its own serial multiplier and divider in `mnm_loop`
   (`mnm_loop_prop.sv`, about 400 flops), not on the microprogram's
   multiplier-accumulator and ALU, whose multiplier is 26 x 18.
-- The top-level sleep tests do not cover commits made during sleep, an AON
-  reset during sleep or a timemark lost behind four waiting EVENT records.
-  These are checked in `trkeng_sleep_commits`, `tb_pwr_sleep` and
-  `tb_tbase_sleep`. The acquisition stop of sleep entry has no unit test
-  and is checked by `top_sleep_acq` only.
 - The path of `mnm_tbase` for a wake before the note cannot be reached
   with the power unit's sequence, in which a wake request during entry
   gives the shortest sleep. It is kept and tested in `tb_tbase_sleep`.
@@ -592,12 +603,6 @@ are reported without failing it. No test is marked `known`.
 - `tb_loop` and the two-step references in `tb_acqctl` were written with
   the RTL, so they are not independent. The independent checks of the
   same logic are `trk_path_*` and `acqjob_*`.
-- In `tb_fe` some seeds leave the bench reset synchronizer low from time
-  zero, so the reset synchronizer inside the sample FIFO sees no edge and
-  the FIFO checker fires at the first clock edge (seed 642139, which is
-  also the default seed of `tb_fe_sleep`). `tb_fe_sleep` therefore runs
-  with seed 1. `tb_tbase` drops its raw reset at 1 ps, which avoids the
-  same effect there.
 - Mutants: the table holds the 30 rows drawn by `dv/mutants/draw.sh` and
   19 rows chosen by hand on the loop filters, the bit and lock stage, the
   two-step search and fold, and the sleep logic. The requirement is that
