@@ -22,7 +22,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl/
 SLANG_LINT     = slang --quiet --top $(TOP) -Wunassigned-variable -Wundriven-port -Werror \
                  -f rtl/lint/slang.f
 
-.PHONY: all lint elab model test test-long accuracy ci mutants synth pnr clean
+.PHONY: all lint elab model test test-long accuracy ci mutants formal synth pnr clean
 
 all: ci
 
@@ -63,11 +63,15 @@ accuracy:
 # leave cores idle while the largest bench compiles. The mutant rows follow
 # the tests, because they reuse the compiler cache that the test builds fill.
 ci:
-	$(MAKE) --no-print-directory -j4 -Oline lint elab model test
+	$(MAKE) --no-print-directory -j4 -Oline lint elab model test formal
 	$(MAKE) --no-print-directory mutants
 
 mutants:
 	$(if $(JOBS),MUTANT_JOBS=$(JOBS)) bash dv/mutants/run.sh dv/mutants/table.tsv
+
+# SymbiYosys proofs on reduced units, four at a time unless JOBS is given
+formal:
+	FORMAL_DIR=$(BUILD)/formal $(if $(JOBS),FORMAL_JOBS=$(JOBS)) bash dv/formal/run.sh dv/formal/proofs.list
 
 # -----------------------------------------------------------------------------
 # Layout flow, outside CI
