@@ -7,7 +7,7 @@ cover_data fv_cover_data
 
 [options]
 axi: mode bmc
-axi: depth 14
+axi: depth 15
 wptr: mode bmc
 wptr: depth 10
 data: mode bmc
