@@ -175,6 +175,113 @@ module mnm_loop_chk
   else $error("%m: popped channel %0d was not queued", queue_channel);
 
   // ---------------------------------------------------------------------------
+  // Capture order
+  // ---------------------------------------------------------------------------
+  // The same rules are proven on the capture alone in dv/formal. Dumps wait in
+  // arrival order, engine 0 first within a cycle, and each one's slot is
+  // written word by word before its channel is queued.
+  localparam int unsigned CAPTURE_BOUND = 2 * SLOT_USED_WORDS + 2;
+
+  channel_t                       capture_order       [$];
+  int unsigned                    capture_engine      [$];
+  logic        [ NUM_ENGINES-1:0] capture_waiting;
+  int unsigned                    capture_head_engine;
+  int unsigned                    capture_arrival     [$];
+  int unsigned                    capture_cycle_q;
+  logic        [STORE_WORD_W-1:0] capture_words_q;
+  logic                           capture_known;
+  channel_t                       capture_head;
+  int unsigned                    capture_head_age;
+
+  always_comb begin
+    capture_waiting     = '0;
+    capture_head_engine = 0;
+    foreach (capture_engine[entry]) begin
+      capture_waiting[capture_engine[entry]] = 1'b1;
+    end
+    if (capture_engine.size() != 0) begin
+      capture_head_engine = capture_engine[0];
+    end
+  end
+
+  always_comb begin
+    capture_known    = capture_order.size() != 0;
+    capture_head     = '0;
+    capture_head_age = 0;
+    if (capture_known) begin
+      capture_head     = capture_order[0];
+      capture_head_age = capture_cycle_q - capture_arrival[0];
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      capture_order.delete();
+      capture_engine.delete();
+      capture_arrival.delete();
+      capture_cycle_q <= 0;
+      capture_words_q <= '0;
+    end else begin
+      capture_cycle_q <= capture_cycle_q + 1;
+      if (capture_push && capture_known) begin
+        void'(capture_order.pop_front());
+        void'(capture_engine.pop_front());
+        void'(capture_arrival.pop_front());
+      end
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (trk_loop_dump[e].valid) begin
+          capture_order.push_back(trk_loop_dump[e].channel);
+          capture_engine.push_back(e);
+          capture_arrival.push_back(capture_cycle_q);
+        end
+      end
+      if (capture_push) begin
+        capture_words_q <= '0;
+      end else if (store_wr_en) begin
+        capture_words_q <= capture_words_q + 1'b1;
+      end
+    end
+  end
+
+  // A dump never replaces one of its engine that is still waiting
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_capture_engine
+    a_capture_no_overwrite :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+        trk_loop_dump[e].valid |-> !capture_waiting[e] || (capture_push && capture_head_engine == e))
+    else $error("%m: dump of engine %0d arrived while its previous dump waited", e);
+  end
+
+  a_capture_has_dump :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) capture_push |-> capture_known)
+  else $error("%m: channel %0d queued without a dump", capture_channel);
+
+  a_capture_order :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      capture_push |-> capture_channel == capture_head)
+  else $error("%m: channel %0d queued ahead of channel %0d", capture_channel, capture_head);
+
+  a_capture_bound :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      capture_known |-> capture_head_age <= CAPTURE_BOUND)
+  else $error("%m: dump of channel %0d waited %0d cycles", capture_head, capture_head_age);
+
+  a_capture_slot :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      store_wr_en |-> capture_known && write_channel == capture_head
+                      && store_wr_addr[STORE_WORD_W-1:0] == capture_words_q)
+  else
+    $error(
+        "%m: slot write to channel %0d word %0d out of order",
+        write_channel,
+        store_wr_addr[STORE_WORD_W-1:0]
+    );
+
+  a_capture_after_slot :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      capture_push |-> store_wr_en && store_wr_addr[STORE_WORD_W-1:0] == LAST_WORD)
+  else $error("%m: channel %0d queued before its slot was written", capture_channel);
+
+  // ---------------------------------------------------------------------------
   // Record port
   // ---------------------------------------------------------------------------
   a_record_valid_known :
