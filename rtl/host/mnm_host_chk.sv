@@ -64,7 +64,14 @@ module mnm_host_chk
     input logic                                        beat_push,
     input logic                                        beat_push_ready,
     input ring_ptr_t [ NUM_RINGS-1:0]                  issue_index,
-    input logic      [ NUM_RINGS-1:0][RING_BASE_W-1:0] issue_addr
+    input logic      [ NUM_RINGS-1:0][RING_BASE_W-1:0] issue_addr,
+
+    // Record path
+    input logic  [ NUM_RINGS-1:0] ring_resume,
+    input logic  [ NUM_RINGS-1:0] ring_full_drop,
+    input logic  [AXI_DATA_W-1:0] fifo_wr_data,
+    input slot_t [ NUM_RINGS-1:0] head_slot,
+    input slot_t                  fifo_rd_slot
 );
 
   localparam int unsigned READY_LIMIT = 48;
@@ -338,6 +345,294 @@ module mnm_host_chk
   end
 
   // ---------------------------------------------------------------------------
+  // Record order and write pointer
+  // ---------------------------------------------------------------------------
+  // The same rules are proven on a reduced record path in dv/formal. Every
+  // record accepted into a ring's FIFO is checked word by word on W, and each
+  // burst's address and response against a reference WPTR.
+  typedef struct packed {
+    logic      ring;
+    ring_ptr_t index;
+    logic      live;
+  } rec_burst_t;
+
+  localparam int unsigned REC_BURST_SLOTS = 8;
+
+  rec_burst_t                        rec_bursts           [REC_BURST_SLOTS];
+  int unsigned                       rec_burst_head;
+  int unsigned                       rec_burst_tail;
+  record_t                           rec_fifo             [      NUM_RINGS] [$];
+  record_t                           rec_issued           [              $];
+  slot_t                             rec_popped           [      NUM_RINGS] [$];
+  logic        [ NUM_RINGS-1:0]      rec_popped_known;
+  slot_t       [ NUM_RINGS-1:0]      rec_popped_head;
+  record_t     [ NUM_RINGS-1:0]      rec_building;
+  record_t                           rec_pending;
+  logic                              rec_pending_ring;
+  logic        [ NUM_RINGS-1:0][7:0] rec_seq;
+  ring_ptr_t   [ NUM_RINGS-1:0]      rec_wptr;
+  int unsigned                       rec_live             [      NUM_RINGS];
+  logic        [ NUM_RINGS-1:0]      rec_stopped;
+  logic        [ NUM_RINGS-1:0]      rec_stopped_at_issue;
+  logic        [ NUM_RINGS-1:0]      rec_enable_at_issue;
+  logic        [ NUM_RINGS-1:0]      rec_kill;
+  logic        [ NUM_RINGS-1:0]      rec_kill_q;
+  logic        [ NUM_RINGS-1:0]      rec_cfg_change;
+  ring_cfg_t   [ NUM_RINGS-1:0]      rec_cfg_q;
+  logic        [ NUM_RINGS-1:0]      rec_issue;
+  logic                              rec_issue_ring_q;
+  logic                              rec_aw_open_q;
+  logic                              rec_aw_dead_q;
+  logic                              rec_aw_new;
+  logic                              rec_aw_ring;
+  logic                              rec_aw_dead;
+  ring_ptr_t                         rec_aw_index;
+  ring_ptr_t                         rec_aw_expected;
+  ring_ptr_t                         rec_aw_next;
+  rec_burst_t                        rec_head;
+  logic                              rec_head_known;
+  logic                              rec_b_live;
+  logic                              rec_b_okay;
+  logic        [AXI_DATA_W-1:0]      rec_fifo_expected;
+  logic        [AXI_DATA_W-1:0]      rec_w_expected;
+  logic                              rec_w_known;
+  logic        [ NUM_RINGS-1:0]      rec_fifo_known;
+
+  assign rec_issue      = head_pop & ~ring_full_drop;
+  assign rec_head_known = rec_burst_head != rec_burst_tail;
+  assign rec_head       = rec_bursts[rec_burst_head%REC_BURST_SLOTS];
+  assign rec_b_live     = b_fire && rec_head_known && rec_head.live;
+  assign rec_b_okay     = rec_b_live && bresp == AXI_RESP_OKAY;
+
+  for (genvar ring = 0; ring < NUM_RINGS; ring++) begin : g_rec_ring
+    assign rec_kill[ring] = ring_restart[ring] || (rec_b_live && !rec_b_okay && rec_head.ring == ring);
+    assign rec_cfg_change[ring] = ring_cfg[ring].base != rec_cfg_q[ring].base
+                               || ring_cfg[ring].size != rec_cfg_q[ring].size;
+  end
+
+  // A new AW was issued in the previous cycle, by the ring issued last. An
+  // error or restart of its ring since then means it will be discarded.
+  assign rec_aw_new = awvalid && !rec_aw_open_q;
+  assign rec_aw_ring = rec_issue_ring_q;
+  assign rec_aw_dead  = (rec_aw_new ? rec_kill_q[rec_aw_ring] : rec_aw_dead_q)
+                     || rec_kill[rec_aw_ring] || rec_cfg_change[rec_aw_ring];
+  assign rec_aw_index = ring_ptr_t'(awaddr[AXI_ADDR_W-1:5] - ring_cfg[rec_aw_ring].base);
+
+  always_comb begin
+    rec_aw_expected = '0;
+    rec_aw_next     = '0;
+    if (ring_cfg[rec_aw_ring].size != '0) begin
+      rec_aw_expected = ring_ptr_t'((int'(rec_wptr[rec_aw_ring]) + int'(rec_live[rec_aw_ring]))
+                                    % int'(ring_cfg[rec_aw_ring].size));
+      rec_aw_next = ring_ptr_t'((int'(rec_aw_index) + 1) % int'(ring_cfg[rec_aw_ring].size));
+    end
+  end
+
+  always_comb begin
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      rec_fifo_known[ring]   = rec_fifo[ring].size() != 0;
+      rec_popped_known[ring] = rec_popped[ring].size() != 0;
+      rec_popped_head[ring]  = '0;
+      if (rec_popped_known[ring]) begin
+        rec_popped_head[ring] = rec_popped[ring][0];
+      end
+    end
+  end
+
+  always_comb begin
+    rec_fifo_expected = rec_pending[fifo_wr_word*AXI_DATA_W+:AXI_DATA_W];
+    if (fifo_wr_word == '0) begin
+      rec_fifo_expected[31:24] = rec_seq[rec_pending_ring];
+    end
+  end
+
+  always_comb begin
+    rec_w_known    = rec_issued.size() != 0;
+    rec_w_expected = '0;
+    if (rec_w_known) begin
+      rec_w_expected = rec_issued[0][w_beat*AXI_DATA_W+:AXI_DATA_W];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rec_kill_q           <= rec_kill;
+    rec_cfg_q            <= ring_cfg;
+    rec_stopped_at_issue <= rec_stopped;
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      rec_enable_at_issue[ring] <= ring_cfg[ring].enable;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_burst_head <= 0;
+      rec_burst_tail <= 0;
+      rec_issued.delete();
+      for (int ring = 0; ring < NUM_RINGS; ring++) begin
+        rec_fifo[ring].delete();
+        rec_popped[ring].delete();
+        rec_live[ring] <= 0;
+      end
+      rec_seq          <= '0;
+      rec_wptr         <= '0;
+      rec_stopped      <= '0;
+      rec_issue_ring_q <= 1'b0;
+      rec_aw_open_q    <= 1'b0;
+      rec_aw_dead_q    <= 1'b0;
+    end else begin
+      rec_aw_open_q <= awvalid && !awready;
+      rec_aw_dead_q <= awvalid && !aw_fire && rec_aw_dead;
+
+      // Source to FIFO
+      for (int source = 0; source < NUM_SOURCES; source++) begin
+        if (source_record[source].valid && source_ready[source]) begin
+          rec_pending      <= source_record[source].record;
+          rec_pending_ring <= source_record[source].ring;
+        end
+      end
+      for (int ring = 0; ring < NUM_RINGS; ring++) begin
+        if (fifo_wr_en[ring]) begin
+          rec_building[ring][fifo_wr_word*AXI_DATA_W+:AXI_DATA_W] <= fifo_wr_data;
+          if (fifo_wr_word == '0) begin
+            rec_seq[ring] <= rec_seq[ring] + 1'b1;
+          end
+          if (fifo_wr_word == WORD_SEL_W'(RECORD_WORDS - 1)) begin
+            rec_fifo[ring].push_back({fifo_wr_data, rec_building[ring][RECORD_W-AXI_DATA_W-1:0]});
+          end
+        end
+      end
+
+      // FIFO to issue, in FIFO order, and slots released in pop order
+      for (int ring = 0; ring < NUM_RINGS; ring++) begin
+        if (slot_free[ring] && rec_popped_known[ring]) begin
+          void'(rec_popped[ring].pop_front());
+        end
+        if (head_pop[ring]) begin
+          rec_popped[ring].push_back(head_slot[ring]);
+        end
+        if (head_pop[ring] && rec_fifo[ring].size() != 0) begin
+          if (rec_issue[ring]) begin
+            rec_issued.push_back(rec_fifo[ring][0]);
+            rec_issue_ring_q <= 1'(ring);
+          end
+          void'(rec_fifo[ring].pop_front());
+        end
+      end
+      if (w_fire && wlast && rec_w_known) begin
+        void'(rec_issued.pop_front());
+      end
+
+      // Bursts and the reference WPTR
+      for (int entry = 0; entry < REC_BURST_SLOTS; entry++) begin
+        if (rec_kill[rec_bursts[entry].ring]) begin
+          rec_bursts[entry].live <= 1'b0;
+        end
+      end
+      if (b_fire && rec_head_known) begin
+        rec_burst_head <= rec_burst_head + 1;
+      end
+      if (aw_fire) begin
+        rec_bursts[rec_burst_tail%REC_BURST_SLOTS] <= '{
+            ring: rec_aw_ring,
+            index: rec_aw_index,
+            live: !rec_aw_dead
+        };
+        rec_burst_tail <= rec_burst_tail + 1;
+      end
+      for (int ring = 0; ring < NUM_RINGS; ring++) begin
+        if (rec_kill[ring]) begin
+          rec_live[ring] <= 0;
+        end else begin
+          rec_live[ring] <= rec_live[ring] + int'(aw_fire && !rec_aw_dead && rec_aw_ring == 1'(ring))
+                          - int'(rec_b_live && rec_head.ring == 1'(ring));
+        end
+        if (ring_restart[ring]) begin
+          rec_wptr[ring] <= '0;
+        end else if (rec_b_okay && rec_head.ring == 1'(ring)) begin
+          rec_wptr[ring] <= rec_wptr[ring] == ring_cfg[ring].size - 1'b1 ? '0 : rec_wptr[ring] + 1'b1;
+        end
+        if (rec_b_live && !rec_b_okay && rec_head.ring == 1'(ring)) begin
+          rec_stopped[ring] <= 1'b1;
+        end else if (ring_resume[ring]) begin
+          rec_stopped[ring] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_rec_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_count - b_count + int'(awvalid) <= MAX_OUTSTANDING)
+  else $error("%m: %0d bursts issued and unanswered", aw_count - b_count + int'(awvalid));
+
+  a_rec_fifo_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) |fifo_wr_en |-> fifo_wr_en[rec_pending_ring])
+  else $error("%m: record written into the other ring's FIFO");
+
+  a_rec_fifo_data :
+  assert property (@(posedge clk) disable iff (!rst_n) |fifo_wr_en |-> fifo_wr_data == rec_fifo_expected)
+  else
+    $error(
+        "%m: FIFO word %0d is 0x%08h, expected 0x%08h",
+        fifo_wr_word,
+        fifo_wr_data,
+        rec_fifo_expected
+    );
+
+  a_rec_pop_known :
+  assert property (@(posedge clk) disable iff (!rst_n) (head_pop & ~rec_fifo_known) == '0)
+  else $error("%m: a record left a FIFO that holds none");
+
+  for (genvar ring = 0; ring < NUM_RINGS; ring++) begin : g_rec_free
+    a_rec_free_in_pop_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_free[ring] |-> rec_popped_known[ring] && fifo_rd_slot == rec_popped_head[ring])
+    else
+      $error(
+          "%m: ring %0d released slot %0d, expected %0d", ring, fifo_rd_slot, rec_popped_head[ring]
+      );
+  end
+
+  a_rec_w_data :
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> rec_w_known && wdata == rec_w_expected)
+  else $error("%m: beat %0d is 0x%08h, expected 0x%08h", w_beat, wdata, rec_w_expected);
+
+  a_rec_okay_at_wptr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_b_live |-> rec_head.index == rec_wptr[rec_head.ring])
+  else
+    $error(
+        "%m: response for record %0d while WPTR is %0d", rec_head.index, rec_wptr[rec_head.ring]
+    );
+
+  a_rec_aw_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_fire && !rec_aw_dead |-> rec_aw_index == rec_aw_expected)
+  else $error("%m: burst to record %0d, expected %0d", rec_aw_index, rec_aw_expected);
+
+  a_rec_aw_base :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_fire && !rec_aw_dead |-> awaddr[AXI_ADDR_W-1:5] ==
+      ring_cfg[rec_aw_ring].base + RING_BASE_W'(rec_aw_index))
+  else $error("%m: burst address 0x%08h outside its ring", awaddr);
+
+  a_rec_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_fire && !rec_aw_dead |-> rec_aw_next != ring_cfg[rec_aw_ring].rptr)
+  else $error("%m: burst to record %0d fills the ring up to RPTR", rec_aw_index);
+
+  a_rec_issue_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_aw_new |-> !rec_stopped_at_issue[rec_aw_ring] && rec_enable_at_issue[rec_aw_ring])
+  else $error("%m: burst issued on a stopped or disabled ring");
+
+  for (genvar ring = 0; ring < NUM_RINGS; ring++) begin : g_rec_wptr
+    a_rec_wptr :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_wptr[ring] == rec_wptr[ring])
+    else $error("%m: ring %0d WPTR %0d, expected %0d", ring, ring_wptr[ring], rec_wptr[ring]);
+  end
+
+  // ---------------------------------------------------------------------------
   // Interrupt
   // ---------------------------------------------------------------------------
   a_irq_registered :
@@ -405,7 +700,12 @@ bind mnm_host mnm_host_chk u_host_chk (
     .beat_push       (u_axi.read_pending_q),
     .beat_push_ready (u_axi.beat_wr_ready),
     .issue_index     (u_axi.iptr_q),
-    .issue_addr      (u_axi.addr_q)
+    .issue_addr      (u_axi.addr_q),
+    .ring_resume     (ring_resume),
+    .ring_full_drop  (ring_full_drop),
+    .fifo_wr_data    (fifo_wr_data),
+    .head_slot       (head_slot),
+    .fifo_rd_slot    (fifo_rd_slot)
 );
 
 `endif
