@@ -33,11 +33,9 @@ module mnm_tbase_chk
     input rxtime_t             t1,
     input logic                prop_valid,
     input channel_t            prop_channel,
-    input logic                prop_stage_valid,
-    input channel_t            prop_stage_channel,
-    input logic                sum_valid              [NUM_ENGINES],
-    input channel_t            sum_channel            [NUM_ENGINES],
-    input logic                in_valid               [NUM_ENGINES],
+    input logic                count_clear,
+    input logic                count_prop_pending,
+    input logic                count_pending          [NUM_ENGINES],
     input logic                skip_valid,
     input logic                skip_pending,
     input logic                event_wr_valid,
@@ -53,10 +51,10 @@ module mnm_tbase_chk
   // of the cycles since the last strobe or report, because Verilator
   // evaluates a repetition as a state machine of one stage per cycle.
   localparam logic [2:0] SLOT_GAP = 3'd4;
-  localparam logic [1:0] REPORT_GAP = 2'd3;
+  localparam logic [3:0] REPORT_GAP = 4'd15;
 
   logic [2:0] slot_since_q;
-  logic [1:0] report_since_q[NUM_ENGINES];
+  logic [3:0] report_since_q[NUM_ENGINES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,19 +109,13 @@ module mnm_tbase_chk
   assert property (@(posedge clk) disable iff (!rst_n) stale |=> !mark_event)
   else $error("%m: a timemark was stored while receiver time was stale");
 
-  // The propagation reports come while the engines are held
+  // The propagation reports come while the engines are held, so they find
+  // the count lane empty
   a_prop_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       prop_valid |-> !trk_tbase_report[0].valid && !trk_tbase_report[1].valid &&
-      !in_valid[0] && !in_valid[1])
+      !count_pending[0] && !count_pending[1] && !count_clear && !count_prop_pending)
   else $error("%m: propagation report beside a block report");
-
-  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_prop
-    a_prop_table :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        prop_stage_valid |-> !(sum_valid[engine] && sum_channel[engine] == prop_stage_channel))
-    else $error("%m: propagation and block report on one channel in one cycle");
-  end
 
   a_prop_channel :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -166,14 +158,20 @@ module mnm_tbase_chk
       end else if (trk_tbase_report[engine].valid) begin
         report_since_q[engine] <= '0;
       end else if (report_since_q[engine] != REPORT_GAP) begin
-        report_since_q[engine] <= report_since_q[engine] + 2'd1;
+        report_since_q[engine] <= report_since_q[engine] + 4'd1;
       end
     end
 
+    // The capture drain reads the latch fields from the input register
     a_report_spacing :
     assert property (@(posedge clk) disable iff (!rst_n)
         trk_tbase_report[engine].valid |-> report_since_q[engine] == REPORT_GAP)
     else $error("%m: reports closer than the count pipeline allows");
+
+    a_report_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trk_tbase_report[engine].valid |-> !count_pending[engine])
+    else $error("%m: report while the previous one waits for the count lane");
 
     a_stage_free :
     assert property (@(posedge clk) disable iff (!rst_n) stage_load[engine] |-> !stage_busy[engine])
@@ -265,11 +263,9 @@ bind mnm_tbase mnm_tbase_chk u_tbase_chk (
     .t1                     (t1_q),
     .prop_valid             (trk_tbase_prop.valid),
     .prop_channel           (trk_tbase_prop.channel),
-    .prop_stage_valid       (u_count.prop_valid_q),
-    .prop_stage_channel     (u_count.prop_channel_q),
-    .sum_valid              (u_count.sum_valid_q),
-    .sum_channel            (u_count.sum_channel_q),
-    .in_valid               (u_count.in_valid_q),
+    .count_clear            (u_count.clear_q),
+    .count_prop_pending     (u_count.prop_pending_q),
+    .count_pending          (u_count.pending_q),
     .skip_valid             (skip_valid_q),
     .skip_pending           (u_record.skip_pending_q),
     .event_wr_valid         (u_record.event_wr_valid),

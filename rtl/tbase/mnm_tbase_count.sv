@@ -22,53 +22,63 @@ module mnm_tbase_count
   localparam int unsigned CAPTURE_WORDS = 6;
   localparam int unsigned RAM_DEPTH = 256;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam channel_t LAST_CHANNEL = CHANNEL_W'(NUM_CHANNELS - 1);
 
   typedef logic [COUNT_W-1:0] count_t;
 
-  // ---------------------------------------------------------------------------
-  // Count table
-  // ---------------------------------------------------------------------------
-  count_t                         cycles_q         [NUM_CHANNELS];
-  count_t                         epochs_q         [NUM_CHANNELS];
+  typedef struct packed {
+    count_t cycles;
+    count_t epochs;
+  } counts_t;
 
   // ---------------------------------------------------------------------------
-  // Report pipeline, one lane per engine
+  // Input registers, one per engine
   // ---------------------------------------------------------------------------
-  logic                           in_valid_q       [ NUM_ENGINES];
-  block_report_t                  in_report_q      [ NUM_ENGINES];
-  logic                           in_capture_q     [ NUM_ENGINES];
+  // A report waits here until the count lane takes it, and its latch fields
+  // stay here until its capture is written, because an engine reports at
+  // most once per 64 cycles.
+  logic                           pending_q       [NUM_ENGINES];
+  block_report_t                  in_report_q     [NUM_ENGINES];
+  logic                           in_capture_q    [NUM_ENGINES];
+  logic                           take            [NUM_ENGINES];
 
-  logic                           sum_valid_q      [ NUM_ENGINES];
-  channel_t                       sum_channel_q    [ NUM_ENGINES];
-  count_t                         sum_cycles_q     [ NUM_ENGINES];
-  count_t                         sum_epochs_q     [ NUM_ENGINES];
-  logic signed   [           7:0] sum_wraps_after_q[ NUM_ENGINES];
-  logic                           sum_epoch_after_q[ NUM_ENGINES];
-  logic                           sum_capture_q    [ NUM_ENGINES];
+  // Count lane
+  logic                           clear_q;
+  channel_t                       clear_channel_q;
+  logic                           read_valid;
+  logic                           read_engine;
+  channel_t                       read_channel;
+  logic                           sum_valid_q;
+  logic                           sum_prop_q;
+  logic                           sum_engine_q;
+  channel_t                       sum_channel_q;
+  logic                           sum_capture_q;
+  counts_t                        table_rd_data;
+  counts_t                        table_wr_data;
+  counts_t                        base;
+  counts_t                        at_latch;
+  counts_t                        done;
+  logic signed   [           7:0] wraps_after;
+  logic                           epoch_after;
+  logic signed   [           8:0] wraps_before;
+  logic                           epoch_before;
 
-  count_t                         done_cycles      [ NUM_ENGINES];
-  count_t                         done_epochs      [ NUM_ENGINES];
+  // Capture staging
+  count_t                         stage_cycles_q  [NUM_ENGINES];
+  count_t                         stage_epochs_q  [NUM_ENGINES];
+  channel_t                       stage_channel_q [NUM_ENGINES];
+  logic          [WORD_SEL_W-1:0] stage_word_q    [NUM_ENGINES];
+  logic                           stage_busy_q    [NUM_ENGINES];
+  logic                           stage_load      [NUM_ENGINES];
 
-  logic          [          31:0] stage_words_q    [ NUM_ENGINES] [CAPTURE_WORDS];
-  channel_t                       stage_channel_q  [ NUM_ENGINES];
-  logic          [WORD_SEL_W-1:0] stage_word_q     [ NUM_ENGINES];
-  logic                           stage_busy_q     [ NUM_ENGINES];
-  logic                           stage_load       [ NUM_ENGINES];
-
-  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_lane
-    count_t            base_cycles;
-    count_t            base_epochs;
-    logic signed [8:0] wraps_before;
-    logic              epoch_before;
-    logic signed [7:0] wraps_after;
-    logic              epoch_after;
-
-    // Input register
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_input
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        in_valid_q[engine] <= 1'b0;
-      end else begin
-        in_valid_q[engine] <= report[engine].valid;
+        pending_q[engine] <= 1'b0;
+      end else if (report[engine].valid) begin
+        pending_q[engine] <= 1'b1;
+      end else if (take[engine]) begin
+        pending_q[engine] <= 1'b0;
       end
     end
 
@@ -78,75 +88,49 @@ module mnm_tbase_count
         in_capture_q[engine] <= latch_valid && report[engine].block == latch_block;
       end
     end
+  end
 
-    // Counts up to the latch sample
-    assign wraps_after  = in_report_q[engine].latch ? in_report_q[engine].wraps_after : '0;
-    assign epoch_after  = in_report_q[engine].latch && in_report_q[engine].epoch_after;
-    assign wraps_before = 9'(in_report_q[engine].wraps) - 9'(wraps_after);
-    assign epoch_before = in_report_q[engine].epoch && !epoch_after;
-    assign base_cycles  = in_report_q[engine].restart ? '0 : cycles_q[in_report_q[engine].channel];
-    assign base_epochs  = in_report_q[engine].restart ? '0 : epochs_q[in_report_q[engine].channel];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        sum_valid_q[engine] <= 1'b0;
-      end else begin
-        sum_valid_q[engine] <= in_valid_q[engine];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (in_valid_q[engine]) begin
-        sum_channel_q[engine]     <= in_report_q[engine].channel;
-        sum_cycles_q[engine]      <= base_cycles + COUNT_W'(wraps_before);
-        sum_epochs_q[engine]      <= base_epochs + COUNT_W'(epoch_before);
-        sum_wraps_after_q[engine] <= wraps_after;
-        sum_epoch_after_q[engine] <= epoch_after;
-        sum_capture_q[engine]     <= in_capture_q[engine];
-      end
-    end
-
-    // Counts after the latch sample
-    assign done_cycles[engine] = sum_cycles_q[engine] + COUNT_W'(sum_wraps_after_q[engine]);
-    assign done_epochs[engine] = sum_epochs_q[engine] + COUNT_W'(sum_epoch_after_q[engine]);
-
-    // Record staging, drained into the capture RAM one word per cycle. The
-    // latch fields are taken from the input register, which holds the same
-    // report here because reports of one engine are at least four cycles apart.
-    assign stage_load[engine]  = sum_valid_q[engine] && sum_capture_q[engine];
-
-    always_ff @(posedge clk) begin
-      if (stage_load[engine]) begin
-        stage_channel_q[engine] <= sum_channel_q[engine];
-        stage_words_q[engine][0] <= {
-          8'd0, in_report_q[engine].generation, 6'd0, in_report_q[engine].latch_chip
-        };
-        stage_words_q[engine][1] <= sum_epochs_q[engine];
-        stage_words_q[engine][2] <= in_report_q[engine].latch_code_frac;
-        stage_words_q[engine][3] <= sum_cycles_q[engine];
-        stage_words_q[engine][4] <= in_report_q[engine].latch_carr_phase;
-        stage_words_q[engine][5] <= in_report_q[engine].latch_carr_freq;
+  // ---------------------------------------------------------------------------
+  // Clear after reset
+  // ---------------------------------------------------------------------------
+  // The table has no reset, so it is swept to zero through its write port
+  // first. A report that comes meanwhile waits in its input register.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q         <= 1'b1;
+      clear_channel_q <= '0;
+    end else if (clear_q) begin
+      clear_channel_q <= clear_channel_q + 1'b1;
+      if (clear_channel_q == LAST_CHANNEL) begin
+        clear_q <= 1'b0;
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Propagation reports
+  // Lane read
   // ---------------------------------------------------------------------------
-  // They arrive only while the engines are held, so they never meet a block
-  // report on the table (the checker asserts it).
-  logic                           prop_valid_q;
+  // The table is read only in cycles in which it is not written, so its ports
+  // never meet on one channel. Engine 0 goes first. Propagation reports
+  // arrive only while the engines are held, so they never meet a block report
+  // in the lane (the checker asserts it).
+  logic                           prop_pending_q;
   channel_t                       prop_channel_q;
   logic signed [PROP_COUNT_W-1:0] prop_carr_cycles_q;
   logic        [PROP_COUNT_W-1:0] prop_code_epochs_q;
-  count_t                         prop_cycles;
-  count_t                         prop_epochs;
+  logic                           write_busy;
+  logic                           take_prop;
+
+  assign write_busy = clear_q || sum_valid_q;
+  assign take_prop  = prop_pending_q && !write_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prop_valid_q <= 1'b0;
-    end else begin
-      prop_valid_q <= prop.valid;
+      prop_pending_q <= 1'b0;
+    end else if (prop.valid) begin
+      prop_pending_q <= 1'b1;
+    end else if (take_prop) begin
+      prop_pending_q <= 1'b0;
     end
   end
 
@@ -158,25 +142,80 @@ module mnm_tbase_count
     end
   end
 
-  assign prop_cycles = cycles_q[prop_channel_q] + count_t'(prop_carr_cycles_q);
-  assign prop_epochs = epochs_q[prop_channel_q] + count_t'(prop_code_epochs_q);
+  assign take[0]      = pending_q[0] && !write_busy && !prop_pending_q;
+  assign take[1]      = pending_q[1] && !pending_q[0] && !write_busy && !prop_pending_q;
+  assign read_engine  = !take[0];
+  assign read_valid   = take[0] || take[1] || take_prop;
+  assign read_channel = take_prop ? prop_channel_q : in_report_q[read_engine].channel;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        cycles_q[channel] <= '0;
-        epochs_q[channel] <= '0;
-      end
+      sum_valid_q <= 1'b0;
     end else begin
-      if (prop_valid_q) begin
-        cycles_q[prop_channel_q] <= prop_cycles;
-        epochs_q[prop_channel_q] <= prop_epochs;
-      end
-      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-        if (sum_valid_q[engine]) begin
-          cycles_q[sum_channel_q[engine]] <= done_cycles[engine];
-          epochs_q[sum_channel_q[engine]] <= done_epochs[engine];
-        end
+      sum_valid_q <= read_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid) begin
+      sum_prop_q    <= take_prop;
+      sum_engine_q  <= read_engine;
+      sum_channel_q <= read_channel;
+      sum_capture_q <= !take_prop && in_capture_q[read_engine];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane sums
+  // ---------------------------------------------------------------------------
+  // The counts up to the latch sample go into the record, and the counts
+  // after it into the table
+  assign wraps_after = in_report_q[sum_engine_q].latch ? in_report_q[sum_engine_q].wraps_after : '0;
+  assign epoch_after = in_report_q[sum_engine_q].latch && in_report_q[sum_engine_q].epoch_after;
+  assign wraps_before = 9'(in_report_q[sum_engine_q].wraps) - 9'(wraps_after);
+  assign epoch_before = in_report_q[sum_engine_q].epoch && !epoch_after;
+  assign base = in_report_q[sum_engine_q].restart && !sum_prop_q ? '0 : table_rd_data;
+
+  always_comb begin
+    at_latch.cycles = base.cycles + COUNT_W'(wraps_before);
+    at_latch.epochs = base.epochs + COUNT_W'(epoch_before);
+    if (sum_prop_q) begin
+      done.cycles = base.cycles + count_t'(prop_carr_cycles_q);
+      done.epochs = base.epochs + count_t'(prop_code_epochs_q);
+    end else begin
+      done.cycles = at_latch.cycles + COUNT_W'(wraps_after);
+      done.epochs = at_latch.epochs + COUNT_W'(epoch_after);
+    end
+  end
+
+  assign table_wr_data = clear_q ? '0 : done;
+
+  mnm_ram_2p #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH($bits(counts_t))
+  ) u_table (
+      .clk    (clk),
+      .rd_en  (read_valid),
+      .rd_addr(read_channel),
+      .rd_data(table_rd_data),
+      .wr_en  (clear_q || sum_valid_q),
+      .wr_addr(clear_q ? clear_channel_q : sum_channel_q),
+      .wr_data(table_wr_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Capture staging
+  // ---------------------------------------------------------------------------
+  // The stage keeps the two counts, and the latch fields are drained from
+  // the engine's input register
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_stage
+    assign stage_load[engine] = sum_valid_q && sum_capture_q && sum_engine_q == 1'(engine);
+
+    always_ff @(posedge clk) begin
+      if (stage_load[engine]) begin
+        stage_channel_q[engine] <= sum_channel_q;
+        stage_cycles_q[engine]  <= at_latch.cycles;
+        stage_epochs_q[engine]  <= at_latch.epochs;
       end
     end
   end
@@ -189,14 +228,27 @@ module mnm_tbase_count
   logic [          31:0] ram_wr_data;
   logic                  write_engine;
 
-  // Engine 0 goes first. Both stages drain in twelve cycles, far inside the
-  // 64 cycles before either engine can report again.
+  // Engine 0 goes first. Both stages are written within fifteen cycles of the
+  // reports, far inside the 64 cycles before either engine reports again.
   assign write_engine = !stage_busy_q[0];
   assign ram_wr_en    = stage_busy_q[0] || stage_busy_q[1];
   assign ram_wr_addr  = {stage_channel_q[write_engine], stage_word_q[write_engine]};
-  assign ram_wr_data  = stage_words_q[write_engine][stage_word_q[write_engine]];
 
-  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_stage
+  always_comb begin
+    unique case (stage_word_q[write_engine])
+      3'd0:
+      ram_wr_data = {
+        8'd0, in_report_q[write_engine].generation, 6'd0, in_report_q[write_engine].latch_chip
+      };
+      3'd1: ram_wr_data = stage_epochs_q[write_engine];
+      3'd2: ram_wr_data = in_report_q[write_engine].latch_code_frac;
+      3'd3: ram_wr_data = stage_cycles_q[write_engine];
+      3'd4: ram_wr_data = in_report_q[write_engine].latch_carr_phase;
+      default: ram_wr_data = in_report_q[write_engine].latch_carr_freq;
+    endcase
+  end
+
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_drain
     logic draining;
 
     assign draining = ram_wr_en && write_engine == 1'(engine);
@@ -236,11 +288,10 @@ module mnm_tbase_count
   // Only captures write the RAM. Reports of other blocks never hold off the
   // record reads.
   always_comb begin
-    capture_busy = 1'b0;
+    capture_busy = sum_valid_q && sum_capture_q;
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
       capture_busy |= (report[engine].valid && latch_valid && report[engine].block == latch_block) ||
-          (in_valid_q[engine] && in_capture_q[engine]) || stage_load[engine] ||
-          stage_busy_q[engine];
+          (pending_q[engine] && in_capture_q[engine]) || stage_busy_q[engine];
     end
   end
 
