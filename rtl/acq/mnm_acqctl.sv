@@ -40,147 +40,108 @@ module mnm_acqctl
 );
 
   localparam int unsigned RECORD_LEVEL_W = $clog2(RECORD_DEPTH + 1);
-  localparam int unsigned HALF_BINS_W = ACQ_BIN_W - 1;
-  localparam int unsigned REACQ_DEPTH = 4;
-  localparam int unsigned REACQ_LEVEL_W = $clog2(REACQ_DEPTH + 1);
-  localparam int unsigned STAMP_W = 5;
-
-  // Queue entry with its push order, to keep fresh captures in push order
-  typedef struct packed {
-    logic [STAMP_W-1:0] stamp;
-    queued_job_t        entry;
-  } stamped_job_t;
 
   // Host requests
-  logic                               abort_pending_q;
-  logic                               abort_exec;
-  logic                               abort_clear;
-  logic                               flush_strobe_q;
-  logic                               stop_abort;
-  logic                               stop_flush;
-  logic                               host_capture_q;
+  logic                              abort_pending_q;
+  logic                              abort_exec;
+  logic                              abort_clear;
+  logic                              flush_strobe_q;
+  logic                              stop_abort;
+  logic                              stop_flush;
+  logic                              host_capture_q;
 
-  // Snapshots
-  snapshot_id_t                       newest_id_q;
-  snapshot_id_t                       current_id_q;
-  logic                               current_exists_q;
-  logic                               capture_sent_q;
-  capture_req_t                       capture_q;
-  logic                               job_capture;
-
-  // Queue
-  logic                               queue_push;
-  queued_job_t                        queue_in;
-  logic                               queue_ready;
-  logic                               queue_valid;
-  logic                               queue_pop;
-  queued_job_t                        queue_head;
-  logic         [  QUEUE_LEVEL_W-1:0] queue_level;
-  logic         [  QUEUE_LEVEL_W-1:0] jobs_waiting;
-  logic         [  QUEUE_LEVEL_W-1:0] flush_remaining_q;
-  snapshot_id_t                       host_newest_q;
-  logic         [        STAMP_W-1:0] stamp_q;
-  stamped_job_t                       host_in;
-  stamped_job_t                       host_head;
-  logic                               host_ready;
-  logic                               host_valid;
-  logic                               host_pop;
-  logic         [  QUEUE_LEVEL_W-1:0] host_level;
-  logic                               reacq_push;
-  stamped_job_t                       reacq_in;
-  stamped_job_t                       reacq_head;
-  logic                               reacq_ready;
-  logic                               reacq_valid;
-  logic                               reacq_pop;
-  logic         [  REACQ_LEVEL_W-1:0] reacq_level;
-  logic                               host_uses_current;
-  logic                               host_older;
-  logic                               select_q;
-  logic                               select_next;
-  logic                               head_stable;
-
-  // Head of queue
-  logic         [DWELL_PRODUCT_W-1:0] head_product;
-  logic         [    HALF_BINS_W-1:0] head_half_bins;
-  logic                               head_eval_valid_q;
-  logic                               head_static_ok_q;
-  logic                               head_mode_ok;
-  logic         [          NCO_W-1:0] head_doppler_first_q;
-  logic         [        DWELL_W-1:0] head_dwell_q;
-  logic                               head_captured_q;
-  logic                               head_snapshot_ok;
-  context_t                           head_context;
+  // Snapshots and queue
+  capture_req_t                      capture;
+  logic                              capture_sent;
+  logic                              current_exists;
+  snapshot_id_t                      current_id;
+  logic                              job_capture;
+  logic                              reacq_push;
+  logic                              host_valid;
+  logic                              reacq_valid;
+  logic                              queue_valid;
+  logic                              queue_pop;
+  queued_job_t                       queue_head;
+  logic         [ QUEUE_LEVEL_W-1:0] queue_level;
+  logic         [ QUEUE_LEVEL_W-1:0] jobs_waiting;
+  logic         [ QUEUE_LEVEL_W-1:0] flush_remaining_q;
+  logic                              head_stable;
+  logic                              head_eval_valid;
+  logic                              head_static_ok;
+  logic                              head_captured;
+  logic                              head_snapshot_ok;
+  context_t                          head_context;
 
   // Running and next job
-  context_t                           context_q            [SLOTS];
-  cycles_t                            cycles_q             [SLOTS];
-  logic                               run_valid_q;
-  logic                               run_slot_q;
-  logic                               next_valid_q;
-  logic                               next_cancel_q;
-  logic                               next_cancel;
-  context_t                           next_context;
-  logic                               run_ending;
-  logic                               run_end;
-  logic                               promote;
+  context_t                          context_q           [SLOTS];
+  cycles_t                           cycles_q            [SLOTS];
+  logic                              run_valid_q;
+  logic                              run_slot_q;
+  logic                              next_valid_q;
+  logic                              next_cancel_q;
+  logic                              next_cancel;
+  context_t                          next_context;
+  logic                              run_ending;
+  logic                              run_end;
+  logic                              promote;
 
   // Dispatch
-  logic                               queue_blocked;
-  logic                               dispatch_free;
-  logic                               head_ready;
-  logic                               dispatch_accept;
-  logic                               dispatch_reject;
-  logic                               prefetch;
-  logic                               cancel_exec;
-  logic                               drop_exec;
-  logic                               head_exhaustive;
-  logic                               run_exhaustive;
-  logic                               job_start;
+  logic                              queue_blocked;
+  logic                              dispatch_free;
+  logic                              head_ready;
+  logic                              dispatch_accept;
+  logic                              dispatch_reject;
+  logic                              prefetch;
+  logic                              cancel_exec;
+  logic                              drop_exec;
+  logic                              head_exhaustive;
+  logic                              run_exhaustive;
+  logic                              job_start;
 
   // Passes
-  logic                               pass_load;
-  context_t                           pass_load_context;
-  pass_job_t                          pass_load_job;
-  logic                               pass_stop;
-  logic                               flush_pulse;
-  logic                               pass_busy;
-  logic                               pass_pending;
-  tag_mask_t                          pass_live;
-  logic                               cell_valid;
-  logic                               cell_take;
-  cell_t                              cell_data;
-  logic                               cell_checkpoint_end;
-  logic         [                7:0] cell_segments;
-  logic                               cell_final;
+  logic                              pass_load;
+  context_t                          pass_load_context;
+  pass_job_t                         pass_load_job;
+  logic                              pass_stop;
+  logic                              flush_pulse;
+  logic                              pass_busy;
+  logic                              pass_pending;
+  tag_mask_t                         pass_live;
+  logic                              cell_valid;
+  logic                              cell_take;
+  cell_t                             cell_data;
+  logic                              cell_checkpoint_end;
+  logic         [               7:0] cell_segments;
+  logic                              cell_final;
 
   // Peaks and steps
-  peak_list_t                         peaks;
-  logic                               peak_clear;
-  logic                               step_load;
-  pass_job_t                          step_load_job;
-  logic         [          NCO_W-1:0] step_load_doppler;
-  logic                               step_flush;
-  logic                               step_clear;
-  logic                               test_busy;
-  logic                               test_decide;
-  logic                               job_end;
-  acq_status_e                        job_end_status;
-  peak_list_t                         job_end_peaks;
-  step_e                              result_step;
-  logic         [                2:0] result_factor;
-  logic         [                7:0] result_segments;
-  logic         [      ACQ_BIN_W-1:0] result_bin;
-  logic         [      ACQ_BIN_W-1:0] abort_bin;
+  peak_list_t                        peaks;
+  logic                              peak_clear;
+  logic                              step_load;
+  pass_job_t                         step_load_job;
+  logic         [         NCO_W-1:0] step_load_doppler;
+  logic                              step_flush;
+  logic                              step_clear;
+  logic                              test_busy;
+  logic                              test_decide;
+  logic                              job_end;
+  acq_status_e                       job_end_status;
+  peak_list_t                        job_end_peaks;
+  step_e                             result_step;
+  logic         [               2:0] result_factor;
+  logic         [               7:0] result_segments;
+  logic         [     ACQ_BIN_W-1:0] result_bin;
+  logic         [     ACQ_BIN_W-1:0] abort_bin;
 
   // Records
-  logic                               record_push;
-  result_t                            push_result;
-  logic                               record_free;
-  logic                               record_valid;
-  record_t                            record_head;
-  logic         [ RECORD_LEVEL_W-1:0] record_level;
-  logic                               unused_record_ready;
-  logic                               unused_snap_written;
+  logic                              record_push;
+  result_t                           push_result;
+  logic                              record_free;
+  logic                              record_valid;
+  record_t                           record_head;
+  logic         [RECORD_LEVEL_W-1:0] record_level;
+  logic                              unused_record_ready;
+  logic                              unused_snap_written;
 
   // ---------------------------------------------------------------------------
   // Host requests
@@ -210,243 +171,48 @@ module mnm_acqctl
   end
 
   // ---------------------------------------------------------------------------
-  // Snapshot numbers
-  // ---------------------------------------------------------------------------
-  // A job is tagged at push with the snapshot it searches. A flush drops every
-  // queued job, so captures asked for by queued jobs are forgotten.
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      newest_id_q      <= '0;
-      current_id_q     <= '0;
-      current_exists_q <= 1'b0;
-    end else begin
-      if (host_capture_q) begin
-        newest_id_q <= newest_id_q + 1'b1;
-      end else if (flush_strobe_q) begin
-        newest_id_q <= current_id_q;
-      end else begin
-        newest_id_q <= newest_id_q + snapshot_id_t'(queue_push && host_acq_job.fresh_capture)
-            + snapshot_id_t'(reacq_push);
-      end
-
-      if (host_capture_q) begin
-        current_id_q     <= newest_id_q + 1'b1;
-        current_exists_q <= 1'b1;
-      end else if (job_capture) begin
-        current_id_q     <= queue_head.snapshot_id;
-        current_exists_q <= 1'b1;
-      end
-    end
-  end
-
-  // Host jobs without a fresh capture name the newest snapshot that the host
-  // asked for or that has started. A reacquisition capture counts only once
-  // it starts, and only if the host has asked for nothing newer.
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      host_newest_q <= '0;
-    end else if (host_capture_q) begin
-      host_newest_q <= newest_id_q + 1'b1;
-    end else if (flush_strobe_q) begin
-      host_newest_q <= current_id_q;
-    end else if (queue_push && host_acq_job.fresh_capture) begin
-      host_newest_q <= newest_id_q + 1'b1;
-    end else if (job_capture && select_q && host_newest_q == current_id_q) begin
-      host_newest_q <= queue_head.snapshot_id;
-    end
-  end
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      capture_q      <= '0;
-      capture_sent_q <= 1'b0;
-    end else begin
-      if (host_capture_q) begin
-        capture_q <= '{
-            valid: 1'b1,
-            at_time: host_snap_cfg.capture_at_time,
-            capture_time: host_snap_cfg.capture_time,
-            snapshot_id: newest_id_q + 1'b1
-        };
-      end else if (job_capture) begin
-        capture_q <= '{
-            valid: 1'b1,
-            at_time: 1'b0,
-            capture_time: '0,
-            snapshot_id: queue_head.snapshot_id
-        };
-      end else begin
-        capture_q.valid <= 1'b0;
-      end
-
-      if (host_capture_q || job_capture) begin
-        capture_sent_q <= 1'b1;
-      end else if (!capture_q.valid && snap_acqctl_status.capturing) begin
-        capture_sent_q <= 1'b0;
-      end
-    end
-  end
-
-  assign acqctl_snap_capture = capture_q;
-
-  // ---------------------------------------------------------------------------
   // Job queue
   // ---------------------------------------------------------------------------
-  // Host jobs and reacquisition jobs wait in two FIFOs that share the eight
-  // places. In a cycle with both, the host job is pushed first.
-  assign queue_push = host_acq_push;
-  assign queue_in = '{
-          job: host_acq_job,
-          snapshot_id: host_acq_job.fresh_capture ? newest_id_q + 1'b1 : host_newest_q
-      };
-  assign host_in = '{stamp: stamp_q, entry: queue_in};
-
-  // A reacquisition job leaves two places free, so a host push checked
-  // against the old level still finds room. It waits out a flush and a host
-  // capture, whose snapshot numbers it would otherwise take.
-  assign acq_post_job_ready = reacq_ready && !queue_blocked && !host_acq_capture && !host_capture_q && !pwr_acq_stop
-      && jobs_waiting + QUEUE_LEVEL_W'(host_acq_push) <= QUEUE_LEVEL_W'(ACQ_QUEUE_DEPTH - 2);
-  assign reacq_push = post_acq_job.valid && acq_post_job_ready;
-  assign reacq_in = '{
-          stamp: stamp_q + STAMP_W'(queue_push),
-          entry: '{
-              job: post_acq_job.job,
-              snapshot_id:
-              newest_id_q
-              + 1'b1 +
-              snapshot_id_t
-              '(
-              queue_push && host_acq_job.fresh_capture
-              )
-          }
-      };
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      stamp_q <= '0;
-    end else begin
-      stamp_q <= stamp_q + STAMP_W'(queue_push) + STAMP_W'(reacq_push);
-    end
-  end
-
-  mnm_sync_fifo #(
-      .WIDTH($bits(stamped_job_t)),
-      .DEPTH(ACQ_QUEUE_DEPTH)
-  ) u_queue (
-      .clk     (core_clk),
-      .rst_n   (core_rst_n),
-      .wr_valid(queue_push),
-      .wr_ready(host_ready),
-      .wr_data (host_in),
-      .rd_valid(host_valid),
-      .rd_ready(host_pop),
-      .rd_data (host_head),
-      .level   (host_level)
+  mnm_acqctl_intake u_intake (
+      .clk               (core_clk),
+      .rst_n             (core_rst_n),
+      .host_acq_job      (host_acq_job),
+      .host_acq_push     (host_acq_push),
+      .acq_host_full     (acq_host_full),
+      .post_acq_job      (post_acq_job),
+      .acq_post_job_ready(acq_post_job_ready),
+      .host_acq_capture  (host_acq_capture),
+      .host_capture_q    (host_capture_q),
+      .flush_strobe_q    (flush_strobe_q),
+      .snap_at_time      (host_snap_cfg.capture_at_time),
+      .snap_time         (host_snap_cfg.capture_time),
+      .snap_capturing    (snap_acqctl_status.capturing),
+      .snap_valid        (snap_acqctl_status.valid),
+      .pwr_acq_stop      (pwr_acq_stop),
+      .capture           (capture),
+      .capture_sent      (capture_sent),
+      .current_exists    (current_exists),
+      .current_id        (current_id),
+      .queue_blocked     (queue_blocked),
+      .next_valid_q      (next_valid_q),
+      .queue_pop         (queue_pop),
+      .job_capture       (job_capture),
+      .reacq_push        (reacq_push),
+      .host_valid        (host_valid),
+      .reacq_valid       (reacq_valid),
+      .queue_valid       (queue_valid),
+      .queue_head        (queue_head),
+      .queue_level       (queue_level),
+      .jobs_waiting      (jobs_waiting),
+      .head_stable       (head_stable),
+      .head_eval_valid   (head_eval_valid),
+      .head_static_ok    (head_static_ok),
+      .head_captured     (head_captured),
+      .head_snapshot_ok  (head_snapshot_ok),
+      .head_context      (head_context)
   );
 
-  mnm_sync_fifo #(
-      .WIDTH($bits(stamped_job_t)),
-      .DEPTH(REACQ_DEPTH)
-  ) u_reacq_queue (
-      .clk     (core_clk),
-      .rst_n   (core_rst_n),
-      .wr_valid(reacq_push),
-      .wr_ready(reacq_ready),
-      .wr_data (reacq_in),
-      .rd_valid(reacq_valid),
-      .rd_ready(reacq_pop),
-      .rd_data (reacq_head),
-      .level   (reacq_level)
-  );
-
-  // A reacquisition job is overtaken by host jobs of the current snapshot,
-  // and otherwise the older job goes first. The choice holds once a capture
-  // has started for the head.
-  assign host_uses_current = !host_head.entry.job.fresh_capture && current_exists_q
-      && host_head.entry.snapshot_id == current_id_q;
-  assign host_older = reacq_head.stamp - host_head.stamp < STAMP_W'(1 << (STAMP_W - 1));
-  assign select_next = head_captured_q ? select_q :
-      reacq_valid && !(host_valid && (host_uses_current || host_older));
-  assign head_stable = select_next == select_q;
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      select_q <= 1'b0;
-    end else begin
-      select_q <= select_next;
-    end
-  end
-
-  assign queue_valid = select_q ? reacq_valid : host_valid;
-  assign queue_head  = select_q ? reacq_head.entry : host_head.entry;
-  assign queue_level = host_level + QUEUE_LEVEL_W'(reacq_level);
-  assign queue_ready = host_ready;
-  assign host_pop    = queue_pop && !select_q;
-  assign reacq_pop   = queue_pop && select_q;
-
-  // The next job counts as waiting until the running one ends. The queue is
-  // also full in reset and in the cycle after it.
-  assign jobs_waiting   = queue_level + QUEUE_LEVEL_W'(next_valid_q);
-  assign acq_host_full  = jobs_waiting >= QUEUE_LEVEL_W'(ACQ_QUEUE_DEPTH) || !queue_ready;
-
-  // ---------------------------------------------------------------------------
-  // Head of queue
-  // ---------------------------------------------------------------------------
-  // The checks and derived values of the head are registered. They are
-  // valid from the second cycle after the head changes.
-  assign head_product   = queue_head.job.segment_length * queue_head.job.segment_count;
-  assign head_half_bins = queue_head.job.bin_count[ACQ_BIN_W-1:1];
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      head_eval_valid_q <= 1'b0;
-    end else begin
-      head_eval_valid_q <= queue_valid && !queue_pop && head_stable;
-    end
-  end
-
-  // Two-step jobs need every coarse dwell within the snapshot and every
-  // reported bin offset within 8 bits. Fold jobs need a ratio of 2 or 4.
-  always_comb begin
-    unique case (queue_head.job.mode)
-      ACQ_MODE_EXHAUSTIVE: head_mode_ok = 1'b1;
-      ACQ_MODE_TWO_STEP: begin
-        head_mode_ok = head_product <= TWO_STEP_DWELL_MAX && queue_head.job.bin_count <= TWO_STEP_BINS_MAX;
-      end
-      ACQ_MODE_FOLD:
-      head_mode_ok = queue_head.job.fold_ratio == 3'd2 || queue_head.job.fold_ratio == 3'd4;
-      default: head_mode_ok = 1'b0;
-    endcase
-  end
-
-  always_ff @(posedge core_clk) begin
-    head_static_ok_q <= queue_head.job.segment_length >= SEGMENT_MIN && queue_head.job.segment_length <= SEGMENT_MAX
-        && queue_head.job.segment_count != '0 && queue_head.job.bin_count != '0 && head_product <= DWELL_MAX
-        && queue_head.job.g2_init != '0 && head_mode_ok;
-    head_doppler_first_q <= queue_head.job.doppler_centre - NCO_W'(head_half_bins * queue_head.job.doppler_step);
-    head_dwell_q <= DWELL_W'(head_product);
-  end
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      head_captured_q <= 1'b0;
-    end else if (queue_pop) begin
-      head_captured_q <= 1'b0;
-    end else if (job_capture) begin
-      head_captured_q <= 1'b1;
-    end
-  end
-
-  // The snapshot a job names is still valid if it is the current one and is
-  // requested, being captured, or captured and not yet released.
-  assign head_snapshot_ok = current_exists_q && queue_head.snapshot_id == current_id_q
-      && (capture_sent_q || snap_acqctl_status.capturing || snap_acqctl_status.valid);
-
-  assign head_context = '{
-          entry: queue_head,
-          doppler_first: head_doppler_first_q,
-          dwell: head_dwell_q
-      };
+  assign acqctl_snap_capture = capture;
 
   // ---------------------------------------------------------------------------
   // Dispatch
@@ -470,13 +236,13 @@ module mnm_acqctl
 
   // A job that asks for a fresh capture reaches the head only when every
   // job of the current snapshot has ended, and its capture starts there.
-  assign dispatch_free = !run_valid_q && !next_valid_q && !queue_blocked && head_eval_valid_q && head_stable
+  assign dispatch_free = !run_valid_q && !next_valid_q && !queue_blocked && head_eval_valid && head_stable
       && !host_capture_q
-      && !capture_q.valid;
-  assign job_capture = dispatch_free && queue_head.job.fresh_capture && !head_captured_q;
-  assign head_ready = dispatch_free && (!queue_head.job.fresh_capture || head_captured_q);
-  assign dispatch_accept = head_ready && head_static_ok_q && head_snapshot_ok;
-  assign dispatch_reject = head_ready && !(head_static_ok_q && head_snapshot_ok) && record_free;
+      && !capture.valid;
+  assign job_capture = dispatch_free && queue_head.job.fresh_capture && !head_captured;
+  assign head_ready = dispatch_free && (!queue_head.job.fresh_capture || head_captured);
+  assign dispatch_accept = head_ready && head_static_ok && head_snapshot_ok;
+  assign dispatch_reject = head_ready && !(head_static_ok && head_snapshot_ok) && record_free;
 
   // The next job is taken while the running one drains so that passes
   // continue without a gap. It must search the same snapshot. Only
@@ -486,8 +252,8 @@ module mnm_acqctl
   assign run_exhaustive = context_q[run_slot_q].entry.job.mode == ACQ_MODE_EXHAUSTIVE;
   assign job_start = dispatch_accept && !head_exhaustive;
 
-  assign prefetch = run_valid_q && !next_valid_q && head_exhaustive && run_exhaustive && !pass_busy && !queue_blocked && head_eval_valid_q && head_stable
-      && !queue_head.job.fresh_capture && head_static_ok_q && queue_head.snapshot_id == context_q[run_slot_q].entry.snapshot_id
+  assign prefetch = run_valid_q && !next_valid_q && head_exhaustive && run_exhaustive && !pass_busy && !queue_blocked && head_eval_valid && head_stable
+      && !queue_head.job.fresh_capture && head_static_ok && queue_head.snapshot_id == context_q[run_slot_q].entry.snapshot_id
       && !run_ending && !abort_pending_q;
 
   assign queue_pop = dispatch_accept || dispatch_reject || prefetch || drop_exec;
@@ -741,7 +507,7 @@ module mnm_acqctl
     end else begin
       oldest_id = queue_head.snapshot_id;
     end
-    acqctl_snap_hold = (oldest_valid && current_exists_q && oldest_id == current_id_q) || pass_live != '0
+    acqctl_snap_hold = (oldest_valid && current_exists && oldest_id == current_id) || pass_live != '0
         || pass_pending;
   end
 
@@ -757,17 +523,17 @@ module mnm_acqctl
   assign stop_abort = pwr_acq_stop && run_valid_q;
   assign stop_flush = pwr_acq_stop && jobs_waiting != '0 && !queue_blocked;
   assign acqctl_pwr_idle = !acqctl_pwr_acq_want && record_level == '0 && !queue_blocked
-      && !abort_pending_q && !capture_sent_q && !host_capture_q && !snap_acqctl_status.capturing;
+      && !abort_pending_q && !capture_sent && !host_capture_q && !snap_acqctl_status.capturing;
 
   assign acq_host_capture_refuse = host_valid || reacq_valid || run_valid_q || next_valid_q || host_acq_push
       || reacq_push
       || host_capture_q
-      || capture_sent_q || snap_acqctl_status.capturing;
+      || capture_sent || snap_acqctl_status.capturing;
 
   assign acq_host_status = '{
           queue_level: jobs_waiting,
           busy: run_valid_q,
-          capturing: snap_acqctl_status.capturing || capture_sent_q || host_capture_q,
+          capturing: snap_acqctl_status.capturing || capture_sent || host_capture_q,
           snapshot_valid: snap_acqctl_status.valid,
           snapshot_id: snap_acqctl_status.snapshot_id,
           snapshot_time: snap_acqctl_status.snapshot_time
