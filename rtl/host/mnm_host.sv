@@ -231,8 +231,11 @@ module mnm_host
       .slot_free (slot_free[RING_MEAS])
   );
 
+  // The bit ring FIFO takes half of the smallest two-port macro, which is
+  // about a quarter of the area of the same 4,096 bits in flops
   mnm_host_ring #(
-      .SLOTS(BRING_SLOTS)
+      .SLOTS    (BRING_SLOTS),
+      .RAM_WORDS(BRING_RAM_WORDS)
   ) u_bring (
       .clk       (core_clk),
       .rst_n     (core_rst_n),

@@ -13,6 +13,7 @@ package mnm_host_pkg;
   localparam int unsigned RING_BASE_W = 27;
   localparam int unsigned MRING_SLOTS = 128;
   localparam int unsigned BRING_SLOTS = 16;
+  localparam int unsigned BRING_RAM_WORDS = 256;
   localparam int unsigned SLOT_W = $clog2(MRING_SLOTS);
   localparam int unsigned WORD_SEL_W = 3;
   localparam int unsigned MAX_OUTSTANDING = 4;

@@ -6,7 +6,8 @@ module mnm_host_ring
   import mnm_pkg::*;
   import mnm_host_pkg::*;
 #(
-    parameter int unsigned SLOTS = 16
+    parameter int unsigned SLOTS     = 16,
+    parameter int unsigned RAM_WORDS = SLOTS * RECORD_WORDS
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,7 +34,7 @@ module mnm_host_ring
 );
 
   localparam int unsigned INDEX_W = $clog2(SLOTS);
-  localparam int unsigned WORDS = SLOTS * RECORD_WORDS;
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_WORDS);
   localparam logic [WORD_SEL_W-1:0] LAST_WORD = WORD_SEL_W'(RECORD_WORDS - 1);
 
   // Pointers carry one wrap bit
@@ -85,15 +86,15 @@ module mnm_host_ring
   // A slot is read only once committed and written only once released, so the
   // two ports never meet on one word
   mnm_ram_2p #(
-      .DEPTH(WORDS),
+      .DEPTH(RAM_WORDS),
       .WIDTH(AXI_DATA_W)
   ) u_ram (
       .clk    (clk),
       .rd_en  (rd_en),
-      .rd_addr({rd_slot, rd_word}),
+      .rd_addr(RAM_ADDR_W'({rd_slot, rd_word})),
       .rd_data(rd_data),
       .wr_en  (wr_en),
-      .wr_addr({wr_ptr_q[INDEX_W-1:0], wr_word}),
+      .wr_addr(RAM_ADDR_W'({wr_ptr_q[INDEX_W-1:0], wr_word})),
       .wr_data(wr_data)
   );
 
