@@ -73,8 +73,10 @@ Signal                           Rule
 ``post_tbase_sync``              per channel bit sync flag, changed at the
                                  ``trk_tbase_mask`` strobe of block k_e + D
                                  as ``loop_status`` is; the receiver time
-                                 unit copies both four cycles after the
-                                 strobe of the latch block
+                                 unit reads both for a channel within 17
+                                 cycles after its latch block report, so
+                                 neither may change before the next
+                                 strobe
 ``post_acq_job``,                one-cycle offer: ``valid`` is high for one
 ``acq_post_job_ready``           cycle and the job is queued if ready is
                                  high in that cycle, otherwise refused and

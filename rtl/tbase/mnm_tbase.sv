@@ -26,7 +26,6 @@ module mnm_tbase
 );
 
   localparam logic [2:0] LAST_PHASE = 3'(CORE_PER_SLOT - 1);
-  localparam int unsigned LOCK_TAKE_DELAY = 4;
   localparam int unsigned BLOCK_SLOTS_LOG2 = 8;
   localparam int unsigned SKIP_W = 16;
 
@@ -257,42 +256,13 @@ module mnm_tbase
       .prop           (trk_tbase_prop),
       .latch_valid    (tbase_trk_latch.valid),
       .latch_block    (tbase_trk_latch.block),
+      .lock_status    (loop_status),
+      .lock_sync      (post_tbase_sync),
       .capture_rd_en  (capture_rd_en),
       .capture_rd_addr(capture_rd_addr),
       .capture_rd_data(capture_rd_data),
       .capture_busy   (capture_busy)
   );
-
-  // ---------------------------------------------------------------------------
-  // Lock status at the latch block
-  // ---------------------------------------------------------------------------
-  // The loop takes each dump's flags into its status at the start of a
-  // block's processing. The copy for the MEAS records is taken a few cycles
-  // after the latch block starts, once that block's changes have settled.
-  logic          [LOCK_TAKE_DELAY-1:0] lock_take_q;
-  loop_status_t                        lock_status_q;
-  channel_mask_t                       lock_sync_q;
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      lock_take_q <= '0;
-    end else begin
-      lock_take_q <= {
-        lock_take_q[LOCK_TAKE_DELAY-2:0],
-        trk_tbase_mask.valid && tbase_trk_latch.valid && trk_tbase_mask.block == tbase_trk_latch.block
-      };
-    end
-  end
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      lock_status_q <= '0;
-      lock_sync_q   <= '0;
-    end else if (lock_take_q[LOCK_TAKE_DELAY-1]) begin
-      lock_status_q <= loop_status;
-      lock_sync_q   <= post_tbase_sync;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Timemark
@@ -338,8 +308,6 @@ module mnm_tbase
       .skip_t0        (skip_t0_q),
       .skip_t1        (skip_t1_q),
       .skip_counts    (skip_counts_q),
-      .lock_status    (lock_status_q),
-      .lock_sync      (lock_sync_q),
       .record         (tbase_host_record),
       .record_ready   (host_tbase_record_ready),
       .epoch_count    (tbase_host_status.meas_epoch_count),

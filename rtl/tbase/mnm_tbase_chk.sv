@@ -12,6 +12,7 @@ module mnm_tbase_chk
     input logic          [2:0] phase,
     input latch_t              tbase_trk_latch,
     input block_report_t       trk_tbase_report       [NUM_ENGINES],
+    input logic                mask_valid,
     input logic                epoch_done,
     input logic                epoch_pending,
     input logic                stage_busy             [NUM_ENGINES],
@@ -173,6 +174,12 @@ module mnm_tbase_chk
         trk_tbase_report[engine].valid |-> !count_pending[engine])
     else $error("%m: report while the previous one waits for the count lane");
 
+    // The lock flags written with a capture change at the next block start
+    a_capture_in_block :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mask_valid |-> !stage_load[engine] && !stage_busy[engine])
+    else $error("%m: a capture was still being written at a block start");
+
     a_stage_free :
     assert property (@(posedge clk) disable iff (!rst_n) stage_load[engine] |-> !stage_busy[engine])
     else $error("%m: a capture overwrote a record still being written");
@@ -242,6 +249,7 @@ bind mnm_tbase mnm_tbase_chk u_tbase_chk (
     .phase                  (phase_q),
     .tbase_trk_latch        (tbase_trk_latch),
     .trk_tbase_report       (trk_tbase_report),
+    .mask_valid             (trk_tbase_mask.valid),
     .epoch_done             (epoch_done),
     .epoch_pending          (u_record.epoch_pending_q),
     .stage_busy             (u_count.stage_busy_q),

@@ -11,6 +11,8 @@ module mnm_tbase_count
     input  prop_report_t         prop,
     input  logic                 latch_valid,
     input  block_t               latch_block,
+    input  loop_status_t         lock_status,
+    input  channel_mask_t        lock_sync,
     input  logic                 capture_rd_en,
     input  logic          [ 7:0] capture_rd_addr,
     output logic          [31:0] capture_rd_data,
@@ -19,7 +21,7 @@ module mnm_tbase_count
 
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned WORD_SEL_W = 3;
-  localparam int unsigned CAPTURE_WORDS = 6;
+  localparam int unsigned CAPTURE_WORDS = 7;
   localparam int unsigned RAM_DEPTH = 256;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam channel_t LAST_CHANNEL = CHANNEL_W'(NUM_CHANNELS - 1);
@@ -228,8 +230,11 @@ module mnm_tbase_count
   logic [          31:0] ram_wr_data;
   logic                  write_engine;
 
-  // Engine 0 goes first. Both stages are written within fifteen cycles of the
-  // reports, far inside the 64 cycles before either engine reports again.
+  // Engine 0 goes first. Both stages are written within seventeen cycles of
+  // the reports, far inside the 64 cycles before either engine reports again.
+  // The lock flags and C/N0 of the loop status change only at block starts,
+  // so the values written here are those in force at the start of the latch
+  // block, which is still being processed.
   assign write_engine = !stage_busy_q[0];
   assign ram_wr_en    = stage_busy_q[0] || stage_busy_q[1];
   assign ram_wr_addr  = {stage_channel_q[write_engine], stage_word_q[write_engine]};
@@ -244,7 +249,15 @@ module mnm_tbase_count
       3'd2: ram_wr_data = in_report_q[write_engine].latch_code_frac;
       3'd3: ram_wr_data = stage_cycles_q[write_engine];
       3'd4: ram_wr_data = in_report_q[write_engine].latch_carr_phase;
-      default: ram_wr_data = in_report_q[write_engine].latch_carr_freq;
+      3'd5: ram_wr_data = in_report_q[write_engine].latch_carr_freq;
+      default:
+      ram_wr_data = {
+        13'd0,
+        lock_sync[stage_channel_q[write_engine]],
+        lock_status.code_lock[stage_channel_q[write_engine]],
+        lock_status.phase_lock[stage_channel_q[write_engine]],
+        lock_status.cn0[stage_channel_q[write_engine]]
+      };
     endcase
   end
 

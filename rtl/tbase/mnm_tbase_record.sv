@@ -22,8 +22,6 @@ module mnm_tbase_record
     input  rxtime_t              skip_t0,
     input  rxtime_t              skip_t1,
     input  logic          [31:0] skip_counts,
-    input  loop_status_t         lock_status,
-    input  channel_mask_t        lock_sync,
     output record_req_t          record,
     input  logic                 record_ready,
     output logic          [31:0] epoch_count,
@@ -36,7 +34,7 @@ module mnm_tbase_record
   localparam int unsigned MARK_PLACES = 4;
   localparam int unsigned LOST_W = 8;
   localparam int unsigned EVENT_LEVEL_W = $clog2(EVENT_DEPTH + 1);
-  localparam int unsigned CAPTURE_WORDS = 6;
+  localparam int unsigned CAPTURE_WORDS = 7;
   localparam int unsigned WORD_SEL_W = 3;
 
   typedef struct packed {
@@ -295,23 +293,19 @@ module mnm_tbase_record
     end else if (fill_valid_q) begin
       unique case (fill_word_q)
         3'd0: begin
-          word_q[0] <= {
-            8'd0,
-            capture_rd_data[23:16],
-            lock_sync[channel_q],
-            lock_status.code_lock[channel_q],
-            lock_status.phase_lock[channel_q],
-            channel_q,
-            REC_MEAS
-          };
+          word_q[0] <= {8'd0, capture_rd_data[23:16], 3'd0, channel_q, REC_MEAS};
           word_q[2] <= {22'd0, capture_rd_data[CHIP_W-1:0]};
-          word_q[7] <= {lock_status.cn0[channel_q], epoch_count_q[15:0]};
+          word_q[7] <= {16'd0, epoch_count_q[15:0]};
         end
         3'd1:    word_q[1] <= capture_rd_data;
         3'd2:    word_q[3] <= capture_rd_data;
         3'd3:    word_q[4] <= capture_rd_data;
         3'd4:    word_q[5] <= capture_rd_data;
         3'd5:    word_q[6] <= capture_rd_data;
+        3'd6: begin
+          word_q[0][15:13] <= capture_rd_data[CN0_W+2:CN0_W];
+          word_q[7][31:16] <= capture_rd_data[CN0_W-1:0];
+        end
         default: ;
       endcase
     end
