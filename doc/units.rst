@@ -143,6 +143,13 @@ Signal                           Rule
 ``trk_tbase_prop``               strobe, one per propagated channel
 ``trk_loop_prop.start_epoch``    1 when sample 64S of the channel has an
                                  epoch, which is not counted in N
+``trk_loop_prop.host_loop``,     CH_MODE.HOST_LOOP and generation of the
+``trk_loop_prop.generation``     channel at sample 64S; the loop takes the
+                                 filter rates only for a hardware-loop
+                                 channel whose last dump had this generation
+``loop_trk_prop.carr_freq``,     propagation rates F and V of the answer;
+``loop_trk_prop.code_rate``      the engines write them into the context
+                                 and the channel resumes with them
 ``loop_post_prop``,              strobe pair per propagated channel with
 ``post_loop_prop_done``          E = N + start_epoch; done comes within
                                  64 cycles, and ``loop_trk_prop`` follows

@@ -589,12 +589,16 @@ package mnm_pkg;
     logic [NCO_W-1:0]          code_frac;
     logic [NCO_W-1:0]          code_rate;
     logic                      start_epoch;
+    logic                      host_loop;
+    logic [GEN_W-1:0]          generation;
   } prop_req_t;
 
   // The same channel at the resume block, with the whole cycles and epochs
   typedef struct packed {
     logic                           valid;
     channel_t                       channel;
+    logic        [NCO_W-1:0]        carr_freq;
+    logic        [NCO_W-1:0]        code_rate;
     logic        [NCO_W-1:0]        carr_phase;
     logic        [CHIP_W-1:0]       code_chip;
     logic        [NCO_W-1:0]        code_frac;

@@ -46,6 +46,12 @@ module mnm_loop
   logic                                     capture_busy;
   logic                                     seq_busy;
   logic                                     prop_busy;
+  logic                                     seq_pwr_busy;
+  logic                                     prop_clock_request;
+  logic         [         NUM_CHANNELS-1:0] state_valid;
+  logic                                     prop_state_read;
+  logic         [         STATE_ADDR_W-1:0] prop_state_addr;
+  logic         [                     31:0] prop_state_rdata;
   logic                                     dump_strobe;
   logic                                     idle_q;
 
@@ -114,13 +120,14 @@ module mnm_loop
       .dp_ctrl               (dp_ctrl),
       .dp_operands           (dp_operands),
       .dp_results            (dp_results),
-      .loop_pwr_busy         (loop_pwr_busy),
+      .loop_pwr_busy         (seq_pwr_busy),
       .host_loop_cfg         (host_loop_cfg),
       .post_loop_bits        (post_loop_bits),
       .loop_trk_update       (loop_trk_update),
       .result                (loop_post_result),
       .loop_post_prop        (loop_post_prop),
       .busy                  (seq_busy),
+      .state_valid           (state_valid),
       .loop_host_record      (loop_host_record),
       .host_loop_record_ready(host_loop_record_ready)
   );
@@ -129,12 +136,15 @@ module mnm_loop
   // Datapath
   // ---------------------------------------------------------------------------
   mnm_loop_datapath u_datapath (
-      .core_clk   (core_clk),
-      .core_rst_n (core_rst_n),
-      .loop_clk   (loop_clk),
-      .dp_ctrl    (dp_ctrl),
-      .dp_operands(dp_operands),
-      .dp_results (dp_results)
+      .core_clk        (core_clk),
+      .core_rst_n      (core_rst_n),
+      .loop_clk        (loop_clk),
+      .dp_ctrl         (dp_ctrl),
+      .dp_operands     (dp_operands),
+      .dp_results      (dp_results),
+      .prop_state_read (prop_state_read),
+      .prop_state_addr (prop_state_addr),
+      .prop_state_rdata(prop_state_rdata)
   );
 
   // ---------------------------------------------------------------------------
@@ -159,8 +169,16 @@ module mnm_loop
       .loop_trk_prop      (loop_trk_prop),
       .loop_post_prop     (loop_post_prop),
       .post_loop_prop_done(post_loop_prop_done),
+      .code_aid           (host_loop_cfg.code_aid),
+      .state_valid        (state_valid),
+      .state_read         (prop_state_read),
+      .state_addr         (prop_state_addr),
+      .state_rdata        (prop_state_rdata),
+      .clock_request      (prop_clock_request),
       .busy               (prop_busy)
   );
+
+  assign loop_pwr_busy = seq_pwr_busy || prop_clock_request;
 
   // ---------------------------------------------------------------------------
   // Idle

@@ -29,7 +29,8 @@ module mnm_loop_chk
     input prop_rsp_t                       loop_trk_prop,
     input prop_post_t                      loop_post_prop,
     input logic                            post_loop_prop_done,
-    input logic                            loop_pwr_idle
+    input logic                            loop_pwr_idle,
+    input logic                            prop_state_read
 );
 
   localparam int unsigned DUMP_SPACING = BLOCK_SAMPLES;
@@ -350,6 +351,18 @@ module mnm_loop_chk
       prop_pending_q || trk_loop_prop.valid |-> !dump_strobe)
   else $error("%m: dump during propagation");
 
+  // The propagation unit borrows the state RAM port of the microprogram
+  a_prop_state_port :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      prop_state_read |-> !dp_ctrl.state_read && !dp_ctrl.state_write && !dp_ctrl.filter_issue)
+  else $error("%m: propagation read of the state RAM while the microprogram uses it");
+
+  a_prop_state_clocked :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) prop_state_read |-> $past(
+      loop_pwr_busy
+  ))
+  else $error("%m: propagation read without a loop clock request");
+
   a_prop_post_done :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       post_loop_prop_done |-> post_pending_q)
@@ -386,5 +399,6 @@ bind mnm_loop mnm_loop_chk u_loop_chk (
     .loop_trk_prop         (loop_trk_prop),
     .loop_post_prop        (loop_post_prop),
     .post_loop_prop_done   (post_loop_prop_done),
-    .loop_pwr_idle         (loop_pwr_idle)
+    .loop_pwr_idle         (loop_pwr_idle),
+    .prop_state_read       (prop_state_read)
 );

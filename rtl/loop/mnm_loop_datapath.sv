@@ -11,7 +11,12 @@ module mnm_loop_datapath
     input  logic         loop_clk,
     input  dp_ctrl_t     dp_ctrl,
     input  dp_operands_t dp_operands,
-    output dp_results_t  dp_results
+    output dp_results_t  dp_results,
+
+    // Propagation reads of the channel state
+    input  logic                    prop_state_read,
+    input  logic [STATE_ADDR_W-1:0] prop_state_addr,
+    output logic [            31:0] prop_state_rdata
 );
 
   logic        [STATE_ADDR_W-1:0] state_addr;
@@ -77,6 +82,9 @@ module mnm_loop_datapath
       state_addr = {dp_operands.channel, STATE_WORD_W'(dp_ctrl.state_word)};
       state_wdata = dp_ctrl.state_word ? {{(32 - ACC_W) {1'b0}}, prev_q_next}
                                        : {dp_operands.generation, {(24 - ACC_W) {1'b0}}, prev_i_next};
+    end else if (prop_state_read) begin
+      state_addr  = prop_state_addr;
+      state_wdata = filter_state_wdata;
     end else begin
       state_addr  = filter_state_addr;
       state_wdata = filter_state_wdata;
@@ -88,12 +96,15 @@ module mnm_loop_datapath
       .WIDTH(32)
   ) u_state_ram (
       .clk(loop_clk),
-      .ram_en(dp_ctrl.state_read || dp_ctrl.state_write || filter_state_read || filter_state_write),
+      .ram_en(dp_ctrl.state_read || dp_ctrl.state_write || filter_state_read || filter_state_write ||
+             prop_state_read),
       .ram_we(dp_ctrl.state_write || filter_state_write),
       .ram_addr(state_addr),
       .ram_wdata(state_wdata),
       .ram_rdata(state_rdata)
   );
+
+  assign prop_state_rdata = state_rdata;
 
   always_ff @(posedge loop_clk) begin
     if (dp_ctrl.state_capture) begin

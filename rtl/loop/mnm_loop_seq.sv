@@ -24,12 +24,13 @@ module mnm_loop_seq
     output logic         loop_pwr_busy,
 
     // Configuration, updates and results
-    input  loop_cfg_t    host_loop_cfg,
-    input  bit_state_t   post_loop_bits,
-    output loop_update_t loop_trk_update,
-    output loop_result_t result,
-    input  prop_post_t   loop_post_prop,
-    output logic         busy,
+    input  loop_cfg_t     host_loop_cfg,
+    input  bit_state_t    post_loop_bits,
+    output loop_update_t  loop_trk_update,
+    output loop_result_t  result,
+    input  prop_post_t    loop_post_prop,
+    output logic          busy,
+    output channel_mask_t state_valid,
 
     // Records
     output record_req_t loop_host_record,
@@ -255,6 +256,8 @@ module mnm_loop_seq
       end
     end
   end
+
+  assign state_valid = state_valid_q;
 
   // ---------------------------------------------------------------------------
   // Record buffer

@@ -64,6 +64,7 @@ module mnm_trkeng_prop
   logic                               merge_hit_q;
   logic            [       NCO_W-1:0] merge_freq_q;
   logic            [       NCO_W-1:0] merge_rate_q;
+  logic            [       GEN_W-1:0] generation_q;
   logic            [      WORD_W-1:0] ctx_q           [CTX_DYNAMIC+1];
   ctx_word_t                          write_word_q;
   logic                               jump_start;
@@ -77,6 +78,8 @@ module mnm_trkeng_prop
   logic            [       NCO_W-1:0] new_phase_q;
   logic            [      CHIP_W-1:0] new_chip_q;
   logic            [       NCO_W-1:0] new_frac_q;
+  logic            [       NCO_W-1:0] new_freq_q;
+  logic            [       NCO_W-1:0] new_rate_q;
   logic                               last_write;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -93,12 +96,11 @@ module mnm_trkeng_prop
   prop_req_t                          request_q;
   prop_report_t                       report_q;
 
-  // The generation is compared in the update store, and the channel and step
-  // count of the answer are read only by the checker
+  // The channel and step count of the answer are read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                               unused_fields;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_fields = ^{sched_prop_info.generation, loop_trk_prop.channel, loop_trk_prop.chip_steps};
+  assign unused_fields = ^{loop_trk_prop.channel, loop_trk_prop.chip_steps};
 
   // ---------------------------------------------------------------------------
   // Stop and resume
@@ -206,6 +208,7 @@ module mnm_trkeng_prop
     if (info_wait_q) begin
       merge_freq_q <= sched_prop_info.update_freq;
       merge_rate_q <= sched_prop_info.update_rate;
+      generation_q <= sched_prop_info.generation;
     end
   end
 
@@ -301,6 +304,8 @@ module mnm_trkeng_prop
         request_q.code_frac   <= ctx_q[CTX_CODE_FRAC];
         request_q.code_rate   <= code_rate;
         request_q.start_epoch <= ctx_dynamic.epoch;
+        request_q.host_loop   <= ctx_config.host_loop;
+        request_q.generation  <= generation_q;
       end
     end
   end
@@ -329,6 +334,8 @@ module mnm_trkeng_prop
       new_phase_q <= loop_trk_prop.carr_phase;
       new_chip_q  <= loop_trk_prop.code_chip;
       new_frac_q  <= loop_trk_prop.code_frac;
+      new_freq_q  <= loop_trk_prop.carr_freq;
+      new_rate_q  <= loop_trk_prop.code_rate;
     end
     if (state_q == PROP_JUMP_WAIT && !jump_busy) begin
       new_g1_q      <= jump_g1;
@@ -366,9 +373,9 @@ module mnm_trkeng_prop
   always_comb begin
     case (write_word_q)
       ctx_word_t'(CTX_CARR_PHASE): prop_arb_wr_data = new_phase_q;
-      ctx_word_t'(CTX_CARR_FREQ):  prop_arb_wr_data = carr_freq;
+      ctx_word_t'(CTX_CARR_FREQ):  prop_arb_wr_data = new_freq_q;
       ctx_word_t'(CTX_CODE_FRAC):  prop_arb_wr_data = new_frac_q;
-      ctx_word_t'(CTX_CODE_RATE):  prop_arb_wr_data = code_rate;
+      ctx_word_t'(CTX_CODE_RATE):  prop_arb_wr_data = new_rate_q;
       ctx_word_t'(CTX_CODE_STATE): prop_arb_wr_data = {2'b00, new_g2_q, new_g1_q, new_chip_q};
       ctx_word_t'(CTX_CONFIG):     prop_arb_wr_data = ctx_q[CTX_CONFIG];
       ctx_word_t'(CTX_DYNAMIC):    prop_arb_wr_data = new_dynamic;

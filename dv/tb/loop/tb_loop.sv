@@ -850,9 +850,15 @@ module tb_loop;
     longint  code_frac;
     longint  code_rate;
     bit      start_epoch;
+    bit      host_loop;
+    int      generation;
   } prop_case_t;
 
   typedef struct {
+    bit     filter;
+    bit     clamped;
+    longint carr_freq;
+    longint code_rate;
     longint carr_phase;
     longint carr_cycles;
     longint code_frac;
@@ -864,6 +870,33 @@ module tb_loop;
   int unsigned props_checked = 0;
   int unsigned prop_worst = 0;
   int unsigned post_delay_worst = 0;
+  int unsigned props_filter = 0;
+  int unsigned props_old_generation = 0;
+  int unsigned props_host = 0;
+  int unsigned props_clamped = 0;
+  int unsigned props_negative = 0;
+
+  // Propagation rates: the filter rates of a hardware-loop channel whose
+  // loop state belongs to the request's generation, else the request's own
+  function automatic void prop_rates(prop_case_t value, ref prop_expected_t out);
+    channel_loop_t st;
+    longint        difference;
+    st = loops.channels[value.channel];
+    out.filter    = !value.host_loop && st.valid && st.generation == value.generation;
+    out.clamped   = 1'b0;
+    out.carr_freq = value.carr_freq;
+    out.code_rate = value.code_rate;
+    if (out.filter) begin
+      out.carr_freq = wrap_bits(st.frequency >>> 16, 32);
+      difference    = wrap_bits(out.carr_freq - st.carr_base, 32);
+      out.clamped   = difference > (longint'(1) <<< 25) - 1 || difference < -(longint'(1) <<< 25);
+      if (difference > (longint'(1) <<< 25) - 1) difference = (longint'(1) <<< 25) - 1;
+      if (difference < -(longint'(1) <<< 25)) difference = -(longint'(1) <<< 25);
+      out.code_rate = (wrap_bits((st.code_base <<< 16) + st.code
+                                 + gain(loops.settings, K_AID, difference), 48) >>> 16)
+                      & 64'hFFFF_FFFF;
+    end
+  endfunction
 
   // Exact integer arithmetic of the propagation rules. F x n stays within
   // 2^63 in magnitude, and V x n + Rc below 2^64 as an unsigned value.
@@ -873,10 +906,11 @@ module tb_loop;
     longint unsigned code_total;
     longint unsigned carries;
     longint unsigned chips;
-    carr_total = value.carr_phase + value.carr_freq * value.samples;
+    prop_rates(value, out);
+    carr_total = value.carr_phase + out.carr_freq * value.samples;
     out.carr_phase  = carr_total & 64'hFFFF_FFFF;
     out.carr_cycles = carr_total >>> 32;
-    code_total = longint'(value.code_frac) + longint'(value.code_rate) * longint'(value.samples);
+    code_total = longint'(value.code_frac) + longint'(out.code_rate) * longint'(value.samples);
     out.code_frac   = longint'(code_total & 64'hFFFF_FFFF);
     carries         = code_total >> 32;
     chips           = carries + longint'(value.code_chip);
@@ -917,12 +951,17 @@ module tb_loop;
     value.code_frac   = pick_unsigned();
     value.code_rate   = pick_unsigned();
     value.start_epoch = 1'($urandom_range(0, 1));
+    value.host_loop   = channel_host[channel];
+    value.generation  = $urandom_range(0, 5) == 0 ? (channel_gen[channel] + 1) % 256
+                                                  : channel_gen[channel];
     return value;
   endfunction
 
-  // The bit and lock stage answers after a random delay within its limit
+  // The bit and lock stage answers after a random delay within its limit,
+  // or after the limit itself when post_slowest is set
   int unsigned post_delay = 0;
   bit          post_busy = 1'b0;
+  bit          post_slowest = 1'b0;
   prop_post_t  post_seen;
 
   always @(posedge core_clk) begin
@@ -931,7 +970,7 @@ module tb_loop;
       post_seen = post_prop;
       post_busy = 1'b1;
       post_idle <= 1'b0;
-      post_delay = $urandom_range(0, POST_PROP_LIMIT - 2);
+      post_delay = post_slowest ? POST_PROP_LIMIT - 2 : $urandom_range(0, POST_PROP_LIMIT - 2);
       if (post_delay > post_delay_worst) begin
         post_delay_worst = post_delay;
       end
@@ -974,6 +1013,8 @@ module tb_loop;
     prop_request.code_frac   = NCO_W'(value.code_frac);
     prop_request.code_rate   = NCO_W'(value.code_rate);
     prop_request.start_epoch = value.start_epoch;
+    prop_request.host_loop   = value.host_loop;
+    prop_request.generation  = GEN_W'(value.generation);
     post_seen.valid = 1'b0;
     @(negedge core_clk);
     prop_request = '0;
@@ -1003,7 +1044,15 @@ module tb_loop;
       prop_worst = waited;
     end
     props_checked++;
+    props_filter += int'(want.filter);
+    props_host += int'(value.host_loop && loops.channels[value.channel].valid);
+    props_old_generation += int'(!value.host_loop && loops.channels[value.channel].valid
+                                 && loops.channels[value.channel].generation != value.generation);
+    props_negative += int'(want.filter && want.carr_freq < 0);
+    props_clamped += int'(want.clamped);
     if (int'(prop_answer.channel) != value.channel
+        || longint'(prop_answer.carr_freq) != (want.carr_freq & 64'hFFFF_FFFF)
+        || longint'(prop_answer.code_rate) != want.code_rate
         || longint'(prop_answer.carr_phase) != want.carr_phase
         || longint'(prop_answer.carr_cycles) != want.carr_cycles
         || longint'(prop_answer.code_frac) != want.code_frac
@@ -1011,12 +1060,14 @@ module tb_loop;
         || longint'(prop_answer.chip_steps) != want.chip_steps
         || longint'(prop_answer.code_epochs) != want.code_epochs) begin
       errors++;
-      $error({"channel %0d n %0d P %08h F %0d C %0d Rc %08h V %08h: got P' %08h W %0d Rc' %08h",
-              " C' %0d steps %0d N %0d, expected %08h %0d %08h %0d %0d %0d"},
+      $error({"channel %0d n %0d P %08h F %0d C %0d Rc %08h V %08h: got F %08h V %08h P' %08h",
+              " W %0d Rc' %08h C' %0d steps %0d N %0d, expected %08h %08h %08h %0d %08h %0d %0d %0d"},
              value.channel, value.samples, value.carr_phase, value.carr_freq, value.code_chip,
-             value.code_frac, value.code_rate, prop_answer.carr_phase, prop_answer.carr_cycles,
+             value.code_frac, value.code_rate, prop_answer.carr_freq, prop_answer.code_rate,
+             prop_answer.carr_phase, prop_answer.carr_cycles,
              prop_answer.code_frac, prop_answer.code_chip, prop_answer.chip_steps,
-             prop_answer.code_epochs, want.carr_phase, want.carr_cycles, want.code_frac,
+             prop_answer.code_epochs, want.carr_freq & 64'hFFFF_FFFF, want.code_rate,
+             want.carr_phase, want.carr_cycles, want.code_frac,
              want.code_chip, want.chip_steps, want.code_epochs);
     end
     loops.resume(value.channel);
@@ -1040,6 +1091,8 @@ module tb_loop;
         value.code_frac   = f % 2 == 0 ? 64'hFFFF_FFFF : 0;
         value.code_rate   = rates[r];
         value.start_epoch = 1'(f);
+        value.host_loop   = 1'b1;
+        value.generation  = channel_gen[value.channel];
         propagate_one(value);
       end
     end
@@ -1050,6 +1103,98 @@ module tb_loop;
     value.samples = 1;
     value.code_chip = 0;
     propagate_one(value);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Propagation rates
+  // ---------------------------------------------------------------------------
+  localparam logic [3:0] STATE_FREQ_LOW = 4'd3;
+  localparam logic [3:0] STATE_FREQ_HIGH = 4'd4;
+  localparam logic [3:0] STATE_CODE = 4'd5;
+  localparam logic [3:0] STATE_CARR_BASE = 4'd6;
+  localparam logic [3:0] STATE_CODE_BASE = 4'd7;
+
+  // Loads B, C, F0 and V0 of a channel into the state RAM and the model alike,
+  // for values that the loop reaches only after a long run
+  task automatic load_loop_state(int channel, longint frequency, longint code, longint carr_base,
+                                 longint code_base);
+    u_dut.u_datapath.u_state_ram.backdoor_write({channel_t'(channel), STATE_FREQ_LOW},
+                                                 32'(frequency));
+    u_dut.u_datapath.u_state_ram.backdoor_write({channel_t'(channel), STATE_FREQ_HIGH},
+                                                 {16'h0000, 16'(frequency >> 32)});
+    u_dut.u_datapath.u_state_ram.backdoor_write({channel_t'(channel), STATE_CODE}, 32'(code));
+    u_dut.u_datapath.u_state_ram.backdoor_write({channel_t'(channel), STATE_CARR_BASE},
+                                                 32'(carr_base));
+    u_dut.u_datapath.u_state_ram.backdoor_write({channel_t'(channel), STATE_CODE_BASE},
+                                                 32'(code_base));
+    loops.channels[channel].frequency = wrap_bits(frequency, 48);
+    loops.channels[channel].code      = wrap_bits(code, 32);
+    loops.channels[channel].carr_base = wrap_bits(carr_base, 32);
+    loops.channels[channel].code_base = code_base & 64'hFFFF_FFFF;
+  endtask
+
+  function automatic prop_case_t loop_prop(int channel, bit host_loop, int generation);
+    prop_case_t value;
+    value            = random_prop(channel);
+    value.host_loop  = host_loop;
+    value.generation = generation;
+    return value;
+  endfunction
+
+  // Four hardware-loop channels with a loop state, each propagated with the
+  // bit stage at its slowest
+  task automatic propagation_rates();
+    loop_config_t settings;
+    longint       base;
+    settings = reset_config();
+    settings.mantissa[K_AID] = 65535;
+    settings.shift[K_AID] = 0;
+    loops.settings = settings;
+    loop_cfg = pack_config(settings);
+    for (int c = 10; c < 14; c++) begin
+      channel_gen[c]  = (channel_gen[c] + 1) % 256;
+      channel_host[c] = 1'b0;
+      channel_sbas[c] = 1'b0;
+      bits.synced[c]  = 1'b0;
+    end
+    for (int k = 0; k < 4; k++) begin
+      send(10, strong_sums(), 11, strong_sums(), 3000 + 64 * longint'(k));
+      idle(2 * DUMP_CYCLES);
+      send(12, strong_sums(), 13, strong_sums(), 3000 + 64 * longint'(k));
+      idle(2 * DUMP_CYCLES);
+    end
+    wait_drained(cycle, "propagation rates");
+    post_slowest = 1'b1;
+
+    // Filter rates, a state of an older generation, and host-loop mode
+    propagate_one(loop_prop(10, 1'b0, channel_gen[10]));
+    propagate_one(loop_prop(11, 1'b0, (channel_gen[11] + 1) % 256));
+    propagate_one(loop_prop(12, 1'b1, channel_gen[12]));
+
+    // Aiding clamped above and below, and a negative filter frequency
+    base = 1_000_000;
+    load_loop_state(13, ((base + (longint'(1) <<< 25) + 12345) <<< 16) + 23130, -7_000_000,
+                    base, 64'h4000_0000);
+    propagate_one(loop_prop(13, 1'b0, channel_gen[13]));
+    load_loop_state(13, ((-base - (longint'(1) <<< 25) - 777) <<< 16) + 42405, 3_000_000,
+                    -base, 64'h3FFF_0000);
+    propagate_one(loop_prop(13, 1'b0, channel_gen[13]));
+    load_loop_state(13, (-1_498_000 <<< 16) + 40000, -123456, -1_500_000, 64'h4000_1234);
+    propagate_one(loop_prop(13, 1'b0, channel_gen[13]));
+    settings.shift[K_AID] = 31;
+    loops.settings = settings;
+    loop_cfg = pack_config(settings);
+    propagate_one(loop_prop(13, 1'b0, channel_gen[13]));
+    post_slowest = 1'b0;
+
+    // The next dumps step the filters from the loaded state
+    for (int k = 0; k < 2; k++) begin
+      send(13, strong_sums(), -1, strong_sums(), 3400 + 64 * longint'(k));
+      idle(2 * DUMP_CYCLES);
+    end
+    wait_drained(cycle, "after propagation rates");
+    loops.settings = reset_config();
+    loop_cfg = pack_config(loops.settings);
   endtask
 
   task automatic propagation_round();
@@ -1106,6 +1251,7 @@ module tb_loop;
              dumps_sent - dumps_before);
     bit_periods(BIT_DUMPS);
     propagation_extremes();
+    propagation_rates();
     $display("tb_loop: %0d bit intervals closed", loops.bit_intervals);
     if (loops.bit_intervals < BIT_DUMPS / 5) begin
       $error("too few bit intervals");
@@ -1134,6 +1280,15 @@ module tb_loop;
              props_checked, prop_worst, post_delay_worst);
     if (props_checked < 20 || prop_worst > PROP_LIMIT) begin
       $error("propagations not exercised or too slow");
+      errors++;
+    end
+    $display("tb_loop: propagation rates from the filters %0d, old generation %0d, host loop %0d",
+             props_filter, props_old_generation, props_host);
+    $display("tb_loop: clamped code aid %0d, negative filter frequency %0d", props_clamped,
+             props_negative);
+    if (props_filter < 5 || props_old_generation == 0 || props_host == 0 || props_clamped < 2
+        || props_negative == 0) begin
+      $error("propagation rate cases not reached");
       errors++;
     end
     $display("tb_loop: loop clock on for %0d of %0d cycles", clock_on_cycles, cycle);

@@ -576,6 +576,9 @@ module tb_trkeng;
   // ---------------------------------------------------------------------------
   // Loop unit: propagation arithmetic of the specification, one at a time
   // ---------------------------------------------------------------------------
+  // Phases advance at the request's rates. A hardware-loop channel is answered
+  // with rates moved off them, standing in for its filter rates, so that the
+  // context must take the answer's rates and not keep its own.
   // The answer comes 1 to prop_answer_max cycles after the request cycle, or
   // exactly prop_answer_max cycles after it when the case asks for that.
   bit              answer_busy = 1'b0;
@@ -595,6 +598,12 @@ module tb_trkeng;
     chips   = longint'(request.code_chip) + carries;
     result             = '0;
     result.channel     = request.channel;
+    result.carr_freq   = request.carr_freq;
+    result.code_rate   = request.code_rate;
+    if (!request.host_loop) begin
+      result.carr_freq = request.carr_freq + NCO_W'(64 * (int'(request.channel) + 1));
+      result.code_rate = request.code_rate + NCO_W'(int'(request.channel) + 1);
+    end
     result.carr_phase  = carrier[31:0];
     result.carr_cycles = carrier[63:32];
     result.code_frac   = code[31:0];
@@ -622,10 +631,12 @@ module tb_trkeng;
           loop_trk_prop.valid <= 1'b1;
         end
         prop_count++;
-        $fdisplay(log_props, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", r.channel, r.samples,
-                  r.carr_phase, r.carr_freq, r.code_chip, r.code_frac, r.code_rate, r.start_epoch,
+        $fdisplay(log_props, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+                  r.channel,
+                  r.samples, r.carr_phase, r.carr_freq, r.code_chip, r.code_frac, r.code_rate, r.start_epoch,
                   answer.carr_phase, answer.code_chip, answer.code_frac, answer.chip_steps,
-                  sx(answer.carr_cycles, 32), answer.code_epochs, cycle);
+                  sx(answer.carr_cycles, 32), answer.code_epochs, cycle, r.host_loop, r.generation,
+                  answer.carr_freq, answer.code_rate);
       end else if (answer_busy) begin
         answer_wait--;
         if (answer_wait == 0) begin

@@ -596,6 +596,7 @@ def engine_check(args):
             tally.note(f"channel {channel} starts at generation {(offset + 1) & 0xFF} after its first FULL commit")
     updates, moved = updates_at_stop(updates, sleeps, starts)
     merged, applied, dropped = merge_updates(commits, updates, offsets)
+    merged = resume_rates(merged, read_rows(os.path.join(args.dir, "props.log")), sleep_rows)
     result = trk.run(stream, merged, horizon, latches, sleeps=sleeps)
     tally.note(f"model: {len(result.dumps)} dumps, {len(result.reports)} reports, "
                f"{len(applied)} loop updates applied, {len(dropped)} dropped")
@@ -722,6 +723,23 @@ def updates_at_stop(updates, sleeps, starts):
     return out, moved
 
 
+def resume_rates(commits, props, sleep_rows):
+    """The rates of each propagation answer as a RATE commit at block R,
+    ahead of the host commits of that block. The bench answers with rates
+    of its own for a hardware-loop channel, and the channel resumes with
+    them. A request belongs to the sleep whose propagation cycles hold it."""
+    merged = []
+    for row in props:
+        channel, cycle, carr_freq, code_rate = row[0], row[14], row[17], row[18]
+        resume = [sleep[1] for sleep in sleep_rows if sleep[5] <= cycle <= sleep[6]][0]
+        merged.append(trk.Commit(block=resume, channel=channel, kind=trk.RATE, carr_freq=carr_freq,
+                                 code_rate=code_rate))
+    merged.extend(commits)
+    order = {id(commit): index for index, commit in enumerate(merged)}
+    merged.sort(key=lambda commit: (commit.block, order[id(commit)]))
+    return merged
+
+
 def gold_at(g2_init, chip):
     """Registers after chip + 2 single steps from chip 0, and the history."""
     g1 = gold.ALL_ONES
@@ -761,6 +779,15 @@ def sleep_check(tally, case_dir, sleeps, result, offsets):
         request = [prop.channel, prop.samples, prop.carr_phase, prop.carr_freq, prop.code_chip, prop.code_frac,
                    prop.code_rate, int(prop.start_epoch)]
         tally.check(row[:8] == request, f"{name}: request", f"got {row[:8]} want {request}")
+        program = [commit.program for commit in result.commits
+                   if commit.kind == trk.FULL and commit.channel == prop.channel and commit.block <= prop.stop][-1]
+        generation, _ = ChannelHistory(result.commits).state_at(prop.channel, prop.stop)
+        mode = [int(program.host_loop), (generation + offsets.get(prop.channel, 0)) & 0xFF]
+        tally.check(row[15:17] == mode, f"{name}: mode and generation", f"got {row[15:17]} want {mode}")
+        rates = [prop.carr_freq, prop.code_rate]
+        if not program.host_loop:
+            rates = [(prop.carr_freq + 64 * (prop.channel + 1)) & MASK32, (prop.code_rate + prop.channel + 1) & MASK32]
+        tally.check(row[17:19] == rates, f"{name}: bench rates", f"got {row[17:19]} want {rates}")
         answer = [prop.new_carr_phase, prop.new_code_chip, prop.new_code_frac, prop.chip_steps, prop.carr_cycles,
                   prop.code_epochs]
         tally.check(row[8:14] == answer, f"{name}: bench answer", f"got {row[8:14]} want {answer}")
@@ -777,7 +804,7 @@ def sleep_check(tally, case_dir, sleeps, result, offsets):
     for index, prop in enumerate(want):
         rows = writes[index * trk_context_words():(index + 1) * trk_context_words()]
         name = f"context of channel {prop.channel} after stop block {prop.stop}"
-        if len(rows) < trk_context_words():
+        if len(rows) < trk_context_words() or index >= len(props):
             break
         tally.check([row[0] for row in rows] == [prop.channel] * len(rows), f"{name}: channel of the writes")
         tally.check([row[1] for row in rows] == list(range(len(rows))), f"{name}: word order")
@@ -787,7 +814,7 @@ def sleep_check(tally, case_dir, sleeps, result, offsets):
         code_word = prop.new_code_chip | (g1 << 10) | (g2 << 20)
         history_bits = sum(bit << position for position, bit in enumerate(history))
         dynamic = history_bits | (1 << CTX_FIRST_EPOCH_BIT)
-        expected = [prop.new_carr_phase, prop.carr_freq, prop.new_code_frac, prop.code_rate, code_word]
+        expected = [prop.new_carr_phase, props[index][17], prop.new_code_frac, props[index][18], code_word]
         tally.check(words[:5] == expected, f"{name}: phases, rates and Gold state",
                     f"got {[hex(w) for w in words[:5]]} want {[hex(w) for w in expected]}")
         tally.check(words[5] & 0x3FF == program.g2_init, f"{name}: G2_INIT kept")
