@@ -137,6 +137,13 @@ Signal                           Rule
                                  ``stop_block`` is written back, until
                                  ``hold`` falls; ``done`` strobe when every
                                  enabled channel is propagated
+``trk_pwr_sleep.held`` at the    a rise is the fixed stop at which the stage
+bit and lock stage               makes its partial BITS records, once
+                                 ``loop_post_drained`` is high, one per
+                                 channel whose record being filled holds a
+                                 whole bit, in ascending channel order; a
+                                 cancelled stop never raises ``held``, and
+                                 after a propagation every record is empty
 ``trk_loop_prop``,               strobe pair, one channel at a time: the
 ``loop_trk_prop``                loop answers each request before the next
                                  is sent, within 256 cycles
@@ -154,10 +161,19 @@ Signal                           Rule
 ``post_loop_prop_done``          E = N + start_epoch; done comes within
                                  64 cycles, and ``loop_trk_prop`` follows
 ``post_loop_idle``               level, the bit and lock stage part of
-                                 ``loop_pwr_idle``
+                                 ``loop_pwr_idle``; low whenever
+                                 ``trk_pwr_sleep.held`` is high and the
+                                 partial BITS records of that stop are not
+                                 yet all made
+``loop_post_drained``            registered, high in the cycle after no dump
+                                 strobe, stored dump, queued channel, running
+                                 microprogram, update or result was left in
+                                 the loop unit
 ``loop_pwr_idle``                no dump stored or in the datapath, and no
                                  record, bit or offer pending in the bit
-                                 and lock stage
+                                 and lock stage; it falls in the cycle after
+                                 ``held`` rises, so the power unit takes it
+                                 only from the second cycle of ``held``
 ``pwr_tbase_sleep``              ``asleep`` level from entry step 3 until
                                  wake step 4; ``note`` and ``set`` strobes
                                  at tick edges, ``set`` with ``elapsed``

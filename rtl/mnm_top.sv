@@ -199,6 +199,7 @@ module mnm_top
   logic                      post_loop_prop_done;
   prop_post_t                loop_post_prop;
   logic                      post_loop_idle;
+  logic                      loop_post_drained;
 
   mnm_trk_pkg::codegen_ctrl_t trkeng_codegen_ctrl[NUM_ENGINES];
   mnm_trk_pkg::codegen_out_t  codegen_trkeng_out [NUM_ENGINES];
@@ -507,6 +508,7 @@ module mnm_top
     .loop_post_prop        (loop_post_prop),
     .post_loop_prop_done   (post_loop_prop_done),
     .post_loop_idle        (post_loop_idle),
+    .loop_post_drained     (loop_post_drained),
     .loop_pwr_idle         (loop_pwr_idle)
   );
 
@@ -526,6 +528,8 @@ module mnm_top
     .acq_post_job_ready    (acq_post_job_ready),
     .loop_post_prop        (loop_post_prop),
     .post_loop_prop_done   (post_loop_prop_done),
+    .trk_pwr_sleep         (trk_pwr_sleep),
+    .loop_post_drained     (loop_post_drained),
     .post_loop_idle        (post_loop_idle)
   );
 

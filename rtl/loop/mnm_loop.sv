@@ -24,6 +24,7 @@ module mnm_loop
     output prop_post_t   loop_post_prop,
     input  logic         post_loop_prop_done,
     input  logic         post_loop_idle,
+    output logic         loop_post_drained,
     output logic         loop_pwr_idle
 );
 
@@ -54,6 +55,8 @@ module mnm_loop
   logic         [                     31:0] prop_state_rdata;
   logic                                     dump_strobe;
   logic                                     idle_q;
+  logic                                     dumps_done;
+  logic                                     drained_q;
 
   dp_ctrl_t                                 dp_ctrl;
   dp_operands_t                             dp_operands;
@@ -191,16 +194,21 @@ module mnm_loop
     end
   end
 
+  // No dump is left for the bit and lock stage once drained is high
+  assign dumps_done = !dump_strobe && !capture_busy && !queue_valid && !seq_busy &&
+      !loop_trk_update.valid && !loop_post_result.valid;
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      idle_q <= 1'b0;
+      idle_q    <= 1'b0;
+      drained_q <= 1'b0;
     end else begin
-      idle_q <= !dump_strobe && !capture_busy &&
-          !queue_valid && !seq_busy && !loop_trk_update.valid && !loop_post_result.valid &&
-          !prop_busy && !trk_loop_prop.valid && post_loop_idle;
+      idle_q    <= dumps_done && !prop_busy && !trk_loop_prop.valid && post_loop_idle;
+      drained_q <= dumps_done;
     end
   end
 
-  assign loop_pwr_idle = idle_q;
+  assign loop_pwr_idle     = idle_q;
+  assign loop_post_drained = drained_q;
 
 endmodule

@@ -30,6 +30,7 @@ module mnm_loop_chk
     input prop_post_t                      loop_post_prop,
     input logic                            post_loop_prop_done,
     input logic                            loop_pwr_idle,
+    input logic                            loop_post_drained,
     input logic                            prop_state_read
 );
 
@@ -310,6 +311,10 @@ module mnm_loop_chk
   assert property (@(posedge core_clk) core_rst_n |-> !$isunknown(loop_pwr_idle))
   else $error("%m: idle unknown");
 
+  a_idle_drained :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) loop_pwr_idle |-> loop_post_drained)
+  else $error("%m: loop idle with a dump still on its way to the bit stage");
+
   a_prop_known :
   assert property (@(posedge core_clk) core_rst_n |-> !$isunknown(
       trk_loop_prop.valid
@@ -400,5 +405,6 @@ bind mnm_loop mnm_loop_chk u_loop_chk (
     .loop_post_prop        (loop_post_prop),
     .post_loop_prop_done   (post_loop_prop_done),
     .loop_pwr_idle         (loop_pwr_idle),
+    .loop_post_drained     (loop_post_drained),
     .prop_state_read       (prop_state_read)
 );

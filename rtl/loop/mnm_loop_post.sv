@@ -5,22 +5,24 @@
 module mnm_loop_post
   import mnm_pkg::*;
 (
-    input  logic          core_clk,
-    input  logic          core_rst_n,
-    input  loop_result_t  loop_post_result,
-    output bit_state_t    post_loop_bits,
-    input  block_mask_t   trk_post_mask,
-    output channel_mask_t post_tbase_sync,
-    input  commit_req_t   host_trk_commit,
-    input  post_cfg_t     host_post_cfg,
-    output post_status_t  post_host_status,
-    output record_req_t   post_host_record,
-    input  logic          host_post_record_ready,
-    output acq_job_req_t  post_acq_job,
-    input  logic          acq_post_job_ready,
-    input  prop_post_t    loop_post_prop,
-    output logic          post_loop_prop_done,
-    output logic          post_loop_idle
+    input  logic              core_clk,
+    input  logic              core_rst_n,
+    input  loop_result_t      loop_post_result,
+    output bit_state_t        post_loop_bits,
+    input  block_mask_t       trk_post_mask,
+    output channel_mask_t     post_tbase_sync,
+    input  commit_req_t       host_trk_commit,
+    input  post_cfg_t         host_post_cfg,
+    output post_status_t      post_host_status,
+    output record_req_t       post_host_record,
+    input  logic              host_post_record_ready,
+    output acq_job_req_t      post_acq_job,
+    input  logic              acq_post_job_ready,
+    input  prop_post_t        loop_post_prop,
+    output logic              post_loop_prop_done,
+    input  sleep_trk_status_t trk_pwr_sleep,
+    input  logic              loop_post_drained,
+    output logic              post_loop_idle
 );
 
   localparam int unsigned ROW_WORDS = 8;
@@ -38,6 +40,8 @@ module mnm_loop_post
   localparam int unsigned SPARE_W = ROW_W - EPOCH_W - LOSS_W - PHASE_DATA_W - 2 - BIT_PHASE_W
       - GEN_W - PACK_W - 2;
   localparam int unsigned DIV_STEP_W = $clog2(PROP_COUNT_W + 2);
+  localparam int unsigned COUNT_FIELD_W = 6;
+  localparam logic [COUNT_FIELD_W-1:0] WHOLE_COUNT = COUNT_FIELD_W'(32);
 
   localparam logic [BIT_PHASE_W-1:0] GPS_LAST = BIT_PHASE_W'(19);
   localparam logic [BIT_PHASE_W-1:0] SBAS_LAST = BIT_PHASE_W'(1);
@@ -100,6 +104,7 @@ module mnm_loop_post
   // Sequencer
   post_state_e                      state_q;
   logic                             prop_mode_q;
+  logic                             partial_mode_q;
   channel_t                         channel_q;
   logic          [PROP_COUNT_W-1:0] epochs_q;
   loop_result_t                     result_q;
@@ -120,6 +125,7 @@ module mnm_loop_post
   logic                             apply;
   logic                             apply_result;
   logic                             apply_prop;
+  logic                             apply_partial;
   logic                             prop_skip;
   logic                             prop_done_q;
   logic                             out_idle;
@@ -139,6 +145,11 @@ module mnm_loop_post
   logic          [    TARGET_W-1:0] sync_target_q   [NUM_CHANNELS];
   channel_mask_t                    sync_status_q;
   channel_mask_t                    stale_q;
+  channel_mask_t                    filling_q;
+  logic                             partial_made_q;
+  logic                             partial_due;
+  logic                             partial_start;
+  channel_t                         partial_channel;
 
   // Row update
   channel_t                         channel;
@@ -176,6 +187,9 @@ module mnm_loop_post
   logic                             offer;
   row_t                             row_next;
   record_t                          bits_record;
+  record_t                          partial_record;
+  row_t                             row_partial;
+  logic          [            31:0] partial_mask;
   record_t                          event_record;
   acq_job_t                         job;
   logic                             job_taken;
@@ -203,25 +217,47 @@ module mnm_loop_post
   // propagation divides between the read and the update.
   assign prop_skip = loop_post_prop.valid && !live_q[loop_post_prop.channel];
 
+  // Partial records at sleep entry wait until the loop has passed on every
+  // dump made before the stop block
+  assign partial_due = trk_pwr_sleep.held && !partial_made_q;
+  assign partial_start = idle && partial_due && loop_post_drained && filling_q != '0 &&
+      !loop_post_result.valid && !loop_post_prop.valid;
+
+  always_comb begin
+    partial_channel = '0;
+    for (int index = NUM_CHANNELS - 1; index >= 0; index--) begin
+      if (filling_q[index]) begin
+        partial_channel = channel_t'(index);
+      end
+    end
+  end
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      state_q     <= POST_IDLE;
-      word_q      <= '0;
-      prop_mode_q <= 1'b0;
-      div_step_q  <= '0;
+      state_q        <= POST_IDLE;
+      word_q         <= '0;
+      prop_mode_q    <= 1'b0;
+      partial_mode_q <= 1'b0;
+      div_step_q     <= '0;
     end else begin
       unique case (state_q)
         POST_IDLE: begin
           word_q     <= '0;
           div_step_q <= '0;
           if (loop_post_result.valid) begin
-            state_q     <= POST_READ;
-            prop_mode_q <= 1'b0;
+            state_q        <= POST_READ;
+            prop_mode_q    <= 1'b0;
+            partial_mode_q <= 1'b0;
           end else if (prop_skip) begin
             state_q <= POST_SKIP;
           end else if (loop_post_prop.valid) begin
-            state_q     <= POST_READ;
-            prop_mode_q <= 1'b1;
+            state_q        <= POST_READ;
+            prop_mode_q    <= 1'b1;
+            partial_mode_q <= 1'b0;
+          end else if (partial_start) begin
+            state_q        <= POST_READ;
+            prop_mode_q    <= 1'b0;
+            partial_mode_q <= 1'b1;
           end
         end
         POST_READ: begin
@@ -267,6 +303,8 @@ module mnm_loop_post
     end else if (idle && loop_post_prop.valid) begin
       channel_q <= loop_post_prop.channel;
       epochs_q  <= loop_post_prop.epochs;
+    end else if (partial_start) begin
+      channel_q <= partial_channel;
     end
   end
 
@@ -330,14 +368,15 @@ module mnm_loop_post
   end
 
   assign apply = state_q == POST_APPLY;
-  assign apply_result = apply && !prop_mode_q;
+  assign apply_result = apply && !prop_mode_q && !partial_mode_q;
   assign apply_prop = apply && prop_mode_q;
+  assign apply_partial = apply && partial_mode_q;
 
   // ---------------------------------------------------------------------------
   // Row update
   // ---------------------------------------------------------------------------
   assign channel = channel_q;
-  assign sbas = prop_mode_q ? sbas_q[channel] : result_q.sbas;
+  assign sbas = prop_mode_q || partial_mode_q ? sbas_q[channel] : result_q.sbas;
   assign new_generation = result_q.first || !live_q[channel] ||
       row_q.generation != result_q.generation;
   assign was_synced = synced_q[channel] && !new_generation;
@@ -485,9 +524,58 @@ module mnm_loop_post
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Partial record at sleep entry
+  // ---------------------------------------------------------------------------
+  // The record being filled leaves with the whole bits it holds, and the
+  // bits of word 4 past the count are cleared
+  assign partial_mask = ~(32'hFFFF_FFFF << row_q.packed_count);
+
+  always_comb begin
+    partial_record = '0;
+    partial_record[31:0] = {8'h00, row_q.generation, 2'b00, sbas_q[channel], channel, REC_BITS};
+    partial_record[63:32] = fill.number - 32'(row_q.packed_count);
+    partial_record[111:64] = {fill.first_epoch, 2'b00};
+    partial_record[159:128] = fill.buffer & partial_mask;
+    partial_record[160+:COUNT_FIELD_W] = COUNT_FIELD_W'(row_q.packed_count);
+  end
+
+  always_comb begin
+    row_partial              = row_q;
+    row_partial.spare        = '0;
+    row_partial.packed_count = '0;
+  end
+
   always_ff @(posedge core_clk) begin
     if (apply) begin
-      row_write_q <= prop_mode_q ? row_prop : row_next;
+      if (prop_mode_q) begin
+        row_write_q <= row_prop;
+      end else if (partial_mode_q) begin
+        row_write_q <= row_partial;
+      end else begin
+        row_write_q <= row_next;
+      end
+    end
+  end
+
+  // Channels whose record being filled holds a whole bit, and the partial
+  // records of the stop in force
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      filling_q      <= '0;
+      partial_made_q <= 1'b0;
+    end else begin
+      if (apply_result) begin
+        filling_q[channel] <= packed_next != '0;
+      end
+      if (apply_prop || apply_partial) begin
+        filling_q[channel] <= 1'b0;
+      end
+      if (!trk_pwr_sleep.held) begin
+        partial_made_q <= 1'b0;
+      end else if (partial_due && loop_post_drained && idle && filling_q == '0) begin
+        partial_made_q <= 1'b1;
+      end
     end
   end
 
@@ -618,6 +706,7 @@ module mnm_loop_post
     bits_record[63:32] = fill.number - 32'(row_q.packed_count);
     bits_record[111:64] = {fill_next.first_epoch, 2'b00};
     bits_record[159:128] = fill_next.buffer;
+    bits_record[160+:COUNT_FIELD_W] = WHOLE_COUNT;
 
     event_record = '0;
     event_record[31:0] = {8'h00, result_q.generation, 3'b000, result_q.channel, REC_EVENT};
@@ -647,15 +736,15 @@ module mnm_loop_post
       .core_clk              (core_clk),
       .core_rst_n            (core_rst_n),
       .count_clear           (host_post_cfg.count_clear),
-      .apply                 (apply_result),
-      .bits_due              (record_done),
-      .bits_record           (bits_record),
-      .event_due             (declare),
+      .apply                 (apply_result || apply_partial),
+      .bits_due              (apply_partial || record_done),
+      .bits_record           (apply_partial ? partial_record : bits_record),
+      .event_due             (declare && !partial_mode_q),
       .event_record          (event_record),
-      .offer                 (offer),
+      .offer                 (offer && !partial_mode_q),
       .job                   (job),
       .channel               (channel),
-      .cancel                (cancel),
+      .cancel                (cancel && !partial_mode_q),
       .post_host_record      (post_host_record),
       .host_post_record_ready(host_post_record_ready),
       .post_acq_job          (post_acq_job),
@@ -672,7 +761,9 @@ module mnm_loop_post
 
   // The mask channels and the quadrature sum are not needed
   logic unused_result;
-  assign unused_result = ^{result_q.valid, result_q.p_q, trk_post_mask.channels};
+  assign unused_result = ^{
+    result_q.valid, result_q.p_q, trk_post_mask.channels, trk_pwr_sleep.stop_block, trk_pwr_sleep.done
+  };
 
   always_comb begin
     post_host_status.synced          = synced_q;
@@ -685,6 +776,6 @@ module mnm_loop_post
     post_host_status.loss_event      = loss_event;
   end
 
-  assign post_loop_idle = idle && out_idle;
+  assign post_loop_idle = idle && out_idle && !partial_due;
 
 endmodule

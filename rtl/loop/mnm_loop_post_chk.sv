@@ -19,7 +19,10 @@ module mnm_loop_post_chk
     input logic         ram_wr_en,
     input prop_post_t   loop_post_prop,
     input logic         post_loop_prop_done,
-    input logic         post_loop_idle
+    input logic         post_loop_idle,
+    input logic         apply_partial,
+    input logic         partial_due,
+    input logic         loop_post_drained
 );
 
   localparam int unsigned RESULT_SPACING = 32;
@@ -148,6 +151,23 @@ module mnm_loop_post_chk
       prop_pending_q |-> prop_cycles_q <= PROP_CYCLE_LIMIT)
   else $error("%m: propagation past %0d cycles", PROP_CYCLE_LIMIT);
 
+  // ---------------------------------------------------------------------------
+  // Partial records at entry
+  // ---------------------------------------------------------------------------
+  a_partial_stop :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      apply_partial |-> partial_due && loop_post_drained)
+  else $error("%m: partial record without a fixed stop and a drained loop");
+
+  a_partial_idle :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) partial_due |-> !post_loop_idle)
+  else $error("%m: stage idle with partial records still to make");
+
+  a_partial_no_result :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      partial_due && loop_post_drained |-> !loop_post_result.valid)
+  else $error("%m: result after the loop was drained at entry");
+
   a_idle_known :
   assert property (@(posedge core_clk) core_rst_n |-> !$isunknown(post_loop_idle))
   else $error("%m: idle unknown");
@@ -172,5 +192,8 @@ bind mnm_loop_post mnm_loop_post_chk u_loop_post_chk (
     .ram_wr_en             (ram_wr_en),
     .loop_post_prop        (loop_post_prop),
     .post_loop_prop_done   (post_loop_prop_done),
-    .post_loop_idle        (post_loop_idle)
+    .post_loop_idle        (post_loop_idle),
+    .apply_partial         (apply_partial),
+    .partial_due           (partial_due),
+    .loop_post_drained     (loop_post_drained)
 );

@@ -83,6 +83,7 @@ module mnm_pwr_sleep
   state_e                      state_q;
   state_e                      state_next;
   logic                        state_new_q;
+  logic                        held_seen_q;
 
   logic                        ack_sync;
   logic                        woke_sync;
@@ -169,7 +170,7 @@ module mnm_pwr_sleep
         end
       end
       TRK_STOP: begin
-        if (!state_new_q && trk_pwr_sleep.held && loop_pwr_idle) begin
+        if (!state_new_q && held_seen_q && trk_pwr_sleep.held && loop_pwr_idle) begin
           state_next = TIME_STOP;
         end
       end
@@ -219,6 +220,16 @@ module mnm_pwr_sleep
     end else begin
       state_q     <= state_next;
       state_new_q <= state_next != state_q;
+    end
+  end
+
+  // The bit stage lowers loop idle only once it sees held, for its partial
+  // records, so idle is taken from the cycle after held rises
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_seen_q <= 1'b0;
+    end else begin
+      held_seen_q <= trk_pwr_sleep.held;
     end
   end
 

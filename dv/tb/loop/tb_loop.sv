@@ -44,6 +44,7 @@ module tb_loop;
   logic         post_done = 1'b0;
   logic         post_idle = 1'b1;
   logic         loop_idle;
+  logic         loop_drained;
 
   always #5 core_clk = !core_clk;
 
@@ -150,6 +151,7 @@ module tb_loop;
     .loop_post_prop        (post_prop),
     .post_loop_prop_done   (post_done),
     .post_loop_idle        (post_idle),
+    .loop_post_drained     (loop_drained),
     .loop_pwr_idle         (loop_idle)
   );
 

@@ -24,22 +24,24 @@ module tb_loop_post;
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
-  logic          core_clk = 1'b0;
-  logic          core_rst_n = 1'b0;
-  loop_result_t  result;
-  bit_state_t    bits;
-  block_mask_t   mask;
-  channel_mask_t meas_sync;
-  commit_req_t   commit;
-  post_cfg_t     cfg;
-  post_status_t  status;
-  record_req_t   record;
-  logic          record_ready;
-  acq_job_req_t  job;
-  logic          job_ready;
-  prop_post_t    prop;
-  logic          prop_done;
-  logic          post_idle;
+  logic              core_clk = 1'b0;
+  logic              core_rst_n = 1'b0;
+  loop_result_t      result;
+  bit_state_t        bits;
+  block_mask_t       mask;
+  channel_mask_t     meas_sync;
+  commit_req_t       commit;
+  post_cfg_t         cfg;
+  post_status_t      status;
+  record_req_t       record;
+  logic              record_ready;
+  acq_job_req_t      job;
+  logic              job_ready;
+  prop_post_t        prop;
+  logic              prop_done;
+  logic              post_idle;
+  sleep_trk_status_t held = '0;
+  logic              drained = 1'b1;
 
   always #5 core_clk = !core_clk;
 
@@ -64,6 +66,8 @@ module tb_loop_post;
       .acq_post_job_ready    (job_ready),
       .loop_post_prop        (prop),
       .post_loop_prop_done   (prop_done),
+      .trk_pwr_sleep         (held),
+      .loop_post_drained     (drained),
       .post_loop_idle        (post_idle)
   );
 
@@ -79,6 +83,7 @@ module tb_loop_post;
     int          leader;
     longint      sync_m;
     longint      pack_base;
+    int          packed_bits;
     bit          gap;
     longint      total;
     logic [31:0] buffer;
@@ -122,6 +127,14 @@ module tb_loop_post;
   longint           syncs = 0;
   longint           offers_seen = 0;
   longint           records_after_sleep = 0;
+  longint           partial_records = 0;
+  longint           partial_one = 0;
+  longint           partial_full = 0;
+  longint           partial_empty = 0;
+  longint           partial_sbas = 0;
+  longint           partial_drops = 0;
+  longint           second_sleeps = 0;
+  longint           cancelled_stops = 0;
   longint           sleeps = 0;
   longint           restart_sleeps = 0;
   longint           propagations = 0;
@@ -204,12 +217,13 @@ module tb_loop_post;
       margin = cfg.bsync_margin == 0 ? 1 : int'(cfg.bsync_margin);
       if (top >= int'(cfg.bsync_count) && top - second >= margin) begin
         mnm_tb_pkg::check(top_index == bin, "leading bin is not the incremented one");
-        model[channel].synced     = 1'b1;
-        model[channel].leader     = bin;
-        model[channel].total      = value.p_i;
-        model[channel].sync_m     = model[channel].m;
-        model[channel].pack_base  = 0;
-        model[channel].first_time = model[channel].last_time;
+        model[channel].synced      = 1'b1;
+        model[channel].leader      = bin;
+        model[channel].total       = value.p_i;
+        model[channel].sync_m      = model[channel].m;
+        model[channel].pack_base   = 0;
+        model[channel].packed_bits = 0;
+        model[channel].first_time  = model[channel].last_time;
         syncs++;
       end
     end else if (!fresh && model[channel].synced) begin
@@ -226,6 +240,7 @@ module tb_loop_post;
       end
       if (phase == period - 1 && number >= model[channel].pack_base) begin
         model[channel].buffer[number-model[channel].pack_base] = model[channel].total < 0;
+        model[channel].packed_bits = int'(number - model[channel].pack_base) + 1;
         if (number - model[channel].pack_base == 31) begin
           out = '0;
           out[7:0] = REC_BITS;
@@ -236,12 +251,14 @@ module tb_loop_post;
           out[95:64] = model[channel].first_time[31:0];
           out[111:96] = model[channel].first_time[47:32];
           out[159:128] = model[channel].buffer;
+          out[165:160] = 6'd32;
           expect_record(RING_BITS, out);
           bits_records++;
           if (model[channel].pack_base % 32 != 0) begin
             records_after_sleep++;
           end
           model[channel].pack_base += 32;
+          model[channel].packed_bits = 0;
         end
       end
     end
@@ -335,6 +352,48 @@ module tb_loop_post;
     if (model[channel].synced) begin
       first_bit = (model[channel].m + 1 - model[channel].sync_m) / period;
       model[channel].pack_base = first_bit + 1;
+      model[channel].packed_bits = 0;
+    end
+  endfunction
+
+  // Partial BITS records at entry, in ascending channel order. With the
+  // record port stalled from an empty outbox, the first four are kept and
+  // the rest dropped.
+  function automatic void model_partials(bit sbas_of[NUM_CHANNELS], bit full_outbox);
+    int      kept;
+    record_t out;
+    kept = 0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (!model[channel].live || !model[channel].synced) begin
+        continue;
+      end
+      if (model[channel].packed_bits == 0) begin
+        partial_empty++;
+        continue;
+      end
+      out = '0;
+      out[7:0] = REC_BITS;
+      out[12:8] = 5'(channel);
+      out[13] = sbas_of[channel];
+      out[23:16] = 8'(model[channel].generation);
+      out[63:32] = 32'(model[channel].pack_base);
+      out[95:64] = model[channel].first_time[31:0];
+      out[111:96] = model[channel].first_time[47:32];
+      out[159:128] = model[channel].buffer & ~(32'hFFFF_FFFF << model[channel].packed_bits);
+      out[165:160] = 6'(model[channel].packed_bits);
+      partial_records++;
+      partial_one += longint'(model[channel].packed_bits == 1);
+      partial_full += longint'(model[channel].packed_bits == 31);
+      partial_sbas += longint'(sbas_of[channel]);
+      if (full_outbox && kept == OUTBOX_DEPTH) begin
+        expected_drops++;
+        partial_drops++;
+      end else begin
+        expected_records.push_back('{ring: RING_BITS, record: out});
+        kept++;
+      end
+      model[channel].pack_base += model[channel].packed_bits;
+      model[channel].packed_bits = 0;
     end
   endfunction
 
@@ -531,6 +590,25 @@ module tb_loop_post;
   int     restart_at;
   bit     sleep_due;
   bit     restarted = 1'b0;
+  bit     full_due;
+
+  function automatic int filling_channels();
+    int total;
+    total = 0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      total += int'(model[channel].live && model[channel].synced && model[channel].packed_bits != 0);
+    end
+    return total;
+  endfunction
+
+  function automatic bit packed_somewhere(int bits);
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (model[channel].live && model[channel].synced && model[channel].packed_bits == bits) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   // Resume block R past the stop block S, from a few blocks to the largest
   // sample count of a request
@@ -546,10 +624,68 @@ module tb_loop_post;
     endcase
   endfunction
 
+  // A stop cancelled before any block boundary never raises held, so the
+  // stage stays idle and makes no record
+  task automatic cancelled_stop();
+    int waited;
+    cancelled_stops++;
+    waited = 0;
+    while (!post_idle && waited < 500) begin
+      @(negedge core_clk);
+      waited++;
+    end
+    repeat (40 + $urandom_range(
+        40
+    )) begin
+      @(negedge core_clk);
+      mnm_tb_pkg::check(post_idle, "stage busy without a fixed stop");
+    end
+  endtask
+
+  // Held rises while the loop still holds dumps, and the stage makes its
+  // partial records once drained is high. Idle stays low until every one
+  // has left the outbox. A stalled record port from an empty outbox keeps
+  // four records and drops the rest.
+  task automatic sleep_entry(bit full_outbox);
+    bit sbas_of[NUM_CHANNELS];
+    int waited;
+    sbas_of = '{default: 1'b0};
+    for (int index = 0; index < USED; index++) begin
+      sbas_of[sources[index].channel] = sources[index].sbas;
+    end
+    @(negedge core_clk);
+    drained = 1'b0;
+    held.held = 1'b1;
+    stall = full_outbox;
+    repeat (2 + $urandom_range(
+        20
+    )) begin
+      @(negedge core_clk);
+      mnm_tb_pkg::check(!post_idle, "stage idle before the loop was drained at entry");
+    end
+    model_partials(sbas_of, full_outbox);
+    drained = 1'b1;
+    if (full_outbox) begin
+      repeat (NUM_CHANNELS * 24) begin
+        @(negedge core_clk);
+        mnm_tb_pkg::check(!post_idle, "stage idle with records stalled");
+      end
+      stall = 1'b0;
+    end
+    waited = 0;
+    while (!post_idle && waited < 2000) begin
+      @(negedge core_clk);
+      waited++;
+    end
+    mnm_tb_pkg::check(
+        post_idle && expected_records.size() == 0, $sformatf(
+        "entry: idle %0b with %0d records still due", post_idle, expected_records.size()));
+  endtask
+
   // The engines stop at S, the first block whose processing has not
   // started, and every channel's epochs from sample 64S to 64R are counted
   // as the loop unit counts them. The stage gets one request per channel.
-  task automatic sleep_and_wake(longint stop_block, longint length);
+  task automatic sleep_and_wake(longint stop_block, longint length, bit full_outbox);
     longint resume_block;
     longint epochs;
     longint first_epoch;
@@ -566,6 +702,7 @@ module tb_loop_post;
         break;
       end
     end
+    sleep_entry(full_outbox);
 
     first_epoch = -1;
     for (int index = 0; index < USED; index++) begin
@@ -617,6 +754,10 @@ module tb_loop_post;
     // No block starts during the sleep, and tracking resumes with block R
     mnm_tb_pkg::check(first_epoch >= 64 * resume_block, "first dump after wake before block R");
     mask_block = resume_block - 1;
+
+    // Hold falls after done, so held falls with it
+    @(negedge core_clk);
+    held.held = 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -709,11 +850,29 @@ module tb_loop_post;
       // then waits across a sleep past half the 16-bit target range.
       sleep_due = step % SLEEP_SPACING == SLEEP_SPACING - 1 ||
           (step < EARLY_SLEEPS * EARLY_SPACING && step % EARLY_SPACING == EARLY_SPACING - 1);
+      full_due = partial_drops == 0 && filling_channels() > OUTBOX_DEPTH;
+      sleep_due = sleep_due || full_due || (partial_one == 0 && packed_somewhere(1)) ||
+          (partial_full == 0 && packed_somewhere(31));
       if ($test$plusargs(
               "sleep"
           ) && (sleep_due || restarted) && sources[next_index].epoch / 64 > mask_block &&
               !stall) begin
-        sleep_and_wake(sources[next_index].epoch / 64, restarted ? LONG_SLEEP : sleep_blocks());
+        if ($urandom_range(3) == 0) begin
+          cancelled_stop();
+        end
+        sleep_and_wake(sources[next_index].epoch / 64, restarted ? LONG_SLEEP : sleep_blocks(),
+                       full_due);
+
+        // A second sleep asked for before block R stops at R and finds every
+        // record empty
+        if (sleeps % 5 == 0) begin
+          longint records_before;
+          records_before = partial_records;
+          second_sleeps++;
+          sleep_and_wake(mask_block + 1, 9 + longint'($urandom_range(40)), 1'b0);
+          mnm_tb_pkg::check(partial_records == records_before,
+                            "partial record at a second sleep before block R");
+        end
         restart_sleeps += longint'(restarted);
         restarted  = 1'b0;
         next_index = 0;
@@ -791,6 +950,10 @@ module tb_loop_post;
           sleeps >= 20 && restart_sleeps == 1 && records_after_sleep >= 4, $sformatf(
           "%0d sleeps, %0d BITS records packed from a bit after wake", sleeps, records_after_sleep
           ));
+      mnm_tb_pkg::check(
+          partial_one >= 1 && partial_full >= 1 && partial_empty >= 1 && partial_sbas >= 1 &&
+              partial_drops >= 1 && second_sleeps >= 1 && cancelled_stops >= 1,
+          "partial record cases not all reached");
     end
 
     // Counters clear
@@ -811,6 +974,11 @@ module tb_loop_post;
     $display(
         "tb_loop_post: %0d sleeps, %0d propagations in at most %0d cycles, %0d BITS records packed after a wake",
         sleeps, propagations, prop_worst, records_after_sleep);
+    $display("tb_loop_post: %0d partial records, %0d of 1 bit, %0d of 31, %0d SBAS, %0d dropped",
+             partial_records, partial_one, partial_full, partial_sbas, partial_drops);
+    $display(
+        "tb_loop_post: %0d synchronized channels with no bit, %0d second sleeps, %0d cancelled stops",
+        partial_empty, second_sleeps, cancelled_stops);
     mnm_tb_pkg::finish();
   end
 
