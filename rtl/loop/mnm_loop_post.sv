@@ -4,6 +4,7 @@
 
 module mnm_loop_post
   import mnm_pkg::*;
+  import mnm_loop_post_pkg::*;
 (
     input  logic              core_clk,
     input  logic              core_rst_n,
@@ -25,71 +26,14 @@ module mnm_loop_post
     output logic              post_loop_idle
 );
 
-  localparam int unsigned ROW_WORDS = 8;
-  localparam int unsigned ROW_WORD_W = 3;
   localparam int unsigned ROW_ADDR_W = ROW_WORD_W + CHANNEL_W;
   localparam int unsigned ROW_DEPTH = 1 << ROW_ADDR_W;
-  localparam int unsigned ROW_W = ROW_WORDS * 32;
-  localparam int unsigned HIST_BINS = 20;
-  localparam int unsigned HIST_W = 6;
-  localparam int unsigned BIT_SUM_W = ACC_W + 5;
-  localparam int unsigned LOSS_W = 16;
-  localparam int unsigned EPOCH_W = BLOCK_W + BLOCK_POS_W;
-  localparam int unsigned PACK_W = 5;
-  localparam int unsigned PHASE_DATA_W = BIT_PHASE_W + 2 * HIST_W + HIST_BINS * HIST_W;
-  localparam int unsigned SPARE_W = ROW_W - EPOCH_W - LOSS_W - PHASE_DATA_W - 2 - BIT_PHASE_W
-      - GEN_W - PACK_W - 2;
   localparam int unsigned DIV_STEP_W = $clog2(PROP_COUNT_W + 2);
-  localparam int unsigned COUNT_FIELD_W = 6;
-  localparam logic [COUNT_FIELD_W-1:0] WHOLE_COUNT = COUNT_FIELD_W'(32);
 
-  localparam logic [BIT_PHASE_W-1:0] GPS_LAST = BIT_PHASE_W'(19);
-  localparam logic [BIT_PHASE_W-1:0] SBAS_LAST = BIT_PHASE_W'(1);
   localparam logic [7:0] EVENT_LOSS_LOCK = 8'h04;
   localparam logic [JOB_TAG_W-1:0] REACQ_TAG = 8'h80;
   localparam int unsigned TARGET_W = 16;
   localparam logic [TARGET_W-1:0] UPDATE_DELAY = TARGET_W'(10);
-
-  typedef logic [HIST_W-1:0] hist_t;
-  typedef logic signed [BIT_SUM_W-1:0] bit_sum_t;
-  typedef logic [EPOCH_W-1:0] epoch_t;
-
-  // ---------------------------------------------------------------------------
-  // Channel row
-  // ---------------------------------------------------------------------------
-  // Before bit sync the phase data holds the histogram, after it the bit
-  // being summed and the record being filled. Epoch times are kept as block
-  // and position, two bits short of a receiver time. After a sleep the
-  // record packing restarts, so the packed count is kept apart from the
-  // bit number.
-  typedef struct packed {
-    logic [BIT_PHASE_W-1:0] leader;
-    hist_t                  leader_count;
-    hist_t                  runner_count;
-    hist_t [HIST_BINS-1:0]  counts;
-  } histogram_t;
-
-  typedef struct packed {
-    logic [PHASE_DATA_W-32-32-BIT_SUM_W-EPOCH_W-1:0] spare;
-    logic [31:0]                                     buffer;
-    logic [31:0]                                     number;
-    bit_sum_t                                        total;
-    epoch_t                                          first_epoch;
-  } bit_fill_t;
-
-  typedef struct packed {
-    logic [SPARE_W-1:0]      spare;
-    logic                    gap;
-    logic                    discard;
-    logic [PACK_W-1:0]       packed_count;
-    epoch_t                  last_epoch;
-    logic [LOSS_W-1:0]       loss_count;
-    logic                    cn0_known;
-    logic [PHASE_DATA_W-1:0] phase_data;
-    logic                    last_sign;
-    logic [BIT_PHASE_W-1:0]  index;
-    logic [GEN_W-1:0]        generation;
-  } row_t;
 
   typedef enum logic [2:0] {
     POST_IDLE,
@@ -169,9 +113,7 @@ module mnm_loop_post
   logic          [      HIST_W-1:0] margin;
   logic                             sync_now;
   logic                             discard_now;
-  logic                             bit_start;
   logic                             bit_done;
-  logic                             bit_kept;
   logic                             record_done;
   logic          [      PACK_W-1:0] packed_next;
   logic          [ BIT_PHASE_W-1:0] stored_index;
@@ -189,7 +131,6 @@ module mnm_loop_post
   record_t                          bits_record;
   record_t                          partial_record;
   row_t                             row_partial;
-  logic          [            31:0] partial_mask;
   record_t                          event_record;
   acq_job_t                         job;
   logic                             job_taken;
@@ -416,36 +357,26 @@ module mnm_loop_post
   assign sync_now = sign_change && histogram_next.leader_count >= host_post_cfg.bsync_count &&
       histogram_next.leader_count - histogram_next.runner_count >= margin;
 
-  // Bits. A bit cut by a sleep still advances the bit number but is not
-  // packed.
-  assign discard_now = was_synced && row_q.discard;
-  assign bit_start = was_synced && index_next == '0;
-  assign bit_done = was_synced && index_next == period_last;
-  assign bit_kept = bit_done && !discard_now;
-  assign record_done = bit_kept && row_q.packed_count == '1;
-
-  always_comb begin
-    fill_next = fill;
-    if (sync_now) begin
-      fill_next             = '0;
-      fill_next.total       = bit_sum_t'(result_q.p_i);
-      fill_next.first_epoch = row_q.last_epoch;
-    end else if (was_synced) begin
-      fill_next.total = bit_start ? bit_sum_t'(result_q.p_i) : fill.total + bit_sum_t'(result_q.p_i);
-      if (bit_start && !discard_now && row_q.packed_count == '0) begin
-        fill_next.first_epoch = row_q.last_epoch;
-      end
-      if (bit_kept) begin
-        fill_next.buffer[row_q.packed_count] = fill_next.total[BIT_SUM_W-1];
-      end
-      if (bit_done) begin
-        fill_next.number = fill.number + 32'd1;
-      end
-    end
-  end
-
-  assign packed_next = !was_synced ? '0 :
-      bit_kept ? row_q.packed_count + PACK_W'(1) : row_q.packed_count;
+  // Bits and BITS records
+  mnm_loop_post_bits u_bits (
+      .row              (row_q),
+      .was_synced       (was_synced),
+      .sync_now         (sync_now),
+      .index_next       (index_next),
+      .period_last      (period_last),
+      .result_sum       (result_q.p_i),
+      .result_generation(result_q.generation),
+      .result_sbas      (result_q.sbas),
+      .channel          (channel),
+      .channel_sbas     (sbas_q[channel]),
+      .fill_next        (fill_next),
+      .packed_next      (packed_next),
+      .discard_now      (discard_now),
+      .bit_done         (bit_done),
+      .record_done      (record_done),
+      .bits_record      (bits_record),
+      .partial_record   (partial_record)
+  );
 
   assign stored_index = sync_now ? '0 : index_next;
   assign next_phase = stored_index >= period_last ? '0 : stored_index + BIT_PHASE_W'(1);
@@ -527,19 +458,7 @@ module mnm_loop_post
   // ---------------------------------------------------------------------------
   // Partial record at sleep entry
   // ---------------------------------------------------------------------------
-  // The record being filled leaves with the whole bits it holds, and the
-  // bits of word 4 past the count are cleared
-  assign partial_mask = ~(32'hFFFF_FFFF << row_q.packed_count);
-
-  always_comb begin
-    partial_record = '0;
-    partial_record[31:0] = {8'h00, row_q.generation, 2'b00, sbas_q[channel], channel, REC_BITS};
-    partial_record[63:32] = fill.number - 32'(row_q.packed_count);
-    partial_record[111:64] = {fill.first_epoch, 2'b00};
-    partial_record[159:128] = fill.buffer & partial_mask;
-    partial_record[160+:COUNT_FIELD_W] = COUNT_FIELD_W'(row_q.packed_count);
-  end
-
+  // The record being filled is empty once its partial record is made
   always_comb begin
     row_partial              = row_q;
     row_partial.spare        = '0;
@@ -699,15 +618,6 @@ module mnm_loop_post
   // Records and job
   // ---------------------------------------------------------------------------
   always_comb begin
-    bits_record = '0;
-    bits_record[31:0] = {
-      8'h00, result_q.generation, 2'b00, result_q.sbas, result_q.channel, REC_BITS
-    };
-    bits_record[63:32] = fill.number - 32'(row_q.packed_count);
-    bits_record[111:64] = {fill_next.first_epoch, 2'b00};
-    bits_record[159:128] = fill_next.buffer;
-    bits_record[160+:COUNT_FIELD_W] = WHOLE_COUNT;
-
     event_record = '0;
     event_record[31:0] = {8'h00, result_q.generation, 3'b000, result_q.channel, REC_EVENT};
     event_record[63:32] = 32'(EVENT_LOSS_LOCK);
