@@ -596,7 +596,8 @@ def engine_check(args):
             tally.note(f"channel {channel} starts at generation {(offset + 1) & 0xFF} after its first FULL commit")
     updates, moved = updates_at_stop(updates, sleeps, starts)
     merged, applied, dropped = merge_updates(commits, updates, offsets)
-    merged = resume_rates(merged, read_rows(os.path.join(args.dir, "props.log")), sleep_rows)
+    prop_rows = read_rows(os.path.join(args.dir, "props.log"))
+    merged = resume_rates(merged, prop_rows, sleep_rows)
     result = trk.run(stream, merged, horizon, latches, sleeps=sleeps)
     tally.note(f"model: {len(result.dumps)} dumps, {len(result.reports)} reports, "
                f"{len(applied)} loop updates applied, {len(dropped)} dropped")
@@ -700,7 +701,7 @@ def engine_check(args):
     if plan.get("replica"):
         replica_check(tally, plan["replica"], rtl_dumps, horizon)
     sleep_check(tally, args.dir, sleeps, result, offsets)
-    covers(tally, plan, result, commits, applied, dropped, sleeps, moved)
+    covers(tally, plan, result, commits, applied, dropped, sleeps, moved, prop_rows)
     return tally.done()
 
 
@@ -846,7 +847,7 @@ def replica_check(tally, replica, rtl_dumps, horizon):
                f"from {length} samples of {5 * value * length} and {3 * value * length}")
 
 
-def covers(tally, plan, result, commits, applied, dropped, sleeps=(), moved=()):
+def covers(tally, plan, result, commits, applied, dropped, sleeps=(), moved=(), prop_rows=()):
     """Stimulus goals of the case, from the model run with the logged blocks."""
     props = result.propagations
     resumes = {span.resume for span in sleeps}
@@ -882,6 +883,9 @@ def covers(tally, plan, result, commits, applied, dropped, sleeps=(), moved=()):
         "full_at_resume": any(commit.block in resumes and commit.kind == trk.FULL for commit in commits),
         "disable_at_resume": any(commit.block in resumes and commit.kind == trk.DISABLE for commit in commits),
         "dump_after_resume": any(any(span.resume <= dump.block for span in sleeps) for dump in result.dumps),
+        "prop_hardware_loop": any(row[15] == 0 for row in prop_rows),
+        "prop_host_loop": any(row[15] == 1 for row in prop_rows),
+        "prop_negative_freq": any(row[15] == 0 and trk.signed(row[17], 32) < 0 for row in prop_rows),
     }
     for name in plan["covers"]:
         tally.check(facts.get(name, False), f"cover {name} not reached")
