@@ -24,6 +24,7 @@ module mnm_loop
     output prop_post_t   loop_post_prop,
     input  logic         post_loop_prop_done,
     input  logic         post_loop_idle,
+    output logic         loop_post_drained,
     output logic         loop_pwr_idle
 );
 
@@ -46,8 +47,16 @@ module mnm_loop
   logic                                     capture_busy;
   logic                                     seq_busy;
   logic                                     prop_busy;
+  logic                                     seq_pwr_busy;
+  logic                                     prop_clock_request;
+  logic         [         NUM_CHANNELS-1:0] state_valid;
+  logic                                     prop_state_read;
+  logic         [         STATE_ADDR_W-1:0] prop_state_addr;
+  logic         [                     31:0] prop_state_rdata;
   logic                                     dump_strobe;
   logic                                     idle_q;
+  logic                                     dumps_done;
+  logic                                     drained_q;
 
   dp_ctrl_t                                 dp_ctrl;
   dp_operands_t                             dp_operands;
@@ -114,13 +123,14 @@ module mnm_loop
       .dp_ctrl               (dp_ctrl),
       .dp_operands           (dp_operands),
       .dp_results            (dp_results),
-      .loop_pwr_busy         (loop_pwr_busy),
+      .loop_pwr_busy         (seq_pwr_busy),
       .host_loop_cfg         (host_loop_cfg),
       .post_loop_bits        (post_loop_bits),
       .loop_trk_update       (loop_trk_update),
       .result                (loop_post_result),
       .loop_post_prop        (loop_post_prop),
       .busy                  (seq_busy),
+      .state_valid           (state_valid),
       .loop_host_record      (loop_host_record),
       .host_loop_record_ready(host_loop_record_ready)
   );
@@ -129,12 +139,15 @@ module mnm_loop
   // Datapath
   // ---------------------------------------------------------------------------
   mnm_loop_datapath u_datapath (
-      .core_clk   (core_clk),
-      .core_rst_n (core_rst_n),
-      .loop_clk   (loop_clk),
-      .dp_ctrl    (dp_ctrl),
-      .dp_operands(dp_operands),
-      .dp_results (dp_results)
+      .core_clk        (core_clk),
+      .core_rst_n      (core_rst_n),
+      .loop_clk        (loop_clk),
+      .dp_ctrl         (dp_ctrl),
+      .dp_operands     (dp_operands),
+      .dp_results      (dp_results),
+      .prop_state_read (prop_state_read),
+      .prop_state_addr (prop_state_addr),
+      .prop_state_rdata(prop_state_rdata)
   );
 
   // ---------------------------------------------------------------------------
@@ -159,8 +172,16 @@ module mnm_loop
       .loop_trk_prop      (loop_trk_prop),
       .loop_post_prop     (loop_post_prop),
       .post_loop_prop_done(post_loop_prop_done),
+      .code_aid           (host_loop_cfg.code_aid),
+      .state_valid        (state_valid),
+      .state_read         (prop_state_read),
+      .state_addr         (prop_state_addr),
+      .state_rdata        (prop_state_rdata),
+      .clock_request      (prop_clock_request),
       .busy               (prop_busy)
   );
+
+  assign loop_pwr_busy = seq_pwr_busy || prop_clock_request;
 
   // ---------------------------------------------------------------------------
   // Idle
@@ -173,16 +194,21 @@ module mnm_loop
     end
   end
 
+  // No dump is left for the bit and lock stage once drained is high
+  assign dumps_done = !dump_strobe && !capture_busy && !queue_valid && !seq_busy &&
+      !loop_trk_update.valid && !loop_post_result.valid;
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      idle_q <= 1'b0;
+      idle_q    <= 1'b0;
+      drained_q <= 1'b0;
     end else begin
-      idle_q <= !dump_strobe && !capture_busy &&
-          !queue_valid && !seq_busy && !loop_trk_update.valid && !loop_post_result.valid &&
-          !prop_busy && !trk_loop_prop.valid && post_loop_idle;
+      idle_q    <= dumps_done && !prop_busy && !trk_loop_prop.valid && post_loop_idle;
+      drained_q <= dumps_done;
     end
   end
 
-  assign loop_pwr_idle = idle_q;
+  assign loop_pwr_idle     = idle_q;
+  assign loop_post_drained = drained_q;
 
 endmodule

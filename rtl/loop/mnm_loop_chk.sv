@@ -29,7 +29,9 @@ module mnm_loop_chk
     input prop_rsp_t                       loop_trk_prop,
     input prop_post_t                      loop_post_prop,
     input logic                            post_loop_prop_done,
-    input logic                            loop_pwr_idle
+    input logic                            loop_pwr_idle,
+    input logic                            loop_post_drained,
+    input logic                            prop_state_read
 );
 
   localparam int unsigned DUMP_SPACING = BLOCK_SAMPLES;
@@ -416,6 +418,10 @@ module mnm_loop_chk
   assert property (@(posedge core_clk) core_rst_n |-> !$isunknown(loop_pwr_idle))
   else $error("%m: idle unknown");
 
+  a_idle_drained :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) loop_pwr_idle |-> loop_post_drained)
+  else $error("%m: loop idle with a dump still on its way to the bit stage");
+
   a_prop_known :
   assert property (@(posedge core_clk) core_rst_n |-> !$isunknown(
       trk_loop_prop.valid
@@ -457,6 +463,18 @@ module mnm_loop_chk
       prop_pending_q || trk_loop_prop.valid |-> !dump_strobe)
   else $error("%m: dump during propagation");
 
+  // The propagation unit borrows the state RAM port of the microprogram
+  a_prop_state_port :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      prop_state_read |-> !dp_ctrl.state_read && !dp_ctrl.state_write && !dp_ctrl.filter_issue)
+  else $error("%m: propagation read of the state RAM while the microprogram uses it");
+
+  a_prop_state_clocked :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) prop_state_read |-> $past(
+      loop_pwr_busy
+  ))
+  else $error("%m: propagation read without a loop clock request");
+
   a_prop_post_done :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       post_loop_prop_done |-> post_pending_q)
@@ -493,5 +511,7 @@ bind mnm_loop mnm_loop_chk u_loop_chk (
     .loop_trk_prop         (loop_trk_prop),
     .loop_post_prop        (loop_post_prop),
     .post_loop_prop_done   (post_loop_prop_done),
-    .loop_pwr_idle         (loop_pwr_idle)
+    .loop_pwr_idle         (loop_pwr_idle),
+    .loop_post_drained     (loop_post_drained),
+    .prop_state_read       (prop_state_read)
 );

@@ -4,88 +4,36 @@
 
 module mnm_loop_post
   import mnm_pkg::*;
+  import mnm_loop_post_pkg::*;
 (
-    input  logic          core_clk,
-    input  logic          core_rst_n,
-    input  loop_result_t  loop_post_result,
-    output bit_state_t    post_loop_bits,
-    input  block_mask_t   trk_post_mask,
-    output channel_mask_t post_tbase_sync,
-    input  commit_req_t   host_trk_commit,
-    input  post_cfg_t     host_post_cfg,
-    output post_status_t  post_host_status,
-    output record_req_t   post_host_record,
-    input  logic          host_post_record_ready,
-    output acq_job_req_t  post_acq_job,
-    input  logic          acq_post_job_ready,
-    input  prop_post_t    loop_post_prop,
-    output logic          post_loop_prop_done,
-    output logic          post_loop_idle
+    input  logic              core_clk,
+    input  logic              core_rst_n,
+    input  loop_result_t      loop_post_result,
+    output bit_state_t        post_loop_bits,
+    input  block_mask_t       trk_post_mask,
+    output channel_mask_t     post_tbase_sync,
+    input  commit_req_t       host_trk_commit,
+    input  post_cfg_t         host_post_cfg,
+    output post_status_t      post_host_status,
+    output record_req_t       post_host_record,
+    input  logic              host_post_record_ready,
+    output acq_job_req_t      post_acq_job,
+    input  logic              acq_post_job_ready,
+    input  prop_post_t        loop_post_prop,
+    output logic              post_loop_prop_done,
+    input  sleep_trk_status_t trk_pwr_sleep,
+    input  logic              loop_post_drained,
+    output logic              post_loop_idle
 );
 
-  localparam int unsigned ROW_WORDS = 8;
-  localparam int unsigned ROW_WORD_W = 3;
   localparam int unsigned ROW_ADDR_W = ROW_WORD_W + CHANNEL_W;
   localparam int unsigned ROW_DEPTH = 1 << ROW_ADDR_W;
-  localparam int unsigned ROW_W = ROW_WORDS * 32;
-  localparam int unsigned HIST_BINS = 20;
-  localparam int unsigned HIST_W = 6;
-  localparam int unsigned BIT_SUM_W = ACC_W + 5;
-  localparam int unsigned LOSS_W = 16;
-  localparam int unsigned EPOCH_W = BLOCK_W + BLOCK_POS_W;
-  localparam int unsigned PACK_W = 5;
-  localparam int unsigned PHASE_DATA_W = BIT_PHASE_W + 2 * HIST_W + HIST_BINS * HIST_W;
-  localparam int unsigned SPARE_W = ROW_W - EPOCH_W - LOSS_W - PHASE_DATA_W - 2 - BIT_PHASE_W
-      - GEN_W - PACK_W - 2;
   localparam int unsigned DIV_STEP_W = $clog2(PROP_COUNT_W + 2);
 
-  localparam logic [BIT_PHASE_W-1:0] GPS_LAST = BIT_PHASE_W'(19);
-  localparam logic [BIT_PHASE_W-1:0] SBAS_LAST = BIT_PHASE_W'(1);
   localparam logic [7:0] EVENT_LOSS_LOCK = 8'h04;
   localparam logic [JOB_TAG_W-1:0] REACQ_TAG = 8'h80;
   localparam int unsigned TARGET_W = 16;
   localparam logic [TARGET_W-1:0] UPDATE_DELAY = TARGET_W'(10);
-
-  typedef logic [HIST_W-1:0] hist_t;
-  typedef logic signed [BIT_SUM_W-1:0] bit_sum_t;
-  typedef logic [EPOCH_W-1:0] epoch_t;
-
-  // ---------------------------------------------------------------------------
-  // Channel row
-  // ---------------------------------------------------------------------------
-  // Before bit sync the phase data holds the histogram, after it the bit
-  // being summed and the record being filled. Epoch times are kept as block
-  // and position, two bits short of a receiver time. After a sleep the
-  // record packing restarts, so the packed count is kept apart from the
-  // bit number.
-  typedef struct packed {
-    logic [BIT_PHASE_W-1:0] leader;
-    hist_t                  leader_count;
-    hist_t                  runner_count;
-    hist_t [HIST_BINS-1:0]  counts;
-  } histogram_t;
-
-  typedef struct packed {
-    logic [PHASE_DATA_W-32-32-BIT_SUM_W-EPOCH_W-1:0] spare;
-    logic [31:0]                                     buffer;
-    logic [31:0]                                     number;
-    bit_sum_t                                        total;
-    epoch_t                                          first_epoch;
-  } bit_fill_t;
-
-  typedef struct packed {
-    logic [SPARE_W-1:0]      spare;
-    logic                    gap;
-    logic                    discard;
-    logic [PACK_W-1:0]       packed_count;
-    epoch_t                  last_epoch;
-    logic [LOSS_W-1:0]       loss_count;
-    logic                    cn0_known;
-    logic [PHASE_DATA_W-1:0] phase_data;
-    logic                    last_sign;
-    logic [BIT_PHASE_W-1:0]  index;
-    logic [GEN_W-1:0]        generation;
-  } row_t;
 
   typedef enum logic [2:0] {
     POST_IDLE,
@@ -100,6 +48,7 @@ module mnm_loop_post
   // Sequencer
   post_state_e                      state_q;
   logic                             prop_mode_q;
+  logic                             partial_mode_q;
   channel_t                         channel_q;
   logic          [PROP_COUNT_W-1:0] epochs_q;
   loop_result_t                     result_q;
@@ -120,6 +69,7 @@ module mnm_loop_post
   logic                             apply;
   logic                             apply_result;
   logic                             apply_prop;
+  logic                             apply_partial;
   logic                             prop_skip;
   logic                             prop_done_q;
   logic                             out_idle;
@@ -139,6 +89,11 @@ module mnm_loop_post
   logic          [    TARGET_W-1:0] sync_target_q   [NUM_CHANNELS];
   channel_mask_t                    sync_status_q;
   channel_mask_t                    stale_q;
+  channel_mask_t                    filling_q;
+  logic                             partial_made_q;
+  logic                             partial_due;
+  logic                             partial_start;
+  channel_t                         partial_channel;
 
   // Row update
   channel_t                         channel;
@@ -158,9 +113,7 @@ module mnm_loop_post
   logic          [      HIST_W-1:0] margin;
   logic                             sync_now;
   logic                             discard_now;
-  logic                             bit_start;
   logic                             bit_done;
-  logic                             bit_kept;
   logic                             record_done;
   logic          [      PACK_W-1:0] packed_next;
   logic          [ BIT_PHASE_W-1:0] stored_index;
@@ -176,6 +129,8 @@ module mnm_loop_post
   logic                             offer;
   row_t                             row_next;
   record_t                          bits_record;
+  record_t                          partial_record;
+  row_t                             row_partial;
   record_t                          event_record;
   acq_job_t                         job;
   logic                             job_taken;
@@ -203,25 +158,47 @@ module mnm_loop_post
   // propagation divides between the read and the update.
   assign prop_skip = loop_post_prop.valid && !live_q[loop_post_prop.channel];
 
+  // Partial records at sleep entry wait until the loop has passed on every
+  // dump made before the stop block
+  assign partial_due = trk_pwr_sleep.held && !partial_made_q;
+  assign partial_start = idle && partial_due && loop_post_drained && filling_q != '0 &&
+      !loop_post_result.valid && !loop_post_prop.valid;
+
+  always_comb begin
+    partial_channel = '0;
+    for (int index = NUM_CHANNELS - 1; index >= 0; index--) begin
+      if (filling_q[index]) begin
+        partial_channel = channel_t'(index);
+      end
+    end
+  end
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      state_q     <= POST_IDLE;
-      word_q      <= '0;
-      prop_mode_q <= 1'b0;
-      div_step_q  <= '0;
+      state_q        <= POST_IDLE;
+      word_q         <= '0;
+      prop_mode_q    <= 1'b0;
+      partial_mode_q <= 1'b0;
+      div_step_q     <= '0;
     end else begin
       unique case (state_q)
         POST_IDLE: begin
           word_q     <= '0;
           div_step_q <= '0;
           if (loop_post_result.valid) begin
-            state_q     <= POST_READ;
-            prop_mode_q <= 1'b0;
+            state_q        <= POST_READ;
+            prop_mode_q    <= 1'b0;
+            partial_mode_q <= 1'b0;
           end else if (prop_skip) begin
             state_q <= POST_SKIP;
           end else if (loop_post_prop.valid) begin
-            state_q     <= POST_READ;
-            prop_mode_q <= 1'b1;
+            state_q        <= POST_READ;
+            prop_mode_q    <= 1'b1;
+            partial_mode_q <= 1'b0;
+          end else if (partial_start) begin
+            state_q        <= POST_READ;
+            prop_mode_q    <= 1'b0;
+            partial_mode_q <= 1'b1;
           end
         end
         POST_READ: begin
@@ -267,6 +244,8 @@ module mnm_loop_post
     end else if (idle && loop_post_prop.valid) begin
       channel_q <= loop_post_prop.channel;
       epochs_q  <= loop_post_prop.epochs;
+    end else if (partial_start) begin
+      channel_q <= partial_channel;
     end
   end
 
@@ -330,14 +309,15 @@ module mnm_loop_post
   end
 
   assign apply = state_q == POST_APPLY;
-  assign apply_result = apply && !prop_mode_q;
+  assign apply_result = apply && !prop_mode_q && !partial_mode_q;
   assign apply_prop = apply && prop_mode_q;
+  assign apply_partial = apply && partial_mode_q;
 
   // ---------------------------------------------------------------------------
   // Row update
   // ---------------------------------------------------------------------------
   assign channel = channel_q;
-  assign sbas = prop_mode_q ? sbas_q[channel] : result_q.sbas;
+  assign sbas = prop_mode_q || partial_mode_q ? sbas_q[channel] : result_q.sbas;
   assign new_generation = result_q.first || !live_q[channel] ||
       row_q.generation != result_q.generation;
   assign was_synced = synced_q[channel] && !new_generation;
@@ -377,36 +357,26 @@ module mnm_loop_post
   assign sync_now = sign_change && histogram_next.leader_count >= host_post_cfg.bsync_count &&
       histogram_next.leader_count - histogram_next.runner_count >= margin;
 
-  // Bits. A bit cut by a sleep still advances the bit number but is not
-  // packed.
-  assign discard_now = was_synced && row_q.discard;
-  assign bit_start = was_synced && index_next == '0;
-  assign bit_done = was_synced && index_next == period_last;
-  assign bit_kept = bit_done && !discard_now;
-  assign record_done = bit_kept && row_q.packed_count == '1;
-
-  always_comb begin
-    fill_next = fill;
-    if (sync_now) begin
-      fill_next             = '0;
-      fill_next.total       = bit_sum_t'(result_q.p_i);
-      fill_next.first_epoch = row_q.last_epoch;
-    end else if (was_synced) begin
-      fill_next.total = bit_start ? bit_sum_t'(result_q.p_i) : fill.total + bit_sum_t'(result_q.p_i);
-      if (bit_start && !discard_now && row_q.packed_count == '0) begin
-        fill_next.first_epoch = row_q.last_epoch;
-      end
-      if (bit_kept) begin
-        fill_next.buffer[row_q.packed_count] = fill_next.total[BIT_SUM_W-1];
-      end
-      if (bit_done) begin
-        fill_next.number = fill.number + 32'd1;
-      end
-    end
-  end
-
-  assign packed_next = !was_synced ? '0 :
-      bit_kept ? row_q.packed_count + PACK_W'(1) : row_q.packed_count;
+  // Bits and BITS records
+  mnm_loop_post_bits u_bits (
+      .row              (row_q),
+      .was_synced       (was_synced),
+      .sync_now         (sync_now),
+      .index_next       (index_next),
+      .period_last      (period_last),
+      .result_sum       (result_q.p_i),
+      .result_generation(result_q.generation),
+      .result_sbas      (result_q.sbas),
+      .channel          (channel),
+      .channel_sbas     (sbas_q[channel]),
+      .fill_next        (fill_next),
+      .packed_next      (packed_next),
+      .discard_now      (discard_now),
+      .bit_done         (bit_done),
+      .record_done      (record_done),
+      .bits_record      (bits_record),
+      .partial_record   (partial_record)
+  );
 
   assign stored_index = sync_now ? '0 : index_next;
   assign next_phase = stored_index >= period_last ? '0 : stored_index + BIT_PHASE_W'(1);
@@ -485,9 +455,46 @@ module mnm_loop_post
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Partial record at sleep entry
+  // ---------------------------------------------------------------------------
+  // The record being filled is empty once its partial record is made
+  always_comb begin
+    row_partial              = row_q;
+    row_partial.spare        = '0;
+    row_partial.packed_count = '0;
+  end
+
   always_ff @(posedge core_clk) begin
     if (apply) begin
-      row_write_q <= prop_mode_q ? row_prop : row_next;
+      if (prop_mode_q) begin
+        row_write_q <= row_prop;
+      end else if (partial_mode_q) begin
+        row_write_q <= row_partial;
+      end else begin
+        row_write_q <= row_next;
+      end
+    end
+  end
+
+  // Channels whose record being filled holds a whole bit, and the partial
+  // records of the stop in force
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      filling_q      <= '0;
+      partial_made_q <= 1'b0;
+    end else begin
+      if (apply_result) begin
+        filling_q[channel] <= packed_next != '0;
+      end
+      if (apply_prop || apply_partial) begin
+        filling_q[channel] <= 1'b0;
+      end
+      if (!trk_pwr_sleep.held) begin
+        partial_made_q <= 1'b0;
+      end else if (partial_due && loop_post_drained && idle && filling_q == '0) begin
+        partial_made_q <= 1'b1;
+      end
     end
   end
 
@@ -611,14 +618,6 @@ module mnm_loop_post
   // Records and job
   // ---------------------------------------------------------------------------
   always_comb begin
-    bits_record = '0;
-    bits_record[31:0] = {
-      8'h00, result_q.generation, 2'b00, result_q.sbas, result_q.channel, REC_BITS
-    };
-    bits_record[63:32] = fill.number - 32'(row_q.packed_count);
-    bits_record[111:64] = {fill_next.first_epoch, 2'b00};
-    bits_record[159:128] = fill_next.buffer;
-
     event_record = '0;
     event_record[31:0] = {8'h00, result_q.generation, 3'b000, result_q.channel, REC_EVENT};
     event_record[63:32] = 32'(EVENT_LOSS_LOCK);
@@ -647,15 +646,15 @@ module mnm_loop_post
       .core_clk              (core_clk),
       .core_rst_n            (core_rst_n),
       .count_clear           (host_post_cfg.count_clear),
-      .apply                 (apply_result),
-      .bits_due              (record_done),
-      .bits_record           (bits_record),
-      .event_due             (declare),
+      .apply                 (apply_result || apply_partial),
+      .bits_due              (apply_partial || record_done),
+      .bits_record           (apply_partial ? partial_record : bits_record),
+      .event_due             (declare && !partial_mode_q),
       .event_record          (event_record),
-      .offer                 (offer),
+      .offer                 (offer && !partial_mode_q),
       .job                   (job),
       .channel               (channel),
-      .cancel                (cancel),
+      .cancel                (cancel && !partial_mode_q),
       .post_host_record      (post_host_record),
       .host_post_record_ready(host_post_record_ready),
       .post_acq_job          (post_acq_job),
@@ -672,7 +671,9 @@ module mnm_loop_post
 
   // The mask channels and the quadrature sum are not needed
   logic unused_result;
-  assign unused_result = ^{result_q.valid, result_q.p_q, trk_post_mask.channels};
+  assign unused_result = ^{
+    result_q.valid, result_q.p_q, trk_post_mask.channels, trk_pwr_sleep.stop_block, trk_pwr_sleep.done
+  };
 
   always_comb begin
     post_host_status.synced          = synced_q;
@@ -685,6 +686,6 @@ module mnm_loop_post
     post_host_status.loss_event      = loss_event;
   end
 
-  assign post_loop_idle = idle && out_idle;
+  assign post_loop_idle = idle && out_idle && !partial_due;
 
 endmodule
