@@ -278,6 +278,24 @@ module mnm_acqcorr_chk
   assert property (ram_rd_en |-> pending_write == '0)
   else $error("%m: noncoherent read of lane %0d before its previous write", ram_rd_addr);
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  logic pass_taken;
+
+  assign pass_taken = acqctl_acqcorr_pass.valid && acqcorr_acqctl_pass_ready;
+
+  c_segment_10ms :
+  cover property (@(posedge acq_clk) disable iff (!acq_rst_n)
+      pass_taken && acqctl_acqcorr_pass.segment_length == ACQ_SEG_W'(ACQ_SEG_MAX));
+
+  c_pass_across_wrap :
+  cover property (@(posedge acq_clk) disable iff (!acq_rst_n)
+      pass_taken && 32'(acqctl_acqcorr_pass.code_base) > ACQ_PHASES - ACQ_LANES);
+
+  c_abort_midpass :
+  cover property (@(posedge acq_clk) disable iff (!acq_rst_n) acqctl_acqcorr_abort && midpass);
+
 endmodule
 
 bind mnm_acqcorr mnm_acqcorr_chk u_chk (

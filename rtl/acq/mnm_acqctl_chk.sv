@@ -45,7 +45,16 @@ module mnm_acqctl_chk
     input logic                           pass_busy,
     input logic                           coarse_next,
     input logic                           setup_waiting,
-    input logic                           abort_pending
+    input logic                           abort_pending,
+
+    // Cover points
+    input logic                    run_ending,
+    input logic                    abort_exec,
+    input step_e                   step,
+    input logic                    peak_cell_valid,
+    input logic  [ACQ_PHASE_W-1:0] peak_cell_phase,
+    input logic  [  ACQ_BIN_W-1:0] peak_cell_bin,
+    input logic  [  ACQ_PEAKS-1:0] peak_neighbour
 );
 
   localparam int unsigned ABORT_LIMIT = 64;
@@ -204,6 +213,52 @@ module mnm_acqctl_chk
   assert property (@(posedge clk) disable iff (!rst_n) capture_request |-> !run_valid && !next_valid)
   else $error("%m: capture started while a job is running");
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  logic merge_bins;
+  logic merge_wrap;
+
+  always_comb begin
+    merge_bins = 1'b0;
+    merge_wrap = 1'b0;
+    for (int unsigned rank = 0; rank < ACQ_PEAKS; rank++) begin
+      if (peak_cell_valid && peak_neighbour[rank]) begin
+        merge_bins = merge_bins || peak_cell_bin != peaks[rank].bin;
+        merge_wrap = merge_wrap ||
+            (32'(peak_cell_phase) < 2 && 32'(peaks[rank].phase) >= ACQ_PHASES - 2) ||
+            (32'(peak_cell_phase) >= ACQ_PHASES - 2 && 32'(peaks[rank].phase) < 2);
+      end
+    end
+  end
+
+  c_peak_merge_bins :
+  cover property (@(posedge clk) disable iff (!rst_n) merge_bins);
+
+  c_peak_merge_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) merge_wrap);
+
+  c_host_and_reacq_push :
+  cover property (@(posedge clk) disable iff (!rst_n) host_acq_push && reacq_push);
+
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) acq_host_full);
+
+  c_abort_no_job :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_pending && !run_valid);
+
+  c_abort_at_job_end :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_pending && run_ending);
+
+  c_abort_first_step :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_exec && step == STEP_FIRST);
+
+  c_abort_second_step :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_exec && step == STEP_SECOND);
+
+  c_coarse_pass_flush :
+  cover property (@(posedge clk) disable iff (!rst_n) step_flush && pass_busy);
+
 endmodule
 
 bind mnm_acqctl mnm_acqctl_chk u_acqctl_chk (
@@ -244,7 +299,16 @@ bind mnm_acqctl mnm_acqctl_chk u_acqctl_chk (
     .pass_busy                (pass_busy),
     .coarse_next              (u_step.enter_coarse_next),
     .setup_waiting            (u_step.setup_wait_q != '0),
-    .abort_pending            (abort_pending_q)
+    .abort_pending            (abort_pending_q),
+
+    // Cover points
+    .run_ending     (run_ending),
+    .abort_exec     (abort_exec),
+    .step           (u_step.step_q),
+    .peak_cell_valid(u_peak.cell_valid),
+    .peak_cell_phase(u_peak.cell_data.phase),
+    .peak_cell_bin  (u_peak.cell_data.bin),
+    .peak_neighbour (u_peak.neighbour)
 );
 
 `endif

@@ -24,7 +24,10 @@ module mnm_fe_chk
     input sample_strobe_t                fe_snap_sample,
     input logic           [RXTIME_W-4:0] fe_snap_index,
     input logic                          fe_enable_cfg,
-    input logic                          fe_enable
+    input logic                          fe_enable,
+
+    // Cover points
+    input logic fifo_rd_entry_valid
 );
 
   // ---------------------------------------------------------------------------
@@ -183,6 +186,37 @@ module mnm_fe_chk
   assert property (@(posedge clk) fe_enable == (fe_enable_cfg && !pwr_fe_disable))
   else $error("%m: fe_enable differs from FE_EN and not the sleep disable");
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  // The wake window opens when the front end is enabled again and closes
+  // 4096 slots later, well after the refill that follows the time jump.
+  localparam int unsigned WAKE_SLOTS = 4096;
+
+  logic [$clog2(WAKE_SLOTS+1)-1:0] wake_slots_q;
+  logic                            entry_gap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_slots_q <= '0;
+    end else if (pwr_fe_disable) begin
+      wake_slots_q <= ($clog2(WAKE_SLOTS + 1))'(WAKE_SLOTS);
+    end else if (tbase_slot && wake_slots_q != '0) begin
+      wake_slots_q <= wake_slots_q - 1'b1;
+    end
+  end
+
+  assign entry_gap = fifo_rd_ready && fifo_rd_valid && !fifo_rd_entry_valid;
+
+  c_gap_entry :
+  cover property (@(posedge clk) disable iff (!rst_n) entry_gap && wake_slots_q == '0);
+
+  c_gap_at_wake :
+  cover property (@(posedge clk) disable iff (!rst_n) entry_gap && wake_slots_q != '0);
+
+  c_time_jump :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_jump);
+
 endmodule
 
 `ifndef SYNTHESIS
@@ -206,6 +240,9 @@ bind mnm_fe mnm_fe_chk u_fe_chk (
     .fe_snap_sample(fe_snap_sample),
     .fe_snap_index (fe_snap_index),
     .fe_enable_cfg (host_fe_cfg.enable),
-    .fe_enable     (fe_enable)
+    .fe_enable     (fe_enable),
+
+    // Cover points
+    .fifo_rd_entry_valid (fifo_rd_data.valid)
 );
 `endif

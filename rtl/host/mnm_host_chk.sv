@@ -354,6 +354,48 @@ module mnm_host_chk
   assert property (@(posedge clk) rst_n |-> !$isunknown(irq))
   else $error("%m: unknown irq");
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  logic       access_refused;
+  logic [2:0] records_offered;
+
+  assign access_refused = psel && penable && pready && pwrite && pslverr;
+
+  always_comb begin
+    records_offered = '0;
+    for (int unsigned source = 0; source < NUM_SOURCES; source++) begin
+      records_offered = records_offered + 3'(source_record[source].valid);
+    end
+  end
+
+  c_shadow_write_refused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      access_refused && paddr inside {REG_CH_PRN, REG_CH_CODE_FRAC, REG_CH_CODE_RATE,
+      REG_CH_CARR_PHASE, REG_CH_CARR_FREQ, REG_CH_SPACING, REG_CH_MODE});
+
+  c_commit_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) access_refused && paddr == REG_CH_COMMIT);
+
+  c_job_push_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) access_refused && paddr == REG_JOB_PUSH);
+
+  c_capture_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) access_refused && paddr == REG_SNAP_CTRL);
+
+  c_sleep_request_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) access_refused && paddr == REG_SLEEP_REQ);
+
+  c_records_same_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) records_offered >= 3'd2);
+
+  c_ring_drop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      irq_status[IRQ_MRING_DROP] || irq_status[IRQ_BRING_DROP]);
+
+  c_axi_error :
+  cover property (@(posedge clk) disable iff (!rst_n) b_fire && bresp != AXI_RESP_OKAY);
+
 endmodule
 
 bind mnm_host mnm_host_chk u_host_chk (

@@ -19,7 +19,15 @@ module mnm_loop_post_chk
     input logic         ram_wr_en,
     input prop_post_t   loop_post_prop,
     input logic         post_loop_prop_done,
-    input logic         post_loop_idle
+    input logic         post_loop_idle,
+
+    // Cover points
+    input logic record_drop,
+    input logic job_refused,
+    input logic job_cancel,
+    input logic bits_due,
+    input logic event_due,
+    input logic count_clear
 );
 
   localparam int unsigned RESULT_SPACING = 32;
@@ -155,6 +163,25 @@ module mnm_loop_post_chk
   logic unused_inputs;
   assign unused_inputs = ^{acq_post_job_ready, loop_post_result, loop_post_prop};
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_record_drop :
+  cover property (@(posedge core_clk) disable iff (!core_rst_n) record_drop);
+
+  c_reacq_refused :
+  cover property (@(posedge core_clk) disable iff (!core_rst_n) job_refused);
+
+  c_reacq_cancelled :
+  cover property (@(posedge core_clk) disable iff (!core_rst_n) job_cancel);
+
+  c_bits_with_loss :
+  cover property (@(posedge core_clk) disable iff (!core_rst_n) bits_due && event_due);
+
+  c_clear_against_count :
+  cover property (@(posedge core_clk) disable iff (!core_rst_n)
+      count_clear && (record_drop || job_refused || job_cancel));
+
 endmodule
 
 bind mnm_loop_post mnm_loop_post_chk u_loop_post_chk (
@@ -172,5 +199,13 @@ bind mnm_loop_post mnm_loop_post_chk u_loop_post_chk (
     .ram_wr_en             (ram_wr_en),
     .loop_post_prop        (loop_post_prop),
     .post_loop_prop_done   (post_loop_prop_done),
-    .post_loop_idle        (post_loop_idle)
+    .post_loop_idle        (post_loop_idle),
+
+    // Cover points
+    .record_drop (u_out.drop),
+    .job_refused (u_out.job_refused),
+    .job_cancel  (cancel),
+    .bits_due    (u_out.bits_due_q),
+    .event_due   (u_out.event_due_q),
+    .count_clear (host_post_cfg.count_clear)
 );

@@ -46,7 +46,13 @@ module mnm_pwr_chk
     input logic              aon_sleep_ack,
     input logic              aon_sleep_woke,
     input logic              calc_start,
-    input logic              calc_done
+    input logic              calc_done,
+
+    // Cover points
+    input logic       aon_wake_at_entry,
+    input logic       aon_request_fell,
+    input logic [3:0] sleep_state,
+    input logic       sleep_request_at_duty
 );
 
   localparam int unsigned CALC_LIMIT = 128;
@@ -275,6 +281,26 @@ module mnm_pwr_chk
   ) |-> core_clk_ack_sync)
   else $error("%m: core clock acknowledge fell while the request was high");
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  // Sequencer states of the sleep, as numbered in mnm_pwr_sleep
+  localparam logic [3:0] STATE_ASLEEP = 4'd6;
+  localparam logic [3:0] STATE_WAKE_TIME = 4'd7;
+
+  c_wake_during_entry :
+  cover property (@(posedge aon_clk) disable iff (!aon_rst_n) aon_wake_at_entry);
+
+  c_core_reset_asleep :
+  cover property (@(posedge aon_clk) disable iff (!aon_rst_n) !core_clk_req && aon_request_fell);
+
+  c_aon_reset_asleep :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sleep_lost_sync && (sleep_state == STATE_ASLEEP || sleep_state == STATE_WAKE_TIME));
+
+  c_sleep_request_at_duty_end :
+  cover property (@(posedge clk) disable iff (!rst_n) sleep_request_at_duty);
+
 endmodule
 
 `ifndef SYNTHESIS
@@ -318,6 +344,12 @@ bind mnm_pwr mnm_pwr_chk u_pwr_chk (
     .aon_sleep_ack    (aon_sleep_ack),
     .aon_sleep_woke   (aon_sleep_woke),
     .calc_start       (u_sleep.calc_start),
-    .calc_done        (u_sleep.calc_done)
+    .calc_done        (u_sleep.calc_done),
+
+    // Cover points
+    .aon_wake_at_entry     (u_aon.sleep_start && u_aon.aon_wake_req),
+    .aon_request_fell      (!u_aon.sleep_req_sync),
+    .sleep_state           (u_sleep.state_q),
+    .sleep_request_at_duty (u_sleep.sleep_request && u_sleep.duty_due)
 );
 `endif

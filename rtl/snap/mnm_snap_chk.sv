@@ -160,6 +160,12 @@ module mnm_snap_chk
   assert property (@(posedge clk) disable iff (!rst_n) banks_open |=> pwr_snap_ready || !snap_pwr_want)
   else $error("%m: SNAP power ready fell while requested");
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_replay_behind_capture :
+  cover property (@(posedge clk) disable iff (!rst_n) read_valid && status_capturing);
+
 endmodule
 
 bind mnm_snap mnm_snap_chk u_snap_chk (

@@ -233,6 +233,12 @@ module mnm_tbase_chk
   ) |-> phase == pps_offset)
   else $error("%m: pps rose at phase %0d", phase);
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_epochs_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n) skip_valid);
+
 endmodule
 
 `ifndef SYNTHESIS

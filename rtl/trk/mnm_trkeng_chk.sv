@@ -44,8 +44,15 @@ module mnm_trkeng_chk
     input logic                           arb_sched_fetch_start,
     input logic                           prop_ctx_write,
     input ctx_addr_t                      prop_ctx_addr,
-    input logic              [WORD_W-1:0] prop_ctx_data
+    input logic              [WORD_W-1:0] prop_ctx_data,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Cover points
+    input logic commit_full_disabled,
+    input logic commit_immediate,
+    input logic update_valid,
+    input logic update_write,
+    input logic update_stale
 );
 
   localparam int unsigned WINDOW = 64;
@@ -475,6 +482,21 @@ module mnm_trkeng_chk
     ));
   end
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_full_commit_disabled :
+  cover property (@(posedge core_clk) disable iff (!core_rst_n) commit_full_disabled);
+
+  c_disable_commit_disabled :
+  cover property (@(posedge core_clk) disable iff (!core_rst_n) commit_immediate);
+
+  c_update_dropped_disabled :
+  cover property (@(posedge core_clk) disable iff (!core_rst_n) update_valid && !update_write);
+
+  c_update_old_generation :
+  cover property (@(posedge core_clk) disable iff (!core_rst_n) update_stale);
+
 endmodule
 
 // -----------------------------------------------------------------------------
@@ -515,7 +537,16 @@ bind mnm_trkeng mnm_trkeng_chk u_trkeng_chk (
     .arb_sched_fetch_start (arb_sched_fetch_start),
     .prop_ctx_write        (prop_arb_wr_req && arb_prop_wr_grant),
     .prop_ctx_addr         (prop_arb_wr_addr),
-    .prop_ctx_data         (prop_arb_wr_data)
+    .prop_ctx_data         (prop_arb_wr_data),
+
+    // Cover points
+    .commit_full_disabled (u_sched.accept && host_trk_commit.kind == COMMIT_FULL &&
+                           !trk_host_status.enabled[host_trk_commit.channel]),
+    .commit_immediate     (u_sched.immediate),
+    .update_valid         (loop_trk_update.valid),
+    .update_write         (u_sched.update_write),
+    .update_stale         (u_sched.consume &&
+                           u_sched.read_entry.generation != u_sched.info_generation)
 );
 
 `endif
