@@ -27,6 +27,7 @@ VERILATOR_FLAGS = [
     "--timescale", "1ns/1ps", "--output-groups", "0",
     "-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_GLOBAL=-O2",
 ]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/coverage.vlt"]
 FAILURE_PATTERN = re.compile(r"%Error|%Fatal|Assertion failed|\bERROR\b|TEST FAILED")
 DEFAULT_TIMEOUT_S = 600
 
@@ -110,13 +111,14 @@ def cache_setup(root):
     os.environ.setdefault("CCACHE_MAXSIZE", "5G")
 
 
-def build_bench(root, build_dir, name, bench, build_jobs=2):
+def build_bench(root, build_dir, name, bench, build_jobs=2, coverage=False):
     """Verilate and compile one bench. Returns (binary or None, message)."""
     out_dir = build_dir / name
     out_dir.mkdir(parents=True, exist_ok=True)
     binary = out_dir / f"V{bench['top']}"
     log_path = out_dir / "build.log"
-    command = ["verilator", *VERILATOR_FLAGS, *cache_flags(), *bench["flags"],
+    command = ["verilator", *VERILATOR_FLAGS, *(COVERAGE_FLAGS if coverage else []),
+               *cache_flags(), *bench["flags"],
                "--top-module", bench["top"], "--Mdir", str(out_dir),
                "-o", binary.name, "-F", bench["file_list"]]
 
@@ -154,9 +156,11 @@ def default_seed(name):
     return zlib.crc32(name.encode()) % 1000000 + 1
 
 
-def run_test(root, log_dir, binary, test, timeout_s):
+def run_test(root, log_dir, binary, test, timeout_s, coverage_dir=None):
     """Run one test. Returns (status, detail) with status pass, fail or timeout."""
     plusargs = list(test["plusargs"])
+    if coverage_dir:
+        plusargs.append(f"+verilator+coverage+file+{coverage_dir / (test['name'] + '.dat')}")
     if not any(arg.startswith("+verilator+seed+") for arg in plusargs):
         plusargs.append(f"+verilator+seed+{default_seed(test['name'])}")
     command = [str(binary), f"+test={test['name']}", f"+max_cycles={test['cycles']}",
@@ -207,6 +211,10 @@ def main():
     parser.add_argument("--timeout", type=int, default=DEFAULT_TIMEOUT_S,
                         help="wall-clock limit per test in seconds")
     parser.add_argument("--results", type=Path, help="write name and status per test to this file")
+    parser.add_argument("--coverage", action="store_true",
+                        default=os.environ.get("MNM_COVERAGE", "") not in ("", "0"),
+                        help="build with line and cover-point coverage, one data file per test "
+                             "in <build-dir>/coverage (default from MNM_COVERAGE)")
     args = parser.parse_args()
 
     root = args.root.resolve()
@@ -216,6 +224,9 @@ def main():
     build_dir = (args.build_dir or root / "build/tests").resolve()
     log_dir = build_dir / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
+    coverage_dir = build_dir / "coverage" if args.coverage else None
+    if coverage_dir:
+        coverage_dir.mkdir(exist_ok=True)
     jobs = args.jobs if args.jobs > 0 else min(8, os.cpu_count() or 1)
     cache_setup(root)
     thread_setup()
@@ -250,7 +261,8 @@ def main():
 
         def start_build(name):
             build_jobs = max(2, build_slots) if name == needed[0] else 2
-            future = pool.submit(build_bench, root, build_dir, name, benches[name], build_jobs)
+            future = pool.submit(build_bench, root, build_dir, name, benches[name], build_jobs,
+                                 args.coverage)
             builds[future] = name
             pending.add(future)
 
@@ -260,7 +272,8 @@ def main():
                     results[test["name"]] = ("build_error", f"bench {name} did not build")
                     print(f"FAIL {test['name']}: bench {name} did not build", flush=True)
                     continue
-                future = pool.submit(run_test, root, log_dir, binaries[name], test, args.timeout)
+                future = pool.submit(run_test, root, log_dir, binaries[name], test, args.timeout,
+                                     coverage_dir)
                 runs[future] = test
                 pending.add(future)
 
