@@ -204,7 +204,7 @@ bind mnm_loop_post mnm_loop_post_chk u_loop_post_chk (
     // Cover points
     .record_drop (u_out.drop),
     .job_refused (u_out.job_refused),
-    .job_cancel  (cancel),
+    .job_cancel  (u_out.apply && u_out.cancel),
     .bits_due    (u_out.bits_due_q),
     .event_due   (u_out.event_due_q),
     .count_clear (host_post_cfg.count_clear)
