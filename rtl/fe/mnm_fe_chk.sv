@@ -243,6 +243,6 @@ bind mnm_fe mnm_fe_chk u_fe_chk (
     .fe_enable     (fe_enable),
 
     // Cover points
-    .fifo_rd_entry_valid (fifo_rd_data.valid)
+    .fifo_rd_entry_valid(fifo_rd_data.valid)
 );
 `endif

@@ -202,10 +202,10 @@ bind mnm_loop_post mnm_loop_post_chk u_loop_post_chk (
     .post_loop_idle        (post_loop_idle),
 
     // Cover points
-    .record_drop (u_out.drop),
-    .job_refused (u_out.job_refused),
-    .job_cancel  (u_out.apply && u_out.cancel),
-    .bits_due    (u_out.bits_due_q),
-    .event_due   (u_out.event_due_q),
-    .count_clear (host_post_cfg.count_clear)
+    .record_drop(u_out.drop),
+    .job_refused(u_out.job_refused),
+    .job_cancel (u_out.apply && u_out.cancel),
+    .bits_due   (u_out.bits_due_q),
+    .event_due  (u_out.event_due_q),
+    .count_clear(host_post_cfg.count_clear)
 );

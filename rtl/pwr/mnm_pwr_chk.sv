@@ -347,9 +347,9 @@ bind mnm_pwr mnm_pwr_chk u_pwr_chk (
     .calc_done        (u_sleep.calc_done),
 
     // Cover points
-    .aon_wake_at_entry     (u_aon.sleep_start && u_aon.aon_wake_req),
-    .aon_request_fell      (!u_aon.sleep_req_sync),
-    .sleep_state           (u_sleep.state_q),
-    .sleep_request_at_duty (u_sleep.sleep_request && u_sleep.duty_due)
+    .aon_wake_at_entry    (u_aon.sleep_start && u_aon.aon_wake_req),
+    .aon_request_fell     (!u_aon.sleep_req_sync),
+    .sleep_state          (u_sleep.state_q),
+    .sleep_request_at_duty(u_sleep.sleep_request && u_sleep.duty_due)
 );
 `endif

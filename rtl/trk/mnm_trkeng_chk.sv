@@ -52,6 +52,7 @@ module mnm_trkeng_chk
     input logic commit_immediate,
     input logic update_valid,
     input logic update_write,
+    input logic update_cleared,
     input logic update_stale
 );
 
@@ -492,7 +493,8 @@ module mnm_trkeng_chk
   cover property (@(posedge core_clk) disable iff (!core_rst_n) commit_immediate);
 
   c_update_dropped_disabled :
-  cover property (@(posedge core_clk) disable iff (!core_rst_n) update_valid && !update_write);
+  cover property (@(posedge core_clk) disable iff (!core_rst_n)
+      (update_valid && !update_write) || update_cleared);
 
   c_update_old_generation :
   cover property (@(posedge core_clk) disable iff (!core_rst_n) update_stale);
@@ -542,11 +544,11 @@ bind mnm_trkeng mnm_trkeng_chk u_trkeng_chk (
     // Cover points
     .commit_full_disabled (u_sched.accept && host_trk_commit.kind == COMMIT_FULL &&
                            !trk_host_status.enabled[host_trk_commit.channel]),
-    .commit_immediate     (u_sched.immediate),
-    .update_valid         (loop_trk_update.valid),
-    .update_write         (u_sched.update_write),
-    .update_stale         (u_sched.consume &&
-                           u_sched.read_entry.generation != u_sched.info_generation)
+    .commit_immediate(u_sched.immediate),
+    .update_valid(loop_trk_update.valid),
+    .update_write(u_sched.update_write),
+    .update_cleared(u_sched.disable_now && u_sched.update_valid_q[u_sched.commit_channel_q]),
+    .update_stale(u_sched.consume && u_sched.read_entry.generation != u_sched.info_generation)
 );
 
 `endif
