@@ -3,4 +3,5 @@
 -F ../../../rtl/checkers/checkers.f
 -F ../../../rtl/acq/acqctl.f
 -F ../../../rtl/acq/acqctl_chk.f
++incdir+.
 tb_acqctl.sv

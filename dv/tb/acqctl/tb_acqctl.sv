@@ -780,6 +780,8 @@ module tb_acqctl;
   int unsigned     records_seen = 0;
   int unsigned     record_wait;
 
+  `include "tb_acqctl_collide.svh"
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record_ready <= 1'b0;
@@ -804,6 +806,9 @@ module tb_acqctl;
           record_t want;
           record_t got;
           longint unsigned used;
+          if (abort_or_end.exists(tag) && record.record[15:13] == 3'(ACQ_ABORTED)) begin
+            expect_aborted(tag);
+          end
           want = expected[tag];
           got = record.record;
           used = longint'(got[95:72]);
@@ -964,6 +969,11 @@ module tb_acqctl;
 
     if ($test$plusargs("steps")) begin
       run_steps();
+      finish_test();
+      @(posedge clk);
+    end
+    if ($test$plusargs("abort_end")) begin
+      run_abort_at_end();
       finish_test();
       @(posedge clk);
     end

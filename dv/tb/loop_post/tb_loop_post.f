@@ -5,4 +5,5 @@
 -F ../../../rtl/loop/loop_post_chk.f
 ../../tests/common/mnm_tb_pkg.sv
 ../../tests/common/mnm_tb_watchdog.sv
++incdir+.
 tb_loop_post.sv

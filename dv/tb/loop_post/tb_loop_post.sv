@@ -619,6 +619,8 @@ module tb_loop_post;
     mask_block = resume_block - 1;
   endtask
 
+  `include "tb_loop_post_collide.svh"
+
   // ---------------------------------------------------------------------------
   // Test
   // ---------------------------------------------------------------------------
@@ -727,6 +729,7 @@ module tb_loop_post;
       value = make_result(next_index, count[next_index]);
       blocks_up_to(longint'(value.block));
       stall = stall_from >= 0 && step >= stall_from && step < stall_to;
+      if ($test$plusargs("clear_stall")) clear_through_stall();
       model_result(value);
 
       @(negedge core_clk);
@@ -765,14 +768,18 @@ module tb_loop_post;
                       "%0d records never arrived", expected_records.size()));
     mnm_tb_pkg::check(expected_offers.size() == 0, $sformatf(
                       "%0d job offers never made", expected_offers.size()));
-    mnm_tb_pkg::check(status.reacq_pushed == 32'(expected_pushed), $sformatf(
-                      "REACQ_PUSHED %0d, want %0d", status.reacq_pushed, expected_pushed));
-    mnm_tb_pkg::check(status.reacq_refused == 32'(expected_refused), $sformatf(
-                      "REACQ_REFUSED %0d, want %0d", status.reacq_refused, expected_refused));
-    mnm_tb_pkg::check(status.reacq_cancelled == 32'(expected_cancelled), $sformatf(
-                      "REACQ_CANCELLED %0d, want %0d", status.reacq_cancelled, expected_cancelled));
-    mnm_tb_pkg::check(status.record_drops == 32'(expected_drops), $sformatf(
-                      "POST_DROPS %0d, want %0d", status.record_drops, expected_drops));
+    mnm_tb_pkg::check(status.reacq_pushed == 32'(expected_pushed - cleared_pushed), $sformatf(
+                      "REACQ_PUSHED %0d, want %0d", status.reacq_pushed,
+                      expected_pushed - cleared_pushed));
+    mnm_tb_pkg::check(status.reacq_refused == 32'(expected_refused - cleared_refused), $sformatf(
+                      "REACQ_REFUSED %0d, want %0d", status.reacq_refused,
+                      expected_refused - cleared_refused));
+    mnm_tb_pkg::check(status.reacq_cancelled == 32'(expected_cancelled - cleared_cancelled), $sformatf(
+                      "REACQ_CANCELLED %0d, want %0d", status.reacq_cancelled,
+                      expected_cancelled - cleared_cancelled));
+    mnm_tb_pkg::check(status.record_drops == 32'(expected_drops - cleared_drops), $sformatf(
+                      "POST_DROPS %0d, want %0d", status.record_drops,
+                      expected_drops - cleared_drops));
     mnm_tb_pkg::check(seen_events == expected_events, $sformatf(
                       "%0d loss pulses, want %0d", seen_events, expected_events));
 

@@ -4,4 +4,5 @@
 -F ../../../rtl/checkers/checkers.f
 -F ../../../rtl/pwr/pwr.f
 -F ../../../rtl/pwr/pwr_chk.f
++incdir+.
 tb_pwr.sv

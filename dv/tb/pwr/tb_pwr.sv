@@ -951,6 +951,8 @@ module tb_pwr;
     expect_duty = 1'b0;
   endtask
 
+  `include "tb_pwr_collide.svh"
+
   task automatic run_sleep_tests(bit duty);
     sleep_mode      = 1'b1;
     cfg.sleep_ticks = SLEEP_TICKS_W'(32768);
@@ -963,7 +965,8 @@ module tb_pwr;
       cfg.cal_enable <= 1'b1;
       cal_shift_model = 1;
       wait_free(8 * 2600);
-      test_duty_cycle();
+      if ($test$plusargs("duty_request")) test_duty_request();
+      else test_duty_cycle();
     end else begin
       check_elapsed(300);
       test_sleep_basic();
