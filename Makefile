@@ -22,7 +22,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl/
 SLANG_LINT     = slang --quiet --top $(TOP) -Wunassigned-variable -Wundriven-port -Werror \
                  -f rtl/lint/slang.f
 
-.PHONY: all lint elab model test test-long accuracy ci mutants synth pnr clean
+.PHONY: all lint elab model test test-long accuracy coverage ci mutants synth pnr clean
 
 all: ci
 
@@ -47,6 +47,19 @@ test:
 	$(PYTHON) dv/run_tests.py $(addprefix --list ,$(TEST_LISTS)) $(if $(TESTS),--tests $(TESTS)) \
 	  $(if $(JOBS),--jobs $(JOBS)) --timeout 1200
 
+# The tests of make test on benches built with coverage counters, then the
+# line, branch and cover-point report. The report also runs when a test
+# fails, and the target then fails.
+COVERAGE_DIR = build/tests/coverage
+
+coverage:
+	rm -rf $(COVERAGE_DIR)
+	status=0; \
+	$(PYTHON) dv/run_tests.py --coverage $(addprefix --list ,$(TEST_LISTS)) $(if $(TESTS),--tests $(TESTS)) \
+	  $(if $(JOBS),--jobs $(JOBS)) --timeout 1200 --results $(COVERAGE_DIR)/results.tsv || status=1; \
+	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_DIR) --results $(COVERAGE_DIR)/results.tsv || status=1; \
+	exit $$status
+
 # The cold-search budget and the acquisition-to-tracking proof, outside CI
 test-long:
 	$(PYTHON) dv/run_tests.py --list dv/tests/long/long.list $(if $(JOBS),--jobs $(JOBS)) --timeout 3600
@@ -60,11 +73,15 @@ accuracy:
 	$(PYTHON) dv/tb/trk_path/accuracy.py $(if $(JOBS),--jobs $(JOBS))
 
 # Lint, elaboration and the model checks run beside the test builds, which
-# leave cores idle while the largest bench compiles. The mutant rows follow
-# the tests, because they reuse the compiler cache that the test builds fill.
+# leave cores idle while the largest bench compiles. The tests run once, on
+# the coverage builds. The mutant rows follow them, because they reuse the
+# compiler cache that the test builds fill, so they are built with the same
+# counters, and they run even when a coverage goal is missed.
 ci:
-	$(MAKE) --no-print-directory -j4 -Oline lint elab model test
-	$(MAKE) --no-print-directory mutants
+	status=0; \
+	$(MAKE) --no-print-directory -j4 -Oline lint elab model coverage || status=1; \
+	MNM_COVERAGE=1 $(MAKE) --no-print-directory mutants || status=1; \
+	exit $$status
 
 mutants:
 	$(if $(JOBS),MUTANT_JOBS=$(JOBS)) bash dv/mutants/run.sh dv/mutants/table.tsv
