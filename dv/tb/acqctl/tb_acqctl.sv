@@ -785,6 +785,8 @@ module tb_acqctl;
   int unsigned     stop_aborted = 0;
   int unsigned     stop_completed = 0;
 
+  `include "tb_acqctl_collide.svh"
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record_ready <= 1'b0;
@@ -809,6 +811,9 @@ module tb_acqctl;
           record_t want;
           record_t got;
           longint unsigned used;
+          if (abort_or_end.exists(tag) && record.record[15:13] == 3'(ACQ_ABORTED)) begin
+            expect_aborted(tag);
+          end
           want = expected[tag];
           got = record.record;
           used = longint'(got[95:72]);
@@ -988,6 +993,11 @@ module tb_acqctl;
     end
     if ($test$plusargs("stop")) begin
       run_stop();
+      finish_test();
+      @(posedge clk);
+    end
+    if ($test$plusargs("abort_end")) begin
+      run_abort_at_end();
       finish_test();
       @(posedge clk);
     end
