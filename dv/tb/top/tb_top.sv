@@ -218,20 +218,111 @@ module tb_top;
     end
   end
 
+  localparam logic [11:0] RING_MEAS = 12'h300;
+  localparam logic [11:0] RING_BITS = 12'h320;
+
+  typedef logic [31:0] record_words_t[8];
+
+  // ---------------------------------------------------------------------------
+  // Bench operations
+  // ---------------------------------------------------------------------------
+  // The bench tasks below only call into this class, whose methods Verilator
+  // compiles once and out of line. Inlined at every call, their bodies made
+  // one coroutine of over 160,000 lines that the C++ compiler worked on for
+  // most of half an hour.
+  class tb_bench_ops;
+
+    function void check(bit condition, string message);
+      check_count++;
+      if (!condition) begin
+        error_count++;
+        $display("[%0t] ERROR %s", $time, message);
+      end
+    endfunction
+
+    function void check_eq(longint unsigned seen, longint unsigned expected, string what);
+      check(seen == expected, $sformatf("%s: expected 0x%0h, seen 0x%0h", what, expected, seen));
+    endfunction
+
+    task cycles(int unsigned count);
+      repeat (count) @(posedge core_clk);
+    endtask
+
+    // Signals change one time unit after the clock edge, by blocking
+    // assignment. Verilator 5.052 drops the second of two same-time
+    // nonblocking assignments to psel when back-to-back accesses are made
+    // from a loop.
+    task apb_access(input bit write, input logic [11:0] address, input logic [31:0] data,
+                    output logic [31:0] read_data, output bit error);
+      #1;
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = write;
+      paddr   = address;
+      pwdata  = data;
+      @(posedge core_clk);
+      #1 penable = 1'b1;
+      do @(posedge core_clk); while (pready !== 1'b1);
+      read_data = prdata;
+      error     = pslverr;
+      #1;
+      psel    = 1'b0;
+      penable = 1'b0;
+    endtask
+
+    task reg_write(input logic [11:0] address, input logic [31:0] data);
+      logic [31:0] unused;
+      bit          error;
+      apb_access(1'b1, address, data, unused, error);
+      check(!error, $sformatf("write 0x%03h = 0x%08h refused", address, data));
+    endtask
+
+    task reg_read(input logic [11:0] address, output logic [31:0] data);
+      bit error;
+      apb_access(1'b0, address, 32'h0, data, error);
+      check(!error, $sformatf("read 0x%03h refused", address));
+    endtask
+
+    // The host area's AXI monitor checks every burst against the rings it knows.
+    task ring_setup(input logic [11:0] ring, input logic [31:0] base, input int unsigned size);
+      tb_top.host_ring_base_addr[ring == RING_BITS] = base;
+      tb_top.host_ring_size[ring == RING_BITS]      = size;
+      reg_write(ring + 12'h10, 32'h0);
+      reg_write(ring + 12'h00, base);
+      reg_write(ring + 12'h04, size);
+      reg_write(ring + 12'h08, 32'h0);
+      reg_write(ring + 12'h10, 32'h1);
+    endtask
+
+    task ring_drain(input logic [11:0] ring, ref record_words_t records[$]);
+      logic [31:0] base, size, rptr, wptr;
+      reg_read(ring + 12'h00, base);
+      reg_read(ring + 12'h04, size);
+      reg_read(ring + 12'h08, rptr);
+      reg_read(ring + 12'h0C, wptr);
+      while (rptr != wptr) begin
+        record_words_t words;
+        for (int w = 0; w < 8; w++) words[w] = axi_mem.read_word(base + 32 * rptr + 4 * w);
+        records.push_back(words);
+        rptr = (rptr + 1 == size) ? 0 : rptr + 1;
+      end
+      reg_write(ring + 12'h08, rptr);
+    endtask
+
+  endclass
+
+  tb_bench_ops bench = new();
+
   function automatic void check(bit condition, string message);
-    check_count++;
-    if (!condition) begin
-      error_count++;
-      $display("[%0t] ERROR %s", $time, message);
-    end
+    bench.check(condition, message);
   endfunction
 
   function automatic void check_eq(longint unsigned seen, longint unsigned expected, string what);
-    check(seen == expected, $sformatf("%s: expected 0x%0h, seen 0x%0h", what, expected, seen));
+    bench.check_eq(seen, expected, what);
   endfunction
 
   task automatic core_cycles(int unsigned count);
-    repeat (count) @(posedge core_clk);
+    bench.cycles(count);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -267,83 +358,39 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // APB
   // ---------------------------------------------------------------------------
-  // Signals change one time unit after the clock edge, by blocking
-  // assignment. Verilator 5.052 drops the second of two same-time
-  // nonblocking assignments to psel when back-to-back accesses are made
-  // from a loop.
   task automatic apb_access(input bit write, input logic [11:0] address, input logic [31:0] data,
                             output logic [31:0] read_data, output bit error);
-    #1;
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = write;
-    paddr   = address;
-    pwdata  = data;
-    @(posedge core_clk);
-    #1 penable = 1'b1;
-    do @(posedge core_clk); while (pready !== 1'b1);
-    read_data = prdata;
-    error     = pslverr;
-    #1;
-    psel    = 1'b0;
-    penable = 1'b0;
+    bench.apb_access(write, address, data, read_data, error);
   endtask
 
   task automatic apb_write(input logic [11:0] address, input logic [31:0] data, output bit error);
     logic [31:0] unused;
-    apb_access(1'b1, address, data, unused, error);
+    bench.apb_access(1'b1, address, data, unused, error);
   endtask
 
   task automatic apb_read(input logic [11:0] address, output logic [31:0] data, output bit error);
-    apb_access(1'b0, address, 32'h0, data, error);
+    bench.apb_access(1'b0, address, 32'h0, data, error);
   endtask
 
   // Write that must be accepted
   task automatic reg_write(input logic [11:0] address, input logic [31:0] data);
-    bit error;
-    apb_write(address, data, error);
-    check(!error, $sformatf("write 0x%03h = 0x%08h refused", address, data));
+    bench.reg_write(address, data);
   endtask
 
   task automatic reg_read(input logic [11:0] address, output logic [31:0] data);
-    bit error;
-    apb_read(address, data, error);
-    check(!error, $sformatf("read 0x%03h refused", address));
+    bench.reg_read(address, data);
   endtask
 
   // ---------------------------------------------------------------------------
   // Rings
   // ---------------------------------------------------------------------------
-  localparam logic [11:0] RING_MEAS = 12'h300;
-  localparam logic [11:0] RING_BITS = 12'h320;
-
-  typedef logic [31:0] record_words_t[8];
-
-  // The host area's AXI monitor checks every burst against the rings it knows.
   task automatic ring_setup(input logic [11:0] ring, input logic [31:0] base, input int unsigned size);
-    tb_top.host_ring_base_addr[ring == RING_BITS] = base;
-    tb_top.host_ring_size[ring == RING_BITS]      = size;
-    reg_write(ring + 12'h10, 32'h0);
-    reg_write(ring + 12'h00, base);
-    reg_write(ring + 12'h04, size);
-    reg_write(ring + 12'h08, 32'h0);
-    reg_write(ring + 12'h10, 32'h1);
+    bench.ring_setup(ring, base, size);
   endtask
 
   // Read every valid record of a ring from memory and hand it back.
   task automatic ring_drain(input logic [11:0] ring, ref record_words_t records[$]);
-    logic [31:0] base, size, rptr, wptr;
-    reg_read(ring + 12'h00, base);
-    reg_read(ring + 12'h04, size);
-    reg_read(ring + 12'h08, rptr);
-    reg_read(ring + 12'h0C, wptr);
-    while (rptr != wptr) begin
-      record_words_t words;
-      for (int w = 0; w < 8; w++) words[w] = axi_mem.read_word(base + 32 * rptr + 4 * w);
-      records.push_back(words);
-      rptr = (rptr + 1 == size) ? 0 : rptr + 1;
-    end
-    reg_write(ring + 12'h08, rptr);
+    bench.ring_drain(ring, records);
   endtask
 
   // Set by tests in which the core clock stops and receiver time is set at

@@ -316,19 +316,30 @@ function automatic int trk_field16(input logic [31:0] word, input int lsb);
   return int'(value);
 endfunction
 
+// The ring poll and the loop updates behind it are called from many places.
+// They run as a class method, which is compiled once and out of line, where
+// a module task would be inlined at every call.
+class trk_ring_poller;
+  task poll();
+    logic [31:0] wptr;
+    bit          moved = 1'b0;
+    reg_read(TRK_MRING_WPTR, wptr);
+    while (trk_rptr != wptr) begin
+      record_words_t words;
+      for (int w = 0; w < 8; w++) words[w] = axi_mem.read_word(TRK_RING_BASE + 32 * trk_rptr + 4 * w);
+      trk_records.push_back(words);
+      trk_rptr = (trk_rptr + 1 == trk_ring_size) ? 0 : trk_rptr + 1;
+      moved    = 1'b1;
+      if (words[0][7:0] == 8'h02 && fw_loops[words[0][12:8]].active) trk_close_loop(words);
+    end
+    if (moved) reg_write(RING_MEAS + 12'h08, trk_rptr);
+  endtask
+endclass
+
+trk_ring_poller trk_poller = new();
+
 task automatic trk_ring_poll();
-  logic [31:0] wptr;
-  bit          moved = 1'b0;
-  reg_read(TRK_MRING_WPTR, wptr);
-  while (trk_rptr != wptr) begin
-    record_words_t words;
-    for (int w = 0; w < 8; w++) words[w] = axi_mem.read_word(TRK_RING_BASE + 32 * trk_rptr + 4 * w);
-    trk_records.push_back(words);
-    trk_rptr = (trk_rptr + 1 == trk_ring_size) ? 0 : trk_rptr + 1;
-    moved    = 1'b1;
-    if (words[0][7:0] == 8'h02 && fw_loops[words[0][12:8]].active) trk_close_loop(words);
-  end
-  if (moved) reg_write(RING_MEAS + 12'h08, trk_rptr);
+  trk_poller.poll();
 endtask
 
 task automatic trk_close_loop(input record_words_t disc);
