@@ -11,8 +11,10 @@ line "TEST PASSED <name>" and reports no error or failed assertion.
 
 import argparse
 import concurrent.futures
+import contextlib
 import os
 import re
+import select
 import shlex
 import shutil
 import subprocess
@@ -110,7 +112,44 @@ def cache_setup(root):
     os.environ.setdefault("CCACHE_MAXSIZE", "5G")
 
 
-def build_bench(root, build_dir, name, bench, build_jobs=2):
+class Jobserver:
+    """Job slots shared by every compiler and simulation of the run.
+
+    The pipe is a GNU make jobserver, so the make that Verilator starts for
+    each bench takes further slots for its compiler jobs while the runner
+    holds one for the make itself or for a simulation. The C++ of all
+    benches then compiles side by side with the simulations, and never more
+    than the slot count runs at once.
+    """
+
+    def __init__(self, slots):
+        self.read_fd, self.write_fd = os.pipe()
+        os.write(self.write_fd, b"+" * slots)
+        self.fds = (self.read_fd, self.write_fd)
+
+    def environment(self):
+        environment = dict(os.environ)
+        environment["MAKEFLAGS"] = f"-j --jobserver-auth={self.read_fd},{self.write_fd}"
+        return environment
+
+    @contextlib.contextmanager
+    def slot(self):
+        # make turns the pipe non-blocking, so wait for a token and retry
+        # when another process takes it first
+        while True:
+            select.select([self.read_fd], [], [])
+            try:
+                token = os.read(self.read_fd, 1)
+                break
+            except BlockingIOError:
+                continue
+        try:
+            yield
+        finally:
+            os.write(self.write_fd, token)
+
+
+def build_bench(root, build_dir, name, bench, jobserver):
     """Verilate and compile one bench. Returns (binary or None, message)."""
     out_dir = build_dir / name
     out_dir.mkdir(parents=True, exist_ok=True)
@@ -120,8 +159,7 @@ def build_bench(root, build_dir, name, bench, build_jobs=2):
                "--top-module", bench["top"], "--Mdir", str(out_dir),
                "-o", binary.name, "-F", bench["file_list"]]
 
-    # Skip the build when the command and every source are unchanged. The
-    # compiler job count is left out, because it depends on the selection.
+    # Skip the build when the command and every source are unchanged
     stamp = out_dir / "command.txt"
     depend = out_dir / f"V{bench['top']}__ver.d"
     if binary.exists() and stamp.exists() and depend.exists():
@@ -132,18 +170,17 @@ def build_bench(root, build_dir, name, bench, build_jobs=2):
                          default=0)
             if all(os.path.exists(source) for source in sources) and newest < binary.stat().st_mtime:
                 return binary, "up to date"
-    stamp_text = " ".join(command)
-    command[1:1] = ["-j", str(build_jobs)]
 
     started = time.monotonic()
-    with open(log_path, "w") as log:
+    with jobserver.slot(), open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
-        result = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT)
+        result = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
+                                env=jobserver.environment(), pass_fds=jobserver.fds)
     if result.returncode != 0 or not binary.exists():
         tail = log_path.read_text().splitlines()[-15:]
         return None, "build failed, see " + str(log_path) + "\n    " + "\n    ".join(tail)
-    stamp.write_text(stamp_text)
+    stamp.write_text(" ".join(command))
     return binary, f"built in {time.monotonic() - started:.0f} s"
 
 
@@ -154,7 +191,7 @@ def default_seed(name):
     return zlib.crc32(name.encode()) % 1000000 + 1
 
 
-def run_test(root, log_dir, binary, test, timeout_s):
+def run_test(root, log_dir, binary, test, timeout_s, jobserver):
     """Run one test. Returns (status, detail) with status pass, fail or timeout."""
     plusargs = list(test["plusargs"])
     if not any(arg.startswith("+verilator+seed+") for arg in plusargs):
@@ -162,8 +199,8 @@ def run_test(root, log_dir, binary, test, timeout_s):
     command = [str(binary), f"+test={test['name']}", f"+max_cycles={test['cycles']}",
                "+verilator+rand+reset+2", *plusargs]
     log_path = log_dir / f"{test['name']}.log"
-    started = time.monotonic()
-    with open(log_path, "w") as log:
+    with jobserver.slot(), open(log_path, "w") as log:
+        started = time.monotonic()
         log.write(" ".join(command) + "\n")
         log.flush()
         try:
@@ -234,25 +271,19 @@ def main():
         print("0 passed, 0 failed")
         sys.exit("no tests selected")
 
-    # Builds start with the bench whose tests take longest, and each bench's
-    # tests start as soon as it is built, longest first. Half the jobs build
-    # at a time, and the first bench, which is on the critical path, gets as
-    # many compiler jobs as there are build slots.
+    # Every build starts at once and each bench's tests start as soon as it
+    # is built, longest first. The jobserver keeps compilers and simulations
+    # to the job count, and the bench whose tests take longest asks first.
     needed = sorted({test["bench"] for test in tests},
                     key=lambda name: -sum(test["cycles"] for test in tests if test["bench"] == name))
-    build_slots = max(1, jobs // 2)
+    jobserver = Jobserver(jobs)
     binaries = {}
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+    started = time.monotonic()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(needed) + jobs) as pool:
         builds = {}
         runs = {}
         pending = set()
-
-        def start_build(name):
-            build_jobs = max(2, build_slots) if name == needed[0] else 2
-            future = pool.submit(build_bench, root, build_dir, name, benches[name], build_jobs)
-            builds[future] = name
-            pending.add(future)
 
         def start_tests(name):
             for test in sorted((test for test in tests if test["bench"] == name), key=lambda test: -test["cycles"]):
@@ -260,13 +291,14 @@ def main():
                     results[test["name"]] = ("build_error", f"bench {name} did not build")
                     print(f"FAIL {test['name']}: bench {name} did not build", flush=True)
                     continue
-                future = pool.submit(run_test, root, log_dir, binaries[name], test, args.timeout)
+                future = pool.submit(run_test, root, log_dir, binaries[name], test, args.timeout, jobserver)
                 runs[future] = test
                 pending.add(future)
 
-        waiting = list(needed)
-        while waiting and len(builds) < build_slots:
-            start_build(waiting.pop(0))
+        for name in needed:
+            future = pool.submit(build_bench, root, build_dir, name, benches[name], jobserver)
+            builds[future] = name
+            pending.add(future)
         while pending:
             done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
@@ -275,8 +307,6 @@ def main():
                     name = builds[future]
                     binaries[name], message = future.result()
                     print(f"bench {name}: {message}", flush=True)
-                    if waiting:
-                        start_build(waiting.pop(0))
                     start_tests(name)
                     continue
                 test = runs[future]
@@ -301,7 +331,7 @@ def main():
     if args.results:
         args.results.write_text("".join(f"{test['name']}\t{results[test['name']][0]}\n"
                                         for test in tests))
-    print(f"{passed} passed, {failed} failed")
+    print(f"{passed} passed, {failed} failed in {time.monotonic() - started:.0f} s with {jobs} jobs")
     build_failed = any(binaries[name] is None for name in needed)
     sys.exit(1 if failed or build_failed else 0)
 

@@ -87,11 +87,17 @@ simulations run side by side (the default is the core count, at most 8).
 
 The runner compiles Verilator's C++ through ccache when it is installed,
 with `-O2` for both the generated model and Verilator's runtime library. It
-builds the bench whose tests take longest first, with as many compiler jobs
-as there are build slots (half of `JOBS`), and starts each bench's tests as
-soon as that bench is built, longest first. Every bench runs on one thread,
-and the runner limits NumPy in the model scripts that a test starts to one
-thread as well. `make mutants` applies each row to its own copy of the
+starts every bench build at once and hands out `JOBS` slots through a GNU
+make jobserver, which the make of each bench and every simulation share, so
+the C++ of all benches compiles side by side and never more than `JOBS`
+compilers and simulations run together. The bench whose tests take longest
+asks first, and each bench's tests start as soon as it is built, longest
+first. Every bench runs on one thread, and the runner limits NumPy in the
+model scripts that a test starts to one thread as well. The top-level
+bench keeps its bus, ring and check tasks and the ring poll in class
+methods, because Verilator inlines every module task at each call and the
+tests then compiled into one coroutine that took the C++ compiler most of
+half an hour. `make mutants` applies each row to its own copy of the
 tree, one row per core or `JOBS` rows at a time. The copies share the
 compiler cache of the main build, so a row recompiles only the generated
 files that its changed line touches. `make ci` runs lint, elaboration and
