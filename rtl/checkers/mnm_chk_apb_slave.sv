@@ -59,9 +59,17 @@ module mnm_chk_apb_slave #(
   // Completer response
   // ---------------------------------------------------------------------------
   // Checked from the second edge in reset, as flops that start from random
-  // values in simulation see no reset edge at time zero
+  // values in simulation see no reset edge at time zero. The register that
+  // marks an edge already seen in reset starts at zero to avoid a random
+  // start arming the check at the first edge.
+  logic in_reset_q;
+
+  initial in_reset_q = 1'b0;
+
+  always @(posedge pclk) in_reset_q <= in_reset;
+
   a_ready_in_reset :
-  assert property (@(posedge pclk) in_reset ##1 in_reset |-> !pready)
+  assert property (@(posedge pclk) in_reset && in_reset_q |-> !pready)
   else $error("%m: pready high in reset");
 
   a_ready_known :

@@ -50,9 +50,17 @@ module mnm_chk_axi_wr_master #(
   // Channel stability
   // ---------------------------------------------------------------------------
   // Checked from the second edge in reset, as flops that start from random
-  // values in simulation see no reset edge at time zero
+  // values in simulation see no reset edge at time zero. The register that
+  // marks an edge already seen in reset starts at zero to avoid a random
+  // start arming the check at the first edge.
+  logic in_reset_q;
+
+  initial in_reset_q = 1'b0;
+
+  always @(posedge aclk) in_reset_q <= in_reset;
+
   a_valid_low_in_reset :
-  assert property (@(posedge aclk) in_reset ##1 in_reset |-> !awvalid && !wvalid)
+  assert property (@(posedge aclk) in_reset && in_reset_q |-> !awvalid && !wvalid)
   else $error("%m: awvalid or wvalid high in reset");
 
   a_valid_known :

@@ -102,19 +102,29 @@ module mnm_chk_fifo #(
   // ---------------------------------------------------------------------------
   // The reset checks start at the second edge in reset, because flops that
   // start from random values in simulation see no reset edge at time zero
-  // and keep those values until the first clock edge.
+  // and keep those values until the first clock edge. The registers that
+  // mark an edge already seen in reset start at zero to avoid a random
+  // start arming the check at the first edge.
   logic wr_in_reset;
   logic rd_in_reset;
+  logic wr_in_reset_q;
+  logic rd_in_reset_q;
 
   assign wr_in_reset = !wr_rst_n;
   assign rd_in_reset = !rd_rst_n;
 
+  initial wr_in_reset_q = 1'b0;
+  initial rd_in_reset_q = 1'b0;
+
+  always @(posedge wr_clk) wr_in_reset_q <= wr_in_reset;
+  always @(posedge rd_clk) rd_in_reset_q <= rd_in_reset;
+
   a_wr_ready_in_reset :
-  assert property (@(posedge wr_clk) wr_in_reset ##1 wr_in_reset |-> !wr_ready)
+  assert property (@(posedge wr_clk) wr_in_reset && wr_in_reset_q |-> !wr_ready)
   else $error("%m: wr_ready high in reset");
 
   a_rd_valid_in_reset :
-  assert property (@(posedge rd_clk) rd_in_reset ##1 rd_in_reset |-> !rd_valid)
+  assert property (@(posedge rd_clk) rd_in_reset && rd_in_reset_q |-> !rd_valid)
   else $error("%m: rd_valid high in reset");
 
   a_flags_known :
