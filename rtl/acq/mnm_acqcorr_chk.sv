@@ -136,9 +136,15 @@ module mnm_acqcorr_chk
     assign orphan_entries[lane] = chain[lane+1].valid && !line_live[chain[lane+1].data.line];
   end
 
-  a_single_segment_end :
-  assert property ($countones(segment_end_entries) <= 1)
-  else $error("%m: two segment ends in the delay line");
+  // Checked at the edge, because as a concurrent property it made the
+  // simulator keep a sampled copy of every lane's entry at every time step
+  always_ff @(posedge acq_clk) begin
+    if (acq_rst_n) begin
+      a_single_segment_end :
+      assert ($countones(segment_end_entries) <= 1)
+      else $error("%m: two segment ends in the delay line");
+    end
+  end
 
   a_entry_on_live_line :
   assert property (orphan_entries == '0)
@@ -182,7 +188,12 @@ module mnm_acqcorr_chk
     end
   end
 
-  // Every lane must see chip floor((m + base + j) / 2) of its own pass
+  // Every lane must see chip floor((m + base + j) / 2) of its own pass. The
+  // lanes are checked as one vector, because a property per lane made the
+  // simulator keep a sampled copy of every lane's signals at every time
+  // step, and that cost more than the rest of a tracking run's checks.
+  logic [ACQ_LANES-1:0] lane_chip_errors;
+
   for (genvar lane = 0; lane < ACQ_LANES; lane++) begin : g_lane_chip
     logic              consume;
     logic              line;
@@ -192,11 +203,13 @@ module mnm_acqcorr_chk
     assign consume = shift_q && chain[lane+1].valid && !line_kill[line];
     assign chip_index = CHIP_W'(((entry_index[lane+1] + line_base[line] + lane) / 2)
                                 % CHIPS_PER_CODE);
-
-    a_lane_chip :
-    assert property (consume |-> group_chip[lane/GROUP_LANES][line] == line_code[line][chip_index])
-    else $error("%m: lane %0d sample %0d used the wrong chip", lane, entry_index[lane+1]);
+    assign lane_chip_errors[lane] = consume
+        && group_chip[lane/GROUP_LANES][line] != line_code[line][chip_index];
   end
+
+  a_lane_chip :
+  assert property (lane_chip_errors == '0)
+  else $error("%m: lanes 0x%0h used the wrong chip", lane_chip_errors);
 
   // ---------------------------------------------------------------------------
   // Drain
