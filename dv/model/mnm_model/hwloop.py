@@ -1217,18 +1217,20 @@ def run_closed_loop(stream, commits, last_block, config=None, unit=None, latches
 # Expected ring records of a run
 # ------------------------------------------------------------------------------
 
-def expected_records(stream, commits, last_block, epochs, offsets=None, config=None, host_loops=None):
+def expected_records(stream, commits, last_block, epochs, offsets=None, config=None, host_loops=None, closed=None):
     """Ring records that a run of the whole block must write.
 
     offsets maps a channel to the number to add to the model's generation
     (an RTL channel that had FULL commits before the run). The result holds
     per channel the DUMP and DISC records and the BITS and LOSS_LOCK
     records, the MEAS_HDR and MEAS records in epoch order, and the
-    closed-loop run.
+    closed-loop run. closed may give that run, made beforehand by
+    run_closed_loop from the same arguments.
     """
     offsets = offsets or {}
-    latches = [tbase.latch_sample(slot) for slot in epochs]
-    closed = run_closed_loop(stream, commits, last_block, config=config, latches=latches, host_loops=host_loops)
+    if closed is None:
+        latches = [tbase.latch_sample(slot) for slot in epochs]
+        closed = run_closed_loop(stream, commits, last_block, config=config, latches=latches, host_loops=host_loops)
 
     def shifted(words):
         record = records.Record(words)

@@ -4,10 +4,13 @@
 # ==============================================================================
 
 import argparse
+import dataclasses
 import json
 import math
 import os
+import pickle
 import sys
+import time
 
 import numpy as np
 
@@ -403,6 +406,66 @@ def reacq_checks(tally, plan, case_dir, got_meas, jobs, losses):
 # Entry
 # ------------------------------------------------------------------------------
 
+# ------------------------------------------------------------------------------
+# Closed-loop run beside the simulation
+# ------------------------------------------------------------------------------
+# The testbench starts top-model in the background once the channels are
+# committed and measurements are enabled. top-check uses its run only if the
+# commits, the MEAS_EN write and the loop registers at the end of the
+# simulation are the ones that it was made from.
+
+def closed_inputs(case_dir, plan):
+    read_rows = trk_case.read_rows
+    return {"commits": read_rows(os.path.join(case_dir, "commits.log")),
+            "meas": read_rows(os.path.join(case_dir, "meas.log")),
+            "horizon": plan["settings"]["horizon"],
+            "registers": plan["registers"]}
+
+
+def closed_run(case_dir, plan, inputs):
+    horizon = inputs["horizon"]
+    tracking = np.fromfile(os.path.join(case_dir, "tracking_all.bin"), dtype=np.uint8)
+    stream = trk.Stream(tracking, 0)
+    config = hwloop.LoopConfig.from_registers(plan["registers"])
+    commits = [trk_case.commit_from_log(row) for row in inputs["commits"]]
+    in_range = [commit for commit in commits if commit.block <= horizon]
+    epochs = tbase.epoch_slots(inputs["meas"][0][0], plan["settings"]["period_ms"], horizon * SLOTS_PER_BLOCK)
+    latches = [tbase.latch_sample(slot) for slot in epochs]
+    return hwloop.run_closed_loop(stream, in_range, horizon, config=config, latches=latches)
+
+
+def top_model(args):
+    with open(os.path.join(args.dir, "plan.json")) as handle:
+        plan = json.load(handle)
+    inputs = closed_inputs(args.dir, plan)
+    # The loop unit holds a lambda and is not needed after the run
+    closed = dataclasses.replace(closed_run(args.dir, plan, inputs), unit=None)
+    partial = os.path.join(args.dir, "closed.pkl.part")
+    with open(partial, "wb") as handle:
+        pickle.dump({"inputs": inputs, "closed": closed}, handle, protocol=pickle.HIGHEST_PROTOCOL)
+    os.replace(partial, os.path.join(args.dir, "closed.pkl"))
+    print(f"hwloop_case: closed-loop run to block {inputs['horizon']} in {time.process_time():.0f} s of CPU")
+    return 0
+
+
+def closed_from_model(case_dir, plan, limit_s=7200):
+    """The background run if it used the final inputs, or None."""
+    running = os.path.join(case_dir, "closed.running")
+    waited = 0
+    while os.path.exists(running) and waited < limit_s:
+        time.sleep(1)
+        waited += 1
+    path = os.path.join(case_dir, "closed.pkl")
+    if not os.path.exists(path):
+        return None
+    with open(path, "rb") as handle:
+        saved = pickle.load(handle)
+    if saved["inputs"] != closed_inputs(case_dir, plan):
+        print("hwloop_case: the background run used other inputs, running the model again")
+        return None
+    return saved["closed"]
+
+
 def top_check(args):
     tally = trk_case.Tally()
     with open(os.path.join(args.dir, "plan.json")) as handle:
@@ -438,7 +501,9 @@ def top_check(args):
 
     offsets = generation_offsets(commits, rtl_dumps)
     in_range = [commit for commit in commits if commit.block <= horizon]
-    expected = hwloop.expected_records(stream, in_range, horizon, epochs, offsets, config=config)
+    closed = closed_from_model(args.dir, plan) if epochs else None
+    tally.note("model: closed-loop run " + ("made beside the simulation" if closed is not None else "made now"))
+    expected = hwloop.expected_records(stream, in_range, horizon, epochs, offsets, config=config, closed=closed)
     closed = expected["closed"]
     tally.note(f"model: {len(closed.dumps)} dumps, {len(closed.updates)} updates, "
                f"{sum(len(value) for value in expected['bits'].values())} BITS records up to block {horizon}")
@@ -475,6 +540,9 @@ def main(argv=None):
     command.add_argument("--case", required=True)
     command.add_argument("--out", required=True)
     command.set_defaults(handler=top_prep)
+    command = commands.add_parser("top-model")
+    command.add_argument("--dir", required=True)
+    command.set_defaults(handler=top_model)
     command = commands.add_parser("top-check")
     command.add_argument("--dir", required=True)
     command.set_defaults(handler=top_check)

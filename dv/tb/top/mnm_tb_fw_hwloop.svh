@@ -30,6 +30,7 @@ record_words_t   hw_bit_records[$];
 int unsigned     hw_bit_rptr;
 int unsigned     hw_bit_ring_size;
 int unsigned     hw_polls;
+bit              hw_model_started;
 int              hw_irq_count;
 longint unsigned hw_irq_time;
 logic [31:0]     hw_lost_seen;
@@ -94,7 +95,8 @@ end
 // ---------------------------------------------------------------------------
 task automatic hw_prepare(input string name);
   trk_prepare(name, HW_SCRIPT);
-  void'($system({"rm -f ", trk_dir, "/bits.hex"}));
+  void'($system({"rm -f ", trk_dir, "/bits.hex ", trk_dir, "/closed.pkl ", trk_dir, "/closed.running"}));
+  hw_model_started = 1'b0;
   hw_log_dumps   = $fopen({trk_dir, "/dumps.log"}, "w");
   hw_log_updates = $fopen({trk_dir, "/updates.log"}, "w");
   hw_log_jobs    = $fopen({trk_dir, "/jobs.log"}, "w");
@@ -166,8 +168,22 @@ task automatic hw_irq_service();
   check(!irq, "irq still high after the cause was cleared");
 endtask
 
+// The model's closed-loop run needs only the commits and the MEAS_EN write,
+// so it starts in the background as the firmware goes over to service and
+// runs beside the simulation. The check at the end uses it only if those
+// inputs did not change afterwards.
+task automatic hw_start_model();
+  int status;
+  $fflush(trk_commit_log);
+  status = $system({"touch ", trk_dir, "/closed.running && (python3 ", HW_SCRIPT, " top-model --dir ", trk_dir,
+                    " > ", trk_dir, "/model.log 2>&1; rm -f ", trk_dir, "/closed.running) &"});
+  check(status == 0, "closed-loop model started in the background");
+  hw_model_started = 1'b1;
+endtask
+
 task automatic hw_service(input longint unsigned until_slot);
   longint unsigned report_slot;
+  if (!hw_model_started) hw_start_model();
   report_slot = trk_time() + TRK_REPORT_SLOTS;
   while (trk_time() < until_slot) begin
     trk_ring_poll();
