@@ -189,27 +189,25 @@ module mnm_acqcorr_chk
   end
 
   // Every lane must see chip floor((m + base + j) / 2) of its own pass. The
-  // lanes are checked as one vector, because a property per lane made the
-  // simulator keep a sampled copy of every lane's signals at every time
-  // step, and that cost more than the rest of a tracking run's checks.
-  logic [ACQ_LANES-1:0] lane_chip_errors;
-
-  for (genvar lane = 0; lane < ACQ_LANES; lane++) begin : g_lane_chip
-    logic              consume;
-    logic              line;
-    logic [CHIP_W-1:0] chip_index;
-
-    assign line = chain[lane+1].data.line;
-    assign consume = shift_q && chain[lane+1].valid && !line_kill[line];
-    assign chip_index = CHIP_W'(((entry_index[lane+1] + line_base[line] + lane) / 2)
-                                % CHIPS_PER_CODE);
-    assign lane_chip_errors[lane] = consume
-        && group_chip[lane/GROUP_LANES][line] != line_code[line][chip_index];
+  // lanes are checked at the edge in one loop. As a property per lane they
+  // made the simulator keep a sampled copy of every lane's signals at every
+  // time step, and as a vector of combinational flags they were evaluated
+  // at every core clock edge, with the array clock stopped as well.
+  always_ff @(posedge acq_clk) begin
+    if (acq_rst_n) begin
+      for (int lane = 0; lane < ACQ_LANES; lane++) begin
+        logic              line;
+        logic              consume;
+        logic [CHIP_W-1:0] chip_index;
+        line = chain[lane+1].data.line;
+        consume = shift_q && chain[lane+1].valid && !line_kill[line];
+        chip_index = CHIP_W'(((entry_index[lane+1] + line_base[line] + lane) / 2) % CHIPS_PER_CODE);
+        a_lane_chip :
+        assert (!consume || group_chip[lane/GROUP_LANES][line] == line_code[line][chip_index])
+        else $error("%m: lane %0d sample %0d used the wrong chip", lane, entry_index[lane+1]);
+      end
+    end
   end
-
-  a_lane_chip :
-  assert property (lane_chip_errors == '0)
-  else $error("%m: lanes 0x%0h used the wrong chip", lane_chip_errors);
 
   // ---------------------------------------------------------------------------
   // Drain
