@@ -115,11 +115,10 @@ def cache_setup(root):
 class Jobserver:
     """Job slots shared by every compiler and simulation of the run.
 
-    The pipe is a GNU make jobserver, so the make that Verilator starts for
-    each bench takes further slots for its compiler jobs while the runner
-    holds one for the make itself or for a simulation. The C++ of all
-    benches then compiles side by side with the simulations, and never more
-    than the slot count runs at once.
+    The pipe is a GNU make jobserver. The make that Verilator starts for a
+    bench runs its first compiler job without a slot and takes slots for
+    more, and each simulation holds one, so the compilers of the benches
+    being built share the cores with the simulations.
     """
 
     def __init__(self, slots):
@@ -172,7 +171,7 @@ def build_bench(root, build_dir, name, bench, jobserver):
                 return binary, "up to date"
 
     started = time.monotonic()
-    with jobserver.slot(), open(log_path, "w") as log:
+    with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
         result = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
@@ -271,11 +270,14 @@ def main():
         print("0 passed, 0 failed")
         sys.exit("no tests selected")
 
-    # Every build starts at once and each bench's tests start as soon as it
-    # is built, longest first. The jobserver keeps compilers and simulations
-    # to the job count, and the bench whose tests take longest asks first.
+    # Builds start with the bench whose tests take longest, half the job
+    # count at a time, and each bench's tests start as soon as it is built,
+    # longest first. A build holds no slot, because Verilator and the first
+    # compiler job of its make run in the one slot that a make has of its
+    # own. Too many builds at once would leave each make that slot alone.
     needed = sorted({test["bench"] for test in tests},
                     key=lambda name: -sum(test["cycles"] for test in tests if test["bench"] == name))
+    build_slots = max(1, jobs // 2)
     jobserver = Jobserver(jobs)
     binaries = {}
     results = {}
@@ -295,10 +297,14 @@ def main():
                 runs[future] = test
                 pending.add(future)
 
-        for name in needed:
+        def start_build(name):
             future = pool.submit(build_bench, root, build_dir, name, benches[name], jobserver)
             builds[future] = name
             pending.add(future)
+
+        waiting = list(needed)
+        while waiting and len(builds) < build_slots:
+            start_build(waiting.pop(0))
         while pending:
             done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
@@ -307,6 +313,8 @@ def main():
                     name = builds[future]
                     binaries[name], message = future.result()
                     print(f"bench {name}: {message}", flush=True)
+                    if waiting:
+                        start_build(waiting.pop(0))
                     start_tests(name)
                     continue
                 test = runs[future]
