@@ -19,6 +19,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 import zlib
 from pathlib import Path
@@ -148,6 +149,41 @@ class Jobserver:
             os.write(self.write_fd, token)
 
 
+class SimulationGate:
+    """Keeps half the slots for the compilers while benches are being built.
+
+    Simulations of the benches built first would otherwise take every slot,
+    and the make of the largest bench would run one compiler job at a time.
+    """
+
+    def __init__(self, jobs):
+        self.jobs = jobs
+        self.running = 0
+        self.building = True
+        self.condition = threading.Condition()
+
+    def limit(self):
+        return max(1, self.jobs // 2) if self.building else self.jobs
+
+    @contextlib.contextmanager
+    def permit(self):
+        with self.condition:
+            while self.running >= self.limit():
+                self.condition.wait()
+            self.running += 1
+        try:
+            yield
+        finally:
+            with self.condition:
+                self.running -= 1
+                self.condition.notify_all()
+
+    def builds_done(self):
+        with self.condition:
+            self.building = False
+            self.condition.notify_all()
+
+
 def build_bench(root, build_dir, name, bench, jobserver):
     """Verilate and compile one bench. Returns (binary or None, message)."""
     out_dir = build_dir / name
@@ -190,7 +226,7 @@ def default_seed(name):
     return zlib.crc32(name.encode()) % 1000000 + 1
 
 
-def run_test(root, log_dir, binary, test, timeout_s, jobserver):
+def run_test(root, log_dir, binary, test, timeout_s, jobserver, gate):
     """Run one test. Returns (status, detail) with status pass, fail or timeout."""
     plusargs = list(test["plusargs"])
     if not any(arg.startswith("+verilator+seed+") for arg in plusargs):
@@ -198,7 +234,7 @@ def run_test(root, log_dir, binary, test, timeout_s, jobserver):
     command = [str(binary), f"+test={test['name']}", f"+max_cycles={test['cycles']}",
                "+verilator+rand+reset+2", *plusargs]
     log_path = log_dir / f"{test['name']}.log"
-    with jobserver.slot(), open(log_path, "w") as log:
+    with gate.permit(), jobserver.slot(), open(log_path, "w") as log:
         started = time.monotonic()
         log.write(" ".join(command) + "\n")
         log.flush()
@@ -279,10 +315,12 @@ def main():
                     key=lambda name: -sum(test["cycles"] for test in tests if test["bench"] == name))
     build_slots = max(1, jobs // 2)
     jobserver = Jobserver(jobs)
+    gate = SimulationGate(jobs)
     binaries = {}
     results = {}
     started = time.monotonic()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(needed) + jobs) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=build_slots) as build_pool:
         builds = {}
         runs = {}
         pending = set()
@@ -293,12 +331,13 @@ def main():
                     results[test["name"]] = ("build_error", f"bench {name} did not build")
                     print(f"FAIL {test['name']}: bench {name} did not build", flush=True)
                     continue
-                future = pool.submit(run_test, root, log_dir, binaries[name], test, args.timeout, jobserver)
+                future = pool.submit(run_test, root, log_dir, binaries[name], test, args.timeout, jobserver,
+                                     gate)
                 runs[future] = test
                 pending.add(future)
 
         def start_build(name):
-            future = pool.submit(build_bench, root, build_dir, name, benches[name], jobserver)
+            future = build_pool.submit(build_bench, root, build_dir, name, benches[name], jobserver)
             builds[future] = name
             pending.add(future)
 
@@ -315,6 +354,8 @@ def main():
                     print(f"bench {name}: {message}", flush=True)
                     if waiting:
                         start_build(waiting.pop(0))
+                    elif not any(other in pending for other in builds):
+                        gate.builds_done()
                     start_tests(name)
                     continue
                 test = runs[future]
