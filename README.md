@@ -87,13 +87,16 @@ simulations run side by side (the default is the core count, at most 8).
 
 The runner compiles Verilator's C++ through ccache when it is installed,
 with `-O2` for both the generated model and Verilator's runtime library. It
-starts every bench build at once and hands out `JOBS` slots through a GNU
-make jobserver, which the make of each bench and every simulation share, so
-the C++ of all benches compiles side by side and never more than `JOBS`
-compilers and simulations run together. The bench whose tests take longest
-asks first, and each bench's tests start as soon as it is built, longest
-first. Every bench runs on one thread, and the runner limits NumPy in the
-model scripts that a test starts to one thread as well. The top-level
+builds half of `JOBS` benches at a time, starting with the bench whose
+tests take longest, and hands out `JOBS` slots through a GNU make
+jobserver. The make of each bench runs one compiler job of its own and
+takes slots for more, and each simulation holds one, so the compilers
+share the cores with the simulations that have started. While benches are
+still being built, simulations take at most half of the slots, so that the
+largest bench does not compile one file at a time. Each bench's tests
+start as soon as it is built, longest first. Every bench runs on one
+thread, and the runner limits NumPy in the model scripts that a test
+starts to one thread as well. The top-level
 bench keeps its bus, ring and check tasks and the ring poll in class
 methods, because Verilator inlines every module task at each call and the
 tests then compiled into one coroutine that took the C++ compiler most of
@@ -236,6 +239,23 @@ ripple-carry form saves area in every lane.
 | Kill lines of a lane decoded inside its clocked processes | lane logic evaluated only on the array clock |
 | Verilator runtime library compiled with `-O2` instead of `-Os` | cheaper assertion-control calls |
 | NumPy limited to one thread in the model scripts a test starts | no spinning BLAS threads beside the simulations |
+| Reset checks of the FIFO, APB and AXI checkers on a registered flag that starts at zero, instead of two-cycle sequences | no assertion-control calls for a sequence at every edge |
+| Lane chip and single segment end checks of the correlator checker run at the array clock edge | no sampled copy of the lane signals at every time step |
+| Closed-loop model of the hardware-loop tests started in the background once the channels are committed | the model's run overlaps the simulation |
+
+A later profile, of `top_loss_lock` (hardware loops, ACQ domain off), found
+the sampled copies at 18 % and the assertion-control calls at 10 % of the
+run. Two thirds of the sampled signals were lane signals that the
+correlator checker read in a property per lane. With the reset checks on a
+registered flag and the lane checks as one vector property, the sampled
+copies fell to 9 % and the assertion-control calls out of the profile, but
+the vector was then recomputed at every core clock edge (11 %), so the lane
+checks were moved into the array clock's edge, a form that was tested but
+not profiled. The CPU time of `top_trk_enable8`, run side by side at a
+load average of about 25, went from 9.5 s to 9.2 s with the vector form.
+The closed-loop model of `top_loss_lock` takes about 1 s of CPU time, so
+running the model beside the simulation saves little. In
+`top_trk_hwloop4` it took 15 s.
 
 Verilator threads were measured on the same bench, built with
 `--threads 2`, at a load average of about 30. `top_trk_enable8` took 42 s
@@ -540,23 +560,34 @@ are reported without failing it. No test is marked `known`.
 - Each release proof should run in `make test-long` in under 30 minutes.
   At a load average of 35 to 40 the tracking proof took 26.4 minutes of
   wall time, the sleep proof 10.8 (7.4 on the merged tree at a load of
-  about 3), the cold search 32.6 and the
-  hardware-loop proof 55.1, so the last two miss the limit. The cold
-  search spends most of its time in the bit-by-bit evaluation of the
-  lanes' ripple-carry accumulators, and the hardware-loop proof needs
-  1.2 s of receiver time for its first BITS records. Verilator threads made
-  both slower on this loaded machine.
-- CI aims at ten minutes and takes much longer. `.ci/run` on a fresh
-  clone of this tree took 37 min 41 s, of which the build of the
-  top-level bench took 28 minutes, because its test tasks compile into one
-  C++ file of 11 MB whose single function takes most of that time. The
-  tests would have to be split over smaller benches or builds to bring it
-  down.
-- The reset checks of the FIFO, APB and AXI checkers are still two-cycle
-  sequences, whose assertion-control calls take about 11 % of a tracking
-  run. Written with `$past`, the same checks fail at the first edge,
-  because Verilator starts the register behind `$past` from a random value
-  under `--x-initial unique`.
+  about 3), the cold search 32.6 and the hardware-loop proof 55.1, so the
+  last two miss the limit. The cold search spends most of its time in the
+  bit-by-bit evaluation of the lanes' ripple-carry accumulators, and the
+  hardware-loop proof needs 1.2 s of receiver time for its first BITS
+  records. Verilator threads made both slower on this loaded machine. The
+  hardware-loop proof was run again on this tree, niced, at a load average
+  of 14 to 34, where it had about a fifth of a core. It was stopped after
+  68 minutes of wall time and 17.5 minutes of simulator CPU time, at 499 ms
+  of its 1,290 ms of receiver time, so the limit is not shown. Its tracking
+  used 1.7 s of CPU time per millisecond of receiver time, about 4 % less
+  than before the checker changes.
+- CI aims at ten minutes and takes much longer. The top-level bench no
+  longer compiles into one coroutine of 160,000 lines, its largest
+  functions are now about 20,000 lines, and it built in 729 s with four
+  jobs at a load average of about 30, against 1,680 s with two jobs on the
+  idle machine before. No full `make ci` finished on this tree. A
+  `make ci JOBS=4`, niced, on a fresh clone with an empty compiler cache,
+  at a load average of 17 to 34, was stopped after 38 minutes with 9 of 18
+  benches built and 8 of the 59 objects of the top-level bench compiled,
+  because that runner started every build at once and each make then ran
+  one compiler job at a time. The runner now builds half of `JOBS`
+  benches at a time again. A second run stopped after 8 minutes, when the
+  simulations of the first two benches held every slot and the top-level
+  bench compiled one file at a time, so simulations now take at most half
+  of the slots while benches are being built. A third run, of this tree,
+  at a load average of 14 to 22, built the top-level bench in 622 s and
+  17 of the 18 benches in 18 minutes, with 35 tests passed and none failed
+  by then, and was stopped unfinished.
 - The tracking proof searches a snapshot of 4 ms at 1.5 times the fifth
   peak, which does not detect 42 dB-Hz, so its weakest satellite is at
   44 dB-Hz.
