@@ -136,9 +136,15 @@ module mnm_acqcorr_chk
     assign orphan_entries[lane] = chain[lane+1].valid && !line_live[chain[lane+1].data.line];
   end
 
-  a_single_segment_end :
-  assert property ($countones(segment_end_entries) <= 1)
-  else $error("%m: two segment ends in the delay line");
+  // Checked at the edge, because as a concurrent property it made the
+  // simulator keep a sampled copy of every lane's entry at every time step
+  always_ff @(posedge acq_clk) begin
+    if (acq_rst_n) begin
+      a_single_segment_end :
+      assert ($countones(segment_end_entries) <= 1)
+      else $error("%m: two segment ends in the delay line");
+    end
+  end
 
   a_entry_on_live_line :
   assert property (orphan_entries == '0)
@@ -182,20 +188,25 @@ module mnm_acqcorr_chk
     end
   end
 
-  // Every lane must see chip floor((m + base + j) / 2) of its own pass
-  for (genvar lane = 0; lane < ACQ_LANES; lane++) begin : g_lane_chip
-    logic              consume;
-    logic              line;
-    logic [CHIP_W-1:0] chip_index;
-
-    assign line = chain[lane+1].data.line;
-    assign consume = shift_q && chain[lane+1].valid && !line_kill[line];
-    assign chip_index = CHIP_W'(((entry_index[lane+1] + line_base[line] + lane) / 2)
-                                % CHIPS_PER_CODE);
-
-    a_lane_chip :
-    assert property (consume |-> group_chip[lane/GROUP_LANES][line] == line_code[line][chip_index])
-    else $error("%m: lane %0d sample %0d used the wrong chip", lane, entry_index[lane+1]);
+  // Every lane must see chip floor((m + base + j) / 2) of its own pass. The
+  // lanes are checked at the edge in one loop. As a property per lane they
+  // made the simulator keep a sampled copy of every lane's signals at every
+  // time step, and as a vector of combinational flags they were evaluated
+  // at every core clock edge, with the array clock stopped as well.
+  always_ff @(posedge acq_clk) begin
+    if (acq_rst_n) begin
+      for (int lane = 0; lane < ACQ_LANES; lane++) begin
+        logic              line;
+        logic              consume;
+        logic [CHIP_W-1:0] chip_index;
+        line = chain[lane+1].data.line;
+        consume = shift_q && chain[lane+1].valid && !line_kill[line];
+        chip_index = CHIP_W'(((entry_index[lane+1] + line_base[line] + lane) / 2) % CHIPS_PER_CODE);
+        a_lane_chip :
+        assert (!consume || group_chip[lane/GROUP_LANES][line] == line_code[line][chip_index])
+        else $error("%m: lane %0d sample %0d used the wrong chip", lane, entry_index[lane+1]);
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
