@@ -324,14 +324,19 @@ def decode_event(record):
 # Bit records
 # ------------------------------------------------------------------------------
 
-def bits_record(channel, generation, sbas, first_bit, time, bits, seq=0):
+BITS_PER_RECORD = 32
+
+
+def bits_record(channel, generation, sbas, first_bit, time, bits, seq=0, count=BITS_PER_RECORD):
+    """BITS record of count bits, 32 except in a partial record of sleep
+    entry, whose bits beyond the count are 0."""
     return Record([
         header(BITS, channel, generation, flags=int(bool(sbas)), seq=seq),
         first_bit & MASK32,
         time & MASK32,
         (time >> 32) & 0xFFFF,
-        bits & MASK32,
-        0,
+        bits & MASK32 & ((1 << count) - 1),
+        count & 0x3F,
         0,
         0,
     ])
@@ -345,6 +350,7 @@ def decode_bits(record):
         "first_bit": record.words[1],
         "time": record.words[2] | ((record.words[3] & 0xFFFF) << 32),
         "bits": record.words[4],
+        "count": record.words[5] & 0x3F,
     }
 
 

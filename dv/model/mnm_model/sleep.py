@@ -80,13 +80,16 @@ class Propagation:
     chip_steps: int
     code_epochs: int
     chip_carries: int
+    carr_freq: int = 0
+    code_rate: int = 0
 
 
 def propagate(carr_phase, carr_freq, code_chip, code_frac, code_rate, samples):
     """Channel NCO state at the stop block advanced by samples tracking
-    samples, with the whole carrier cycles and code epochs passed."""
-    carr_freq = trk.signed(carr_freq, 32)
-    carrier = (carr_phase & MASK32) + carr_freq * samples
+    samples at the propagation rates carr_freq and code_rate, with the
+    whole carrier cycles and code epochs passed."""
+    freq = trk.signed(carr_freq, 32)
+    carrier = (carr_phase & MASK32) + freq * samples
     code = (code_frac & MASK32) + (code_rate & MASK32) * samples
     carries = code >> 32
     chips = code_chip + carries
@@ -98,7 +101,35 @@ def propagate(carr_phase, carr_freq, code_chip, code_frac, code_rate, samples):
         chip_steps=carries % CODE_LENGTH,
         code_epochs=chips // CODE_LENGTH,
         chip_carries=carries,
+        carr_freq=carr_freq & MASK32,
+        code_rate=code_rate & MASK32,
     )
+
+
+def filter_rates(loop_state, config):
+    """Rates that the loops of a channel would send for an interval with
+    e_p = e_d = 0: F = B[47:16] and V from V0, C and the code aiding of
+    F - F0. A floating-point loop state gives them rounded to NCO words."""
+    if isinstance(loop_state.b, float):
+        freq = loop_state.b / 65536.0
+        step = max(-hwloop.FREQ_STEP_LIMIT, min(hwloop.FREQ_STEP_LIMIT - 1, freq - loop_state.f0))
+        rate = loop_state.v0 + (loop_state.c + config.code_aid.value * step) / 65536.0
+        return int(round(freq)) & MASK32, int(round(rate)) & MASK32
+    freq = (loop_state.b & hwloop.MASK48) >> 16
+    step = trk.signed(freq - loop_state.f0, 32)
+    step = max(-hwloop.FREQ_STEP_LIMIT, min(hwloop.FREQ_STEP_LIMIT - 1, step))
+    total = (loop_state.v0 << 16) + loop_state.c + config.code_aid(step)
+    return freq, (total & hwloop.MASK48) >> 16
+
+
+def propagation_rates(unit, channel, generation, host_loop, carr_freq, code_rate):
+    """The rates a channel is propagated with and resumes with: the filter
+    rates of a hardware-loop channel whose loop state belongs to its current
+    generation, else F and V of the context after a merged update."""
+    loop_state = unit.channels.get(channel) if unit is not None else None
+    if host_loop or loop_state is None or loop_state.generation != generation:
+        return carr_freq & MASK32, code_rate & MASK32
+    return filter_rates(loop_state, unit.config)
 
 
 def gold_jump(g1, g2, steps):
@@ -221,8 +252,9 @@ class SleepRunner(hwloop.ChannelRunner):
     merges its pending loop updates there, and resumes at block R with its
     phases propagated and its accumulators restarted."""
 
-    def __init__(self, stream, channel, commits, last_block, sleeps, latches=(), host_loop=None):
+    def __init__(self, stream, channel, commits, last_block, sleeps, latches=(), host_loop=None, unit=None):
         super().__init__(stream, channel, commits, last_block, latches, host_loop)
+        self.unit = unit
         self.sleeps = sorted(sleeps, key=lambda item: item.stop_block)
         self.wakes = []
         self.prop_reports = []
@@ -246,8 +278,12 @@ class SleepRunner(hwloop.ChannelRunner):
             self.block = resume
             return
 
+        # The loop state holds every dump of this channel before S, because
+        # the runner is only stepped once its dumps have been processed.
         before = hwloop.NcoState.of(state)
-        moved = propagate(state.phase, state.freq, state.chip, state.frac, state.rate, sleep.samples)
+        carr_freq, code_rate = propagation_rates(self.unit, state.channel, state.generation,
+                                                 state.program.host_loop, state.freq, state.rate)
+        moved = propagate(state.phase, carr_freq, state.chip, state.frac, code_rate, sleep.samples)
         gold_before = gold_state_at(state.program.g2_init, (state.chip + 2) % CODE_LENGTH)
         gold_after = gold_jump(*gold_before, moved.chip_steps)
 
@@ -256,6 +292,8 @@ class SleepRunner(hwloop.ChannelRunner):
         start_epoch = int(state.epoch_flag)
         start_wrap = state.wrap_flag
         state.phase = moved.carr_phase
+        state.freq = trk.signed(moved.carr_freq, 32)
+        state.rate = moved.code_rate
         state.chip = moved.code_chip
         state.frac = moved.code_frac
         state.sample = resume * SAMPLES_PER_BLOCK
@@ -296,6 +334,7 @@ class SleepLoopResult(hwloop.ClosedLoopResult):
     wakes: list = None
     prop_reports: list = None
     sleeps: list = None
+    partial_records: list = None
 
     def measurements(self, epochs, epoch_count_base=0):
         """MEAS_HDR and MEAS records of the epochs that are still produced,
@@ -312,10 +351,33 @@ class SleepLoopResult(hwloop.ClosedLoopResult):
 
 
 class SleepBitStage(hwloop.BitStage):
-    """Bit and lock stage with the advance at propagation: the dump number
-    moves on by E + 1, the first dump after wake counts no transition, and
-    the bits around the sleep are discarded so that every BITS record after
-    wake holds 32 whole bits."""
+    """Bit and lock stage with the partial records of sleep entry and the
+    advance at propagation: the dump number moves on by E + 1, the first
+    dump after wake counts no transition, and the bits around the sleep are
+    discarded so that every BITS record after wake holds 32 whole bits."""
+
+    def entry(self):
+        """Partial BITS records of the channels whose record being filled
+        holds whole bits, in ascending channel order, once every dump before
+        the stop block has been handled."""
+        out = []
+        for channel in sorted(self.channels):
+            state = self.channels[channel]
+            count = getattr(state, "record_bits", 0)
+            if not state.synced or count == 0:
+                continue
+            # Bit sync reads 0 from the acceptance of a FULL commit
+            accepted = self.commits.get(channel)
+            if accepted is not None and accepted[0] != state.generation:
+                continue
+            sbas = len(state.histogram) == hwloop.SBAS_BIT_DUMPS
+            first_bit = (state.bit_number - count) & MASK32
+            words = records.bits_record(channel, state.generation, sbas, first_bit, state.record_time, state.word,
+                                        count=count).words
+            out.append((hwloop.BIT_RING, words))
+            state.record_bits = 0
+            state.word = 0
+        return out
 
     def wake(self, channel, generation, epochs):
         state = self.channels.get(channel)
@@ -332,6 +394,7 @@ class SleepBitStage(hwloop.BitStage):
             state.record_base = (first_after + 1) & hwloop.MASK32
             state.bit_sum = 0
             state.word = 0
+            state.record_bits = 0
         state.count += epochs + 1
         state.no_transition = True
 
@@ -347,6 +410,7 @@ class SleepBitStage(hwloop.BitStage):
         super().restart(state, dump)
         state.discard_bit = False
         state.record_base = 0
+        state.record_bits = 0
 
     def finish_bit(self, state, dump, result):
         if getattr(state, "discard_bit", False):
@@ -361,10 +425,12 @@ class SleepBitStage(hwloop.BitStage):
         if state.bit_sum < 0:
             state.word |= 1 << position
         result.bits.append((state.bit_number, int(state.bit_sum < 0)))
+        state.record_bits = position + 1
         if position == 31:
             words = records.bits_record(dump["channel"], dump["generation"], dump["sbas"],
                                         (state.bit_number - 31) & MASK32, state.record_time, state.word).words
             result.records.append((hwloop.BIT_RING, words))
+            state.record_bits = 0
         state.bit_number = (state.bit_number + 1) & MASK32
 
 
@@ -433,7 +499,8 @@ def run_closed_loop(stream, commits, last_block, sleeps, config=None, unit=None,
     runners = {}
     for channel in sorted({commit.channel for commit in commits}):
         mine = [commit for commit in commits if commit.channel == channel]
-        runners[channel] = SleepRunner(stream, channel, mine, last_block, sleeps, latches, host_loops.get(channel))
+        runners[channel] = SleepRunner(stream, channel, mine, last_block, sleeps, latches, host_loops.get(channel),
+                                       unit=unit)
 
     queue = []
     for channel, runner in runners.items():
@@ -448,10 +515,22 @@ def run_closed_loop(stream, commits, last_block, sleeps, config=None, unit=None,
             accepts.append((commit.block - 1, commit.channel, generations[commit.channel], commit.program.g2_init))
 
     out = SleepLoopResult(dumps=[], results=[], updates=[], records=[], reports=[], latches=[], commits=[], nco=[],
-                          unit=unit, delay_blocks=unit.delay_blocks, wakes=[], prop_reports=[], sleeps=sleeps)
+                          unit=unit, delay_blocks=unit.delay_blocks, wakes=[], prop_reports=[], sleeps=sleeps,
+                          partial_records=[])
+    entered = set()
     woken = set()
 
     def wake_pending(before_block):
+        for index, sleep in enumerate(sleeps):
+            if index in entered or sleep.stop_block > before_block:
+                continue
+            entered.add(index)
+            while accepts and accepts[0][0] < sleep.stop_block:
+                unit.full_commit(*accepts.pop(0)[1:])
+            if isinstance(unit.bit_stage, SleepBitStage):
+                made = unit.bit_stage.entry()
+                out.records.extend(made)
+                out.partial_records.append(made)
         for index, sleep in enumerate(sleeps):
             if index in woken or sleep.resume_block > before_block:
                 continue

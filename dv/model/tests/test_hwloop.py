@@ -507,7 +507,7 @@ def check_bits_on_sky():
             aligned = (epoch + sat.symbol_offset) % period == 0
             same = got == truth or got == [1 - bit for bit in truth]
             matched = matched and aligned and same and record["first_bit"] == 32 * index
-            matched = matched and record["sbas"] == sbas and record["channel"] == 2
+            matched = matched and record["sbas"] == sbas and record["channel"] == 2 and record["count"] == 32
         expect(matched, f"{name}: every BITS record starts on a symbol edge and equals the sky's symbols")
         # An epoch falls on a whole tracking sample, so the step moves by one
         steps = {b["time"] - a["time"] - 32 * period * sky.SLOTS_PER_MS for a, b in zip(bit_records, bit_records[1:])}

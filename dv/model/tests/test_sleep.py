@@ -83,6 +83,45 @@ def check_propagation_arithmetic():
                f"propagation over {count} samples at F = {freq}, chip {chip}", (got, want))
 
 
+def check_filter_rates():
+    config = hwloop.LoopConfig.from_registers()
+
+    # d = 0x3C28 = 15400, CODE_AID(d) = (43577 x 15400) >>> 10 = 655357 and
+    # X = 0x40000000 x 2^16 - 70000 + 655357 = 0x40000000 x 2^16 + 585357
+    state = hwloop.ChannelLoop(generation=4, b=(0x01003C28 << 16) | 0xBEEF, c=-70000, f0=0x01000000,
+                               v0=0x40000000, a=123456)
+    got = sleep.filter_rates(state, config)
+    expect(got == (0x01003C28, 0x40000008), "filter rates from B, F0, V0 and C", [hex(value) for value in got])
+
+    # B = -327681 gives F = floor(B / 2^16) = -6. F - F0 wraps to -2^31 and
+    # is clamped to -2^25, so CODE_AID gives -43577 x 2^15 and V = 0x40000000 -
+    # ceil(1427931136 / 2^16) = 0x40000000 - 21789
+    state = hwloop.ChannelLoop(generation=4, b=-327681, c=0, f0=0x7FFFFFFA, v0=0x40000000)
+    got = sleep.filter_rates(state, config)
+    expect(got == (0xFFFFFFFA, 0x3FFFAAE3), "negative filter rate and clamped code aiding",
+           [hex(value) for value in got])
+
+    # Which rates a channel is propagated with
+    unit = hwloop.LoopUnit(config)
+    unit.channels[5] = hwloop.ChannelLoop(generation=4, b=(0x01003C28 << 16) | 0xBEEF, c=-70000, f0=0x01000000,
+                                          v0=0x40000000)
+    context = (0x00FFF000, 0x40000123)
+    cases = (
+        ("hardware loop with current loop state", 5, 4, False, (0x01003C28, 0x40000008)),
+        ("host loop", 5, 4, True, context),
+        ("loop state of an older generation", 5, 5, False, context),
+        ("no loop state", 6, 4, False, context),
+    )
+    for name, channel, generation, host_loop, want in cases:
+        got = sleep.propagation_rates(unit, channel, generation, host_loop, *context)
+        expect(got == want, f"propagation rates: {name}", [hex(value) for value in got])
+
+    moved = sleep.propagate(0x10000000, 0xFFFFFFFA, 1000, 0, 0x40000008, 1 << 26)
+    expect((moved.carr_phase, moved.carr_cycles, moved.carr_freq, moved.code_rate)
+           == (0xF8000000, -1, 0xFFFFFFFA, 0x40000008), "answer carries the propagation rates",
+           (hex(moved.carr_phase), moved.carr_cycles))
+
+
 def check_propagation_engine():
     """The engine model run over the same blocks sums the same wraps and
     epochs and ends at the same phases."""
@@ -237,6 +276,25 @@ def check_closed_loop_sleep():
         merged = [update for update in wake.updates_merged if update["applied"]]
         expect(wake.before.carr_freq == (merged[-1]["carr_freq"] if merged else wake.before.carr_freq),
                f"channel {channel}: pending update merged at S")
+
+        # The loop state at S from a run that ends before S
+        loop_state = plain.unit.channels[channel]
+        freq = (loop_state.b & hwloop.MASK48) >> 16
+        step = max(-(1 << 25), min((1 << 25) - 1, trk.signed(freq - loop_state.f0, 32)))
+        rate = (((loop_state.v0 << 16) + loop_state.c + ((43577 * step) >> 10)) & hwloop.MASK48) >> 16
+        moved = wake.propagation
+        samples = 64 * (resume - stop)
+        expect((moved.carr_freq, moved.code_rate) == (freq, rate),
+               f"channel {channel}: propagated with the filter rates",
+               (moved.carr_freq, moved.code_rate, freq, rate))
+        expect(moved.carr_phase == (wake.before.carr_phase + trk.signed(freq, 32) * samples) & MASK32
+               and (wake.after.carr_freq, wake.after.code_rate) == (freq, rate),
+               f"channel {channel}: phase advanced and channel resumed at the filter rates")
+        expect(freq != wake.before.carr_freq, f"channel {channel}: filter rate differs from the context rate",
+               (freq, wake.before.carr_freq))
+        expect((first_after["carr_freq"], first_after["code_rate"]) == (freq, rate),
+               f"channel {channel}: first dump after wake carries the filter rates",
+               (first_after["carr_freq"], first_after["code_rate"], freq, rate))
         rows = hwloop.truth_errors([state for state in out.nco if state.channel == channel
                                     and state.sample > resume * 64 + 70 * 64], made, made.satellites[channel])
         codes = np.array([row[3] for row in rows])
@@ -267,6 +325,21 @@ def check_bits_across_sleep():
         sync = next(index for index, result in enumerate(results) if result.bit_sync)
         first_bit = (sync + 13) // 20
         state = unit.bit_stage.channel(3)
+
+        # Bit j of the sky covers dumps 20j - 13 to 20j + 6, so the bits
+        # completed by dump last are numbered 0 to (last - 6) // 20 - first_bit
+        completed = (last - 6) // 20 - first_bit + 1
+        count = completed % 32
+        partial = [records.decode(records.Record(words)) for ring, words in unit.bit_stage.entry()]
+        want = []
+        if count:
+            number = completed - count
+            before = sign_dump(20 * (first_bit + number) - 14, 1)
+            want.append({"first_bit": number, "count": count, "time": 4 * (64 * before["block"] + before["position"]),
+                         "bits": sum(bits[first_bit + number + i] << i for i in range(count))})
+        got = [{key: record[key] for key in ("first_bit", "count", "time", "bits")} for record in partial]
+        expect(got == want, f"dump {last}: partial BITS record at entry holds {count} bits", (got, want))
+        expect(not unit.bit_stage.entry(), f"dump {last}: record being filled is empty after entry")
         unit.bit_stage.wake(3, 1, epochs)
         first_after = last + epochs + 2
         expect(unit.bit_stage.next_phase(sign_dump(first_after, 1)) == (first_after - 7) % 20,
@@ -281,8 +354,8 @@ def check_bits_across_sleep():
             begin = 20 * (first_bit + number) - 13
             before = sign_dump(begin - 1, 1)
             want.append({"first_bit": number, "bits": sum(bits[first_bit + number + i] << i for i in range(32)),
-                         "time": 4 * (64 * before["block"] + before["position"])})
-        got = [{key: record[key] for key in ("first_bit", "bits", "time")} for record in made]
+                         "time": 4 * (64 * before["block"] + before["position"]), "count": 32})
+        got = [{key: record[key] for key in ("first_bit", "bits", "time", "count")} for record in made]
         expect(len(made) >= 1 and got == want, f"dump {last} and {epochs} epochs: BITS records after wake",
                (got[:1], want[:1]))
         expect(state.synced and all(result.bit_sync for result in after), "bit sync kept across the sleep")
@@ -300,6 +373,6 @@ def check_bits_across_sleep():
 
 
 if __name__ == "__main__":
-    run([check_wake_time, check_propagation_arithmetic, check_propagation_engine, check_gold_jump,
+    run([check_wake_time, check_propagation_arithmetic, check_filter_rates, check_propagation_engine, check_gold_jump,
          check_moved_events, check_bits_across_sleep, check_truth_after_sleep, check_closed_loop_sleep])
     sys.exit(finish())
