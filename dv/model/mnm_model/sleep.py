@@ -236,6 +236,7 @@ class ChannelWake:
     updates_merged: list
     start_epoch: int = 0
     start_wrap: int = 0
+    host_loop: bool = True
 
     @property
     def epochs(self):
@@ -310,7 +311,8 @@ class SleepRunner(hwloop.ChannelRunner):
                                       sleep=self.sleeps.index(sleep), stop_block=sleep.stop_block,
                                       resume_block=resume, before=before, after=after, propagation=moved,
                                       gold_before=gold_before, gold_after=gold_after, updates_merged=merged,
-                                      start_epoch=start_epoch, start_wrap=start_wrap))
+                                      start_epoch=start_epoch, start_wrap=start_wrap,
+                                      host_loop=bool(state.program.host_loop)))
         self.prop_reports.append(PropReport(channel=state.channel, block=sleep.stop_block,
                                             generation=state.generation, wraps=moved.carr_cycles + start_wrap,
                                             epoch=moved.code_epochs + start_epoch))

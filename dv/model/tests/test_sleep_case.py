@@ -86,10 +86,12 @@ def loopback(out, plant=None, count=1):
     for wake in result.wakes:
         before, moved = wake.before, wake.propagation
         lines.append(f"req {wake.channel} {spans[wake.sleep].samples} {before.carr_phase} {before.carr_freq} {before.chip} "
-                     f"{before.code_frac} {before.code_rate} {wake.start_epoch}")
+                     f"{before.code_frac} {before.code_rate} {wake.start_epoch} {int(wake.host_loop)} "
+                     f"{wake.generation}")
         steps = moved.chip_steps if plant != "steps" else (moved.chip_steps + 1) % 1023
+        rates = (moved.carr_freq, moved.code_rate) if plant != "rates" else (before.carr_freq, before.code_rate)
         lines.append(f"rsp {wake.channel} {moved.carr_phase} {moved.code_chip} {moved.code_frac} {steps} "
-                     f"{moved.carr_cycles & 0xFFFFFFFF} {moved.code_epochs}")
+                     f"{moved.carr_cycles & 0xFFFFFFFF} {moved.code_epochs} {rates[0]} {rates[1]}")
         lines.append(f"rep {wake.channel} {wake.carr_cycles & 0xFFFFFFFF} {wake.epochs}")
     dumps = list(result.dumps)
     if plant == "dump":
@@ -152,7 +154,8 @@ def check_loopback():
 
 
 def check_planted():
-    for plant, what in (("steps", "propagation answers"), ("dump", "dumps"), ("meas", "MEAS_HDR and MEAS")):
+    for plant, what in (("steps", "propagation answers"), ("rates", "propagation answers"), ("dump", "dumps"),
+                        ("meas", "MEAS_HDR and MEAS")):
         out = prepared(f"sleep_case_{plant}")
         loopback(out, plant)
         status, text = quiet(sleep_case.main, ["check", "--dir", out])

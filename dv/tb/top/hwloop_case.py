@@ -265,8 +265,8 @@ def meas_series(got_meas):
     return series
 
 
-def carrier_residual(sat, time_start, latch_time, meas):
-    slot = latch_time + 1.5 - time_start
+def carrier_residual(sat, time_start, latch_time, meas, slot_of=None):
+    slot = (latch_time - time_start if slot_of is None else slot_of(latch_time)) + 1.5
     return meas["carrier_cycles"] + meas["carr_phase"] / 2**32 - float(sat.carrier_cycles_at(slot))
 
 
@@ -304,12 +304,15 @@ def lock_checks(tally, plan, made, series, starts):
                   f"(sky {sat.cn0:.1f}) over {len(estimates)} MEAS records, lock flags set in {len(rows)} records")
 
 
-def bit_checks(tally, plan, made, series, got_bits):
+def bit_checks(tally, plan, made, series, got_bits, slot_of=None):
     """BITS records against the navigation bits of the sky. The carrier
     phase of the MEAS records against the truth, taken modulo one cycle,
     tells whether the PLL settled on the signal's phase (bits equal the
-    symbols) or half a cycle off it (every bit inverted)."""
+    symbols) or half a cycle off it (every bit inverted). slot_of maps
+    receiver time to the sky slot, which is time - time_start without a
+    sleep."""
     time_start = plan["settings"]["time_start"]
+    slot_of = slot_of or (lambda time: time - time_start)
     minimum = int(plan["checks"].get("bits", {}).get("records", 1))
     for channel, _, _, sat_index in plan["loop_init"]:
         sat = made.satellites[sat_index]
@@ -317,18 +320,22 @@ def bit_checks(tally, plan, made, series, got_bits):
         if not tally.check(len(mine) >= minimum, f"channel {channel}: {len(mine)} BITS records",
                            f"at least {minimum} expected") or not mine:
             continue
-        before = mine[0]["time"] + 32 * GPS_BIT_MS * SLOTS_PER_MS
+        before = mine[0]["time"] + mine[0]["count"] * GPS_BIT_MS * SLOTS_PER_MS
         locked = [(time, meas) for time, meas in series.get(channel, []) if meas["phase_lock"] and time < before]
         if not tally.check(len(locked) >= 2, f"channel {channel}: no phase-locked MEAS record to resolve the sign"):
             continue
-        residual = np.array([carrier_residual(sat, time_start, time, meas) for time, meas in locked])
+        residual = np.array([carrier_residual(sat, time_start, time, meas, slot_of) for time, meas in locked])
         centre = float(np.angle(np.mean(np.exp(2j * np.pi * residual))) / (2 * np.pi))
         inverted = abs(centre) > 0.25
         mismatched = 0
         total = 0
         for entry in mine:
+            count = entry["count"]
+            tally.check(count == 32 or (1 <= count < 32 and entry["bits"] >> count == 0),
+                        f"channel {channel}: BITS record at {entry['time']} holds {count} bits and no bit past them",
+                        f"bits 0x{entry['bits']:08x}")
             # The record time is the epoch sample that starts the first bit.
-            slot = entry["time"] + 1.5 - time_start
+            slot = slot_of(entry["time"]) + 1.5
             chips, fraction = sat.code_position(np.int64(math.floor(slot)))
             whole = int(chips) + float(fraction)
             epoch = int(round(whole / gold.CODE_LENGTH))
@@ -339,7 +346,7 @@ def bit_checks(tally, plan, made, series, got_bits):
                         f"channel {channel}: BITS record time {entry['time']} not on a bit edge",
                         f"code epoch {epoch}, symbol offset {sat.symbol_offset}")
             first_symbol = (epoch + sat.symbol_offset) // GPS_BIT_MS
-            for index in range(32):
+            for index in range(min(count, 32)):
                 want = sat.symbols[first_symbol + index] ^ int(inverted)
                 have = (entry["bits"] >> index) & 1
                 total += 1

@@ -15,6 +15,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.a
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 sys.path.insert(0, os.path.join(ROOT, "dv", "tb", "trkeng"))
 
+import hwloop_case  # noqa: E402
 import trk_case  # noqa: E402
 from mnm_model import fe, gold, hwloop, records, samples, sky, sleep, tbase, trk  # noqa: E402
 
@@ -246,7 +247,7 @@ def sky_slot(segments, time):
 # Checks
 # ------------------------------------------------------------------------------
 
-def check_propagation(tally, log, result, sleeps):
+def check_propagation(tally, log, result, sleeps, offsets):
     requests = of_kind(log, "req")
     answers = of_kind(log, "rsp")
     reports = of_kind(log, "rep")
@@ -256,13 +257,15 @@ def check_propagation(tally, log, result, sleeps):
     for wake in result.wakes:
         before = wake.before
         moved = wake.propagation
+        generation = (wake.generation + offsets.get(wake.channel, 0)) & 0xFF
         want_requests.append([wake.channel, wake.after.sample - before.sample, before.carr_phase, before.carr_freq,
-                              before.chip, before.code_frac, before.code_rate, wake.start_epoch])
+                              before.chip, before.code_frac, before.code_rate, wake.start_epoch, int(wake.host_loop),
+                              generation])
         want_answers.append([wake.channel, moved.carr_phase, moved.code_chip, moved.code_frac, moved.chip_steps,
-                             moved.carr_cycles & MASK32, moved.code_epochs])
+                             moved.carr_cycles & MASK32, moved.code_epochs, moved.carr_freq, moved.code_rate])
         want_reports.append([wake.channel, wake.carr_cycles & MASK32, wake.epochs])
-    trk_case.compare_lists(tally, "propagation requests", [row[:8] for row in requests], want_requests)
-    trk_case.compare_lists(tally, "propagation answers", [row[:7] for row in answers], want_answers)
+    trk_case.compare_lists(tally, "propagation requests", [row[:10] for row in requests], want_requests)
+    trk_case.compare_lists(tally, "propagation answers", [row[:9] for row in answers], want_answers)
     trk_case.compare_lists(tally, "wide reports to the receiver time unit", [row[:3] for row in reports],
                            want_reports)
     for wake in result.wakes:
@@ -300,6 +303,7 @@ def check_truth(tally, plan, result, segments, made, meas, sleeps):
     limits = plan["checks"].get("truth", {})
     code_limit = float(limits.get("code_chips", 0.5))
     freq_limit = float(limits.get("freq_hz", 15.0))
+    phase_limit = float(limits.get("phase_cycles", 0.25))
     sats = {channel: sat for channel, _, _, sat in plan["loop_init"]}
     for index, span in enumerate(sleeps):
         resume_slot = span.resume_block * SLOTS_PER_BLOCK
@@ -308,6 +312,23 @@ def check_truth(tally, plan, result, segments, made, meas, sleeps):
             wake = next((w for w in result.wakes if w.sleep == index and w.channel == channel), None)
             if not tally.check(wake is not None, f"sleep {index} channel {channel} propagated"):
                 continue
+            # The carrier phase error at S is taken modulo half a cycle, for
+            # the sign of the data, and carried to R with the truth's and the
+            # propagation's whole cycles, so that a slip over the sleep shows.
+            carrier = []
+            for state, at in ((wake.before, span.stop_block), (wake.after, span.resume_block)):
+                offset = at * SLOTS_PER_BLOCK - sky_slot(segments, at * SLOTS_PER_BLOCK)
+                point = state.sample * 4 + 1.5 - offset
+                carrier.append(float(sat.carrier_cycles_at(point)) + trk.carrier_offset(made, 0, offset, point))
+            phase_at_stop = hwloop.truth_errors([wake.before], made, sat, span.stop_block * SLOTS_PER_BLOCK
+                                                - sky_slot(segments, span.stop_block * SLOTS_PER_BLOCK))[0][1]
+            advance = trk.signed(wake.propagation.carr_freq, 32) * (wake.after.sample - wake.before.sample) / 2.0**32
+            phase_at_resume = phase_at_stop + carrier[1] - carrier[0] - advance
+            tally.check(abs(phase_at_resume) <= phase_limit,
+                        f"sleep {index} channel {channel}: carrier phase error at R {phase_at_resume:+.3f} cycle",
+                        f"limit {phase_limit}, {phase_at_stop:+.3f} cycle at S")
+            held = [item for item in result.results_of(channel) if item.block < span.stop_block]
+            locked = bool(held) and held[-1].phase_lock
             slot = sky_slot(segments, resume_slot) + 1.5
             code_truth = float(sat.code_phase_at(slot))
             code = wake.after.chip + wake.after.code_frac / 2.0**32
@@ -319,8 +340,9 @@ def check_truth(tally, plan, result, segments, made, meas, sleeps):
             tally.check(abs(freq_error) <= freq_limit,
                         f"sleep {index} channel {channel}: frequency error at R {freq_error:.2f} Hz",
                         f"limit {freq_limit}")
-            print(f"figure: sleep {index} channel {channel}: code error {error:+.4f} chip and frequency error "
-                  f"{freq_error:+.2f} Hz at the resume block")
+            print(f"figure: sleep {index} channel {channel}: at R code error {error:+.4f} chip, frequency error "
+                  f"{freq_error:+.2f} Hz and carrier phase error {phase_at_resume:+.3f} cycle "
+                  f"({phase_at_stop:+.3f} at S, {'phase-locked' if locked else 'not phase-locked'} there)")
     by_channel = {}
     header = None
     for record in meas:
@@ -329,28 +351,62 @@ def check_truth(tally, plan, result, segments, made, meas, sleeps):
         elif header is not None:
             value = records.decode_meas(record)
             by_channel.setdefault(value["channel"], []).append((header["latch_time"], value, record.flags))
-    after = [span.resume_block * SLOTS_PER_BLOCK for span in sleeps]
+    resumes = [span.resume_block * SLOTS_PER_BLOCK for span in sleeps]
     for channel, sat_index in sorted(sats.items()):
         sat = made.satellites[sat_index]
         worst = 0.0
-        unlocked = 0
-        phase_locked = 0
-        seen = 0
+        seen = [0] * len(sleeps)
+        code_locked = [0] * len(sleeps)
+        phase_locked = [0] * len(sleeps)
         for latch_time, value, flags in by_channel.get(channel, []):
-            if not after or latch_time < after[0]:
+            woken = [index for index, start in enumerate(resumes) if start <= latch_time]
+            if not woken:
                 continue
-            seen += 1
+            index = woken[-1]
+            seen[index] += 1
             slot = sky_slot(segments, latch_time) + 1.5
             error = (float(sat.code_phase_at(slot)) - value["chip"] - value["code_frac"] / 2.0**32 + 511.5) % 1023.0
             worst = max(worst, abs(error - 511.5))
-            unlocked += not flags & records.MEAS_CODE_LOCK
-            phase_locked += bool(flags & records.MEAS_PHASE_LOCK)
-        tally.check(seen > 0, f"channel {channel}: MEAS records after the first wake")
+            code_locked[index] += bool(flags & records.MEAS_CODE_LOCK)
+            phase_locked[index] += bool(flags & records.MEAS_PHASE_LOCK)
+        for index in range(len(sleeps)):
+            tally.check(seen[index] > 0, f"channel {channel}: MEAS records after wake {index}")
+            tally.check(code_locked[index] == seen[index],
+                        f"channel {channel}: {seen[index] - code_locked[index]} of {seen[index]} MEAS records after "
+                        f"wake {index} without code lock")
+            tally.check(phase_locked[index] == seen[index],
+                        f"channel {channel}: {seen[index] - phase_locked[index]} of {seen[index]} MEAS records after "
+                        f"wake {index} without phase lock")
         tally.check(worst <= code_limit, f"channel {channel}: code error after wake {worst:.3f} chip",
                     f"limit {code_limit}")
-        tally.check(unlocked == 0, f"channel {channel}: {unlocked} MEAS records after wake without code lock")
-        print(f"figure: channel {channel}: worst code error {worst:.3f} chip over {seen} MEAS records after wake, "
-              f"phase lock in {phase_locked} of them")
+        print(f"figure: channel {channel}: worst code error {worst:.3f} chip over {sum(seen)} MEAS records after "
+              f"wake, code lock in {sum(code_locked)} and phase lock in {sum(phase_locked)} of them "
+              f"(per wake {', '.join(f'{p}/{n}' for p, n in zip(phase_locked, seen))} phase-locked)")
+
+
+def check_bits(tally, plan, made, segments, meas, bits, sleeps):
+    """BITS records against the sky's navigation bits, with the partial
+    records of sleep entry among them."""
+    series = hwloop_case.meas_series(meas)
+    hwloop_case.bit_checks(tally, plan, made, series, bits, slot_of=lambda time: sky_slot(segments, time))
+    partial = [record for record in bits if record.words[5] & 0x3F != 32]
+    awake = []
+    start = 0
+    for span in sleeps:
+        awake.append((start, span.stop_block * SLOTS_PER_BLOCK))
+        start = span.resume_block * SLOTS_PER_BLOCK
+    entered = set()
+    for record in partial:
+        value = records.decode_bits(record)
+        end = value["time"] + value["count"] * hwloop_case.GPS_BIT_MS * SLOTS_PER_MS
+        index = next((index for index, (low, high) in enumerate(awake) if low <= value["time"] and end <= high), None)
+        tally.check(index is not None and (value["channel"], index) not in entered,
+                    f"channel {value['channel']}: partial BITS record of {value['count']} bits at {value['time']} "
+                    f"is the only one of its channel before a stop block")
+        entered.add((value["channel"], index))
+    tally.check(len(partial) >= 1, f"{len(partial)} partial BITS records at sleep entry")
+    print(f"figure: {len(bits)} BITS records, {len(partial)} of them partial "
+          f"({', '.join(str(record.words[5] & 0x3F) for record in partial)} bits)")
 
 
 def check(args):
@@ -389,7 +445,7 @@ def check(args):
     latches = [tbase.latch_sample(slot) for slot in kept]
     result = sleep.run_closed_loop(stream, commits, horizon, sleeps, latches=latches)
 
-    check_propagation(tally, log, result, sleeps)
+    check_propagation(tally, log, result, sleeps, offsets)
     check_dumps(tally, log, result, offsets)
 
     # Ring records of each source in order
@@ -451,9 +507,77 @@ def check(args):
     losses = [record for record in got if record.type == records.EVENT
               and records.decode_event(record)["code"] == records.EVENT_LOSS_LOCK]
     tally.check(not losses, f"{len(losses)} LOSS_LOCK events")
+    meas = [record for record in got if record.type in (records.MEAS_HDR, records.MEAS)]
     if "truth" in plan["checks"]:
-        meas = [record for record in got if record.type in (records.MEAS_HDR, records.MEAS)]
         check_truth(tally, plan, result, segments, made, meas, sleeps)
+    if "bits" in plan["checks"]:
+        check_bits(tally, plan, made, segments, meas, [record for record in got_bits if record.type == records.BITS],
+                   sleeps)
+    return tally.done()
+
+
+# ------------------------------------------------------------------------------
+# The case run on the model alone
+# ------------------------------------------------------------------------------
+
+NOTE_SLOTS = 300
+WAKE_TICKS = 6
+CAL_VALUE_2K = 5_115_000
+
+
+def model_schedule(settings):
+    """Sleeps of a duty-cycle case as the power unit would take them, with
+    the note a few hundred slots into the stop block and E a few ticks
+    above SLEEP_TICKS. Only the run on the model uses this."""
+    sleeps = []
+    wake_period = settings["wake_ms"] * SLOTS_PER_MS
+    request = settings["sleep_start"] + (wake_period if settings["duty"] else 0)
+    for _ in range(settings["sleep_count"]):
+        stop = -(-request // SLOTS_PER_BLOCK) + 1
+        span = sleep.Sleep(stop_block=stop, t0=stop * SLOTS_PER_BLOCK + NOTE_SLOTS,
+                           ticks=settings["sleep_ticks"] + WAKE_TICKS, cal_value=CAL_VALUE_2K, cal_log=11)
+        sleeps.append(span)
+        request = span.resume_block * SLOTS_PER_BLOCK + wake_period
+    return sleeps
+
+
+def model(args):
+    """The case on the model alone, with the sky file continuing at receiver
+    time t1 after every wake, and the checks of the proof on its records."""
+    status = prep(args)
+    if status:
+        return status
+    tally = Tally()
+    with open(os.path.join(args.out, "plan.json")) as handle:
+        plan = json.load(handle)
+    settings = plan["settings"]
+    horizon = settings["horizon"]
+    time_start = settings["time_start"]
+    intended = {channel: block for channel, block, _, _ in plan["loop_init"]}
+    commits = []
+    for row in trk_case.read_rows(os.path.join(args.out, "programs.txt")):
+        if intended.get(row[0]) == row[1]:
+            commits.append(trk_case.commit_from_log([row[1], row[0], trk.FULL] + row[2:]))
+    sleeps = model_schedule(settings)
+    segments = [(time_start, 0)] + [(span.t1, span.t1 - time_start) for span in sleeps]
+    data = samples.read(os.path.join(args.out, "stimulus.bin"))
+    stream = tracking_stream(data, segments, (horizon + 16) * SLOTS_PER_BLOCK)
+    epochs = tbase.epoch_slots(settings["meas_write"], settings["period_ms"], horizon * SLOTS_PER_BLOCK)
+    kept, skipped = sleep.moved_epochs(epochs, sleeps)
+    result = sleep.run_closed_loop(stream, commits, horizon, sleeps,
+                                   latches=[tbase.latch_sample(slot) for slot in kept])
+    made = sky.load_truth(os.path.join(args.out, "truth.json"))
+    meas = result.measurements(epochs)
+    for index, span in enumerate(sleeps):
+        print(f"figure: sleep {index}: S {span.stop_block}, t0 {span.t0}, t1 {span.t1}, R {span.resume_block}")
+    bits = [records.Record(words) for ring, words in result.records if ring == hwloop.BIT_RING]
+    print(f"figure: model: {len(result.wakes)} propagations, {len(result.dumps)} dumps, "
+          f"{sum(1 for record in meas if record.type == records.MEAS_HDR)} measurement epochs "
+          f"({sum(skipped)} skipped in sleep), {len(bits)} BITS records "
+          f"({sum(1 for record in bits if record.words[5] != 32)} partial)")
+    check_truth(tally, plan, result, segments, made, meas, sleeps)
+    if "bits" in plan["checks"]:
+        check_bits(tally, plan, made, segments, meas, bits, sleeps)
     return tally.done()
 
 
@@ -467,6 +591,10 @@ def main(argv=None):
     command = commands.add_parser("check")
     command.add_argument("--dir", required=True)
     command.set_defaults(handler=check)
+    command = commands.add_parser("model")
+    command.add_argument("--case", required=True)
+    command.add_argument("--out", required=True)
+    command.set_defaults(handler=model)
     args = parser.parse_args(argv)
     sky.tune_allocator()
     return args.handler(args)

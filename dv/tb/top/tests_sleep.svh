@@ -116,15 +116,16 @@ always @(posedge core_clk) begin
     end
 
     if (dut.trk_loop_prop.valid) begin
-      $fdisplay(slp_log, "req %0d %0d %0d %0d %0d %0d %0d %0d", dut.trk_loop_prop.channel,
+      $fdisplay(slp_log, "req %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", dut.trk_loop_prop.channel,
                 dut.trk_loop_prop.samples, dut.trk_loop_prop.carr_phase, dut.trk_loop_prop.carr_freq,
                 dut.trk_loop_prop.code_chip, dut.trk_loop_prop.code_frac, dut.trk_loop_prop.code_rate,
-                dut.trk_loop_prop.start_epoch);
+                dut.trk_loop_prop.start_epoch, dut.trk_loop_prop.host_loop, dut.trk_loop_prop.generation);
     end
     if (dut.loop_trk_prop.valid) begin
-      $fdisplay(slp_log, "rsp %0d %0d %0d %0d %0d %0d %0d", dut.loop_trk_prop.channel,
+      $fdisplay(slp_log, "rsp %0d %0d %0d %0d %0d %0d %0d %0d %0d", dut.loop_trk_prop.channel,
                 dut.loop_trk_prop.carr_phase, dut.loop_trk_prop.code_chip, dut.loop_trk_prop.code_frac,
-                dut.loop_trk_prop.chip_steps, $unsigned(dut.loop_trk_prop.carr_cycles), dut.loop_trk_prop.code_epochs);
+                dut.loop_trk_prop.chip_steps, $unsigned(dut.loop_trk_prop.carr_cycles), dut.loop_trk_prop.code_epochs,
+                dut.loop_trk_prop.carr_freq, dut.loop_trk_prop.code_rate);
     end
     if (dut.trk_tbase_prop.valid) begin
       $fdisplay(slp_log, "rep %0d %0d %0d", dut.trk_tbase_prop.channel, $unsigned(dut.trk_tbase_prop.carr_cycles),
