@@ -487,7 +487,7 @@ def record_block(words, horizon):
     time = words[2] | ((words[3] & 0xFFFF) << 32)
     if kind == 0x07:
         period = 2 if (words[0] >> 13) & 1 else 20
-        time += 32 * period * SLOTS_PER_MS
+        time += (words[5] & 0x3F or 32) * period * SLOTS_PER_MS
     return time // SLOTS_PER_BLOCK
 
 
