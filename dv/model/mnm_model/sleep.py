@@ -368,10 +368,6 @@ class SleepBitStage(hwloop.BitStage):
             count = getattr(state, "record_bits", 0)
             if not state.synced or count == 0:
                 continue
-            # Bit sync reads 0 from the acceptance of a FULL commit
-            accepted = self.commits.get(channel)
-            if accepted is not None and accepted[0] != state.generation:
-                continue
             sbas = len(state.histogram) == hwloop.SBAS_BIT_DUMPS
             first_bit = (state.bit_number - count) & MASK32
             words = records.bits_record(channel, state.generation, sbas, first_bit, state.record_time, state.word,

@@ -49,6 +49,9 @@ def prep(args):
     with open(os.path.join(args.out, "top.txt"), "a") as handle:
         for key, value in settings.items():
             handle.write(f"{key} {value}\n")
+    with open(os.path.join(args.out, "loop_regs.txt"), "w") as handle:
+        for name, value in hwloop_case.loop_registers(entries).items():
+            handle.write(f"{hwloop.LOOP_REGISTERS[name][0]} {value}\n")
     plan_path = os.path.join(args.out, "plan.json")
     with open(plan_path) as handle:
         plan = json.load(handle)
@@ -57,6 +60,15 @@ def prep(args):
     with open(plan_path, "w") as handle:
         json.dump(plan, handle, indent=1)
     return 0
+
+
+def loop_config(case_dir):
+    """Loop configuration from the registers that the bench wrote."""
+    names = {offset: name for name, (offset, _) in hwloop.LOOP_REGISTERS.items()}
+    values = {}
+    for offset, value in trk_case.read_rows(os.path.join(case_dir, "loop_regs.txt")):
+        values[names[offset]] = value
+    return hwloop.LoopConfig.from_registers(values)
 
 
 # ------------------------------------------------------------------------------
@@ -443,7 +455,7 @@ def check(args):
         epochs = tbase.epoch_slots(meas_rows[0][0], settings["period_ms"], horizon * SLOTS_PER_BLOCK)
     kept, skipped = sleep.moved_epochs(epochs, sleeps)
     latches = [tbase.latch_sample(slot) for slot in kept]
-    result = sleep.run_closed_loop(stream, commits, horizon, sleeps, latches=latches)
+    result = sleep.run_closed_loop(stream, commits, horizon, sleeps, config=loop_config(args.dir), latches=latches)
 
     check_propagation(tally, log, result, sleeps, offsets)
     check_dumps(tally, log, result, offsets)
@@ -564,7 +576,7 @@ def model(args):
     stream = tracking_stream(data, segments, (horizon + 16) * SLOTS_PER_BLOCK)
     epochs = tbase.epoch_slots(settings["meas_write"], settings["period_ms"], horizon * SLOTS_PER_BLOCK)
     kept, skipped = sleep.moved_epochs(epochs, sleeps)
-    result = sleep.run_closed_loop(stream, commits, horizon, sleeps,
+    result = sleep.run_closed_loop(stream, commits, horizon, sleeps, config=loop_config(args.out),
                                    latches=[tbase.latch_sample(slot) for slot in kept])
     made = sky.load_truth(os.path.join(args.out, "truth.json"))
     meas = result.measurements(epochs)

@@ -203,6 +203,18 @@ task automatic slp_prepare(input string name);
 endtask
 
 // The front end stops its clock while it is disabled and the sky runs on.
+// Loop registers of the case, written before any channel is enabled
+task automatic slp_loop_registers();
+  int          fd;
+  int unsigned offset;
+  logic [31:0] value;
+  fd = $fopen({trk_dir, "/loop_regs.txt"}, "r");
+  check(fd != 0, "loop_regs.txt written by the model");
+  if (fd == 0) return;
+  while ($fscanf(fd, "%d %d\n", offset, value) == 2) reg_write(12'(offset), value);
+  $fclose(fd);
+endtask
+
 task automatic slp_start(input bit with_channels);
   logic [31:0] value;
   fe_player.edge_period = 10 * CORE_HALF_PS;
@@ -216,6 +228,7 @@ task automatic slp_start(input bit with_channels);
     ring_setup(RING_BITS, SLP_BITS_BASE, SLP_BITS_SIZE);
     slp_bit_rptr = 0;
   end
+  slp_loop_registers();
   if (with_channels) begin
     trk_program_channels(1'b1);
     foreach (fw_loops[c]) fw_loops[c].active = 1'b0;
