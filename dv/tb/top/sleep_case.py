@@ -480,8 +480,16 @@ def check(args):
 
     want_bits = [shifted(words) for ring, words in result.records if ring == hwloop.BIT_RING]
     if settings.get("bit_ring"):
-        trk_case.compare_lists(tally, "BITS records", [record.without_seq() for record in got_bits][:len(want_bits)],
-                               want_bits)
+        # Records whose last bit ends past the horizon come from dumps that
+        # the model does not run.
+        ends = []
+        for record in got_bits:
+            value = records.decode_bits(record)
+            period = 2 if value["sbas"] else hwloop_case.GPS_BIT_MS
+            ends.append(value["time"] + (value["count"] or 32) * period * SLOTS_PER_MS)
+        have_bits = [record.without_seq() for record, end in zip(got_bits, ends)
+                     if record.type == records.BITS and end <= horizon * SLOTS_PER_BLOCK]
+        trk_case.compare_lists(tally, "BITS records", have_bits, want_bits)
         tally.note(f"{len(want_bits)} BITS records compared")
 
     if epochs:
