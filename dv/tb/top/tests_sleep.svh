@@ -116,15 +116,16 @@ always @(posedge core_clk) begin
     end
 
     if (dut.trk_loop_prop.valid) begin
-      $fdisplay(slp_log, "req %0d %0d %0d %0d %0d %0d %0d %0d", dut.trk_loop_prop.channel,
+      $fdisplay(slp_log, "req %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", dut.trk_loop_prop.channel,
                 dut.trk_loop_prop.samples, dut.trk_loop_prop.carr_phase, dut.trk_loop_prop.carr_freq,
                 dut.trk_loop_prop.code_chip, dut.trk_loop_prop.code_frac, dut.trk_loop_prop.code_rate,
-                dut.trk_loop_prop.start_epoch);
+                dut.trk_loop_prop.start_epoch, dut.trk_loop_prop.host_loop, dut.trk_loop_prop.generation);
     end
     if (dut.loop_trk_prop.valid) begin
-      $fdisplay(slp_log, "rsp %0d %0d %0d %0d %0d %0d %0d", dut.loop_trk_prop.channel,
+      $fdisplay(slp_log, "rsp %0d %0d %0d %0d %0d %0d %0d %0d %0d", dut.loop_trk_prop.channel,
                 dut.loop_trk_prop.carr_phase, dut.loop_trk_prop.code_chip, dut.loop_trk_prop.code_frac,
-                dut.loop_trk_prop.chip_steps, $unsigned(dut.loop_trk_prop.carr_cycles), dut.loop_trk_prop.code_epochs);
+                dut.loop_trk_prop.chip_steps, $unsigned(dut.loop_trk_prop.carr_cycles), dut.loop_trk_prop.code_epochs,
+                dut.loop_trk_prop.carr_freq, dut.loop_trk_prop.code_rate);
     end
     if (dut.trk_tbase_prop.valid) begin
       $fdisplay(slp_log, "rep %0d %0d %0d", dut.trk_tbase_prop.channel, $unsigned(dut.trk_tbase_prop.carr_cycles),
@@ -202,6 +203,18 @@ task automatic slp_prepare(input string name);
 endtask
 
 // The front end stops its clock while it is disabled and the sky runs on.
+// Loop registers of the case, written before any channel is enabled
+task automatic slp_loop_registers();
+  int          fd;
+  int unsigned offset;
+  logic [31:0] value;
+  fd = $fopen({trk_dir, "/loop_regs.txt"}, "r");
+  check(fd != 0, "loop_regs.txt written by the model");
+  if (fd == 0) return;
+  while ($fscanf(fd, "%d %d\n", offset, value) == 2) reg_write(12'(offset), value);
+  $fclose(fd);
+endtask
+
 task automatic slp_start(input bit with_channels);
   logic [31:0] value;
   fe_player.edge_period = 10 * CORE_HALF_PS;
@@ -215,6 +228,7 @@ task automatic slp_start(input bit with_channels);
     ring_setup(RING_BITS, SLP_BITS_BASE, SLP_BITS_SIZE);
     slp_bit_rptr = 0;
   end
+  slp_loop_registers();
   if (with_channels) begin
     trk_program_channels(1'b1);
     foreach (fw_loops[c]) fw_loops[c].active = 1'b0;
