@@ -34,12 +34,11 @@ esac
 mkdir -p "$out"
 if [[ $unit == mnm_top ]]; then
   printf -- '-F %s\n' "$root/rtl/$list" > "$out/files.f"
-  sdc=$root/syn/constraint.sdc
 else
   printf -- '%s\n-F %s\n-F %s\n' "$root/rtl/mnm_pkg.sv" "$root/rtl/common/common.f" \
     "$root/rtl/$list" > "$out/files.f"
-  sdc=$root/syn/sta/unit.sdc
 fi
+sdc=$root/syn/constraint.sdc
 
 # -----------------------------------------------------------------------------
 # Synthesis and timing
