@@ -78,8 +78,23 @@ FLOW_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/f
 synth: $(TOP_F)
 	$(MAKE) -C $(FLOW_HOME) $(FLOW_ARGS) synth
 
-pnr: $(TOP_F)
-	$(MAKE) -C $(FLOW_HOME) $(FLOW_ARGS)
+# The block is laid out unit by unit, smallest first, each in its own flow
+# folder. The correlator is left out until its lane count can be lowered
+# through a parameter. make -j3 pnr runs three units side by side.
+PNR_UNITS ?= mnm_pwr mnm_codegen mnm_snap mnm_fe mnm_loop_post mnm_tbase mnm_host mnm_loop \
+             mnm_trkeng mnm_acqctl
+PNR_CORES ?= 2
+PNR_RUNS   = $(addprefix pnr-,$(PNR_UNITS))
+
+.PHONY: $(PNR_RUNS)
+pnr: $(PNR_RUNS)
+
+$(PNR_RUNS): pnr-%: $(TOP_F)
+	@mkdir -p $(BUILD)/pnr/$*
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$* \
+	  MNM_ROOT=$(CURDIR) TOP=$* TOP_F=$(CURDIR)/$(TOP_F) NUM_CORES=$(PNR_CORES) \
+	  > $(BUILD)/pnr/$*/flow.log 2>&1 || { tail -30 $(BUILD)/pnr/$*/flow.log; exit 1; }
+	bash syn/pnr_check.sh $* $(CURDIR)/$(BUILD)/pnr/$*
 
 clean:
 	rm -rf $(BUILD)

@@ -3,7 +3,8 @@
 # =============================================================================
 #
 # Run through the top Makefile (make synth, make pnr), which sets MNM_ROOT,
-# TOP and TOP_F.
+# TOP and TOP_F. TOP names the block (mnm_top) or one unit of it, and the
+# sources of a unit are the part of the block file list that it needs.
 
 MNM_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 TOP      ?= mnm_top
@@ -16,10 +17,13 @@ export PLATFORM        = ihp-sg13g2
 # -----------------------------------------------------------------------------
 # Sources
 # -----------------------------------------------------------------------------
-# Every file that the synthesis view of the top needs, in dependency order
+# Every file that the synthesis view of the top needs
 export VERILOG_FILES = $(addprefix $(MNM_ROOT)/,$(shell cd $(MNM_ROOT) && \
   slang -q -D SYNTHESIS --top $(TOP) -F $(TOP_F) --parse-only --Mmodule /dev/stdout --depfile-trim \
   2>/dev/null | grep '\.sv$$'))
+ifeq ($(strip $(VERILOG_FILES)),)
+  $(error config.mk: no sources found for $(TOP) in $(TOP_F))
+endif
 export SDC_FILE = $(MNM_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
@@ -62,3 +66,16 @@ export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 20 20
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT   = 100
+
+# The SRAM outputs allow only 0.064 pF. Repair aims 20 % below every
+# capacitance limit, so that the first buffer after a macro output is placed
+# close enough for the routed wire to stay under it.
+export CAP_MARGIN = 20
+
+# Recovery and removal are left out of the floorplan repair, because the
+# reset nets are unbuffered until repair_design at placement and no gate
+# sizing can mend them. Each later stage is a new process and times them.
+export PRE_FLOORPLAN_TCL = $(MNM_ROOT)/syn/floorplan_timing.tcl
+
+# Worst slack per corner, unrouted nets and cell figures for make pnr
+export POST_FINAL_REPORT_TCL = $(MNM_ROOT)/syn/final_checks.tcl
