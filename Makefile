@@ -22,7 +22,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl/
 SLANG_LINT     = slang --quiet --top $(TOP) -Wunassigned-variable -Wundriven-port -Werror \
                  -f rtl/lint/slang.f
 
-.PHONY: all lint elab model test test-long accuracy ci mutants synth pnr clean
+.PHONY: all lint elab model test test-long accuracy ci mutants synth pnr gl clean
 
 all: ci
 
@@ -98,6 +98,13 @@ $(PNR_RUNS): pnr-%: $(TOP_F)
 
 clean:
 	rm -rf $(BUILD)
+
+# The netlist of make synth, started from X in Icarus, or another given by
+# GL_NETLIST
+GL_NETLIST ?= $(CURDIR)/$(BUILD)/flow/results/ihp-sg13g2/menominee/base/1_2_yosys.v
+
+gl:
+	bash dv/gl/run.sh $(GL_NETLIST) $(CURDIR)/$(BUILD)/gl
 
 # -----------------------------------------------------------------------------
 # Synthesis timing, outside CI
