@@ -70,13 +70,15 @@ foreach port [all_inputs] {
 # -----------------------------------------------------------------------------
 # Port delays
 # -----------------------------------------------------------------------------
-# Every port gets a maximum and a minimum delay, as a fraction of the period
-# of its clock. Ports without a clock of their own are given the core clock.
+# Every port gets a maximum delay as a fraction of the period of its clock.
+# The minimum delays are fractions of the core period on every clock,
+# because a hold margin of 5 % of the always-on period (1.5 us) could never be
+# met. Ports without a clock of their own are given the core clock.
 proc constrain_inputs {clock period ports} {
-  global max_fraction min_fraction
+  global max_fraction min_fraction core_period
   if {[llength $ports] != 0} {
     set_input_delay -clock $clock -max [expr {$period * $max_fraction}] [get_ports $ports]
-    set_input_delay -clock $clock -min [expr {$period * $min_fraction}] [get_ports $ports]
+    set_input_delay -clock $clock -min [expr {$core_period * $min_fraction}] [get_ports $ports]
   }
 }
 
@@ -86,10 +88,10 @@ constrain_inputs $reference $core_period $core_inputs
 constrain_inputs $reference $core_period $async_inputs
 
 proc constrain_outputs {clock period ports} {
-  global max_fraction min_fraction
+  global max_fraction min_fraction core_period
   if {[llength $ports] != 0} {
     set_output_delay -clock $clock -max [expr {$period * $max_fraction}] [get_ports $ports]
-    set_output_delay -clock $clock -min [expr {-$period * $min_fraction}] [get_ports $ports]
+    set_output_delay -clock $clock -min [expr {-$core_period * $min_fraction}] [get_ports $ports]
   }
 }
 
