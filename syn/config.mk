@@ -67,10 +67,11 @@ export MACRO_PLACE_HALO  = 20 20
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT   = 100
 
-# The SRAM outputs allow only 0.064 pF. Repair aims 20 % below every
-# capacitance limit, so that the first buffer after a macro output is placed
-# close enough for the routed wire to stay under it.
-export CAP_MARGIN = 20
+# The SRAM outputs allow only 0.064 pF, and repair does not buffer a net
+# driven by a macro, so each loaded output gets one buffer after the
+# floorplan. Repair aims 20 % below every capacitance limit.
+export POST_FLOORPLAN_TCL = $(MNM_ROOT)/syn/sram_buffers.tcl
+export CAP_MARGIN         = 20
 
 # Recovery and removal are left out of the floorplan repair, because the
 # reset nets are unbuffered until repair_design at placement and no gate

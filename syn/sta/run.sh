@@ -14,6 +14,14 @@ export PDK_ROOT=${PDK_ROOT:-/opt/pdk}
 export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 export TMPDIR=/tmp
 
+# Repair keeps the capacitance margin of the flow
+CAP_MARGIN=$(sed -n 's/^export CAP_MARGIN *= *//p' "$root/syn/config.mk")
+if [[ -z $CAP_MARGIN ]]; then
+  echo "$(basename "$0"): no CAP_MARGIN in syn/config.mk" >&2
+  exit 1
+fi
+export CAP_MARGIN
+
 # -----------------------------------------------------------------------------
 # Unit file lists
 # -----------------------------------------------------------------------------

@@ -12,6 +12,14 @@ out=${OUT_DIR:-$root/build/synth_sta}
 export PDK_ROOT=${PDK_ROOT:-/opt/pdk}
 export TMPDIR=/tmp
 
+# Repair keeps the capacitance margin of the flow
+CAP_MARGIN=$(sed -n 's/^export CAP_MARGIN *= *//p' "$root/syn/config.mk")
+if [[ -z $CAP_MARGIN ]]; then
+  echo "$(basename "$0"): no CAP_MARGIN in syn/config.mk" >&2
+  exit 1
+fi
+export CAP_MARGIN
+
 if [[ ! -f $results/1_synth.odb ]]; then
   echo "synth_sta.sh: no netlist $results/1_synth.odb, run make synth first" >&2
   exit 1

@@ -68,7 +68,8 @@ report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
 # net over the Liberty limits gets a new tree, as the flow does before
 # placement. No cell is resized for timing.
 remove_buffers
-repair_design -pre_placement
+source [file join [file dirname [info script]] .. sram_buffers.tcl]
+repair_design -pre_placement -cap_margin $::env(CAP_MARGIN)
 set counts [count_cells]
 set units  [count_units]
 

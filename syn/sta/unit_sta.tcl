@@ -48,7 +48,8 @@ report_check_types -max_fanout -violators > $out_dir/$top.fanout.txt
 # placement. ABC builds long buffer chains on wide selects in a flat netlist,
 # and they would otherwise dominate the paths. No cell is resized for timing.
 remove_buffers
-repair_design -pre_placement
+source [file join [file dirname [info script]] .. sram_buffers.tcl]
+repair_design -pre_placement -cap_margin $::env(CAP_MARGIN)
 set counts [count_cells]
 
 set summary [open $out_dir/$top.sta.txt w]
