@@ -63,9 +63,13 @@ export PDN_TCL               = $(MNM_ROOT)/syn/pdn.tcl
 export CORNERS           = slow fast
 export CORE_UTILIZATION  = 35
 export PLACE_DENSITY     = 0.55
-export MACRO_PLACE_HALO  = 20 20
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT   = 100
+
+# The SRAM pins lie along one edge. With a 20 um halo two macros placed pin
+# edge to pin edge left a 40 um channel that global routing could not clear
+# (mnm_snap), so the halo is doubled.
+export MACRO_PLACE_HALO = 40 40
 
 # The SRAM outputs allow only 0.064 pF, and repair does not buffer a net
 # driven by a macro, so each loaded output gets one buffer after the
