@@ -30,9 +30,11 @@ iverilog -g2012 -gno-specify -o "$build/mnm_gl_tb.vvp" -s mnm_gl_tb \
 # Tests
 # -----------------------------------------------------------------------------
 status=0
+count=0
 while read -r name bench plusargs budget marker; do
   [[ -z $name || $name == \#* ]] && continue
   [[ $plusargs == - ]] && plusargs=
+  count=$((count + 1))
   start=$(date +%s)
   if vvp -n "$build/$bench.vvp" +cycles="$budget" $plusargs > "$build/$name.log" 2>&1 \
      && grep -q "^GL PASS" "$build/$name.log"; then
@@ -48,4 +50,9 @@ while read -r name bench plusargs budget marker; do
   fi
   echo "$name: $result in $(( $(date +%s) - start )) s, $(grep -o '^[0-9]* core cycles' "$build/$name.log" || echo 'no cycle count')"
 done < "$root/dv/gl/gl.list"
+
+if [[ $count == 0 ]]; then
+  echo "run.sh: no test in dv/gl/gl.list" >&2
+  exit 1
+fi
 exit $status
