@@ -52,8 +52,9 @@ violations=$(grep -c "violation type" "$drc")
 # Wall time of the flow is the sum of its stage logs
 seconds=$(cat "$logs"/*.log 2>/dev/null | awk '
   /^Elapsed time:/ {
-    count = split($3, part, ":")
-    sub(/\[h:\]min:sec\./, "", part[count])
+    stamp = $3
+    sub(/\[h:\]min:sec\./, "", stamp)
+    count = split(stamp, part, ":")
     total += (count == 3) ? part[1] * 3600 + part[2] * 60 + part[3] : part[1] * 60 + part[2]
   }
   END { printf "%d", total }')
