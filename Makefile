@@ -22,7 +22,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl/
 SLANG_LINT     = slang --quiet --top $(TOP) -Wunassigned-variable -Wundriven-port -Werror \
                  -f rtl/lint/slang.f
 
-.PHONY: all lint elab model test test-long accuracy coverage ci mutants formal synth pnr clean
+.PHONY: all lint elab model test test-long accuracy coverage ci mutants formal synth pnr gl clean
 
 all: ci
 
@@ -99,11 +99,33 @@ FLOW_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/f
 synth: $(TOP_F)
 	$(MAKE) -C $(FLOW_HOME) $(FLOW_ARGS) synth
 
-pnr: $(TOP_F)
-	$(MAKE) -C $(FLOW_HOME) $(FLOW_ARGS)
+# The block is laid out unit by unit, smallest first, each in its own flow
+# folder. The correlator is left out until its lane count can be lowered
+# through a parameter. make -j3 pnr runs three units side by side.
+PNR_UNITS ?= mnm_pwr mnm_codegen mnm_snap mnm_fe mnm_loop_post mnm_tbase mnm_host mnm_loop \
+             mnm_trkeng mnm_acqctl
+PNR_CORES ?= 2
+PNR_RUNS   = $(addprefix pnr-,$(PNR_UNITS))
+
+.PHONY: $(PNR_RUNS)
+pnr: $(PNR_RUNS)
+
+$(PNR_RUNS): pnr-%: $(TOP_F)
+	@mkdir -p $(BUILD)/pnr/$*
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$* \
+	  MNM_ROOT=$(CURDIR) TOP=$* TOP_F=$(CURDIR)/$(TOP_F) NUM_CORES=$(PNR_CORES) \
+	  > $(BUILD)/pnr/$*/flow.log 2>&1 || { tail -30 $(BUILD)/pnr/$*/flow.log; exit 1; }
+	bash syn/pnr_check.sh $* $(CURDIR)/$(BUILD)/pnr/$*
 
 clean:
 	rm -rf $(BUILD)
+
+# The netlist of make synth, started from X in Icarus, or another given by
+# GL_NETLIST
+GL_NETLIST ?= $(CURDIR)/$(BUILD)/flow/results/ihp-sg13g2/menominee/base/1_2_yosys.v
+
+gl:
+	bash dv/gl/run.sh $(GL_NETLIST) $(CURDIR)/$(BUILD)/gl
 
 # -----------------------------------------------------------------------------
 # Synthesis timing, outside CI

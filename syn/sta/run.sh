@@ -14,6 +14,14 @@ export PDK_ROOT=${PDK_ROOT:-/opt/pdk}
 export FLOW_HOME=${FLOW_HOME:-/opt/orfs/flow}
 export TMPDIR=/tmp
 
+# Repair keeps the capacitance margin of the flow
+CAP_MARGIN=$(sed -n 's/^export CAP_MARGIN *= *//p' "$root/syn/config.mk")
+if [[ -z $CAP_MARGIN ]]; then
+  echo "$(basename "$0"): no CAP_MARGIN in syn/config.mk" >&2
+  exit 1
+fi
+export CAP_MARGIN
+
 # -----------------------------------------------------------------------------
 # Unit file lists
 # -----------------------------------------------------------------------------
@@ -34,12 +42,11 @@ esac
 mkdir -p "$out"
 if [[ $unit == mnm_top ]]; then
   printf -- '-F %s\n' "$root/rtl/$list" > "$out/files.f"
-  sdc=$root/syn/constraint.sdc
 else
   printf -- '%s\n-F %s\n-F %s\n' "$root/rtl/mnm_pkg.sv" "$root/rtl/common/common.f" \
     "$root/rtl/$list" > "$out/files.f"
-  sdc=$root/syn/sta/unit.sdc
 fi
+sdc=$root/syn/constraint.sdc
 
 # -----------------------------------------------------------------------------
 # Synthesis and timing
