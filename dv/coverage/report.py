@@ -8,7 +8,7 @@ The data files come from benches built with run_tests.py --coverage. They
 are merged with verilator_coverage, exclusions are applied, and the lines
 and branches of the design files are totalled per unit. The target fails
 below the line or branch goal, on a cover point of the plan that is not hit
-or not found, on an exclusion without a reason or that matches nothing, on
+(unless it is listed in known.txt with a reason) or not found, on an exclusion without a reason or that matches nothing, on
 a missing or unparsable data file, and on a failed test.
 """
 
@@ -123,6 +123,23 @@ def read_plan(path):
     return planned
 
 
+def read_known(path):
+    """Cover points listed as known misses, with their reasons."""
+    known, errors = {}, []
+    if not path.exists():
+        return known, errors
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split(None, 2)
+        if len(fields) < 3:
+            errors.append(f"{path.name}:{number}: a known miss needs a checker, a name and a reason")
+            continue
+        known[(fields[0], fields[1])] = fields[2]
+    return known, errors
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -139,11 +156,13 @@ def main():
                         help="name and status per test from run_tests.py, may be repeated")
     parser.add_argument("--exclusions", type=Path, help="default dv/coverage/exclusions.txt")
     parser.add_argument("--plan", type=Path, help="default doc/verification.rst")
+    parser.add_argument("--known", type=Path, help="default dv/coverage/known.txt")
     args = parser.parse_args()
 
     root = args.root.resolve()
     exclusions_path = args.exclusions or root / "dv/coverage/exclusions.txt"
     plan_path = args.plan or root / "doc/verification.rst"
+    known_path = args.known or root / "dv/coverage/known.txt"
     problems = []
 
     # Tests and their data
@@ -250,6 +269,10 @@ def main():
     # Cover points of the plan
     print("\nCover points")
     planned = read_plan(plan_path) if plan_path.exists() else []
+    known, known_errors = read_known(known_path)
+    problems.extend(known_errors)
+    for point in sorted(set(known) - set(planned)):
+        problems.append(f"known miss {point[0]}.{point[1]} is not in the plan")
     if not planned:
         problems.append(f"no cover points found in {plan_path}")
     for checker, name in planned:
@@ -261,7 +284,12 @@ def main():
         tests = hit_by.get((checker, name), [])
         shown = ", ".join(tests[:4]) + (f" and {len(tests) - 4} more" if len(tests) > 4 else "")
         print(f"  {'hit ' if count else 'MISS'} {checker}.{name} {count}" + (f" ({shown})" if tests else ""))
-        if not count:
+        if (checker, name) in known:
+            if count:
+                print(f"    listed as a known miss but hit, so remove it from {known_path.name}")
+            else:
+                print(f"    known miss: {known[(checker, name)]}")
+        elif not count:
             problems.append(f"cover point {checker}.{name} is not hit")
     for checker, name in sorted(set(covers) - set(planned)):
         problems.append(f"cover point {checker}.{name} is not in the plan")
