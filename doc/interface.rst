@@ -672,6 +672,13 @@ FLL_K1    w_f^2 x T x S_F                      373.7    B_f = 10 Hz
 FLL_K2    1.414 x w_f x S_F                    28007    B_f = 10 Hz
 ========= ==================================== ======== ================
 
+The reset coefficients give the closed loop s^3 + 2.4 w_p s^2 + 1.1 w_p^2 s
++ w_p^3, whose complex poles have a damping of 0.215, so the loop rings for
+several hundred milliseconds after a pull-in. Where the filter frequency
+must settle quickly, as before a sleep (Section 9.6), software can program
+a better-damped form such as s^3 + 2 w s^2 + 2 w^2 s + w^3, with PLL_K2 =
+2 x w^2 x T x S_F and PLL_K3 = 2 x w x S_F.
+
 Because u and N x A scale with the interval, the bandwidths hold in hertz
 when the interval becomes the bit. B_p x N x T should then stay under
 about 0.1, so PLL_K1 to PLL_K3 are normally lowered before BIT_UPDATE is

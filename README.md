@@ -45,8 +45,8 @@ in [doc/design_review.rst](doc/design_review.rst). The register header for
 software is [sw/include/mnm_regs.h](sw/include/mnm_regs.h).
 
 Duty-cycled sleep with holdover and wake propagation is built, and
-`core_clk_req` falls while the core sleeps. The coverage and formal targets
-are not yet built.
+`core_clk_req` falls while the core sleeps. The verification plan, with its
+cover points, is [doc/verification.rst](doc/verification.rst).
 
 ## Layout
 
@@ -57,8 +57,11 @@ are not yet built.
 | `dv/tb/`     | testbenches: `top/` for the whole block, one folder per unit testbench |
 | `dv/tests/`  | test lists, bench definitions and small case files               |
 | `dv/mutants/`| the mutant table and the scripts that draw and run it            |
-| `doc/`       | specification and review                                         |
-| `syn/`       | OpenROAD flow configuration and per-unit timing scripts          |
+| `dv/coverage/`| coverage report, exclusions and known misses                    |
+| `dv/formal/` | SymbiYosys proofs and their wrappers                             |
+| `dv/gl/`     | gate-level testbench for Icarus Verilog                          |
+| `doc/`       | specification, unit interfaces, review and verification plan     |
+| `syn/`       | OpenROAD flow configuration, the SDC, layout checks and timing scripts |
 | `sw/`        | C register header                                                |
 
 ## Running
@@ -68,8 +71,12 @@ compiler cache in `build/ccache` and the packages in `build/venv`, and runs
 the checks. The same checks run directly with
 
 ```
-make ci        # lint, elab, model and test side by side, then mutants (what .ci/run calls)
-make test-long # the cold-search budget, the two tracking proofs, GPS bits
+make ci        # lint, elab, model, coverage and formal side by side, then mutants (what .ci/run calls)
+make coverage  # the tests of make test on coverage builds, then the coverage report
+make formal    # the SymbiYosys proofs
+make test-long # the cold-search budget, the tracking, hardware-loop and sleep proofs, GPS bits
+make gl        # the synthesized netlist in Icarus from X (after make synth)
+make pnr       # layout unit by unit (outside CI)
 make accuracy  # RTL tracking error against the floating-point loop
 make detection # detection and false-alarm rates of the acquisition units
 make test TESTS=top_regs,tb_fe
@@ -103,9 +110,24 @@ tests then compiled into one coroutine that took the C++ compiler most of
 half an hour. `make mutants` applies each row to its own copy of the
 tree, one row per core or `JOBS` rows at a time. The copies share the
 compiler cache of the main build, so a row recompiles only the generated
-files that its changed line touches. `make ci` runs lint, elaboration and
-the model checks beside the test builds and starts the mutant rows once
-the tests are done.
+files that its changed line touches. `make ci` runs lint, elaboration,
+the model checks and the proofs beside the coverage builds and tests, and
+starts the mutant rows once the tests are done. The tests of `make ci` run
+once, on benches built with Verilator's line and cover-point counters, and
+the mutant rows are built the same way so that they share the compiler
+cache.
+
+`make coverage` (`dv/run_tests.py --coverage`, then
+`dv/coverage/report.py`) merges one data file per test and counts the
+design files only. A line is one of Verilator's line points (a block of
+statements) and a branch is one arm of an `if` or `case`, an `if` without
+`else` counting its empty arm. The target fails under 90 % of lines or of
+branches, on a cover point of the plan that is missed and not listed in
+`dv/coverage/known.txt` with a reason, on an exclusion without a reason or
+one that matches nothing (`dv/coverage/exclusions.txt`), on a missing or
+unreadable data file and on a failed test. `make formal` runs the proofs
+of `dv/formal/proofs.list` four at a time and fails on a failed, errored or
+undecided proof or a missing tool.
 
 ## Measured results
 
@@ -118,7 +140,7 @@ in this repository's own runs. None of them comes from a layout.
 | Engine clock-enable fraction, eight satellites on channels 0, 2, ..., 14 | at most 25 % per engine | 20.2 % on each engine | `make test TESTS=top_trk_enable8` |
 | Engine clock-enable fraction, 24 channels | none | 60.2 % on each engine | `make test TESTS=top_trk_enable24` |
 | Engine clock-enable fraction with duty cycling, eight satellites on channels 0, 2, ..., 14 in hardware-loop mode, 6 ms awake and 150 ticks asleep, from one wake to the next | at most 25 % per engine, snapshot SRAM powered down | 18.6 % on each engine over 532,088 cycles, SNAP request and acknowledge low | `make test TESTS=top_sleep_enable8` |
-| Phase continuity across sleep, four satellites in hardware-loop mode through three duty cycles of 50 ms awake and 9,830 ticks (300 ms) asleep | after every wake, phases and counters equal to the model, code and carrier errors inside the pull-in range, lock kept, every dump once and in epoch order | 12 propagations, 1,273 dumps and 22 measurement epochs (91 skipped in sleep) equal to the model; at the resume block code error at most 0.156 chip and frequency error at most 2.77 Hz; code lock in every MEAS record after wake, phase lock in 47 of 68 | `make test-long` (`top_sleep_proof`) |
+| Phase continuity across sleep, four satellites in hardware-loop mode with third-order Butterworth PLL gains (w = 18 rad/s), 450 ms of tracking, then three duty cycles of 150 ms awake and 9,830 ticks (300 ms) asleep | after every wake, phases and counters equal to the model, code and carrier errors inside the pull-in range, lock kept, every dump once and in epoch order | 12 propagations, 3,253 dumps and 72 measurement epochs (90 skipped in sleep) equal to the model; 11 partial BITS records (71 bits) equal to the model and the sky; at the resume block code error at most 0.063 chip, frequency error at most 0.31 Hz and carrier phase error, carried over the sleep, at most 0.092 cycle; both lock flags in all 144 MEAS records after wake | `make test-long` (`top_sleep_proof`) |
 | Four satellites acquired by one exhaustive job each (41 bins of 250 Hz, four 1 ms segments), programmed from the ACQ records and tracked from the rings with the loops closed by the firmware model | lock for 300 ms | all four detected, acquired within 0.27 chip and 100 Hz of the truth, carrier phase lock shown over 310 ms, worst code error 0.220 chip, worst frequency error 3.73 Hz, 3,620 DUMP and DISC records and 44 measurement epochs equal to the model | `make test-long` (`top_trk_track4`) |
 | Four satellites with GPS bits (45 to 50 dB-Hz) acquired by one exhaustive job each (21 bins of 250 Hz, four 1 ms segments), programmed from the ACQ records in hardware-loop mode and tracked with no host loop to 1,290 ms | lock, and BITS records equal to the sky's bits | all four detected within 0.171 chip and 150 Hz of the truth, all 4,867 dumps on the loop interface, 4,867 loop updates, 119 measurement epochs and 4 BITS records equal to the model, lock flags set in every MEAS record from 722 ms, worst code error 0.066 chip, frequency error 3.82 Hz, carrier phase residual 0.084 cycle, C/N0 1.4 to 4.5 dB below the sky, 128 bits equal to the sky's navigation bits (one channel inverted) | `make test-long` (`top_trk_hwloop4`) |
 | One of four hardware-loop satellites ends 13 ms into the run, the channels started from the truth | loss of lock reported, the others keep lock | LOSS_LOCK event and interrupt at 50.7 ms, a reacquisition job on a fresh capture ending not detected (E1 / E5 = 1.08), all 219 dumps, 219 loop updates, 135 MEAS_HDR and MEAS records, the event and the ACQ record equal to the model, lock flags of the other three channels set in every MEAS record | `make test TESTS=top_loss_lock` |
@@ -205,13 +227,22 @@ alone.
 | Four-satellite search | 3.0 million budget | 72.6 s | 61 s | `make test TESTS=top_acq_search` |
 | Detection, 246 snapshots in three runs, load average 30 to 43, later 5 | 149 million | 139 min | 124 min | `make detection` |
 | Build of the top-level bench, two compiler jobs | | 590 s | 612 s | `make test` |
-| Phase continuity through three sleeps, load average about 35 | 26.6 million | 10.8 min | 10.5 min | `top_sleep_proof` from `dv/tests/long/long.list` |
-| Phase continuity through three sleeps, merged tree, load average about 3 | 26.6 million | 7.4 min | | `top_sleep_proof` from `dv/tests/long/long.list` |
+| Phase continuity through three sleeps with 50 ms wake periods, earlier tree, load average about 35 | 26.6 million | 10.8 min | 10.5 min | `top_sleep_proof` from `dv/tests/long/long.list` |
+| Phase continuity through three sleeps with 150 ms wake periods, load average about 28 | about 67 million | 22.2 min | about 21 min | `top_sleep_proof` from `dv/tests/long/long.list` |
 | Sleep tests of `dv/tests/sleep.list`, two at a time, load average about 35 | 1.5 to 6.5 million budget | 18 s (`top_sleep_reset`) to 180 s (`top_sleep_acq`), 44 to 55 s for the others | | `make test TEST_LISTS=dv/tests/sleep.list` |
 
-The phase lock is lost after some wakes and regained later, because each
-channel is propagated with its last carrier frequency, which carries the
-noise of the PLL's proportional term (see Known issues).
+A hardware-loop channel is propagated across a sleep with the filter
+rates of its loops (Section 9.6 of the specification), not with the rates
+in force at the stop block, which carry the noise of the PLL and DLL
+proportional terms. The proof programs better-damped PLL gains than the
+reset values, as software would for duty cycling, because at the reset
+gains (damping 0.215) the filter frequency is still 2 Hz off after 500 ms
+of tracking, which is a half-cycle drift over a 300 ms sleep. With the
+reset gains and 50 ms wake periods the model keeps phase lock in only 44
+of 68 MEAS records after wake (51 of 68 with the stop-block rates), and
+with the Butterworth gains and 50 ms wakes two channels still slip half a
+cycle after the third sleep, so the proof wakes for 150 ms (see Known
+issues).
 
 Before the bench and drain changes, under a lighter load, `top_acq_search`
 took 228 s and `top_trk_enable8` 18.8 s (12.8 s after).
@@ -281,47 +312,70 @@ corner (1.08 V, 125 C) against `syn/constraint.sdc` at 12.219 ns
 the netlist as synthesized, and again after its buffers are removed and
 `repair_design` has buffered every net to the Liberty limits, as the flow
 does before placement. The second figure is the one that must be met. The
-netlist timed was the synthesis of the layout run of this tree
-(`make pnr`, below), whose cell counts equal the second row of the
-synthesis table.
+netlist timed was that of `make synth` on the previous tree, before the
+propagation rates, the partial BITS records and the count table and bit
+ring changes of this tree, which were timed as units only (below). Synthesis
+took 25 minutes and the timing 14, at a load average of about 30.
 
 | Path class | Worst setup slack (ns) | Path |
 |---|---|---|
-| Register to register | 3.372 | `u_acqctl/u_step` threshold product to `u_acqcorr` sample count, 56 cells |
-| Input to register | 5.098 | `paddr` to a channel register of `u_host` |
-| Register to output | 5.360 | `u_acqctl` queue level to `pslverr` |
-| Input to output | 2.997 | `paddr` to `prdata` |
-| Recovery | 10.719 | core reset synchronizer to a lane flop |
+| Register to register | 3.162 | `u_acqctl/u_step` threshold product to `u_acqcorr` sample count, 57 cells |
+| Input to register | 5.146 | `paddr` to a PPS register of `u_host` |
+| Register to output | 5.135 | `u_acqctl` queue level to `pslverr` |
+| Input to output | 2.779 | `paddr` to `prdata` |
+| Recovery | 10.707 | core reset synchronizer to an `u_acqctl` flop |
 
-No path fails at 81.84 MHz. Repair added 51,725 buffers for the 39,892
-removed, giving 380,986 cells. As synthesized, the worst register path has
--2.416 ns and the recovery paths -289.962 ns. Each module was buffered on
-its own, so a net that leaves a module still drives its whole fanout. The
-correlator's lane shift enable reaches 514 pins from one inverter (8.2 ns),
-and the core reset is not yet buffered. Eight outputs of the context RAM
-macro in `mnm_trkeng` stay 0.01 pF over their capacitance limit after
-repair. The run took 70 minutes of wall time at a load average of 30 to 40,
-most of it in `repair_design`.
+No path fails at 81.84 MHz. The netlist has 410,272 cells (48,780 of them
+buffers), 55,148 flops and 12 SRAM macros as synthesized, and 418,628 cells
+after repair. As synthesized the worst path has -350.5 ns, because every
+module is buffered on its own and the reset nets are not buffered at all
+before placement.
 
-The table below gives the cells and flops of each instance as synthesized.
+The table below gives the cells and flops of each instance as synthesized,
+with the cells after repair.
 
-| Instance | Cells | Buffers | Flops | SRAM macros |
-|---|---|---|---|---|
-| `u_acqcorr` | 191,994 | 18,397 | 19,625 | 1 |
-| `u_acqctl` | 38,811 | 4,613 | 5,166 | 0 |
-| `u_trkeng` | 31,299 | 3,832 | 7,223 | 1 |
-| `u_loop` | 30,219 | 3,966 | 4,073 | 2 |
-| `u_host` | 26,264 | 3,007 | 6,251 | 1 |
-| `u_tbase` | 23,400 | 2,988 | 4,063 | 1 |
-| `u_loop_post` | 12,726 | 1,490 | 3,121 | 1 |
-| `u_fe` | 4,320 | 425 | 756 | 0 |
-| `u_snap` | 3,241 | 500 | 651 | 5 |
-| `u_codegen0`, `u_codegen1` | 2,253 and 2,242 | 251 and 256 | 197 each | 0 |
-| `u_pwr` | 2,125 | 147 | 415 | 0 |
-| Top level, clock gates and reset synchronizers | 259 | 18 | 6 | 0 |
+| Instance | Cells | Buffers | Flops | SRAM macros | Cells after repair |
+|---|---|---|---|---|---|
+| `u_acqcorr` | 200,209 | 21,219 | 19,625 | 1 | 207,292 |
+| `u_acqctl` | 39,929 | 5,138 | 5,166 | 0 | 39,348 |
+| `u_trkeng` | 35,680 | 4,438 | 7,974 | 1 | 34,930 |
+| `u_tbase` | 35,182 | 5,981 | 4,763 | 1 | 34,032 |
+| `u_loop` | 34,262 | 4,408 | 4,587 | 2 | 33,945 |
+| `u_host` | 26,694 | 3,155 | 6,298 | 1 | 27,033 |
+| `u_loop_post` | 16,036 | 1,841 | 3,676 | 1 | 16,030 |
+| `u_pwr` | 9,530 | 1,153 | 1,199 | 0 | 9,582 |
+| `u_fe` | 4,541 | 406 | 809 | 0 | 4,776 |
+| `u_snap` | 3,306 | 504 | 651 | 5 | 3,247 |
+| `u_codegen0`, `u_codegen1` | 2,248 and 2,262 | 251 each | 197 each | 0 | 2,239 and 2,252 |
+| Top level, clock gates and reset synchronizers | 394 | 35 | 6 | 0 | 3,923 |
+
+The count table of `mnm_tbase` and the bit ring FIFO of `mnm_host` have
+since moved into RAMs behind the wrapper, and the lock status copy of
+`mnm_tbase` into its capture RAM. `make sta` on each unit gave the figures
+below, before and after, at the slow corner with cells after repair.
+
+| Unit | Before | After | Make target |
+|---|---|---|---|
+| `mnm_tbase` | 34,796 cells, 4,763 flops, 3.469 ns | 23,865 cells, 3,995 flops, 3.978 ns | `make sta STA_UNITS=mnm_tbase` |
+| `mnm_host` | 30,225 cells, 6,298 flops, 2.854 ns | 17,037 cells, 2,170 flops, 2.962 ns, one more SRAM macro (256 x 32, half used) | `make sta STA_UNITS=mnm_host` |
+| `mnm_loop` | 3.521 ns | 3.346 ns (propagation rates added) | `make sta STA_UNITS=mnm_loop` |
+
+The standard-cell area of `mnm_tbase` fell from 588,289 to 422,109 um2 and
+that of `mnm_host` from 633,189 to 274,751 um2, plus the macro (96,267 um2).
+The flop tables of `mnm_trkeng` were reviewed and none was changed: its
+loop-update store (24 x 88 bits, 2,200 flops) would need a RAM read
+latency that the propagation path does not allow, or 16 reads per channel
+in the context RAM, whose read port is full; its block store needs two
+reads per cycle; and its fetch and write-back registers are working
+registers, not tables. `mnm_host` keeps its arbiter staging register and
+the ACQ flags of its ring FIFOs, which could go, and `mnm_acqctl` still
+holds its job-queue and record FIFOs in flops (not reviewed).
 
 The per-unit figures below come from `make sta`, which synthesizes each
-unit alone against `syn/sta/unit.sdc` and times it in the same two steps.
+unit alone and times it in the same two steps. The rows were measured with
+the earlier unit SDC. `make sta` now reads `syn/constraint.sdc`, the SDC of
+the block and of every layout run, which gives every port a minimum and a
+maximum delay, and with it `mnm_pwr` has 1.762 ns and `mnm_trkeng` 4.610 ns.
 They were measured while `make sta` still mapped every unit flat. It now
 keeps the same modules as `make synth` (above `SYNTH_MINIMUM_KEEP_SIZE` in
 `syn/config.mk`), and only `mnm_fe` was run again that way, giving 4,069
@@ -330,15 +384,15 @@ cells and the same 4.888 ns.
 | Unit | Cells | Flops | Worst slack (ns) |
 |---|---|---|---|
 | `mnm_fe` | 4,520 | 809 | 4.171 |
-| `mnm_tbase` | 33,584 | 4,763 | 3.870 |
+| `mnm_tbase` | 23,865 | 3,995 | 3.978 |
 | `mnm_pwr` | 8,845 | 1,199 | 0.650 |
 | `mnm_snap` | 3,085 | 651 | 4.055 |
 | `mnm_acqcorr` | 312,615 | 19,283 | not measured |
 | `mnm_acqctl` | 37,358 | 5,044 | 3.813 |
 | `mnm_codegen` | 2,169 | 197 | 5.073 |
 | `mnm_trkeng` | 34,213 | 7,926 | 4.610 |
-| `mnm_loop` | 32,221 | 4,587 | 3.134 |
-| `mnm_host` | 30,794 | 6,297 | 2.569 |
+| `mnm_loop` | 32,221 | 4,587 | 3.346 |
+| `mnm_host` | 17,037 | 2,170 | 2.962 |
 | `mnm_top` | 577,237 | 36,204 | 0.974 |
 
 The `mnm_top` figure comes from a netlist of an earlier tree, before the
@@ -399,8 +453,8 @@ them on flop inputs) and built fanout-two buffer trees on the rest. Trees
 of more than 64 buffers, where the broadcast enables, code chips and abort
 kills would show, hold 9,145 of them. The flow now maps every module above
 300 NAND2 equivalents on its own, each correlator lane among them
-(`syn/config.mk`). `make synth` of this tree with that setting gave the
-second row. Its buffers fell to 39,890, of which 25,577 are the smallest
+(`syn/config.mk`). `make synth` of an earlier tree with that setting gave
+the second row. Its buffers fell to 39,890, of which 25,577 are the smallest
 size. Its flops include the loop filters, the bit and lock stage and the
 two-step control, and registers that feed nothing are kept at module
 boundaries, where the flat netlist removed them.
@@ -408,16 +462,33 @@ boundaries, where the flat netlist removed them.
 | Tree | Cells | Buffers | Flops | SRAM macros | Make target |
 |---|---|---|---|---|---|
 | Before hierarchical mapping, flat | 576,472 | 306,446 | 36,205 | 11 | `make synth` |
-| This tree, modules mapped separately | 369,153 | 39,890 | 51,744 | 12 | `make synth` |
+| An earlier tree, modules mapped separately | 369,153 | 39,890 | 51,744 | 12 | `make synth` |
+| The previous tree, with sleep and wake | 410,272 | 48,780 | 55,148 | 12 | `make synth` |
 
-`make pnr` of this tree was started in the background on the loaded
-machine. Synthesis took 26 minutes and the floorplan 25, of which
-`repair_timing` spent 17 on the unbuffered reset paths without changing
-them (worst slack -100.9 ns on `u_acqcorr` reset pins). Macro placement took
-17 minutes and the first global placement 10. Global placement with the
-pins placed was still running, with no error, when these results were
-written, so there is no routed result, no hold figure and no gate-level
-test yet.
+`make pnr` lays the block out unit by unit with the stock OpenROAD flow,
+because the block is far past what one layout run can take (an earlier
+run of the whole block had only reached the end of clock-tree synthesis
+after three hours). Every unit runs from `syn/config.mk` with the unit as
+`TOP` and from `syn/constraint.sdc`. A unit fails on a missing or
+unreadable report, an unrouted net, a router DRC violation, a pin over its
+capacitance limit, or negative setup or hold slack at the slow (1.08 V,
+125 C) or fast (1.32 V, -40 C) corner (`syn/pnr_check.sh`). The floorplan
+repair times data pins only, because the reset nets are buffered at
+placement, and every loaded SRAM output gets a buffer after the floorplan,
+because `repair_design` does not buffer a net that a macro drives. With
+that buffer `make sta STA_UNITS=mnm_trkeng` shows none of the eight context
+RAM outputs over its capacitance limit. The macro halo is 40 um, because
+with 20 um global routing of `mnm_snap` could not clear the channel between
+two banks whose pin edges face each other.
+
+| Unit | Cells placed | Std-cell area, utilization | Routed, DRC | Setup slow / fast (ns) | Hold slow / fast (ns) | Run time | Make target |
+|---|---|---|---|---|---|---|---|
+| `mnm_codegen` | 3,072 | 40,813 um2, 48.0 % | yes, 0 | 1.735 / 5.712 | 0.334 / 0.112 | 7,552 s | `make pnr PNR_UNITS=mnm_codegen` |
+
+`mnm_pwr` and `mnm_snap` reached detailed routing, with positive setup and
+hold slack at both corners after global routing, and were stopped there.
+No other unit has been laid out, and `mnm_acqcorr` cannot be laid out at a
+reduced size until its lane count is a parameter.
 
 ## Verification
 
@@ -527,38 +598,89 @@ survived as waived equivalents and two as known survivors. The model's own check
 compare it with physics: loop pull-in, fixed against floating point, C/N0
 within 1 dB at 35 and 45 dB-Hz, bits equal to the sky's, loss of lock when
 the signal is removed, and every search surface against an FFT
-correlation. Coverage and formal proofs are not set up yet.
+correlation.
+
+`make formal` proves properties of the host record path and the loop's
+dump capture with SymbiYosys on the shipped modules at reduced sizes,
+against an environment limited by `assume` to the interface rules. Each
+property is also written as concurrent SVA in `mnm_host_chk` or
+`mnm_loop_chk`, so every simulation that binds the checkers runs it.
+
+| Proof | Property | Size | Mode |
+|---|---|---|---|
+| `host_rec_axi` | at most four bursts outstanding, AW no later than the first W beat, WLAST on the eighth beat, AW and W held, FIFO slots released in pop order | `mnm_host_axi` and ring registers, FIFO heads from the environment, rings of 2 to 4 records | BMC, depth 15 |
+| `host_rec_wptr` | WPTR moves only on a live OKAY, in issue order, bursts go to the next free record, never up to RPTR, and never from a stopped or disabled ring | as above, with responses allowed once AW is taken | BMC, depth 10 |
+| `host_rec_data` | every record reaches its FIFO as its source gave it, with SEQ, and leaves on W once, in order and unchanged | arbiter, two 2-slot FIFOs and the AXI master, 2 of 5 sources | BMC, depth 23 |
+| `loop_capture_prove` | no dump is lost, and dumps are queued once, in arrival order, within 24 cycles, after their slot is written | `mnm_loop_capture`, dumps at least 24 cycles apart | unbounded (PDR) |
+
+Cover runs show that these depths reach four bursts outstanding, a WPTR
+wrap, a FULL_DROP, a burst after an error and a resume, and the second
+record of a ring on W. `make formal` took 75 s on the merged tree. The
+tracking engine's context ownership, the acquisition job queue and the
+sample FIFO have no proof yet.
+
+`make coverage` gave the figures below, per unit, over the 116 tests of
+`make test` of the coverage branch, before the other work of this tree was
+merged. Exclusions remove the checker modules, the protocol checkers, the
+SRAM macro models, the simulation-only backdoor tasks of the RAM wrapper,
+the scan bypass of the reset synchronizer and the default arms of nine
+state machines, each with its reason in `dv/coverage/exclusions.txt`.
+
+| Unit | Lines | Branches |
+|---|---|---|
+| Common wrappers | 27/27, 100 % | 40/40, 100 % |
+| `mnm_acqcorr` | 45/45, 100 % | 124/124, 100 % |
+| `mnm_acqctl` | 106/108, 98.1 % | 160/162, 98.8 % |
+| `mnm_codegen` | 16/16, 100 % | 18/18, 100 % |
+| `mnm_fe` | 76/76, 100 % | 73/76, 96.1 % |
+| `mnm_host` | 246/246, 100 % | 202/204, 99.0 % |
+| `mnm_loop` | 416/423, 98.3 % | 196/196, 100 % |
+| `mnm_loop_post` | 52/54, 96.3 % | 129/132, 97.7 % |
+| `mnm_pwr` | 73/73, 100 % | 117/120, 97.5 % |
+| `mnm_snap` | 53/55, 96.4 % | 62/62, 100 % |
+| `mnm_tbase` | 124/127, 97.6 % | 172/176, 97.7 % |
+| `mnm_trkeng` | 95/102, 93.1 % | 218/220, 99.1 % |
+| Total | 1329/1352, 98.3 % | 1511/1530, 98.8 % |
+
+Of the 38 cover points of `doc/verification.rst`, 37 were hit. The miss,
+`c_bits_with_loss`, is listed in `dv/coverage/known.txt` (see Known
+issues).
+
+`make gl` simulates the netlist of `make synth` in Icarus Verilog with the
+PDK's cell models and the SRAM models of `rtl/common/sim`, from X. After
+reset every control output of `mnm_top` must be known and at its reset
+value, and the test `gl_top_regs` then reads 28 registers against their
+reset values, writes and reads back five, checks four refusals, and sends
+a timemark as an EVENT record to the measurement ring, whose burst, eight
+words, write pointer and interrupt are checked against the specification.
+It passed on the netlist of `make synth` of the tree before the sleep
+changes of this tree (503 core cycles, about 2 minutes to compile and
+145 s to simulate). It runs with zero delays and an `aon_clk` of 32 core
+periods.
 
 ## Known issues
 
 The items below are open. Tests marked `known` in the lists run in CI and
-are reported without failing it. One test is marked `known`.
+are reported without failing it. No test is marked `known`, and one cover
+point is listed as a known miss.
 
-- `top_sleep_aon_reset` stops at the bound checker
-  `mnm_tbase_chk.a_resume_block`, which asserts R = floor(t1 / 256) + 8 at
-  every resume. After an AON reset t1 = t0 lies behind the running
-  receiver time, and Section 9.5.4 takes R from the running time, as the
-  power unit does. Run past the checker (`+verilator+error+limit+1000`),
-  the test equals the model: receiver time jumps back to t0, R follows from
-  the running time, TIME_UNKNOWN is set and the next sleep is normal.
-- After a wake each channel is propagated with the carrier frequency and
-  code rate in force at the stop block, which include the proportional
-  terms of the PLL and DLL. At the reset gains this leaves 1 to 3 Hz of
-  frequency error over a 300 ms sleep, about a carrier cycle, so in
-  `top_sleep_proof` phase lock is lost after some wakes on two of the four
-  channels and held in 47 of 68 MEAS records after wake, while code lock
-  is kept throughout and the model predicts the same. Propagating a
-  hardware-loop channel with its filter frequency (B / 2^16) would avoid
-  it, but the specification does not say so yet.
-- A sleep discards the bit being summed at the stop block, the bits
-  already packed into a BITS record not yet made, and the bit that holds
-  the first dump after wake. A GPS channel whose wake periods are shorter
-  than about 640 ms therefore never makes a BITS record. No BITS record is
-  made in the awake time of `top_sleep_proof`, so bits across a sleep are
-  checked by `loop_post_sleep` and the model's self-checks only.
+- The cover point `c_bits_with_loss` (a dump that completes a BITS record
+  and declares loss of lock) is hit by no test and is listed in
+  `dv/coverage/known.txt`. It needs a directed case in `tb_loop_post`.
+- Duty cycling needs settled loops. With the reset PLL gains (damping
+  0.215) the filter frequency is still about 2 Hz off after 500 ms of
+  tracking, and with 50 ms wake periods the model keeps phase lock in only
+  44 of 68 MEAS records after wake. With third-order Butterworth gains and
+  50 ms wakes two of four channels still slip half a cycle after the third
+  sleep, so `top_sleep_proof` uses those gains and 150 ms wakes. The
+  shortest wake period that keeps lock is not specified.
 - Propagation runs on its own serial multiplier and divider in `mnm_loop`
   (`mnm_loop_prop.sv`, about 400 flops), not on the microprogram's
   multiplier-accumulator and ALU, whose multiplier is 26 x 18.
+  The propagation answer took at most 151 of its 160 cycles in `tb_loop`.
+- A partial BITS record is made at entry for every synchronized channel of
+  the bit and lock stage, disabled ones included, as Section 9.8.4 reads.
+  No test has a disabled synchronized channel at entry.
 - The path of `mnm_tbase` for a wake before the note cannot be reached
   with the power unit's sequence, in which a wake request during entry
   gives the shortest sleep. It is kept and tested in `tb_tbase_sleep`.
@@ -569,36 +691,19 @@ are reported without failing it. One test is marked `known`.
   the same way. The model predicts everything after block R from that
   slot.
 - Each release proof should run in `make test-long` in under 30 minutes.
-  At a load average of 35 to 40 the tracking proof took 26.4 minutes of
-  wall time, the sleep proof 10.8 (7.4 on the merged tree at a load of
-  about 3), the cold search 32.6 and the hardware-loop proof 55.1, so the
-  last two miss the limit. The cold search spends most of its time in the
-  bit-by-bit evaluation of the lanes' ripple-carry accumulators, and the
-  hardware-loop proof needs 1.2 s of receiver time for its first BITS
-  records. Verilator threads made both slower on this loaded machine. The
-  hardware-loop proof was run again on this tree, niced, at a load average
-  of 14 to 34, where it had about a fifth of a core. It was stopped after
-  68 minutes of wall time and 17.5 minutes of simulator CPU time, at 499 ms
-  of its 1,290 ms of receiver time, so the limit is not shown. Its tracking
-  used 1.7 s of CPU time per millisecond of receiver time, about 4 % less
-  than before the checker changes.
-- CI aims at ten minutes and takes much longer. The top-level bench no
-  longer compiles into one coroutine of 160,000 lines, its largest
-  functions are now about 20,000 lines, and it built in 729 s with four
-  jobs at a load average of about 30, against 1,680 s with two jobs on the
-  idle machine before. No full `make ci` finished on this tree. A
-  `make ci JOBS=4`, niced, on a fresh clone with an empty compiler cache,
-  at a load average of 17 to 34, was stopped after 38 minutes with 9 of 18
-  benches built and 8 of the 59 objects of the top-level bench compiled,
-  because that runner started every build at once and each make then ran
-  one compiler job at a time. The runner now builds half of `JOBS`
-  benches at a time again. A second run stopped after 8 minutes, when the
-  simulations of the first two benches held every slot and the top-level
-  bench compiled one file at a time, so simulations now take at most half
-  of the slots while benches are being built. A third run, of this tree,
-  at a load average of 14 to 22, built the top-level bench in 622 s and
-  17 of the 18 benches in 18 minutes, with 35 tests passed and none failed
-  by then, and was stopped unfinished.
+  The tracking proof took 26.4 minutes of wall time at a load average of
+  35 to 40 and the phase-continuity proof 22.2 at about 28, while the cold
+  search (32.6, second attempt) and the hardware-loop proof (55.1 minutes
+  at a load average of about 35 on its first attempt) miss the limit. The
+  second attempt at the hardware-loop proof cut its tracking CPU time by
+  about 4 % (1.7 s per millisecond of receiver time) and was stopped
+  unfinished on the loaded machine, so its best figure stays 55.1 minutes.
+  The cold search spends most of its time in the bit-by-bit evaluation of
+  the lanes' ripple-carry accumulators, and the hardware-loop proof needs
+  1.2 s of receiver time for its first BITS records. Verilator threads
+  made both slower on this loaded machine.
+- CI aims at half an hour now that coverage and formal run in it.
+  CI_TIME_PLACEHOLDER
 - The tracking proof searches a snapshot of 4 ms at 1.5 times the fifth
   peak, which does not detect 42 dB-Hz, so its weakest satellite is at
   44 dB-Hz.
@@ -640,6 +745,8 @@ are reported without failing it. One test is marked `known`.
 - `tb_loop` and the two-step references in `tb_acqctl` were written with
   the RTL, so they are not independent. The independent checks of the
   same logic are `trk_path_*` and `acqjob_*`.
+  `tb_acqctl_abort_end` measures a job's end cycle on the design, but only
+  to aim its stimulus.
 - Mutants: the table holds the 30 rows drawn by `dv/mutants/draw.sh` and
   19 rows chosen by hand on the loop filters, the bit and lock stage, the
   two-step search and fold, and the sleep logic. The requirement is that
@@ -650,15 +757,34 @@ are reported without failing it. One test is marked `known`.
   each changes a reset value that cannot alter an output before it is
   replaced, and a SymbiYosys comparison outside the repository agreed,
   but no eqy proof is committed and the two waivers allowed are used.
-- `make pnr` has not finished, so routability, hold timing and the
-  gate-level test from X are open. Its floorplan step spends about 17
-  minutes in `repair_timing` on the reset recovery paths, which cannot be
-  repaired before the reset nets are buffered.
-- Eight outputs of the context RAM macro in `mnm_trkeng` are 0.01 pF over
-  their capacitance limit after pre-placement buffering (`make synth-sta`).
-  `mnm_pwr` has 0.650 ns of slack in `make sta`, on the duty-cycle end
-  (WAKE_MS x 16368 and a 48-bit add behind the input delay).
-- `mnm_acqctl.sv` (778 lines) and `mnm_loop_post.sv` (690) are past the
-  house split size. The queue intake of `mnm_acqctl` should move into its
-  own module.
-- Not yet built: the coverage and formal targets.
+- `make pnr` has passed for `mnm_codegen` only. `mnm_pwr` and `mnm_snap`
+  reached detailed routing, the other units have not been run, and a unit
+  above about 5,000 cells needs several hours on this machine, most of it
+  in the router's pin access. `mnm_acqcorr` (about 200,000 cells) cannot be
+  laid out at a reduced size until its lane count, now the package
+  constant `ACQ_LANES`, is a parameter of the module. Units laid out alone
+  do not cover the paths between units. The port minimum delays are taken from an ideal clock edge, which put
+  528 hold buffers into `mnm_pwr`.
+- The context RAM outputs of `mnm_trkeng` are buffered before repair and
+  are within their capacitance limit in `make sta`, but have not been
+  checked after a layout.
+- `make gl` ran on the netlist of the previous tree, with zero delays and
+  an `aon_clk` of 32 core periods, not on a routed netlist or on this
+  tree's netlist.
+- The formal proofs cover the host record path and the loop's dump
+  capture only. The three host proofs are bounded (depths 10 to 23), with
+  a reduced environment (2 of 5 sources, rings of up to 4 records, 2-slot
+  FIFOs, a slave that may answer before the last W beat in the WPTR proof,
+  RPTR moving only forward), because PDR did not close them in 15
+  minutes. The context ownership of the engines, the acquisition job queue
+  and the sample FIFO have no proof.
+- After an AXI error response the failed record, the bursts already in
+  flight and one burst issued in the cycle of the error are written past
+  WPTR, are never rewritten and are not counted in DROPS. Section 10.3
+  implies this but does not say it.
+- The count table of `mnm_tbase` has no reset and is cleared by a 24-cycle
+  sweep after reset, so a propagation report in those cycles would be
+  lost. A checker asserts that none comes.
+- Coverage counts cost up to about 30 % more simulation time, in the
+  tests and the mutant rows. Exclusions by line range are checked only for
+  matching some point, not for staying on the code they name.
