@@ -59,6 +59,8 @@ module tb_trk_path;
   prop_post_t                             loop_post_prop;
   logic                                   post_loop_prop_done;
   logic                                   post_loop_idle;
+  logic                                   loop_post_drained;
+  sleep_trk_status_t                      trk_pwr_sleep;
   logic                                   loop_pwr_idle;
 
   // Registered enables, as the power unit gives them with GATE_EN set
@@ -127,7 +129,7 @@ module tb_trk_path;
     .trk_tbase_mask     (trk_tbase_mask),
     .trk_pwr_eng_busy   (trk_pwr_eng_busy),
     .pwr_trk_sleep      ('0),
-    .trk_pwr_sleep      (),
+    .trk_pwr_sleep      (trk_pwr_sleep),
     .trk_loop_prop      (),
     .loop_trk_prop      ('0),
     .trk_tbase_prop     (),
@@ -154,6 +156,7 @@ module tb_trk_path;
     .loop_post_prop        (loop_post_prop),
     .post_loop_prop_done   (post_loop_prop_done),
     .post_loop_idle        (post_loop_idle),
+    .loop_post_drained     (loop_post_drained),
     .loop_pwr_idle         (loop_pwr_idle)
   );
 
@@ -173,6 +176,8 @@ module tb_trk_path;
     .acq_post_job_ready    (acq_post_job_ready),
     .loop_post_prop        (loop_post_prop),
     .post_loop_prop_done   (post_loop_prop_done),
+    .trk_pwr_sleep         (trk_pwr_sleep),
+    .loop_post_drained     (loop_post_drained),
     .post_loop_idle        (post_loop_idle)
   );
 
