@@ -294,17 +294,17 @@ of wall time (39 s of simulator CPU time) against 16 s (14 s) on one
 thread, and the first 700,000 cycles of `top_acq_search` took 445 s
 (335 s) against 100 s (72 s). Every bench therefore runs on one thread.
 
-`.ci/run` on a fresh clone of this tree, before its last commit (the
-README and the known marker of `top_sleep_reset`, which passed in that
-run), with an empty home folder and an empty compiler cache, passed in
-37 min 41 s of wall time (127 min of CPU
-time) on the otherwise idle machine, beside the layout run at the lowest
-priority: lint, elab, 444 model checks, 113 tests and 49 mutant rows. The
-build of the top-level bench took 1,680 s of it. An earlier `make ci
-JOBS=4` under a load average of 30 to 40 spent 943 s of simulator CPU time
-in all, led by `top_pwr_job` (197 s) and `top_acq_search` (93 s). A mutant row that
-shares the compiler cache of the main build rebuilt `tb_fe` and ran its
-test in 18 s, against 52 s from an empty cache.
+`.ci/run` on a fresh clone of this tree, before its README commit, with
+an empty home folder and an empty compiler cache, passed in 16 min 37 s of
+wall time (102 min of CPU time) on the machine with two niced long runs
+beside it: lint, elab, 469 model checks, the proofs (60 s), 121 tests on
+the coverage builds with the coverage report (671 s) and 49 mutant rows.
+The top-level bench built in 271 s, against 1,680 s before its tasks moved
+into class methods. An earlier `make ci JOBS=4` under a load average of 30
+to 40 spent 943 s of simulator CPU time in all, led by `top_pwr_job`
+(197 s) and `top_acq_search` (93 s). A mutant row that shares the compiler
+cache of the main build rebuilt `tb_fe` and ran its test in 18 s, against
+52 s from an empty cache.
 
 `make synth-sta` times the netlist of `make synth` at the IHP SG13G2 slow
 corner (1.08 V, 125 C) against `syn/constraint.sdc` at 12.219 ns
@@ -593,8 +593,8 @@ deliberate one-line faults, each run against its test by `make mutants`.
 Thirty were drawn by `dv/mutants/draw.sh`, three per unit, and 19 were
 chosen by hand on lines of the loop filters, the bit and lock stage, the
 two-step search and fold, and the sleep and wake logic. In the last run of
-`make mutants` (inside `.ci/run` on this tree), 45 rows were killed, two
-survived as waived equivalents and two as known survivors. The model's own checks (`make model`)
+`make mutants` (inside the final `.ci/run` on this tree), 45 rows were
+killed, two survived as waived equivalents and two as known survivors. The model's own checks (`make model`)
 compare it with physics: loop pull-in, fixed against floating point, C/N0
 within 1 dB at 35 and 45 dB-Hz, bits equal to the sky's, loss of lock when
 the signal is removed, and every search surface against an FFT
@@ -615,16 +615,17 @@ property is also written as concurrent SVA in `mnm_host_chk` or
 
 Cover runs show that these depths reach four bursts outstanding, a WPTR
 wrap, a FULL_DROP, a burst after an error and a resume, and the second
-record of a ring on W. `make formal` took 75 s on the merged tree. The
+record of a ring on W. `make formal` took 60 s in the final run of
+`.ci/run`. The
 tracking engine's context ownership, the acquisition job queue and the
 sample FIFO have no proof yet.
 
-`make coverage` gave the figures below, per unit, over the 116 tests of
-`make test` of the coverage branch, before the other work of this tree was
-merged. Exclusions remove the checker modules, the protocol checkers, the
-SRAM macro models, the simulation-only backdoor tasks of the RAM wrapper,
-the scan bypass of the reset synchronizer and the default arms of nine
-state machines, each with its reason in `dv/coverage/exclusions.txt`.
+`make coverage` gave the figures below, per unit, over the 121 tests of
+`make test` in the final run of `.ci/run` on this tree. Exclusions remove
+the checker modules, the protocol checkers, the SRAM macro models, the
+simulation-only backdoor tasks of the RAM wrapper, the scan bypass of the
+reset synchronizer and the default arms of nine state machines, each with
+its reason in `dv/coverage/exclusions.txt`.
 
 | Unit | Lines | Branches |
 |---|---|---|
@@ -634,13 +635,13 @@ state machines, each with its reason in `dv/coverage/exclusions.txt`.
 | `mnm_codegen` | 16/16, 100 % | 18/18, 100 % |
 | `mnm_fe` | 76/76, 100 % | 73/76, 96.1 % |
 | `mnm_host` | 246/246, 100 % | 202/204, 99.0 % |
-| `mnm_loop` | 416/423, 98.3 % | 196/196, 100 % |
-| `mnm_loop_post` | 52/54, 96.3 % | 129/132, 97.7 % |
-| `mnm_pwr` | 73/73, 100 % | 117/120, 97.5 % |
+| `mnm_loop` | 450/457, 98.5 % | 214/214, 100 % |
+| `mnm_loop_post` | 64/66, 97.0 % | 137/140, 97.9 % |
+| `mnm_pwr` | 74/74, 100 % | 119/122, 97.5 % |
 | `mnm_snap` | 53/55, 96.4 % | 62/62, 100 % |
-| `mnm_tbase` | 124/127, 97.6 % | 172/176, 97.7 % |
+| `mnm_tbase` | 134/137, 97.8 % | 170/174, 97.7 % |
 | `mnm_trkeng` | 95/102, 93.1 % | 218/220, 99.1 % |
-| Total | 1329/1352, 98.3 % | 1511/1530, 98.8 % |
+| Total | 1386/1409, 98.4 % | 1537/1556, 98.8 % |
 
 Of the 38 cover points of `doc/verification.rst`, 37 were hit. The miss,
 `c_bits_with_loss`, is listed in `dv/coverage/known.txt` (see Known
@@ -702,8 +703,6 @@ point is listed as a known miss.
   the lanes' ripple-carry accumulators, and the hardware-loop proof needs
   1.2 s of receiver time for its first BITS records. Verilator threads
   made both slower on this loaded machine.
-- CI aims at half an hour now that coverage and formal run in it.
-  CI_TIME_PLACEHOLDER
 - The tracking proof searches a snapshot of 4 ms at 1.5 times the fifth
   peak, which does not detect 42 dB-Hz, so its weakest satellite is at
   44 dB-Hz.
