@@ -148,14 +148,13 @@ in this repository's own runs. None of them comes from a layout.
 | Detection rate of the RTL against the floating-point search on the same snapshots, and false alarms on absent PRNs, at 40, 42, 44 and 47 dB-Hz, exhaustive and two-step | 200 snapshots per point, within 5 points, at most 1 % false alarms | not complete: 246 of 800 snapshots (61 to 62 per point), see below | `make detection` |
 
 The engine clock-enable figures, with and without duty cycling, and
-`top_loss_lock` were measured again on this tree in the run of `.ci/run`,
-with the same results. The long runs were made on the branches of this
-tree before they were merged: the cold search and the tracking proof
-after the simulation-speed changes (the cold search gave the same cycle
-count as on the tree before the hardware loops), the hardware-loop proof
-before the sleep work was merged, and the phase-continuity proof on the
-merged sleep branches. Of these only the phase-continuity proof was
-repeated on the merged tree, with the same figures. The
+`top_loss_lock` were measured again on this tree in the final run of
+`.ci/run`. The phase-continuity proof, the hardware-loop proof and
+`trk_path_bits_gps` were run again on this tree beside and after that run
+and passed, the two proofs with the figures of their rows. The cold search
+and the tracking proof were last run on an earlier tree, after the
+simulation-speed changes (the cold search gave the same cycle count as on
+the tree before the hardware loops). The
 accuracy figures come from an earlier merge of the loop branches, on which
 the tracking-path tests already matched the fixed-point model bit for bit.
 
@@ -223,12 +222,14 @@ alone.
 | Acquisition into tracking, before the changes below, load average about 10 | 48.3 million | 37.0 min | 32.7 min | `top_trk_track4` from `dv/tests/long/long.list` |
 | Acquisition into tracking, this tree, load average about 40 | 48.3 million | 26.4 min | 24.2 min | `top_trk_track4` from `dv/tests/long/long.list` |
 | Hardware-loop proof, load average about 35 | 105.6 million | 55.1 min | 43.5 min | `top_trk_hwloop4` from `dv/tests/long/long.list` |
+| Hardware-loop proof, this tree, niced beside the final `.ci/run` for its first 17 minutes | 105.6 million | 41.6 min | 30.2 min | `top_trk_hwloop4` from `dv/tests/long/long.list` |
 | Loss of lock and reacquisition, load average about 33 | 4.7 million | 225 s | 112 s | `make test TESTS=top_loss_lock` |
 | Four-satellite search | 3.0 million budget | 72.6 s | 61 s | `make test TESTS=top_acq_search` |
 | Detection, 246 snapshots in three runs, load average 30 to 43, later 5 | 149 million | 139 min | 124 min | `make detection` |
 | Build of the top-level bench, two compiler jobs | | 590 s | 612 s | `make test` |
 | Phase continuity through three sleeps with 50 ms wake periods, earlier tree, load average about 35 | 26.6 million | 10.8 min | 10.5 min | `top_sleep_proof` from `dv/tests/long/long.list` |
-| Phase continuity through three sleeps with 150 ms wake periods, load average about 28 | about 67 million | 22.2 min | about 21 min | `top_sleep_proof` from `dv/tests/long/long.list` |
+| Phase continuity through three sleeps with 150 ms wake periods, on its branch, load average about 28 | about 67 million | 22.2 min | about 21 min | `top_sleep_proof` from `dv/tests/long/long.list` |
+| Phase continuity through three sleeps with 150 ms wake periods, this tree, niced beside the final `.ci/run` for its first 15 minutes | 74 million budget, 1,720 ms of receiver time | 26.5 min | 14.8 min | `top_sleep_proof` from `dv/tests/long/long.list` |
 | Sleep tests of `dv/tests/sleep.list`, two at a time, load average about 35 | 1.5 to 6.5 million budget | 18 s (`top_sleep_reset`) to 180 s (`top_sleep_acq`), 44 to 55 s for the others | | `make test TEST_LISTS=dv/tests/sleep.list` |
 
 A hardware-loop channel is propagated across a sleep with the filter
@@ -693,12 +694,14 @@ point is listed as a known miss.
   slot.
 - Each release proof should run in `make test-long` in under 30 minutes.
   The tracking proof took 26.4 minutes of wall time at a load average of
-  35 to 40 and the phase-continuity proof 22.2 at about 28, while the cold
-  search (32.6, second attempt) and the hardware-loop proof (55.1 minutes
-  at a load average of about 35 on its first attempt) miss the limit. The
-  second attempt at the hardware-loop proof cut its tracking CPU time by
-  about 4 % (1.7 s per millisecond of receiver time) and was stopped
-  unfinished on the loaded machine, so its best figure stays 55.1 minutes.
+  35 to 40 and the phase-continuity proof 22.2 at about 28 (26.5 on this
+  tree beside the final `.ci/run`), while the cold
+  search (32.6, second attempt) and the hardware-loop proof miss the
+  limit. The hardware-loop proof took 55.1 minutes at a load average of
+  about 35 on its first attempt, and after the second (checker changes
+  that cut its tracking CPU time by about 4 %) 41.6 minutes of wall time
+  and 30.2 minutes of simulator CPU time on this tree, niced beside the
+  final `.ci/run` for its first 17 minutes.
   The cold search spends most of its time in the bit-by-bit evaluation of
   the lanes' ripple-carry accumulators, and the hardware-loop proof needs
   1.2 s of receiver time for its first BITS records. Verilator threads
