@@ -76,27 +76,42 @@ module mnm_loop_post_bits
   // ---------------------------------------------------------------------------
   // Records
   // ---------------------------------------------------------------------------
-  always_comb begin
-    bits_record = '0;
-    bits_record[31:0] = {8'h00, result_generation, 2'b00, result_sbas, channel, REC_BITS};
-    bits_record[63:32] = fill.number - 32'(row.packed_count);
-    bits_record[111:64] = {fill_next.first_epoch, 2'b00};
-    bits_record[159:128] = fill_next.buffer;
-    bits_record[160+:COUNT_FIELD_W] = WHOLE_COUNT;
-  end
+  function automatic record_t bits_record_of(
+      input logic [GEN_W-1:0] generation, input logic sbas, input channel_t record_channel,
+      input logic [31:0] first_bit, input epoch_t first_epoch, input logic [31:0] bits,
+      input logic [COUNT_FIELD_W-1:0] count);
+    record_t record;
+    record = '0;
+    record[31:0] = {8'h00, generation, 2'b00, sbas, record_channel, REC_BITS};
+    record[63:32] = first_bit;
+    record[111:64] = {first_epoch, 2'b00};
+    record[159:128] = bits;
+    record[160+:COUNT_FIELD_W] = count;
+    return record;
+  endfunction
+
+  assign bits_record = bits_record_of(
+      result_generation,
+      result_sbas,
+      channel,
+      fill.number - 32'(row.packed_count),
+      fill_next.first_epoch,
+      fill_next.buffer,
+      WHOLE_COUNT
+  );
 
   // A partial record leaves with the whole bits of the record being filled,
   // and the bits of word 4 past the count are cleared
   assign partial_mask = ~(32'hFFFF_FFFF << row.packed_count);
-
-  always_comb begin
-    partial_record = '0;
-    partial_record[31:0] = {8'h00, row.generation, 2'b00, channel_sbas, channel, REC_BITS};
-    partial_record[63:32] = fill.number - 32'(row.packed_count);
-    partial_record[111:64] = {fill.first_epoch, 2'b00};
-    partial_record[159:128] = fill.buffer & partial_mask;
-    partial_record[160+:COUNT_FIELD_W] = COUNT_FIELD_W'(row.packed_count);
-  end
+  assign partial_record = bits_record_of(
+      row.generation,
+      channel_sbas,
+      channel,
+      fill.number - 32'(row.packed_count),
+      fill.first_epoch,
+      fill.buffer & partial_mask,
+      COUNT_FIELD_W'(row.packed_count)
+  );
 
   // The row fields of bit sync, loss of lock and the sleep gap are the
   // caller's
