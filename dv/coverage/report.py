@@ -8,8 +8,9 @@ The data files come from benches built with run_tests.py --coverage. They
 are merged with verilator_coverage, exclusions are applied, and the lines
 and branches of the design files are totalled per unit. The target fails
 below the line or branch goal, on a cover point of the plan that is not hit
-(unless it is listed in known.txt with a reason) or not found, on an exclusion without a reason or that matches nothing, on
-a missing or unparsable data file, and on a failed test.
+(unless it is listed in known.txt with a reason) or not found, on an
+exclusion without a reason or that matches nothing, on a missing or
+unparsable data file, and on a failed test.
 """
 
 import argparse
