@@ -1165,19 +1165,37 @@ test *passes* when E1 is not 0 and
 
   E1 x 256 >= JOB_THRESHOLD.COARSE x E5.
 
-A test that passes ends the coarse step at once. The cells that have then
-entered the coarse list are those of every checkpoint of the earlier
-passes of the step and those of the current pass up to and including the
-current checkpoint. The remaining segments of the current pass and every
-pass issued after it are flushed by pass tag, and none of their cells
-enters any list. The fine step is offered its first pass in the cycle
-after the test. When the last checkpoint of the step's last pass fails
-the test, the coarse step at factor F - 2 follows, or the job ends not
-detected if F is 2.
+A test that passes after segment *q* of a pass in coarse bin b ends the
+scan of the step. The cells that have then entered the coarse list are
+those of every checkpoint of the earlier passes of the step and those of
+the current pass up to and including the current checkpoint. The
+remaining segments of the current pass and every pass issued after it
+are flushed by pass tag, and none of their cells enters any list. When
+the last checkpoint of the step's last pass fails the test, the coarse
+step at factor F - 2 follows, or the job ends not detected if F is 2.
+
+At every factor the coarse segment spans about half a cycle of the coarse
+bin width, so a bin next to the signal's own sees it only about 4 dB down
+and a strong signal can pass the test on the skirt of a bin scanned
+before its own. A passing test is therefore followed by an *extension*
+upward. Let n be the newest bin whose cells have entered the coarse list,
+which is b after the test. While the first peak lies in bin n and n is
+below N_F - 1, bin n + 1 runs its eight block passes k = 0 to 7 in order,
+each with segment S_F and q + 1 segments, and only the energies of the
+last segment of each pass enter the coarse list. Bin n + 1 then becomes
+the newest bin. Extension cells are not tested, and the test that passed
+stands.
+
+The coarse step ends when the first peak lies in a bin other than n or n
+is N_F - 1. The fine step is offered its first pass in the cycle after
+the test when no bin is extended, and otherwise in the cycle after the
+last cell of the last extension pass has entered. An extension therefore
+costs eight passes of q + 1 segments for each bin it runs, and a signal
+two bins above b extends two bins.
 
 The fine step takes the phase P and coarse bin c of the first peak at the
-passing test. It runs fine bins j = 0 to F + 2 in order, one centred pass
-each around P, at Doppler
+end of the coarse step. It runs fine bins j = 0 to F + 2 in order, one
+centred pass each around P, at Doppler
 
   D_j = C_c + (j - F / 2 - 1) x JOB_STEP (modulo 2^32),
 
