@@ -6,7 +6,9 @@ set core_period  12.219
 set fe_period    61.095
 set aon_period   30517.578
 set max_fraction 0.30
-set min_fraction 0.05
+set port_latency 0.30
+set input_min    0.10
+set output_min   0.00
 
 proc present {names} {
   set found {}
@@ -24,21 +26,29 @@ proc present {names} {
 # The block has core_clk alone and derives the gated clocks through its clock
 # gates. A unit sees one or more gated copies as ports instead, and each gets
 # the core period and phase, so paths between them form one domain.
+#
+# A port of a unit meets a flop of a neighbouring unit on the same clock
+# tree, so port delays are taken from a virtual copy of each domain's clock
+# that carries the tree's insertion delay, not from the ideal edge. The
+# latency is that of the smaller units' trees at the fast corner.
 set core_clocks [present {core_clk acq_clk eng_clk eng0_clk eng1_clk loop_clk}]
-set reference   [lindex $core_clocks 0]
 foreach name $core_clocks {
   create_clock -name $name -period $core_period [get_ports $name]
 }
-set groups [list -group $core_clocks]
+create_clock -name core_port -period $core_period
+set groups [list -group [concat $core_clocks core_port]]
 
 if {[llength [present fe_clk]] != 0} {
   create_clock -name fe_clk -period $fe_period [get_ports fe_clk]
-  lappend groups -group fe_clk
+  create_clock -name fe_port -period $fe_period
+  lappend groups -group {fe_clk fe_port}
 }
 if {[llength [present aon_clk]] != 0} {
   create_clock -name aon_clk -period $aon_period [get_ports aon_clk]
-  lappend groups -group aon_clk
+  create_clock -name aon_port -period $aon_period
+  lappend groups -group {aon_clk aon_port}
 }
+set_clock_latency $port_latency [get_clocks *_port]
 
 # The domains meet only through synchronizers and the Gray-coded sample FIFO
 if {[llength $groups] > 2} {
@@ -70,28 +80,28 @@ foreach port [all_inputs] {
 # -----------------------------------------------------------------------------
 # Port delays
 # -----------------------------------------------------------------------------
-# Every port gets a maximum delay as a fraction of the period of its clock.
-# The minimum delays are fractions of the core period on every clock,
-# because a hold margin of 5 % of the always-on period (1.5 us) could never be
-# met. Ports without a clock of their own are given the core clock.
+# Maximum delays leave the neighbour 30 % of its period. Minimum delays are
+# the neighbour's clock-to-Q at the fast corner on inputs and its hold time,
+# which the library gives as negative and is taken as zero, on outputs.
+# Ports without a clock of their own are given the core clock.
 proc constrain_inputs {clock period ports} {
-  global max_fraction min_fraction core_period
+  global max_fraction input_min
   if {[llength $ports] != 0} {
     set_input_delay -clock $clock -max [expr {$period * $max_fraction}] [get_ports $ports]
-    set_input_delay -clock $clock -min [expr {$core_period * $min_fraction}] [get_ports $ports]
+    set_input_delay -clock $clock -min $input_min [get_ports $ports]
   }
 }
 
-constrain_inputs fe_clk     $fe_period   $fe_inputs
-constrain_inputs aon_clk    $aon_period  $aon_inputs
-constrain_inputs $reference $core_period $core_inputs
-constrain_inputs $reference $core_period $async_inputs
+constrain_inputs fe_port   $fe_period   $fe_inputs
+constrain_inputs aon_port  $aon_period  $aon_inputs
+constrain_inputs core_port $core_period $core_inputs
+constrain_inputs core_port $core_period $async_inputs
 
 proc constrain_outputs {clock period ports} {
-  global max_fraction min_fraction core_period
+  global max_fraction output_min
   if {[llength $ports] != 0} {
     set_output_delay -clock $clock -max [expr {$period * $max_fraction}] [get_ports $ports]
-    set_output_delay -clock $clock -min [expr {-$core_period * $min_fraction}] [get_ports $ports]
+    set_output_delay -clock $clock -min [expr {-$output_min}] [get_ports $ports]
   }
 }
 
@@ -107,8 +117,8 @@ foreach port [all_outputs] {
   }
 }
 
-constrain_outputs aon_clk    $aon_period  $aon_outputs
-constrain_outputs $reference $core_period $core_outputs
+constrain_outputs aon_port  $aon_period  $aon_outputs
+constrain_outputs core_port $core_period $core_outputs
 
 # -----------------------------------------------------------------------------
 # Exceptions
