@@ -2377,7 +2377,13 @@ A response other than OKAY stops the ring. Its WPTR stays at the failed
 record, the responses of bursts issued after it are discarded, ERROR is
 set, the ring's error cause is raised, and records for the ring are then
 dropped (STOP_DROP) until software writes CTRL.EN = 1 again, which
-resumes writing at WPTR. Writing CTRL.EN = 0 stops the ring once its
+resumes writing at WPTR. The failed burst and every burst whose response
+is discarded are lost. These are the bursts outstanding behind the failed
+one and a burst whose AW is issued in the cycle of the error response,
+so up to four records are lost at one error. Their data may already be
+in memory at WPTR and the slots after it, but WPTR never covers them and
+writing resumes over them. Each lost record is counted in DROPS when its
+response arrives, and it has taken its SEQ number. Writing CTRL.EN = 0 stops the ring once its
 outstanding bursts have their responses. Records already in the FIFO when
 a ring stops are kept and written after it resumes. EXOKAY is treated as
 an error, because the master never issues exclusive accesses, and ``bid``
