@@ -110,9 +110,11 @@ PNR_RUNS   = $(addprefix pnr-,$(PNR_UNITS))
 .PHONY: $(PNR_RUNS)
 pnr: $(PNR_RUNS)
 
+# The flow's own makefile misses an order between stages under a jobserver,
+# so each unit runs its stages one after another
 $(PNR_RUNS): pnr-%: $(TOP_F)
 	@mkdir -p $(BUILD)/pnr/$*
-	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$* \
+	$(MAKE) -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$* \
 	  MNM_ROOT=$(CURDIR) TOP=$* TOP_F=$(CURDIR)/$(TOP_F) NUM_CORES=$(PNR_CORES) \
 	  > $(BUILD)/pnr/$*/flow.log 2>&1 || { tail -30 $(BUILD)/pnr/$*/flow.log; exit 1; }
 	bash syn/pnr_check.sh $* $(CURDIR)/$(BUILD)/pnr/$*

@@ -62,6 +62,12 @@ export PDN_TCL               = $(MNM_ROOT)/syn/pdn.tcl
 # -----------------------------------------------------------------------------
 export CORNERS           = slow fast
 export CORE_UTILIZATION  = 35
+
+# The platform's core ring reaches to 1 um of the die edge with its default
+# margin, and the Metal3 pins placed there broke spacing to the ring's via
+# stacks. The detailed router could not mend that and ran all its
+# iterations, so the margin is widened.
+export CORE_MARGIN       = 25
 export PLACE_DENSITY     = 0.55
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT   = 100
