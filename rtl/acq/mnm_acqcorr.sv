@@ -1,11 +1,13 @@
 // =============================================================================
-// mnm_acqcorr.sv : 256-lane acquisition correlator
+// mnm_acqcorr.sv : systolic acquisition correlator
 // =============================================================================
 
 module mnm_acqcorr
   import mnm_pkg::*;
   import mnm_acqcorr_pkg::*;
-(
+#(
+    parameter int unsigned LANES = ACQ_LANES
+) (
     input  logic                  acq_clk,
     input  logic                  acq_rst_n,
     input  acq_pass_t             acqctl_acqcorr_pass,
@@ -17,6 +19,29 @@ module mnm_acqcorr
     output acq_drain_t            acqcorr_acqctl_drain,
     output logic                  acqcorr_acqctl_idle
 );
+
+  // ---------------------------------------------------------------------------
+  // Lane count
+  // ---------------------------------------------------------------------------
+  // A line stays in use until its last sample has passed the last lane. The
+  // count includes the shift from the input register into lane 0.
+  localparam int unsigned GROUP_LANES = LANES / LANE_GROUPS;
+  localparam int unsigned TAIL_W = $clog2(LANES + 2);
+  localparam int unsigned TAIL_START = LANES + 1;
+
+  // Fewer lanes serve layout and unit tests only. Each block pass then tests
+  // the first LANES phases of its 256, and no lane is masked.
+  localparam bit LANES_LEGAL = LANES >= LANE_GROUPS && LANES <= ACQ_LANES
+      && (LANES & (LANES - 1)) == 0;
+
+  if (!LANES_LEGAL) begin : g_lanes_illegal
+    $error(
+        "mnm_acqcorr: LANES is %0d, not a power of two from %0d to %0d",
+        LANES,
+        LANE_GROUPS,
+        ACQ_LANES
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // State
@@ -228,7 +253,7 @@ module mnm_acqcorr
   logic             shift;
   logic [LINES-1:0] line_free;
 
-  // A line can be reloaded while its last sample still waits in lane 255,
+  // A line can be reloaded while its last sample still waits in the last lane,
   // because the chip for that lane is already registered
   for (genvar line = 0; line < LINES; line++) begin : g_line_free
     assign line_free[line] = !(midpass && active_line_q == line) && tail_q[line] <= TAIL_W'(1);
@@ -404,13 +429,13 @@ module mnm_acqcorr
   // ---------------------------------------------------------------------------
   // Lanes
   // ---------------------------------------------------------------------------
-  entry_t                    chain     [ACQ_LANES+1];
-  logic      [ACQ_LANES-1:0] lane_done;
-  lane_sum_t                 lane_sum  [  ACQ_LANES];
+  entry_t                chain     [LANES+1];
+  logic      [LANES-1:0] lane_done;
+  lane_sum_t             lane_sum  [  LANES];
 
   assign chain[0] = '{valid: in_valid_q, data: in_data_q};
 
-  for (genvar lane = 0; lane < ACQ_LANES; lane++) begin : g_lane
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     mnm_acqcorr_lane u_lane (
         .acq_clk  (acq_clk),
         .acq_rst_n(acq_rst_n),
@@ -429,7 +454,9 @@ module mnm_acqcorr
   // ---------------------------------------------------------------------------
   logic drain_busy;
 
-  mnm_acqcorr_drain u_drain (
+  mnm_acqcorr_drain #(
+      .LANES(LANES)
+  ) u_drain (
       .acq_clk                  (acq_clk),
       .acq_rst_n                (acq_rst_n),
       .lane_done                (lane_done),

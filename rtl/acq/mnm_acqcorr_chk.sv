@@ -5,7 +5,12 @@
 module mnm_acqcorr_chk
   import mnm_pkg::*;
   import mnm_acqcorr_pkg::*;
-(
+#(
+    parameter  int unsigned LANES       = ACQ_LANES,
+    localparam int unsigned LANE_W      = $clog2(LANES),
+    localparam int unsigned GROUP_LANES = LANES / LANE_GROUPS,
+    localparam int unsigned TAIL_W      = $clog2(LANES + 2)
+) (
     input logic                                         acq_clk,
     input logic                                         acq_rst_n,
     input acq_pass_t                                    acqctl_acqcorr_pass,
@@ -28,8 +33,8 @@ module mnm_acqcorr_chk
     input logic                                         shift_q,
     input logic           [      LINES-1:0]             line_kill,
     input logic           [LANE_GROUPS-1:0][ LINES-1:0] group_chip,
-    input entry_t                                       chain                    [ACQ_LANES+1],
-    input logic           [  ACQ_LANES-1:0]             lane_done,
+    input entry_t                                       chain                    [LANES+1],
+    input logic           [      LANES-1:0]             lane_done,
     input logic           [     LANE_W-1:0]             capture_lane,
     input logic                                         ram_rd_en,
     input logic           [     LANE_W-1:0]             ram_rd_addr,
@@ -79,7 +84,8 @@ module mnm_acqcorr_chk
   // Only block 7 masks lanes, so a block pass starts on its block boundary
   a_pass_base :
   assert property (acqctl_acqcorr_pass.valid && acqctl_acqcorr_pass.code_block != '0
-                   |-> acqctl_acqcorr_pass.code_base == {acqctl_acqcorr_pass.code_block, LANE_W'(0)})
+                   |-> acqctl_acqcorr_pass.code_base
+                       == ACQ_PHASE_W'(acqctl_acqcorr_pass.code_block * ACQ_LANES))
   else $error("%m: block pass with code base %0d", acqctl_acqcorr_pass.code_base);
 
   a_pass_base_range :
@@ -123,15 +129,15 @@ module mnm_acqcorr_chk
   assert property (shift && !accept |-> !midpass)
   else $error("%m: empty shift inside a pass");
 
-  logic [ACQ_LANES-1:0] segment_end_entries;
-  logic [ACQ_LANES-1:0] orphan_entries;
-  logic [    LINES-1:0] line_live;
+  logic [LANES-1:0] segment_end_entries;
+  logic [LANES-1:0] orphan_entries;
+  logic [LINES-1:0] line_live;
 
   for (genvar line = 0; line < LINES; line++) begin : g_line_live
     assign line_live[line] = tail_q[line] != '0 || (midpass && sample_line == line);
   end
 
-  for (genvar lane = 0; lane < ACQ_LANES; lane++) begin : g_entry_flags
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_entry_flags
     assign segment_end_entries[lane] = chain[lane+1].valid && chain[lane+1].data.seg_end;
     assign orphan_entries[lane] = chain[lane+1].valid && !line_live[chain[lane+1].data.line];
   end
@@ -151,10 +157,10 @@ module mnm_acqcorr_chk
   else $error("%m: lane entries 0x%0h on a line that is no longer in use", orphan_entries);
 
   // Sample index and code of every entry, kept apart from the design
-  logic        [CHIPS_PER_CODE-1:0] line_code  [      LINES];
-  int unsigned                      line_base  [      LINES];
+  logic        [CHIPS_PER_CODE-1:0] line_code  [  LINES];
+  int unsigned                      line_base  [  LINES];
   int unsigned                      next_index;
-  int unsigned                      entry_index[ACQ_LANES+1];
+  int unsigned                      entry_index[LANES+1];
 
   function automatic logic [CHIPS_PER_CODE-1:0] gold_chips(input logic [CHIP_W-1:0] g2_init);
     logic [CHIP_W-1:0] g1;
@@ -182,7 +188,7 @@ module mnm_acqcorr_chk
       entry_index[0] <= start ? 0 : next_index;
     end
     if (shift_q) begin
-      for (int lane = 1; lane <= ACQ_LANES; lane++) begin
+      for (int lane = 1; lane <= LANES; lane++) begin
         entry_index[lane] <= entry_index[lane-1];
       end
     end
@@ -195,7 +201,7 @@ module mnm_acqcorr_chk
   // at every core clock edge, with the array clock stopped as well.
   always_ff @(posedge acq_clk) begin
     if (acq_rst_n) begin
-      for (int lane = 0; lane < ACQ_LANES; lane++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
         logic              line;
         logic              consume;
         logic [CHIP_W-1:0] chip_index;
@@ -237,7 +243,7 @@ module mnm_acqcorr_chk
   logic                 sweep_open_q;
   logic [    TAG_W-1:0] sweep_tag_q;
   logic [SEGMENT_W-1:0] sweep_checkpoint_q;
-  logic [   LANE_W-1:0] sweep_lane_q;
+  logic [          7:0] sweep_lane_q;
   logic                 sweep_start;
   logic                 sweep_next;
 
@@ -250,7 +256,7 @@ module mnm_acqcorr_chk
     if (!acq_rst_n) begin
       sweep_open_q <= 1'b0;
     end else if (acqcorr_acqctl_drain.valid) begin
-      sweep_open_q       <= acqcorr_acqctl_drain.lane != '1;
+      sweep_open_q       <= acqcorr_acqctl_drain.lane != 8'(LANES - 1);
       sweep_tag_q        <= acqcorr_acqctl_drain.pass_tag;
       sweep_checkpoint_q <= acqcorr_acqctl_drain.checkpoint;
       sweep_lane_q       <= acqcorr_acqctl_drain.lane;
@@ -259,12 +265,12 @@ module mnm_acqcorr_chk
     end
   end
 
-  // A sweep of block 7 closes at lane 253
+  // A sweep of block 7 closes at lane 253 of 256 lanes
   a_drain_order :
   assert property (acqcorr_acqctl_drain.valid |->
                    sweep_next
                    || (sweep_start
-                       && (!sweep_open_q || sweep_lane_q == LANE_W'(FIRST_MASKED_LANE - 1))))
+                       && (!sweep_open_q || sweep_lane_q == 8'(FIRST_MASKED_LANE - 1))))
   else
     $error(
         "%m: drain lane %0d of tag %0d out of order",
@@ -302,14 +308,16 @@ module mnm_acqcorr_chk
 
   c_pass_across_wrap :
   cover property (@(posedge acq_clk) disable iff (!acq_rst_n)
-      pass_taken && 32'(acqctl_acqcorr_pass.code_base) > ACQ_PHASES - ACQ_LANES);
+      pass_taken && 32'(acqctl_acqcorr_pass.code_base) > ACQ_PHASES - LANES);
 
   c_abort_midpass :
   cover property (@(posedge acq_clk) disable iff (!acq_rst_n) acqctl_acqcorr_abort && midpass);
 
 endmodule
 
-bind mnm_acqcorr mnm_acqcorr_chk u_chk (
+bind mnm_acqcorr mnm_acqcorr_chk #(
+    .LANES(LANES)
+) u_chk (
     .acq_clk(acq_clk),
     .acq_rst_n(acq_rst_n),
     .acqctl_acqcorr_pass(acqctl_acqcorr_pass),

@@ -137,7 +137,8 @@ module mnm_acqcorr_code
 
   assign line_code_sel = line_sel_q;
 
-  // Each group has its own copy to keep the broadcast fan-out to 16 lanes
+  // Each group has its own copy to keep the broadcast fan-out to a sixteenth
+  // of the lanes
   for (genvar group = 0; group < LANE_GROUPS; group++) begin : g_group
     (* keep *) logic [LINES-1:0] chip_q;
 

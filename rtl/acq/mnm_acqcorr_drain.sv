@@ -5,20 +5,33 @@
 module mnm_acqcorr_drain
   import mnm_pkg::*;
   import mnm_acqcorr_pkg::*;
-(
-    input  logic                          acq_clk,
-    input  logic                          acq_rst_n,
-    input  logic          [ACQ_LANES-1:0] lane_done,
-    input  lane_sum_t                     lane_sum                 [ACQ_LANES],
-    input  segment_meta_t                 segment_meta,
-    input  logic                          acqctl_acqcorr_abort,
-    input  logic          [     TAGS-1:0] acqctl_acqcorr_abort_mask,
-    output acq_drain_t                    acqcorr_acqctl_drain,
-    output logic                          drain_busy
+#(
+    parameter int unsigned LANES = ACQ_LANES
+) (
+    input  logic                      acq_clk,
+    input  logic                      acq_rst_n,
+    input  logic          [LANES-1:0] lane_done,
+    input  lane_sum_t                 lane_sum                 [LANES],
+    input  segment_meta_t             segment_meta,
+    input  logic                      acqctl_acqcorr_abort,
+    input  logic          [ TAGS-1:0] acqctl_acqcorr_abort_mask,
+    output acq_drain_t                acqcorr_acqctl_drain,
+    output logic                      drain_busy
 );
 
   localparam int unsigned STAGES = 8;
+  localparam int unsigned LANE_W = $clog2(LANES);
   localparam logic [ACQ_ENERGY_W-1:0] ENERGY_MAX = '1;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]     tag;
+    logic [LANE_W-1:0]    lane;
+    logic [SEGMENT_W-1:0] segment;
+    logic                 first;
+    logic                 checkpoint;
+    logic                 last;
+    logic [SHIFT_W-1:0]   energy_shift;
+  } drain_info_t;
 
   // ---------------------------------------------------------------------------
   // Lane capture
@@ -42,7 +55,7 @@ module mnm_acqcorr_drain
   // one bit at a time and gives the same gates.
   always_comb begin
     capture_sum = '0;
-    for (int lane = 0; lane < ACQ_LANES; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       capture_sum = capture_sum | lane_sum[lane];
     end
   end
@@ -50,7 +63,7 @@ module mnm_acqcorr_drain
   // Lane 0 opens a sweep, and the other lanes follow it in order
   assign capture_meta   = lane_done[0] ? segment_meta : sweep_meta_q;
   assign capture_lane   = lane_done[0] ? '0 : next_lane_q;
-  assign capture_masked = capture_meta.top_block && capture_lane >= LANE_W'(FIRST_MASKED_LANE);
+  assign capture_masked = capture_meta.top_block && 32'(capture_lane) >= FIRST_MASKED_LANE;
 
   always_ff @(posedge acq_clk or negedge acq_rst_n) begin
     if (!acq_rst_n) begin
@@ -195,7 +208,7 @@ module mnm_acqcorr_drain
   assign ram_wr_en = valid_q[7];
 
   mnm_ram_2p #(
-      .DEPTH(ACQ_LANES),
+      .DEPTH(LANES),
       .WIDTH(ACQ_ENERGY_W)
   ) u_noncoherent (
       .clk    (acq_clk),
@@ -237,7 +250,7 @@ module mnm_acqcorr_drain
     acqcorr_acqctl_drain.valid = drain_valid;
     if (valid_q[7]) begin
       acqcorr_acqctl_drain.pass_tag   = info_q[7].tag;
-      acqcorr_acqctl_drain.lane       = info_q[7].lane;
+      acqcorr_acqctl_drain.lane       = 8'(info_q[7].lane);
       acqcorr_acqctl_drain.checkpoint = info_q[7].segment;
       acqcorr_acqctl_drain.last       = info_q[7].last;
       acqcorr_acqctl_drain.energy     = total_q;

@@ -9,11 +9,10 @@ package mnm_acqcorr_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
+  // Sizes that follow the lane count are derived from LANES in the modules
   localparam int unsigned LINES = 2;
   localparam int unsigned CODE_REGS = 2;
   localparam int unsigned LANE_GROUPS = 16;
-  localparam int unsigned GROUP_LANES = ACQ_LANES / LANE_GROUPS;
-  localparam int unsigned LANE_W = $clog2(ACQ_LANES);
   localparam int unsigned TAG_W = 4;
   localparam int unsigned TAGS = 2 ** TAG_W;
   localparam int unsigned CODE_BLOCK_W = $clog2(ACQ_BLOCKS);
@@ -28,11 +27,8 @@ package mnm_acqcorr_pkg;
   localparam int unsigned SQUARE_W = 2 * ACQ_LANE_W;
   localparam int unsigned POWER_W = SQUARE_W + 1;
 
-  // A line stays in use until its last sample has passed lane 255. The count
-  // includes the shift from the input register into lane 0.
-  localparam int unsigned TAIL_W = 9;
-  localparam int unsigned TAIL_START = ACQ_LANES + 1;
-
+  // Lanes 254 and 255 of block 7 lie past the last code phase. Blocks are
+  // 256 phases apart at every lane count.
   localparam int unsigned FIRST_MASKED_LANE = ACQ_PHASES - ACQ_LANES * (ACQ_BLOCKS - 1);
 
   // ---------------------------------------------------------------------------
@@ -78,7 +74,7 @@ package mnm_acqcorr_pkg;
     logic [SHIFT_W-1:0]      energy_shift;
   } pass_desc_t;
 
-  // Facts of one segment end, shared by its 256 lane ends
+  // Facts of one segment end, shared by all its lane ends
   typedef struct packed {
     logic [TAG_W-1:0]     tag;
     logic [SEGMENT_W-1:0] segment;
@@ -88,16 +84,6 @@ package mnm_acqcorr_pkg;
     logic [SHIFT_W-1:0]   energy_shift;
     logic                 top_block;
   } segment_meta_t;
-
-  typedef struct packed {
-    logic [TAG_W-1:0]     tag;
-    logic [LANE_W-1:0]    lane;
-    logic [SEGMENT_W-1:0] segment;
-    logic                 first;
-    logic                 checkpoint;
-    logic                 last;
-    logic [SHIFT_W-1:0]   energy_shift;
-  } drain_info_t;
 
   // ---------------------------------------------------------------------------
   // Wipeoff tables
