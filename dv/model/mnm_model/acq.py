@@ -212,9 +212,13 @@ class Pass:
         """Doppler word of each NCO in use, fold + 1 of them."""
         return [(self.doppler + nco * self.fold_step) & MASK32 for nco in range(self.fold + 1)]
 
-    def lanes(self):
-        """Code phase of every live lane. Block 7 masks lanes 254 and 255."""
-        lane = np.arange(LANES)
+    def lanes(self, count=LANES):
+        """Code phase of every live lane. Block 7 masks lanes 254 and 255.
+
+        A correlator built with fewer lanes gives the first count lanes of
+        the same pass, and blocks stay LANES phases apart.
+        """
+        lane = np.arange(count)
         if self.code_block == BLOCKS - 1:
             lane = lane[:PHASES - LANES * (BLOCKS - 1)]
         return lane, (self.base + lane) % PHASES
@@ -271,14 +275,14 @@ def pass_energy(pass_, nibbles):
     return running_energy(i_sums, q_sums, pass_.energy_shift)
 
 
-def pass_drain(pass_, nibbles, energy=None):
+def pass_drain(pass_, nibbles, energy=None, lanes=LANES):
     """Drain entries of one pass in output order: checkpoints, then lanes.
 
     The two masked lanes of block 7 give no entry.
     """
     if energy is None:
         energy = pass_energy(pass_, nibbles)
-    lanes, phases = pass_.lanes()
+    lanes, phases = pass_.lanes(lanes)
     out = []
     for segment in checkpoints(pass_.segment_count, pass_.checkpoint):
         last = segment == pass_.segment_count - 1
@@ -875,6 +879,8 @@ def read_hex_nibbles(path):
 # ------------------------------------------------------------------------------
 
 def command_corr(args):
+    if not 0 < args.lanes <= LANES:
+        raise ValueError(f"lane count {args.lanes} outside 1 to {LANES}")
     case = load_case(args.case)
     os.makedirs(args.out, exist_ok=True)
     file_slots = sky.all_slots(case.sky)
@@ -893,7 +899,7 @@ def command_corr(args):
         after_break = bool(control["abort"] or control["reset"])
         if control["abort_next"]:
             after_break = False
-        entries = pass_drain(pass_, nibbles)
+        entries = pass_drain(pass_, nibbles, lanes=args.lanes)
         pass_lines.append([pass_.doppler, pass_.code_block, pass_.g2_init, new_code, pass_.segment_length,
                            pass_.segment_count, pass_.checkpoint, pass_.energy_shift, control["stall"],
                            control["wait"], control["run"], control["abort"], control["abort_next"],
@@ -1130,6 +1136,7 @@ def build_parser():
     corr = commands.add_parser("corr", help="samples, passes and drain entries for the correlator testbench")
     corr.add_argument("--case", required=True, help="case file")
     corr.add_argument("--out", required=True, help="output folder")
+    corr.add_argument("--lanes", type=int, default=LANES, help="lane count of the correlator under test")
     corr.set_defaults(handler=command_corr)
 
     top = commands.add_parser("top", help="sky and job registers for a top-level test")

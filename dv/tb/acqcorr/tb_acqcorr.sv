@@ -2,7 +2,9 @@
 // tb_acqcorr.sv : pass, replay and drain tests of mnm_acqcorr
 // =============================================================================
 
-module tb_acqcorr;
+module tb_acqcorr #(
+    parameter int unsigned LANES = mnm_pkg::ACQ_LANES
+);
   import mnm_pkg::*;
 
   localparam int unsigned RESET_CYCLES = 4;
@@ -27,7 +29,9 @@ module tb_acqcorr;
   acq_drain_t     drain;
   logic           idle;
 
-  mnm_acqcorr dut (
+  mnm_acqcorr #(
+    .LANES(LANES)
+  ) dut (
     .acq_clk                  (acq_clk),
     .acq_rst_n                (acq_rst_n),
     .acqctl_acqcorr_pass      (pass_desc),
@@ -99,8 +103,8 @@ module tb_acqcorr;
     test = mnm_tb_pkg::test_name();
     if (!$value$plusargs("case=%s", case_name)) case_name = test;
     if (!$value$plusargs("work=%s", work_dir)) work_dir = {"build/tests/acq/", test};
-    command = $sformatf("mkdir -p %s && PYTHONPATH=dv/model python3 -m mnm_model.acq corr --case dv/tests/cases/%s.txt --out %s > %s/model.log 2>&1",
-                        work_dir, case_name, work_dir, work_dir);
+    command = $sformatf("mkdir -p %s && PYTHONPATH=dv/model python3 -m mnm_model.acq corr --case dv/tests/cases/%s.txt --out %s --lanes %0d > %s/model.log 2>&1",
+                        work_dir, case_name, work_dir, LANES, work_dir);
     status = $system(command);
     if (status != 0) mnm_tb_pkg::fail($sformatf("model failed (%0d), see %s/model.log", status, work_dir));
 
@@ -136,7 +140,7 @@ module tb_acqcorr;
     end
     $fclose(fd);
     if (passes.size() == 0 || expected.size() == 0) mnm_tb_pkg::fail("empty case");
-    $display("%s: %0d passes, %0d drain entries", case_name, passes.size(), expected.size());
+    $display("%s: %0d passes, %0d drain entries, %0d lanes", case_name, passes.size(), expected.size(), LANES);
   endtask
 
   // ---------------------------------------------------------------------------
