@@ -100,10 +100,10 @@ synth: $(TOP_F)
 	$(MAKE) -C $(FLOW_HOME) $(FLOW_ARGS) synth
 
 # The block is laid out unit by unit, smallest first, each in its own flow
-# folder. The correlator is left out until its lane count can be lowered
-# through a parameter. make -j3 pnr runs three units side by side.
+# folder. The correlator is laid out at the reduced lane count that
+# syn/config.mk gives it. make -j3 pnr runs three units side by side.
 PNR_UNITS ?= mnm_pwr mnm_codegen mnm_snap mnm_fe mnm_loop_post mnm_tbase mnm_host mnm_loop \
-             mnm_trkeng mnm_acqctl
+             mnm_trkeng mnm_acqctl mnm_acqcorr
 PNR_CORES ?= 2
 PNR_RUNS   = $(addprefix pnr-,$(PNR_UNITS))
 

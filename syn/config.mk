@@ -26,6 +26,12 @@ ifeq ($(strip $(VERILOG_FILES)),)
 endif
 export SDC_FILE = $(MNM_ROOT)/syn/constraint.sdc
 
+# The correlator is laid out alone at 16 of its 256 lanes, because the whole
+# array is about 200,000 cells and a layout is limited to 40,000
+ifeq ($(TOP),mnm_acqcorr)
+  export VERILOG_TOP_PARAMS = LANES 16
+endif
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 # The platform reads the period from the SDC by pattern, which finds a
