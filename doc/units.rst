@@ -207,3 +207,30 @@ The outputs of ``mnm_acqcorr`` reach the core through clamps in
 ``acq_iso_en`` is high. The snapshot banks are clamped inside
 ``mnm_snap``, which reads nothing from them while ``pwr_snap_ready`` is
 low.
+
+4 Parameters
+============
+
+The lane count of ``mnm_acqcorr`` is the module parameter ``LANES``.
+``mnm_top`` leaves it at ``ACQ_LANES`` (256), the count at which the
+specification defines the correlator, and every other unit assumes 256. A
+smaller count is used for the correlator's own layout and unit tests only.
+The parameter is listed below.
+
+========== ======= ============================================================
+Parameter  Default Rule
+========== ======= ============================================================
+``LANES``  256     a power of two from 16 to 256, checked at elaboration, so
+                   that each of the 16 chip copies of the code lines feeds an
+                   equal group of at least one lane
+========== ======= ============================================================
+
+With fewer lanes, lane j of a pass still tests phase code_base + j modulo
+2046. A block pass therefore covers the first ``LANES`` phases of its
+block of 256, and a centred pass the ``LANES`` phases from code_base.
+Lanes 254 and 255 of block 7 do not exist, and no lane is masked. The drain streams
+lanes 0 to ``LANES`` - 1 at each checkpoint, and the noncoherent memory
+holds ``LANES`` words, in flip-flops up to 128 lanes and in a 256 x 32
+SRAM macro at 256. The pass descriptor and the drain record keep their
+formats, and a pass still ends its samples, one cycle per lane and the
+pipeline depth after its first sample.

@@ -37,9 +37,12 @@ The units that are hardest to reach from the pins have testbenches of their
 own, built from the file lists in ``dv/tb/``. The correlator, the
 acquisition control with a snapshot loaded by backdoor, the engines with
 the code generators, and the tracking path with the loops closed are
-compared with the model record by record. The sample path, receiver time,
-power, snapshot, loop, bit and lock stage, queue intake and host benches
-compare with references of their specification written in the bench.
+compared with the model record by record. The correlator bench is also
+built with 16 and 32 lanes (``acqcorr_lanes16``, ``acqcorr_lanes32``), and
+its expected entries are the model's energies of the first 16 or 32
+phases of each pass. The sample path, receiver time, power, snapshot,
+loop, bit and lock stage, queue intake and host benches compare with
+references of their specification written in the bench.
 
 1.3 Top level
 -------------

@@ -488,8 +488,22 @@ two banks whose pin edges face each other.
 
 `mnm_pwr` and `mnm_snap` reached detailed routing, with positive setup and
 hold slack at both corners after global routing, and were stopped there.
-No other unit has been laid out, and `mnm_acqcorr` cannot be laid out at a
-reduced size until its lane count is a parameter.
+No other unit has been laid out.
+
+The whole correlator is about 200,000 cells, far past the 40,000 that one
+layout may hold, so `make pnr` lays `mnm_acqcorr` out at 16 of its 256
+lanes. `syn/config.mk` passes that count to the module parameter `LANES`
+(see the unit interfaces) when the correlator is the top, and `make synth`
+and `make synth-sta` keep all 256 lanes in the whole block. `make synth
+TOP=mnm_acqcorr` runs the same synthesis alone and gave the row below.
+Each lane is 677 cells, and the code store, the drain with its
+noncoherent memory in flip-flops and the pass control are the other
+26,733. The same run at 32 lanes gave 50,351 cells. The reduced
+correlator has not been laid out yet.
+
+| Unit | Lanes | Cells | Flow time of synthesis | Make target |
+|---|---|---|---|---|
+| `mnm_acqcorr` | 16 | 37,565 | 604 s, niced beside other runs | `make synth TOP=mnm_acqcorr` |
 
 ## Verification
 
@@ -762,9 +776,10 @@ point is listed as a known miss.
 - `make pnr` has passed for `mnm_codegen` only. `mnm_pwr` and `mnm_snap`
   reached detailed routing, the other units have not been run, and a unit
   above about 5,000 cells needs several hours on this machine, most of it
-  in the router's pin access. `mnm_acqcorr` (about 200,000 cells) cannot be
-  laid out at a reduced size until its lane count, now the package
-  constant `ACQ_LANES`, is a parameter of the module. Units laid out alone
+  in the router's pin access. `mnm_acqcorr` is laid out at 16 lanes only,
+  so the paths that grow with the lane count (the OR of the lane sums into
+  the drain and the broadcast shift enable and code chips) are timed at
+  256 lanes by `make sta` and `make synth-sta` alone. Units laid out alone
   do not cover the paths between units. The port minimum delays are taken from an ideal clock edge, which put
   528 hold buffers into `mnm_pwr`.
 - The context RAM outputs of `mnm_trkeng` are buffered before repair and
