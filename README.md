@@ -779,7 +779,10 @@ point is listed as a known miss.
   in the router's pin access. `mnm_acqcorr` is laid out at 16 lanes only,
   so the paths that grow with the lane count (the OR of the lane sums into
   the drain and the broadcast shift enable and code chips) are timed at
-  256 lanes by `make sta` and `make synth-sta` alone. Units laid out alone
+  256 lanes by `make sta` and `make synth-sta` alone. Neither has timed
+  the correlator since `LANES` became a parameter: `make sta
+  STA_UNITS=mnm_acqcorr` was stopped after 20 minutes, still in mapping
+  on a loaded machine. Units laid out alone
   do not cover the paths between units. The port minimum delays are taken from an ideal clock edge, which put
   528 hold buffers into `mnm_pwr`.
 - The context RAM outputs of `mnm_trkeng` are buffered before repair and
