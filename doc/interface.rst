@@ -2383,7 +2383,9 @@ one and a burst whose AW is issued in the cycle of the error response,
 so up to four records are lost at one error. Their data may already be
 in memory at WPTR and the slots after it, but WPTR never covers them and
 writing resumes over them. Each lost record is counted in DROPS when its
-response arrives, and it has taken its SEQ number. Writing CTRL.EN = 0 stops the ring once its
+response arrives, and it has taken its SEQ number. A burst whose response
+is discarded because BASE or SIZE was written after it was issued is lost
+and counted in the same way. Writing CTRL.EN = 0 stops the ring once its
 outstanding bursts have their responses. Records already in the FIFO when
 a ring stops are kept and written after it resumes. EXOKAY is treated as
 an error, because the master never issues exclusive accesses, and ``bid``
