@@ -58,6 +58,7 @@ module mnm_host_rec_fv
   logic        [  NUM_RINGS-1:0]                   ring_fifo_drop;
   logic        [  NUM_RINGS-1:0]                   ring_stop_drop;
   logic        [  NUM_RINGS-1:0]                   ring_full_drop;
+  logic        [  NUM_RINGS-1:0]                   ring_lost;
   logic        [  NUM_RINGS-1:0]                   ring_error;
   logic        [  NUM_RINGS-1:0]                   ring_okay;
   logic        [  NUM_RINGS-1:0][             3:0] ring_flags;
@@ -109,6 +110,7 @@ module mnm_host_rec_fv
         .fifo_drop   (ring_fifo_drop[ring]),
         .stop_drop   (ring_stop_drop[ring]),
         .full_drop   (ring_full_drop[ring]),
+        .lost_drop   (ring_lost[ring]),
         .error       (ring_error[ring]),
         .ring_cfg    (ring_cfg[ring]),
         .ring_restart(ring_restart[ring]),
@@ -222,6 +224,7 @@ module mnm_host_rec_fv
       .full_drop   (ring_full_drop),
       .ring_error  (ring_error),
       .ring_okay   (ring_okay),
+      .ring_lost   (ring_lost),
       .acq_done    (acq_done),
       .idle        (axi_idle),
       .awid        (awid),

@@ -91,6 +91,7 @@ module mnm_host
   logic        [  NUM_RINGS-1:0]                 ring_full_drop;
   logic        [  NUM_RINGS-1:0]                 ring_error;
   logic        [  NUM_RINGS-1:0]                 ring_okay;
+  logic        [  NUM_RINGS-1:0]                 ring_lost;
   logic                                          acq_done;
   logic                                          arb_busy;
   logic                                          axi_idle;
@@ -164,6 +165,7 @@ module mnm_host
       .ring_fifo_drop         (ring_fifo_drop),
       .ring_stop_drop         (ring_stop_drop),
       .ring_full_drop         (ring_full_drop),
+      .ring_lost              (ring_lost),
       .ring_error             (ring_error),
       .irq_enable             (irq_enable),
       .coal_count             (coal_count),
@@ -280,6 +282,7 @@ module mnm_host
       .full_drop   (ring_full_drop),
       .ring_error  (ring_error),
       .ring_okay   (ring_okay),
+      .ring_lost   (ring_lost),
       .acq_done    (acq_done),
       .idle        (axi_idle),
       .awid        (awid),
@@ -313,7 +316,7 @@ module mnm_host
       .rst_n         (core_rst_n),
       .ring_okay     (ring_okay),
       .ring_error    (ring_error),
-      .ring_drop     (ring_fifo_drop | ring_stop_drop | ring_full_drop),
+      .ring_drop     (ring_fifo_drop | ring_stop_drop | ring_full_drop | ring_lost),
       .acq_done      (acq_done),
       .loss_lock     (post_host_status.loss_event),
       .agc_done      (fe_host_status.agc_done),

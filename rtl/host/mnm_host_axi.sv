@@ -33,6 +33,7 @@ module mnm_host_axi
     output logic [NUM_RINGS-1:0] full_drop,
     output logic [NUM_RINGS-1:0] ring_error,
     output logic [NUM_RINGS-1:0] ring_okay,
+    output logic [NUM_RINGS-1:0] ring_lost,
     output logic acq_done,
     output logic idle,
 
@@ -247,11 +248,15 @@ module mnm_host_axi
   assign b_live    = b_take && !resp_head.discard;
   assign b_okay    = b_live && bresp == AXI_RESP_OKAY;
 
+  // A response that does not move WPTR loses its record, whether it failed
+  // or was discarded
   always_comb begin
     ring_okay = '0;
     ring_error = '0;
+    ring_lost = '0;
     ring_okay[resp_head.ring] = b_okay;
     ring_error[resp_head.ring] = b_live && !b_okay;
+    ring_lost[resp_head.ring] = b_take && !b_okay;
   end
 
   assign acq_done = b_okay && resp_head.acq;

@@ -54,6 +54,7 @@ module mnm_host_chk
     input logic      [ NUM_RINGS-1:0]                  ring_restart,
     input ring_ptr_t [ NUM_RINGS-1:0]                  ring_wptr,
     input logic      [ NUM_RINGS-1:0]                  ring_okay,
+    input logic      [ NUM_RINGS-1:0]                  ring_lost,
     input logic      [ NUM_RINGS-1:0]                  fifo_wr_en,
     input logic      [WORD_SEL_W-1:0]                  fifo_wr_word,
     input logic      [ NUM_RINGS-1:0]                  head_valid,
@@ -263,6 +264,14 @@ module mnm_host_chk
   else $error("%m: drained with %0d bursts awaiting a response", aw_count - b_count);
 
   // ---------------------------------------------------------------------------
+  // Responses
+  // ---------------------------------------------------------------------------
+  // Every response either moves one ring's WPTR or loses its record
+  a_response_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> $onehot(ring_okay | ring_lost))
+  else $error("%m: response neither counted nor lost");
+
+  // ---------------------------------------------------------------------------
   // Record FIFOs
   // ---------------------------------------------------------------------------
   for (genvar ring = 0; ring < NUM_RINGS; ring++) begin : g_ring
@@ -311,6 +320,11 @@ module mnm_host_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         ring_okay[ring] |-> b_fire && bresp == AXI_RESP_OKAY)
     else $error("%m: ring %0d counted a record without an OKAY response", ring);
+
+    a_lost_is_response :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ring_lost[ring] |-> b_fire && !ring_okay[ring])
+    else $error("%m: ring %0d counted a lost record without a response", ring);
 
     a_wptr_on_okay :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -732,6 +746,7 @@ bind mnm_host mnm_host_chk u_host_chk (
     .ring_restart    (ring_restart),
     .ring_wptr       (ring_wptr),
     .ring_okay       (ring_okay),
+    .ring_lost       (ring_lost),
     .fifo_wr_en      (fifo_wr_en),
     .fifo_wr_word    (fifo_wr_word),
     .head_valid      (head_valid),

@@ -51,6 +51,7 @@ module mnm_host_regs
     input  logic      [NUM_RINGS-1:0] ring_fifo_drop,
     input  logic      [NUM_RINGS-1:0] ring_stop_drop,
     input  logic      [NUM_RINGS-1:0] ring_full_drop,
+    input  logic      [NUM_RINGS-1:0] ring_lost,
     input  logic      [NUM_RINGS-1:0] ring_error,
 
     // Interrupts
@@ -504,6 +505,7 @@ module mnm_host_regs
         .fifo_drop   (ring_fifo_drop[ring]),
         .stop_drop   (ring_stop_drop[ring]),
         .full_drop   (ring_full_drop[ring]),
+        .lost_drop   (ring_lost[ring]),
         .error       (ring_error[ring]),
         .ring_cfg    (ring_cfg[ring]),
         .ring_restart(ring_restart[ring]),

@@ -17,6 +17,7 @@ module mnm_host_ring_regs
     input logic fifo_drop,
     input logic stop_drop,
     input logic full_drop,
+    input logic lost_drop,
     input logic error,
 
     output ring_cfg_t                    ring_cfg,
@@ -35,7 +36,7 @@ module mnm_host_ring_regs
   logic                         stop_flag_q;
   logic                         fifo_flag_q;
   logic      [DROP_COUNT_W-1:0] drops_q;
-  logic      [             1:0] drop_events;
+  logic      [             2:0] drop_events;
   logic                         status_write;
 
   // ---------------------------------------------------------------------------
@@ -98,8 +99,8 @@ module mnm_host_ring_regs
   // ---------------------------------------------------------------------------
   // Drop count
   // ---------------------------------------------------------------------------
-  // A writer drop and an issue drop can fall in the same cycle
-  assign drop_events = 2'(fifo_drop) + 2'(stop_drop) + 2'(full_drop);
+  // A writer drop, an issue drop and a lost burst can fall in one cycle
+  assign drop_events = 3'(fifo_drop) + 3'(stop_drop) + 3'(full_drop) + 3'(lost_drop);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

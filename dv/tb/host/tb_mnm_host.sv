@@ -1214,9 +1214,10 @@ module tb_mnm_host;
       send(0, BITS);
       wait_idle();
     end
+    // The failed record is lost and the next one finds the ring stopped
     reg_check(ring_reg(BITS, RING_WPTR), 2);
     reg_check(ring_reg(BITS, RING_STATUS), 32'h0A);
-    reg_check(ring_reg(BITS, RING_DROPS), 1);
+    reg_check(ring_reg(BITS, RING_DROPS), 2);
     reg_check(ring_reg(BITS, RING_CTRL), 1);
     reg_check(IRQ_STATUS, 32'h2A);
     expect_eq("irq on error", 32'(irq), 1);
@@ -1251,8 +1252,11 @@ module tb_mnm_host;
     repeat (80) @(posedge clk);
     stall_w = 1'b0;
     wait_idle();
+    // All four bursts were issued behind the stalled W channel, so the
+    // failed one and the three discarded ones are lost
     reg_check(ring_reg(BITS, RING_WPTR), 3);
     reg_check(ring_reg(BITS, RING_STATUS), 32'h02);
+    reg_check(ring_reg(BITS, RING_DROPS), 6);
     reg_write(ring_reg(BITS, RING_CTRL), 1);
     send(1, BITS);
     wait_idle();
@@ -1423,10 +1427,11 @@ module tb_mnm_host;
     wait_idle();
     reg_check(IRQ_STATUS, 32'h40);
     reg_write(IRQ_STATUS, 32'h40);
+    // The failed record is lost, so the drop cause rises with the error
     error_bursts.push_back(burst_count);
     send(2, MEAS, 5);
     wait_idle();
-    reg_check(IRQ_STATUS, 32'h04);
+    reg_check(IRQ_STATUS, 32'h14);
   endtask
 
   // ---------------------------------------------------------------------------
