@@ -450,7 +450,8 @@ FULL (0)     Sets every channel field from the shadow registers, enables the
 RATE (1)     Sets F and V only. Phases, accumulators, Gold state and
              generation continue, so no dump is cut short.
 DISABLE (2)  Removes the channel from the schedule. A dump already made is
-             still delivered.
+             still delivered. The bit and lock state of the channel is
+             settled when the commit is accepted (Section 7.12).
 ============ ================================================================
 
 A commit is *pending* from the CH_COMMIT write until it takes effect. For
@@ -857,7 +858,8 @@ loop status does (Section 7.7.1).
 
 The state of a channel restarts at its first dump of a new generation: m
 returns to 0, the histogram is cleared, synchronization is lost, and a
-partly collected bit or BITS record is discarded without a record.
+partly collected bit or BITS record is discarded without a record. A
+DISABLE commit discards them earlier, when it is accepted (Section 7.12).
 
 7.9 Bits
 --------
@@ -879,7 +881,8 @@ time of the epoch sample of a dump in block B at position K is
 number, so the time is exact for the life of the receiver time counter.
 
 At sleep entry the record being filled is written early with the bits it
-holds (Section 9.8.4). After a sleep the bits count on through the sleep,
+holds (Section 9.8.4). A DISABLE commit discards it without a record
+(Section 7.12). After a sleep the bits count on through the sleep,
 and the packing of bits into records starts again at the first whole bit
 after wake, as given in Section 9.8.3. The first bit number of such a record need not be
 a multiple of 32.
@@ -966,6 +969,30 @@ code rate, loop updates of the old generation are dropped (Section 11), and
 the bit synchronization, bit and loss-of-lock state of Sections 7.8 to 7.11
 restarts with the first dump of the new generation. A RATE commit never
 changes the mode.
+
+A DISABLE commit settles the bit and lock stage of its channel when the
+CH_COMMIT write is accepted. The histogram, the bit being summed and the
+record being filled are discarded without a record, and the
+synchronization flag is cleared in BSYNC_STATUS and in ``bit_state_t``.
+The bit count restarts at 0 with the first bit of the next generation
+(Section 7.9). The dumps of the channel that the stage handles after the
+acceptance are ignored until the first dump of a generation whose FULL
+commit was accepted after the DISABLE. They are the dumps already made
+(Section 6.5) and any dump of an older generation. An ignored dump counts
+no transition or bad dump, adds no bit, makes no record, offers no job
+and cancels none, and its synchronization flag for MEAS records is 0
+(Section 7.8). LOST_STATUS and a pending reacquisition job are kept until
+the first dump of the next generation clears them (Sections 7.10 and
+7.11). A propagation of the channel at a sleep changes nothing in the
+stage. No BITS record of the channel is therefore made after the
+acceptance, at a dump or at sleep entry (Section 9.8.4). The same holds
+for a DISABLE of a channel that is already disabled.
+
+The record being filled is dropped, not written, because software that
+turns a channel off has stopped decoding its satellite, and a record made
+at the DISABLE would hold as many bits as the loop happened to have
+handled, which software cannot see. A FULL commit discards it in the same
+way (Section 7.8).
 
 8 Acquisition
 =============
@@ -2107,9 +2134,11 @@ and the bit that contains its first dump after wake.
 At entry step 2, once every dump made before the stop block has been
 processed by the bit and lock stage, the stage makes a *partial* BITS
 record for every synchronized channel whose record being filled holds at
-least one whole bit, in ascending channel order. A channel whose FULL or
-DISABLE commit is pending at the stop makes its partial record all the
-same. The record has the format of Section 10.5 with the number of its
+least one whole bit, in ascending channel order. A channel whose FULL
+commit is pending at the stop makes its partial record all the same. A
+channel whose DISABLE commit has been accepted before its partial record
+is made, pending at the stop or not, makes none, because the DISABLE has
+discarded its record being filled (Section 7.12). The record has the format of Section 10.5 with the number of its
 bits (1 to 31) in word 5 and the generation of its bits in word 0.
 Word 1 holds the number of its first bit and words 2 and 3 the time at
 which that bit starts, as for a whole record, and bits of word 4 beyond
@@ -2505,7 +2534,8 @@ word 0, and the receiver time and C/N0 of the dump that declared the loss
 (Section 7.10). It goes to the measurement ring.
 
 BITS (0x07), written to the bit ring. Word 0 bit 13 is SBAS (symbols of
-2 ms), and bits 15:14 are 0.
+2 ms), and bits 15:14 are 0. A channel makes no BITS record once its
+DISABLE commit has been accepted (Section 7.12).
 
   ==== ========================================================================
   Word Content
@@ -2606,6 +2636,9 @@ loss of lock while a job of the   the job stays pending once, no second
 channel is pending                job is made
 BITS record and loss of lock at   the BITS record is made before the EVENT
 one dump                          record
+DISABLE of a synchronized channel the record being filled is discarded, and
+                                  the dumps still delivered are ignored by
+                                  the bit and lock stage (Section 7.12)
 bit and lock stage record buffer  record dropped and counted in POST_DROPS,
 full                              the loop never waits
 POST_CLEAR against a count        the clear wins and the count reads 0
