@@ -67,6 +67,7 @@ module mnm_loop_post
   logic          [            31:0] ram_wr_data;
   logic                             idle;
   logic                             apply;
+  logic                             apply_dump;
   logic                             apply_result;
   logic                             apply_prop;
   logic                             apply_partial;
@@ -94,6 +95,11 @@ module mnm_loop_post
   logic                             partial_due;
   logic                             partial_start;
   channel_t                         partial_channel;
+  logic                             disable_accept;
+  logic                             full_accept;
+  channel_mask_t                    closed_q;
+  channel_mask_t                    reopened_q;
+  logic                             shut;
 
   // Row update
   channel_t                         channel;
@@ -309,9 +315,41 @@ module mnm_loop_post
   end
 
   assign apply = state_q == POST_APPLY;
-  assign apply_result = apply && !prop_mode_q && !partial_mode_q;
+  assign apply_dump = apply && !prop_mode_q && !partial_mode_q;
+  assign apply_result = apply_dump && !shut;
   assign apply_prop = apply && prop_mode_q;
-  assign apply_partial = apply && partial_mode_q;
+  assign apply_partial = apply && partial_mode_q && !shut;
+
+  // ---------------------------------------------------------------------------
+  // Disabled channels
+  // ---------------------------------------------------------------------------
+  // A DISABLE drops the bit state at once. Dumps still in flight, of the
+  // disabled generation or older, are ignored up to the first dump of a
+  // generation whose FULL commit came after the DISABLE. A DISABLE taken in
+  // the cycle of an update ignores that update too.
+  assign disable_accept = host_trk_commit.valid && host_trk_commit.kind == COMMIT_DISABLE;
+  assign full_accept = host_trk_commit.valid && host_trk_commit.kind == COMMIT_FULL;
+  assign shut = (disable_accept && host_trk_commit.channel == channel) || (closed_q[channel] &&
+      (partial_mode_q || !reopened_q[channel] || result_q.generation != g2_generation_q[channel]));
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      closed_q   <= '0;
+      reopened_q <= '0;
+    end else begin
+      if (apply_result) begin
+        closed_q[channel]   <= 1'b0;
+        reopened_q[channel] <= 1'b0;
+      end
+      if (full_accept) begin
+        reopened_q[host_trk_commit.channel] <= 1'b1;
+      end
+      if (disable_accept) begin
+        closed_q[host_trk_commit.channel]   <= 1'b1;
+        reopened_q[host_trk_commit.channel] <= 1'b0;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Row update
@@ -490,6 +528,9 @@ module mnm_loop_post
       if (apply_prop || apply_partial) begin
         filling_q[channel] <= 1'b0;
       end
+      if (disable_accept) begin
+        filling_q[host_trk_commit.channel] <= 1'b0;
+      end
       if (!trk_pwr_sleep.held) begin
         partial_made_q <= 1'b0;
       end else if (partial_due && loop_post_drained && idle && filling_q == '0) begin
@@ -526,6 +567,11 @@ module mnm_loop_post
       if (job_taken) begin
         pending_q[job_channel] <= 1'b0;
       end
+      if (disable_accept) begin
+        live_q[host_trk_commit.channel]   <= 1'b0;
+        synced_q[host_trk_commit.channel] <= 1'b0;
+        phase_q[host_trk_commit.channel]  <= '0;
+      end
     end
   end
 
@@ -535,14 +581,14 @@ module mnm_loop_post
       for (int unsigned index = 0; index < NUM_CHANNELS; index++) begin
         g2_generation_q[index] <= '0;
       end
-    end else if (host_trk_commit.valid && host_trk_commit.kind == COMMIT_FULL) begin
+    end else if (full_accept) begin
       g2_generation_q[host_trk_commit.channel] <= g2_generation_q[host_trk_commit.channel] +
           GEN_W'(1);
     end
   end
 
   always_ff @(posedge core_clk) begin
-    if (host_trk_commit.valid && host_trk_commit.kind == COMMIT_FULL) begin
+    if (full_accept) begin
       g2_init_q[host_trk_commit.channel] <= host_trk_commit.shadow.g2_init;
     end
   end
@@ -557,7 +603,8 @@ module mnm_loop_post
   // Sync flag for the MEAS records, taken at the start of block k_e + D as
   // the loop takes its lock flags. The resume block may lie any distance
   // past the target, so a flag still waiting at the wake is taken at the
-  // next mask strobe.
+  // next mask strobe. An ignored dump gives a flag of 0, because the loop
+  // still takes its lock flags.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       sync_due_q     <= '0;
@@ -574,10 +621,10 @@ module mnm_loop_post
           sync_overdue_q[index] <= 1'b0;
         end
       end
-      if (apply_result) begin
+      if (apply_dump) begin
         sync_due_q[channel]     <= 1'b1;
         sync_overdue_q[channel] <= 1'b0;
-        sync_value_q[channel]   <= was_synced || sync_now;
+        sync_value_q[channel]   <= !shut && (was_synced || sync_now);
       end
       if (apply_prop) begin
         sync_overdue_q[channel] <= sync_due_q[channel];
@@ -586,7 +633,7 @@ module mnm_loop_post
   end
 
   always_ff @(posedge core_clk) begin
-    if (apply_result) begin
+    if (apply_dump) begin
       sync_target_q[channel] <= result_q.block[TARGET_W-1:0] + UPDATE_DELAY;
     end
   end
@@ -603,7 +650,7 @@ module mnm_loop_post
       if (apply_result && result_q.generation == g2_generation_q[channel]) begin
         stale_q[channel] <= 1'b0;
       end
-      if (host_trk_commit.valid && host_trk_commit.kind == COMMIT_FULL) begin
+      if (full_accept) begin
         stale_q[host_trk_commit.channel] <= 1'b1;
       end
     end

@@ -5,24 +5,29 @@
 module mnm_loop_post_chk
   import mnm_pkg::*;
 (
-    input logic         core_clk,
-    input logic         core_rst_n,
-    input loop_result_t loop_post_result,
-    input bit_state_t   post_loop_bits,
-    input record_req_t  post_host_record,
-    input logic         host_post_record_ready,
-    input acq_job_req_t post_acq_job,
-    input logic         acq_post_job_ready,
-    input logic         idle,
-    input logic         apply,
-    input logic         ram_rd_en,
-    input logic         ram_wr_en,
-    input prop_post_t   loop_post_prop,
-    input logic         post_loop_prop_done,
-    input logic         post_loop_idle,
-    input logic         apply_partial,
-    input logic         partial_due,
-    input logic         loop_post_drained,
+    input logic          core_clk,
+    input logic          core_rst_n,
+    input loop_result_t  loop_post_result,
+    input bit_state_t    post_loop_bits,
+    input record_req_t   post_host_record,
+    input logic          host_post_record_ready,
+    input acq_job_req_t  post_acq_job,
+    input logic          acq_post_job_ready,
+    input logic          idle,
+    input logic          apply,
+    input logic          ram_rd_en,
+    input logic          ram_wr_en,
+    input prop_post_t    loop_post_prop,
+    input logic          post_loop_prop_done,
+    input logic          post_loop_idle,
+    input logic          apply_partial,
+    input logic          partial_due,
+    input logic          loop_post_drained,
+    input commit_req_t   host_trk_commit,
+    input channel_mask_t synced_status,
+    input logic          record_made,
+    input logic          job_made,
+    input channel_t      made_channel,
 
     // Cover points
     input logic record_drop,
@@ -30,7 +35,9 @@ module mnm_loop_post_chk
     input logic job_cancel,
     input logic bits_due,
     input logic event_due,
-    input logic count_clear
+    input logic count_clear,
+    input logic disable_filling,
+    input logic dump_ignored
 );
 
   localparam int unsigned RESULT_SPACING = 32;
@@ -176,12 +183,51 @@ module mnm_loop_post_chk
       partial_due && loop_post_drained |-> !loop_post_result.valid)
   else $error("%m: result after the loop was drained at entry");
 
+  // ---------------------------------------------------------------------------
+  // Disabled channels
+  // ---------------------------------------------------------------------------
+  // From a DISABLE up to the next FULL commit of the channel, no record or
+  // job of the channel may be made, counting the cycle of the DISABLE
+  // itself, and its sync flags stay low from the cycle after it
+  channel_mask_t disabled_q;
+  logic          disabled_now;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      disabled_q <= '0;
+    end else if (host_trk_commit.valid && host_trk_commit.kind == COMMIT_DISABLE) begin
+      disabled_q[host_trk_commit.channel] <= 1'b1;
+    end else if (host_trk_commit.valid && host_trk_commit.kind == COMMIT_FULL) begin
+      disabled_q[host_trk_commit.channel] <= 1'b0;
+    end
+  end
+
+  assign disabled_now = disabled_q[made_channel] || (host_trk_commit.valid &&
+      host_trk_commit.kind == COMMIT_DISABLE && host_trk_commit.channel == made_channel);
+
+  a_disabled_no_record :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) record_made |-> !disabled_now)
+  else $error("%m: record made for disabled channel %0d", made_channel);
+
+  a_disabled_no_job :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) job_made |-> !disabled_now)
+  else $error("%m: job offered for disabled channel %0d", made_channel);
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_disabled
+    a_disabled_unsynced :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+        disabled_q[channel] |-> !post_loop_bits.synced[channel] && !synced_status[channel])
+    else $error("%m: disabled channel %0d still synchronized", channel);
+  end
+
   a_idle_known :
   assert property (@(posedge core_clk) core_rst_n |-> !$isunknown(post_loop_idle))
   else $error("%m: idle unknown");
 
   logic unused_inputs;
-  assign unused_inputs = ^{acq_post_job_ready, loop_post_result, loop_post_prop};
+  assign unused_inputs = ^{
+    acq_post_job_ready, loop_post_result, loop_post_prop, host_trk_commit.shadow
+  };
 
   // ---------------------------------------------------------------------------
   // Cover points
@@ -201,6 +247,12 @@ module mnm_loop_post_chk
   c_clear_against_count :
   cover property (@(posedge core_clk) disable iff (!core_rst_n)
       count_clear && (record_drop || job_refused || job_cancel));
+
+  c_disable_filling :
+  cover property (@(posedge core_clk) disable iff (!core_rst_n) disable_filling);
+
+  c_disable_dump_ignored :
+  cover property (@(posedge core_clk) disable iff (!core_rst_n) dump_ignored);
 
 endmodule
 
@@ -223,6 +275,11 @@ bind mnm_loop_post mnm_loop_post_chk u_loop_post_chk (
     .apply_partial         (apply_partial),
     .partial_due           (partial_due),
     .loop_post_drained     (loop_post_drained),
+    .host_trk_commit       (host_trk_commit),
+    .synced_status         (post_host_status.synced),
+    .record_made           (u_out.apply && (u_out.bits_due || u_out.event_due)),
+    .job_made              (u_out.apply && u_out.offer),
+    .made_channel          (u_out.channel),
 
     // Cover points
     .record_drop(u_out.drop),
@@ -230,5 +287,7 @@ bind mnm_loop_post mnm_loop_post_chk u_loop_post_chk (
     .job_cancel (u_out.apply && u_out.cancel),
     .bits_due   (u_out.bits_due_q),
     .event_due  (u_out.event_due_q),
-    .count_clear(host_post_cfg.count_clear)
+    .count_clear(host_post_cfg.count_clear),
+    .disable_filling(disable_accept && filling_q[host_trk_commit.channel]),
+    .dump_ignored(apply_dump && shut)
 );
