@@ -338,6 +338,10 @@ class LoopUnit:
         """A FULL commit accepted over APB, with the generation it will start."""
         self.bit_stage.full_commit(channel, generation, g2_init)
 
+    def disable_commit(self, channel):
+        """A DISABLE commit accepted over APB."""
+        self.bit_stage.disable(channel)
+
     def registers(self):
         """Read-only registers 0x460 to 0x478 of the bit and lock stage."""
         stage = self.bit_stage
@@ -569,6 +573,8 @@ class BitChannel:
     lost: bool = False
     reacq_pending: bool = False
     cn0_estimated: bool = False
+    closed: bool = False
+    reopened: bool = False
 
 
 class BitStage:
@@ -583,6 +589,29 @@ class BitStage:
 
     def full_commit(self, channel, generation, g2_init):
         self.commits[channel] = (generation & 0xFF, g2_init & 0x3FF)
+        self.channel(channel).reopened = True
+
+    def disable(self, channel):
+        """Section 7.12: the bit state is discarded without a record, and the
+        channel's dumps are ignored up to the first dump of a generation whose
+        FULL commit comes later. LOST_STATUS and a pending job are kept."""
+        state = self.channel(channel)
+        state.generation = None
+        state.synced = False
+        state.bit_sum = 0
+        state.word = 0
+        state.closed = True
+        state.reopened = False
+
+    def ignored(self, state, dump):
+        if not state.closed:
+            return False
+        generation = self.commits.get(dump["channel"], (None, 0))[0]
+        if state.reopened and generation == dump["generation"]:
+            state.closed = False
+            state.reopened = False
+            return False
+        return True
 
     def channel(self, channel):
         return self.channels.setdefault(channel, BitChannel())
@@ -608,6 +637,10 @@ class BitStage:
     def process(self, dump, result):
         config = self.unit.config
         state = self.channel(dump["channel"])
+        if self.ignored(state, dump):
+            result.bit_sync = False
+            result.lost = state.lost
+            return
         if state.generation != dump["generation"]:
             self.restart(state, dump)
         period = SBAS_BIT_DUMPS if dump["sbas"] else GPS_BIT_DUMPS
@@ -1153,6 +1186,29 @@ def dump_order(history, dump):
     return (dump["block"], (rank // 2) * trk.BLOCK + dump["position"], rank % 2, dump["channel"])
 
 
+def commit_accepts(commits):
+    """FULL and DISABLE commits as accepted over APB, one block before they
+    take effect, each with the generation that a FULL commit will start."""
+    accepts = []
+    generations = {}
+    for commit in sorted(commits, key=lambda item: item.block):
+        if commit.kind == trk.FULL:
+            generations[commit.channel] = (generations.get(commit.channel, 0) + 1) & 0xFF
+            accepts.append((commit.block - 1, commit.kind, commit.channel, generations[commit.channel],
+                            commit.program.g2_init))
+        elif commit.kind == trk.DISABLE:
+            accepts.append((commit.block - 1, commit.kind, commit.channel, None, None))
+    return accepts
+
+
+def accept_commit(unit, accept):
+    _, kind, channel, generation, g2_init = accept
+    if kind == trk.FULL:
+        unit.full_commit(channel, generation, g2_init)
+    else:
+        unit.disable_commit(channel)
+
+
 def run_closed_loop(stream, commits, last_block, config=None, unit=None, latches=(), host_loops=None):
     """Engines and loop together from the host commits up to last_block.
 
@@ -1174,13 +1230,7 @@ def run_closed_loop(stream, commits, last_block, config=None, unit=None, latches
         for dump in runner.next_dumps():
             heapq.heappush(queue, (dump_order(history, dump), channel, dump))
 
-    # FULL commits as accepted over APB, one block before they take effect
-    accepts = []
-    generations = {}
-    for commit in sorted(commits, key=lambda item: item.block):
-        if commit.kind == trk.FULL:
-            generations[commit.channel] = (generations.get(commit.channel, 0) + 1) & 0xFF
-            accepts.append((commit.block - 1, commit.channel, generations[commit.channel], commit.program.g2_init))
+    accepts = commit_accepts(commits)
 
     out = ClosedLoopResult(dumps=[], results=[], updates=[], records=[], reports=[], latches=[], commits=[], nco=[],
                            unit=unit, delay_blocks=unit.delay_blocks)
@@ -1188,7 +1238,7 @@ def run_closed_loop(stream, commits, last_block, config=None, unit=None, latches
         _, channel, dump = heapq.heappop(queue)
         runner = runners[channel]
         while accepts and accepts[0][0] <= dump["block"]:
-            unit.full_commit(*accepts.pop(0)[1:])
+            accept_commit(unit, accepts.pop(0))
         result = unit.process_dump(dump)
         out.dumps.append(dump)
         out.results.append(result)

@@ -505,12 +505,7 @@ def run_closed_loop(stream, commits, last_block, sleeps, config=None, unit=None,
         for dump in runner.next_dumps():
             heapq.heappush(queue, (hwloop.dump_order(history, dump), channel, dump))
 
-    accepts = []
-    generations = {}
-    for commit in sorted(commits, key=lambda item: item.block):
-        if commit.kind == trk.FULL:
-            generations[commit.channel] = (generations.get(commit.channel, 0) + 1) & 0xFF
-            accepts.append((commit.block - 1, commit.channel, generations[commit.channel], commit.program.g2_init))
+    accepts = hwloop.commit_accepts(commits)
 
     out = SleepLoopResult(dumps=[], results=[], updates=[], records=[], reports=[], latches=[], commits=[], nco=[],
                           unit=unit, delay_blocks=unit.delay_blocks, wakes=[], prop_reports=[], sleeps=sleeps,
@@ -524,7 +519,7 @@ def run_closed_loop(stream, commits, last_block, sleeps, config=None, unit=None,
                 continue
             entered.add(index)
             while accepts and accepts[0][0] < sleep.stop_block:
-                unit.full_commit(*accepts.pop(0)[1:])
+                hwloop.accept_commit(unit, accepts.pop(0))
             if isinstance(unit.bit_stage, SleepBitStage):
                 made = unit.bit_stage.entry()
                 out.records.extend(made)
@@ -540,7 +535,7 @@ def run_closed_loop(stream, commits, last_block, sleeps, config=None, unit=None,
         runner = runners[channel]
         wake_pending(dump["block"])
         while accepts and accepts[0][0] <= dump["block"]:
-            unit.full_commit(*accepts.pop(0)[1:])
+            hwloop.accept_commit(unit, accepts.pop(0))
         result = unit.process_dump(dump)
         out.dumps.append(dump)
         out.results.append(result)

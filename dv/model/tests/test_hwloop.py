@@ -285,6 +285,34 @@ def check_loss_rules():
            "bad by C/N0 from the first estimate of the generation on, with CN0_VALID set", events)
 
 
+def check_bits_with_loss():
+    # Every dump is bad once a C/N0 estimate exists, and LOSS_CFG.COUNT is
+    # chosen so that the dump completing the first BITS record declares the
+    # loss. The BITS record must come first (Section 10.5).
+    bits = [int(bit) for bit in np.random.default_rng(9).integers(0, 2, size=80)]
+    signs = [1 - 2 * bits[(m + 13) // 20] for m in range(1200)]
+    dumps = sign_dumps(signs)
+    for dump in dumps:
+        dump["host_loop"] = False
+
+    def run_with(loss_count):
+        config = hwloop.LoopConfig.from_registers({"LOSS_CFG": (loss_count << 16) | 0xFFFF})
+        unit = hwloop.LoopUnit(config)
+        return [unit.process_dump(dict(dump)) for dump in dumps]
+
+    results = run_with(0)
+    completing = next(index for index, result in enumerate(results)
+                      if any(ring == hwloop.BIT_RING for ring, _ in result.records))
+    estimated = next(index for index, result in enumerate(results) if result.cn0_valid)
+    expect(estimated < completing, "a C/N0 estimate exists before the first BITS record", (estimated, completing))
+    results = run_with(completing - estimated + 1)
+    made = [(ring, records.Record(words).type) for ring, words in results[completing].records]
+    expect(made == [(hwloop.BIT_RING, records.BITS), (hwloop.MEAS_RING, records.EVENT)]
+           and results[completing].loss_of_lock
+           and not any(result.loss_of_lock for result in results[:completing]),
+           "a dump that completes a BITS record and declares loss makes the BITS record first", made)
+
+
 def check_meas_status():
     def result(block, phase_lock, code_lock, cn0, bit_sync=False):
         return hwloop.LoopResult(channel=4, generation=1, block=block, position=5, first=False, host_loop=True,
@@ -587,7 +615,7 @@ def check_loss_on_sky():
 
 if __name__ == "__main__":
     run([check_registers, check_log_and_cn0, check_first_steps, check_update_application, check_bit_sync_rules, check_loss_rules,
-         check_meas_status, check_pull_in, check_float_agreement, check_cn0_estimate,
+         check_bits_with_loss, check_meas_status, check_pull_in, check_float_agreement, check_cn0_estimate,
          check_loss_of_lock, check_bit_update, check_bits_on_sky, check_accuracy_on_sky, check_expected_records,
          check_loss_on_sky])
     sys.exit(finish())

@@ -372,7 +372,49 @@ def check_bits_across_sleep():
            histogram)
 
 
+def bit_records(result):
+    return [records.decode(records.Record(words)) for ring, words in result.records if ring == hwloop.BIT_RING]
+
+
+def check_disable_bits():
+    # Bit edges at dumps with m mod 20 = 7. After dump 910 the record being
+    # filled holds whole bits, and a DISABLE discards them.
+    bits = [int(bit) for bit in np.random.default_rng(13).integers(0, 2, size=260)]
+    signs = [1 - 2 * bits[(m + 13) // 20] for m in range(2000)]
+    unit = sleep.sleep_unit()
+    results = [unit.process_dump(sign_dump(m, signs[m])) for m in range(911)]
+    state = unit.bit_stage.channel(3)
+    expect(results[-1].bit_sync and state.record_bits > 0, "synchronized with a partly filled record",
+           state.record_bits)
+    unit.disable_commit(3)
+    expect(unit.registers()["BSYNC_STATUS"] == 0 and unit.bit_stage.next_phase(sign_dump(911, 1)) is None,
+           "DISABLE clears the sync flag and the bit index")
+
+    # A dump already made is ignored, and sleep entry makes no partial record
+    late = unit.process_dump(sign_dump(911, signs[911]))
+    count = state.count
+    expect(not bit_records(late) and not late.bit_sync and not unit.bit_stage.entry(),
+           "no record from a dump in flight or at sleep entry after DISABLE")
+    unit.bit_stage.wake(3, 1, 40)
+    expect(state.count == count and not state.synced, "a propagation changes nothing after DISABLE")
+
+    # A new FULL commit: a dump of the old generation is still ignored, and
+    # the new generation synchronizes afresh from bit 0
+    unit.full_commit(3, 2, 77)
+    stale = unit.process_dump(sign_dump(912, signs[912]))
+    expect(not bit_records(stale) and state.count == count,
+           "an old-generation dump after the FULL commit is ignored")
+    after = [unit.process_dump(sign_dump(m, signs[m], generation=2)) for m in range(1000, 2000)]
+    made = [record for result in after for record in bit_records(result)]
+    sync = next(index for index, result in enumerate(after) if result.bit_sync)
+    first_bit = (1000 + sync + 13) // 20
+    expect(made and made[0]["first_bit"] == 0 and made[0]["generation"] == 2
+           and made[0]["bits"] == sum(bits[first_bit + i] << i for i in range(32)),
+           "the next generation numbers its bits from 0", made[:1])
+
+
 if __name__ == "__main__":
     run([check_wake_time, check_propagation_arithmetic, check_filter_rates, check_propagation_engine, check_gold_jump,
-         check_moved_events, check_bits_across_sleep, check_truth_after_sleep, check_closed_loop_sleep])
+         check_moved_events, check_bits_across_sleep, check_disable_bits, check_truth_after_sleep,
+         check_closed_loop_sleep])
     sys.exit(finish())
