@@ -94,6 +94,8 @@ module tb_loop_post;
     bit          cn0_known;
     bit          lost;
     bit          pending;
+    bit          closed;
+    bit          reopened;
   } channel_model_t;
 
   typedef struct {
@@ -139,6 +141,12 @@ module tb_loop_post;
   longint           restart_sleeps = 0;
   longint           propagations = 0;
   int               prop_worst = 0;
+  longint           disables = 0;
+  longint           disabled_filling = 0;
+  longint           ignored_dumps = 0;
+  longint           ignored_stale = 0;
+  longint           disabled_sleeps = 0;
+  longint           bits_with_loss = 0;
   bit               stall = 1'b0;
   bit               refuse = 1'b0;
 
@@ -170,11 +178,31 @@ module tb_loop_post;
     int      second;
     int      margin;
     int      phase;
+    bit      made_bits;
     record_t out;
     channel = value.channel;
     period  = value.sbas ? 2 : 20;
-    fresh   = value.first || !model[channel].live || model[channel].generation != value.generation;
-    sign    = value.p_i < 0;
+
+    // After a DISABLE the stage ignores the channel's dumps up to the first
+    // dump of a generation whose FULL commit came later. An ignored dump
+    // still gives a MEAS sync flag of 0.
+    if (model[channel].closed) begin
+      if (model[channel].reopened && int'(value.generation) == g2_generation[channel]) begin
+        model[channel].closed   = 1'b0;
+        model[channel].reopened = 1'b0;
+      end else begin
+        ignored_dumps++;
+        ignored_stale += longint'(model[channel].reopened);
+        sync_due[channel]    = 1'b1;
+        sync_value[channel]  = 1'b0;
+        sync_target[channel] = longint'(value.block) + 10;
+        return;
+      end
+    end
+
+    fresh     = value.first || !model[channel].live || model[channel].generation != value.generation;
+    sign      = value.p_i < 0;
+    made_bits = 1'b0;
 
     if (fresh) begin
       if (model[channel].pending) begin
@@ -254,6 +282,7 @@ module tb_loop_post;
           out[165:160] = 6'd32;
           expect_record(RING_BITS, out);
           bits_records++;
+          made_bits = 1'b1;
           if (model[channel].pack_base % 32 != 0) begin
             records_after_sleep++;
           end
@@ -292,6 +321,7 @@ module tb_loop_post;
       expect_record(RING_MEAS, out);
       expected_events++;
       loss_records++;
+      bits_with_loss += longint'(made_bits);
       if (value.reacq_enable) begin
         model[channel].pending = 1'b1;
       end
@@ -486,6 +516,18 @@ module tb_loop_post;
   source_t sources     [USED];
   int      channel_list[USED] = '{0, 3, 5, 8, 11, 16, 20, 23};
 
+  // Channel 23 is disabled for a while and channel 5 meets a BITS record
+  // with loss of lock
+  localparam int unsigned OFF_SOURCE = 7;
+  localparam int unsigned LOSS_SOURCE = 2;
+  localparam longint OFF_STEPS = 1000;
+  bit     off_planned = 1'b0;
+  bit     source_off = 1'b0;
+  bit     off_done = 1'b0;
+  int     inflight_left = 0;
+  int     stale_left = 0;
+  longint off_step = 0;
+
   task automatic full_commit(int channel, int g2);
     @(negedge core_clk);
     commit = '0;
@@ -496,6 +538,30 @@ module tb_loop_post;
     g2_init[channel] = g2;
     g2_generation[channel] = (g2_generation[channel] + 1) & 255;
     stale[channel] = 1'b1;
+    if (model[channel].closed) begin
+      model[channel].reopened = 1'b1;
+    end
+    @(negedge core_clk);
+    commit = '0;
+  endtask
+
+  // A DISABLE discards the histogram, the bit being summed and the record
+  // being filled without a record. LOST_STATUS and a pending job are kept.
+  task automatic disable_commit(int channel);
+    @(negedge core_clk);
+    commit = '0;
+    commit.valid = 1'b1;
+    commit.channel = 5'(channel);
+    commit.kind = COMMIT_DISABLE;
+    disables++;
+    disabled_filling += longint'(model[channel].live && model[channel].synced &&
+                                 model[channel].packed_bits != 0 && model[channel].lost &&
+                                 model[channel].pending);
+    model[channel].closed      = 1'b1;
+    model[channel].reopened    = 1'b0;
+    model[channel].live        = 1'b0;
+    model[channel].synced      = 1'b0;
+    model[channel].packed_bits = 0;
     @(negedge core_clk);
     commit = '0;
   endtask
@@ -708,6 +774,15 @@ module tb_loop_post;
     for (int index = 0; index < USED; index++) begin
       int channel;
       channel = sources[index].channel;
+
+      // A channel disabled before the stop is not propagated, and its dump
+      // still in flight was handled before the stop
+      if (index == OFF_SOURCE && source_off) begin
+        inflight_left = 0;
+        disabled_sleeps++;
+        continue;
+      end
+
       if (sources[index].epoch <= 64 * resume_block) begin
         epochs = (64 * resume_block - sources[index].epoch) / SAMPLES_PER_CODE + 1;
       end else begin
@@ -762,6 +837,32 @@ module tb_loop_post;
 
   `include "tb_loop_post_collide.svh"
 
+  // Next result in epoch order, without a disabled source that has no dump
+  // left in flight
+  function automatic int pick_next();
+    int pick;
+    pick = -1;
+    for (int index = 0; index < USED; index++) begin
+      if (index == OFF_SOURCE && source_off && inflight_left == 0) begin
+        continue;
+      end
+      if (pick < 0 || sources[index].epoch < sources[pick].epoch) begin
+        pick = index;
+      end
+    end
+    return pick;
+  endfunction
+
+  // Dumps of a synchronized source up to and including the one that
+  // completes its record being filled
+  function automatic longint dumps_to_record(int index);
+    int     channel;
+    longint period;
+    channel = sources[index].channel;
+    period  = sources[index].sbas ? 2 : 20;
+    return model[channel].sync_m + (model[channel].pack_base + 32) * period - 1 - model[channel].m;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Test
   // ---------------------------------------------------------------------------
@@ -797,6 +898,8 @@ module tb_loop_post;
       model[channel].synced = 1'b0;
       model[channel].lost = 1'b0;
       model[channel].pending = 1'b0;
+      model[channel].closed = 1'b0;
+      model[channel].reopened = 1'b0;
       sync_due[channel] = 1'b0;
       sync_status[channel] = 1'b0;
       stale[channel] = 1'b0;
@@ -823,25 +926,72 @@ module tb_loop_post;
     for (longint step = 0; step < dumps; step++) begin
       loop_result_t value;
 
-      // Next result in epoch order
-      next_index = 0;
-      for (int index = 1; index < USED; index++) begin
-        if (sources[index].epoch < sources[next_index].epoch) begin
-          next_index = index;
+      // One synchronized channel loses lock, its job is refused, and it is
+      // disabled while lost, with the job pending and whole bits in its
+      // record being filled. One dump already made follows, and after a
+      // sleep or more a FULL commit restarts it, with one dump of its old
+      // generation still to come.
+      if (!off_planned && step >= dumps / 4 && sources[OFF_SOURCE].outage == 0 &&
+          model[sources[OFF_SOURCE].channel].live &&
+          model[sources[OFF_SOURCE].channel].synced &&
+          model[sources[OFF_SOURCE].channel].loss == 0) begin
+        sources[OFF_SOURCE].outage = int'(cfg.loss_count) + 40;
+        off_planned = 1'b1;
+      end
+      if (off_planned && !off_done && !source_off && model[sources[OFF_SOURCE].channel].lost &&
+          model[sources[OFF_SOURCE].channel].pending &&
+          model[sources[OFF_SOURCE].channel].packed_bits != 0) begin
+        disable_commit(sources[OFF_SOURCE].channel);
+        source_off    = 1'b1;
+        inflight_left = 1;
+        off_step      = step;
+      end
+      if (source_off && step >= off_step + OFF_STEPS) begin
+        int old_generation;
+        old_generation = sources[OFF_SOURCE].generation;
+        inflight_left = 0;
+        sources[OFF_SOURCE].epoch = sources[pick_next()].epoch +
+            longint'($urandom_range(SAMPLES_PER_CODE));
+        start_source(OFF_SOURCE);
+        count[OFF_SOURCE] = 0;
+        sources[OFF_SOURCE].generation = old_generation;
+        sources[OFF_SOURCE].first = 1'b0;
+        stale_left = 1;
+        source_off = 1'b0;
+        off_done = 1'b1;
+      end
+
+      next_index = pick_next();
+
+      // The next dumps of the SBAS channel are bad until the one that
+      // completes its record, which then declares loss of lock, away from
+      // the stall so that both records are checked
+      if (bits_with_loss == 0 && next_index == LOSS_SOURCE &&
+          sources[LOSS_SOURCE].outage == 0 &&
+          !(stall_from >= 0 && step + 600 >= stall_from && step < stall_to)) begin
+        int channel;
+        channel = sources[LOSS_SOURCE].channel;
+        if (model[channel].live && model[channel].synced && model[channel].loss == 0 &&
+            dumps_to_record(LOSS_SOURCE) == longint'(cfg.loss_count)) begin
+          sources[LOSS_SOURCE].outage = int'(cfg.loss_count) + 1;
         end
       end
 
       // Before the restart, channel 3 loses lock and its job is refused
       // until a FULL commit has made it stale
-      refuse = step >= restart_at - 400 && step < restart_at + 100;
+      refuse = (step >= restart_at - 400 && step < restart_at + 100) ||
+          (off_planned && !source_off && !off_done);
       if (step == restart_at - 400) begin
         sources[1].outage = 60;
       end
 
-      // Code lock outages, some long enough to be declared
+      // Code lock outages, some long enough to be declared. Channel 3 has
+      // none in the 900 steps before its forced outage, which then always
+      // starts from a count of 0 and declares.
       if (sources[next_index].outage > 0) begin
         sources[next_index].outage--;
-      end else if ($urandom_range(250) == 0) begin
+      end else if ($urandom_range(250) == 0 &&
+                   !(next_index == 1 && step >= restart_at - 1300 && step < restart_at - 400)) begin
         sources[next_index].outage = $urandom_range(1) == 1 ? 40 + int'($urandom_range(60)) :
             1 + int'($urandom_range(20));
       end
@@ -877,12 +1027,10 @@ module tb_loop_post;
         end
         restart_sleeps += longint'(restarted);
         restarted  = 1'b0;
-        next_index = 0;
-        for (int index = 1; index < USED; index++) begin
-          if (sources[index].epoch < sources[next_index].epoch) begin
-            next_index = index;
-          end
-        end
+        next_index = pick_next();
+      end
+      if (next_index == OFF_SOURCE && source_off) begin
+        inflight_left = 0;
       end
 
       value = make_result(next_index, count[next_index]);
@@ -903,6 +1051,12 @@ module tb_loop_post;
       sources[next_index].epoch += SAMPLES_PER_CODE + longint'($urandom_range(4)) - 2;
       sources[next_index].freq += 32'($urandom_range(2000)) - 32'd1000;
       count[next_index]++;
+      if (next_index == OFF_SOURCE && stale_left > 0) begin
+        stale_left = 0;
+        sources[OFF_SOURCE].generation = g2_generation[sources[OFF_SOURCE].channel];
+        sources[OFF_SOURCE].first = 1'b1;
+        count[OFF_SOURCE] = 0;
+      end
 
       // A FULL commit restarts one channel, sometimes before its last old dump
       if (step == restart_at || step == restart_at + 2000) begin
@@ -947,6 +1101,12 @@ module tb_loop_post;
     mnm_tb_pkg::check(bits_records >= 10, $sformatf("only %0d BITS records", bits_records));
     mnm_tb_pkg::check(loss_records >= 2, $sformatf("only %0d LOSS_LOCK events", loss_records));
     mnm_tb_pkg::check(expected_cancelled >= 1, "no pending job was cancelled");
+    mnm_tb_pkg::check(bits_with_loss >= 1, "no dump made a BITS record and declared loss of lock");
+    mnm_tb_pkg::check(
+        disables >= 1 && disabled_filling >= 1 && ignored_dumps >= 1 && ignored_stale >= 1,
+        $sformatf(
+        "%0d DISABLE commits, %0d lost with a job pending and whole bits, %0d dumps ignored, %0d of an old generation",
+        disables, disabled_filling, ignored_dumps, ignored_stale));
     mnm_tb_pkg::check(expected_pushed >= 1 && expected_refused >= 1, $sformatf(
                       "offers pushed %0d, refused %0d", expected_pushed, expected_refused));
     if ($test$plusargs("stall")) begin
@@ -959,7 +1119,8 @@ module tb_loop_post;
           ));
       mnm_tb_pkg::check(
           partial_one >= 1 && partial_full >= 1 && partial_empty >= 1 && partial_sbas >= 1 &&
-              partial_drops >= 1 && second_sleeps >= 1 && cancelled_stops >= 1,
+              partial_drops >= 1 && second_sleeps >= 1 && cancelled_stops >= 1 &&
+              disabled_sleeps >= 1,
           "partial record cases not all reached");
     end
 
@@ -986,6 +1147,9 @@ module tb_loop_post;
     $display(
         "tb_loop_post: %0d synchronized channels with no bit, %0d second sleeps, %0d cancelled stops",
         partial_empty, second_sleeps, cancelled_stops);
+    $display(
+        "tb_loop_post: %0d BITS records with loss of lock, %0d DISABLE commits (%0d lost with a job pending and whole bits), %0d dumps ignored (%0d of an old generation), %0d sleeps while disabled",
+        bits_with_loss, disables, disabled_filling, ignored_dumps, ignored_stale, disabled_sleeps);
     mnm_tb_pkg::finish();
   end
 
