@@ -211,6 +211,10 @@ Cover point                               Checker                Observes       
 ``c_reacq_cancelled``                     ``mnm_loop_post_chk``  a pending job cancelled by a new generation    ``loop_post``
 ``c_bits_with_loss``                      ``mnm_loop_post_chk``  a BITS and a loss-of-lock record at one dump   ``loop_post``
 ``c_clear_against_count``                 ``mnm_loop_post_chk``  POST_CLEAR against a count increment           ``loop_post_clear``
+``c_disable_filling``                     ``mnm_loop_post_chk``  a DISABLE of a channel whose BITS record being ``loop_post``
+                                                                 filled holds whole bits
+``c_disable_dump_ignored``                ``mnm_loop_post_chk``  a dump of a disabled channel ignored by the     ``loop_post``
+                                                                 bit and lock stage
 ``c_wake_during_entry``                   ``mnm_pwr_chk``        a wake request as the AON domain accepts the   ``top_sleep_wake_entry``
                                                                  sleep
 ``c_core_reset_asleep``                   ``mnm_pwr_chk``        a core reset while the core clock is stopped   ``top_sleep_reset``
@@ -293,11 +297,14 @@ Default arms of nine state machine cases       9           0
 5.4 Cover points
 ----------------
 
-Every cover point of Section 4 was hit except ``c_bits_with_loss``. The
-bit and lock stage bench never declares loss of lock on the dump that
-completes a BITS record, so the record order of that case (the BITS record
-before the EVENT record) is not yet shown, and ``make coverage`` fails on
-it until a directed test in ``tb_loop_post`` makes that dump.
+Every cover point of Section 4 was hit except ``c_bits_with_loss``, which
+no test of the run reached. A directed case in ``tb_loop_post`` was added
+after the run. It makes the bad dumps of an SBAS channel end at the dump
+that completes its BITS record, and the bench checks that the BITS record
+comes before the EVENT record. ``loop_post`` alone, on a coverage build,
+then hit ``c_bits_with_loss`` and the two points added for a DISABLE,
+``c_disable_filling`` and ``c_disable_dump_ignored``. The other tests were
+not rerun with counters.
 
 Three points were hit only by the unit tests added for them:
 ``tb_pwr_duty_request`` (SLEEP_REQ in the cycle a wake period ends),

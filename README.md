@@ -576,8 +576,10 @@ Each unit also has its own testbench (`tb_fe`, `tb_tbase`, `tb_pwr`,
 `tb_snap`, `tb_acqctl`, `tb_acq_path`, `acqcorr_smoke`, `trk_smoke`,
 `tb_loop`, `tb_host`). The bit and lock stage is checked against a
 reference of its specification in `loop_post` and `loop_post_stall` (bit
-sync, BITS and EVENT records, reacquisition offers, counts and the record
-buffer under a stalled host), and the two job sources of the acquisition
+sync, BITS and EVENT records, a dump that completes a BITS record and
+declares loss of lock, a DISABLE of a lost, synchronized channel with dumps
+still in flight and a new FULL commit after it, reacquisition offers,
+counts and the record buffer under a stalled host), and the two job sources of the acquisition
 queue in `acq_intake` (overtaking, snapshot numbers, free places,
 refusals during a host capture and a flush, flushed jobs of both sources),
 and the acquisition stop of sleep entry in `tb_acqctl_stop` (a running job
@@ -644,9 +646,11 @@ its reason in `dv/coverage/exclusions.txt`.
 | `mnm_trkeng` | 95/102, 93.1 % | 218/220, 99.1 % |
 | Total | 1386/1409, 98.4 % | 1537/1556, 98.8 % |
 
-Of the 38 cover points of `doc/verification.rst`, 37 were hit. The miss,
-`c_bits_with_loss`, is listed in `dv/coverage/known.txt` (see Known
-issues).
+Of the 38 cover points of `doc/verification.rst` at the time of that run,
+37 were hit. The miss, `c_bits_with_loss`, and the two points added since
+for a DISABLE (`c_disable_filling`, `c_disable_dump_ignored`) were then hit
+by `loop_post` alone on a coverage build. The table above was not rerun
+with them.
 
 `make gl` simulates the netlist of `make synth` in Icarus Verilog with the
 PDK's cell models and the SRAM models of `rtl/common/sim`, from X. After
@@ -663,12 +667,9 @@ periods.
 ## Known issues
 
 The items below are open. Tests marked `known` in the lists run in CI and
-are reported without failing it. No test is marked `known`, and one cover
+are reported without failing it. No test is marked `known`, and no cover
 point is listed as a known miss.
 
-- The cover point `c_bits_with_loss` (a dump that completes a BITS record
-  and declares loss of lock) is hit by no test and is listed in
-  `dv/coverage/known.txt`. It needs a directed case in `tb_loop_post`.
 - Duty cycling needs settled loops. With the reset PLL gains (damping
   0.215) the filter frequency is still about 2 Hz off after 500 ms of
   tracking, and with 50 ms wake periods the model keeps phase lock in only
@@ -680,9 +681,6 @@ point is listed as a known miss.
   (`mnm_loop_prop.sv`, about 400 flops), not on the microprogram's
   multiplier-accumulator and ALU, whose multiplier is 26 x 18.
   The propagation answer took at most 151 of its 160 cycles in `tb_loop`.
-- A partial BITS record is made at entry for every synchronized channel of
-  the bit and lock stage, disabled ones included, as Section 9.8.4 reads.
-  No test has a disabled synchronized channel at entry.
 - The path of `mnm_tbase` for a wake before the note cannot be reached
   with the power unit's sequence, in which a wake request during entry
   gives the shortest sleep. It is kept and tested in `tb_tbase_sleep`.
