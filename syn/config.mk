@@ -74,6 +74,11 @@ export CORE_UTILIZATION  = 35
 # stacks. The detailed router could not mend that and ran all its
 # iterations, so the margin is widened.
 export CORE_MARGIN       = 25
+
+# The SRAM macros block Metal2 to Metal4, so no vertical route could cross
+# one, and global routing of mnm_tbase overflowed around the ends of its
+# 700 um wide macro. TopMetal1 is vertical and gives that crossing.
+export MAX_ROUTING_LAYER = TopMetal1
 export PLACE_DENSITY     = 0.55
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT   = 100
