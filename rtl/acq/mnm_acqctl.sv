@@ -5,7 +5,9 @@
 module mnm_acqctl
   import mnm_pkg::*;
   import mnm_acqctl_pkg::*;
-(
+#(
+    parameter int unsigned QUEUE_DEPTH = ACQ_QUEUE_DEPTH
+) (
     input  logic                core_clk,
     input  logic                core_rst_n,
     input  acq_job_t            host_acq_job,
@@ -173,7 +175,9 @@ module mnm_acqctl
   // ---------------------------------------------------------------------------
   // Job queue
   // ---------------------------------------------------------------------------
-  mnm_acqctl_intake u_intake (
+  mnm_acqctl_intake #(
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_intake (
       .clk               (core_clk),
       .rst_n             (core_rst_n),
       .host_acq_job      (host_acq_job),

@@ -5,7 +5,9 @@
 module mnm_acqctl_intake
   import mnm_pkg::*;
   import mnm_acqctl_pkg::*;
-(
+#(
+    parameter int unsigned QUEUE_DEPTH = ACQ_QUEUE_DEPTH
+) (
     input  logic                             clk,
     input  logic                             rst_n,
     input  acq_job_t                         host_acq_job,
@@ -45,7 +47,9 @@ module mnm_acqctl_intake
 );
 
   localparam int unsigned HALF_BINS_W = ACQ_BIN_W - 1;
-  localparam int unsigned REACQ_DEPTH = 4;
+  // A queue of fewer than five places never holds more than QUEUE_DEPTH - 1
+  // reacquisition jobs
+  localparam int unsigned REACQ_DEPTH = QUEUE_DEPTH < 5 ? QUEUE_DEPTH - 1 : 4;
   localparam int unsigned REACQ_LEVEL_W = $clog2(REACQ_DEPTH + 1);
   localparam int unsigned STAMP_W = 5;
 
@@ -187,7 +191,7 @@ module mnm_acqctl_intake
   // against the old level still finds room. It waits out a flush and a host
   // capture, whose snapshot numbers it would otherwise take.
   assign acq_post_job_ready = reacq_ready && !queue_blocked && !host_acq_capture && !host_capture_q && !pwr_acq_stop
-      && jobs_waiting + QUEUE_LEVEL_W'(host_acq_push) <= QUEUE_LEVEL_W'(ACQ_QUEUE_DEPTH - 2);
+      && jobs_waiting + QUEUE_LEVEL_W'(host_acq_push) <= QUEUE_LEVEL_W'(QUEUE_DEPTH - 2);
   assign reacq_push = post_acq_job.valid && acq_post_job_ready;
   assign reacq_in = '{
           stamp: stamp_q + STAMP_W'(queue_push),
@@ -213,7 +217,7 @@ module mnm_acqctl_intake
 
   mnm_sync_fifo #(
       .WIDTH($bits(stamped_job_t)),
-      .DEPTH(ACQ_QUEUE_DEPTH)
+      .DEPTH(QUEUE_DEPTH)
   ) u_queue (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -269,7 +273,7 @@ module mnm_acqctl_intake
   // The next job counts as waiting until the running one ends. The queue is
   // also full in reset and in the cycle after it.
   assign jobs_waiting   = queue_level + QUEUE_LEVEL_W'(next_valid_q);
-  assign acq_host_full  = jobs_waiting >= QUEUE_LEVEL_W'(ACQ_QUEUE_DEPTH) || !queue_ready;
+  assign acq_host_full  = jobs_waiting >= QUEUE_LEVEL_W'(QUEUE_DEPTH) || !queue_ready;
 
   // ---------------------------------------------------------------------------
   // Head of queue
