@@ -51,7 +51,7 @@ module mnm_acqctl_intake
   // reacquisition jobs
   localparam int unsigned REACQ_DEPTH = QUEUE_DEPTH < 5 ? QUEUE_DEPTH - 1 : 4;
   localparam int unsigned REACQ_LEVEL_W = $clog2(REACQ_DEPTH + 1);
-  localparam int unsigned STAMP_W = 5;
+  localparam int unsigned STAMP_W = $clog2(QUEUE_DEPTH + 1) + 1;
 
   // Queue entry with its push order, to keep fresh captures in push order
   typedef struct packed {
