@@ -1,1 +1,2 @@
 mnm_acqctl_chk.sv
+mnm_acqctl_queue_chk.sv
