@@ -31,6 +31,10 @@ module mnm_acqctl_queue_chk
     input logic                        record_empty,
     input record_req_t                 acq_host_record,
     input logic                        host_acq_record_ready,
+    input logic                        run_valid,
+    input logic                        test_busy,
+    input logic                        test_decide,
+    input logic                        job_end,
     input logic                        pwr_acq_stop,
     input logic                        acqctl_pwr_idle
 );
@@ -201,6 +205,19 @@ module mnm_acqctl_queue_chk
       && records_q.size() == 0)
   else $error("%m: ACQ_STOP ends with jobs or records left");
 
+  // The formal proof of the queue cuts the search out and relies on these
+  a_test_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) test_busy |-> run_valid)
+  else $error("%m: test busy with no job running");
+
+  a_decide_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) test_decide |-> test_busy)
+  else $error("%m: decision stage outside a test");
+
+  a_end_from_decide :
+  assert property (@(posedge clk) disable iff (!rst_n) job_end |-> run_valid && test_decide)
+  else $error("%m: job end outside the decision stage of a running job");
+
   a_head_wait :
   assert property (@(posedge clk) disable iff (!rst_n) head_wait_q <= 32'(HEAD_WAIT))
   else $error("%m: job waiting %0d cycles with no search running", head_wait_q);
@@ -229,6 +246,10 @@ bind mnm_acqctl mnm_acqctl_queue_chk u_acqctl_queue_chk (
     .record_empty         (record_level == '0),
     .acq_host_record      (acq_host_record),
     .host_acq_record_ready(host_acq_record_ready),
+    .run_valid            (run_valid_q),
+    .test_busy            (run_ending),
+    .test_decide          (test_decide),
+    .job_end              (job_end),
     .pwr_acq_stop         (pwr_acq_stop),
     .acqctl_pwr_idle      (acqctl_pwr_idle)
 );
