@@ -81,8 +81,28 @@ Make target           Contents
 
 ``make mutants`` applies each row of ``dv/mutants/table.tsv`` (one-line
 faults drawn by ``dv/mutants/draw.sh`` and rows added by hand) to a copy of
-the tree and runs the test named in the row, which must fail. The formal
-target is not yet in this tree.
+the tree and runs the test named in the row, which must fail.
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal/proofs.list``. The
+proofs of the acquisition job queue are listed below. Each runs
+``mnm_acqctl`` with a queue of 3 places and the search cut out, and each
+property is also an assertion of ``mnm_acqctl_queue_chk``.
+
+===================== ================= ==========================================
+Proof                 Mode              Property
+===================== ================= ==========================================
+``acq_queue_records`` unbounded (PDR)   a job leaves the queue once and ends in
+                                        one ACQ record, taken in end order, and
+                                        ACQ_STOP ends with nothing left
+``acq_queue_order``   BMC, depth 15     push order of both sources, with the
+                                        overtaking of Section 8.2
+``acq_queue_current`` BMC, depth 15     a job that overtakes names the current
+                                        snapshot
+``acq_queue_bound``   BMC, depth 30     a job leaves the queue at least every
+                                        18 cycles while one waits
+``acq_queue_flush``   BMC, depth 20     a job queued at a flush ends aborted
+                                        (known failure)
+===================== ================= ==========================================
 
 2 Test Lists
 ============

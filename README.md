@@ -613,13 +613,44 @@ property is also written as concurrent SVA in `mnm_host_chk` or
 | `host_rec_wptr` | WPTR moves only on a live OKAY, in issue order, bursts go to the next free record, never up to RPTR, and never from a stopped or disabled ring | as above, with responses allowed once AW is taken | BMC, depth 10 |
 | `host_rec_data` | every record reaches its FIFO as its source gave it, with SEQ, and leaves on W once, in order and unchanged | arbiter, two 2-slot FIFOs and the AXI master, 2 of 5 sources | BMC, depth 23 |
 | `loop_capture_prove` | no dump is lost, and dumps are queued once, in arrival order, within 24 cycles, after their slot is written | `mnm_loop_capture`, dumps at least 24 cycles apart | unbounded (PDR) |
+| `acq_queue_records` | every job pushed is waiting, running or ended, a job leaves the queue once and ends in one ACQ record, which the host takes in end order, no record is made into a full record queue, and ACQ_STOP ends with no job or record left | `mnm_acqctl` with a queue of 3 places, search cut out | unbounded (PDR) |
+| `acq_queue_order` | jobs of both sources leave the queue in push order, the host job first in a cycle with both, except that a host job with FRESH = 0 passes a reacquisition job whose capture has not started | as above | BMC, depth 15 |
+| `acq_queue_current` | a host job that passes a waiting reacquisition job names the current snapshot | as above | BMC, depth 15 |
+| `acq_queue_bound` | while a job waits, another leaves the queue at least every 18 cycles, with searches of 4 to 6 cycles and records taken within 1 cycle | as above, without watched jobs | BMC, depth 30 |
+| `acq_queue_flush` | a job queued or taken for the next search when a flush acts ends aborted (known failure) | as above | BMC, depth 20 |
 
 Cover runs show that these depths reach four bursts outstanding, a WPTR
 wrap, a FULL_DROP, a burst after an error and a resume, and the second
 record of a ring on W. `make formal` took 60 s in the final run of
 `.ci/run`. The
-tracking engine's context ownership, the acquisition job queue and the
-sample FIFO have no proof yet.
+tracking engine's context ownership and the sample FIFO have no proof yet.
+
+The queue proofs drive `mnm_acqctl` (`QUEUE_DEPTH` of 3, against 8 in
+`mnm_top`) from a host that writes its registers under the APB timing and
+the refusals of Section 8.2, a loop unit that offers reacquisition jobs in
+any cycle, a free snapshot unit and correlator, and a sleep stop that stays
+high until the queue is idle. The search itself is cut out: the outputs of
+the step, pass and peak modules are free inputs, bound only by the rules
+that a test runs only for a running job and a job ends from the decision
+stage of its test (`a_test_owner`, `a_decide_busy` and `a_end_from_decide`
+in `mnm_acqctl_queue_chk` check these in simulation). Outside the bound
+proof a search also never ends into a full record queue, which
+`a_record_space` checks in simulation. The field checks of a job are free,
+so any job may be rejected. Two watched jobs, chosen by free inputs, carry
+the order and record properties. With the bound of `acq_queue_bound`, a job
+leaves the queue within (A + 1) x 18 cycles of its push, where A is the
+number of jobs waiting ahead of it plus the host jobs that pass it, for
+searches of at most T = 6 cycles. One wait can span two searches, because
+the next exhaustive job may be taken while the running one has just
+started, so the 18 cycles are 2T plus 6 cycles of dispatch, capture and
+record hand-over. `acq_queue_cover` reaches a host and a reacquisition push
+of both watched jobs in one cycle, the sleep stop with both queued, a full
+queue, an overtaking and flushed records in queue order within the depth of
+15, and `acq_queue_cover_bound` reaches a wait of 16 cycles within 30.
+The order, record and stop properties also run in every simulation that
+binds `mnm_acqctl_queue_chk`, a scoreboard that holds a waiting job to 8
+cycles while no search runs and the record queue is empty. The flush
+property of `acq_queue_flush` has no simulation assertion yet.
 
 `make coverage` gave the figures below, per unit, over the 121 tests of
 `make test` in the final run of `.ci/run` on this tree. Exclusions remove
@@ -778,8 +809,27 @@ point is listed as a known miss.
   a reduced environment (2 of 5 sources, rings of up to 4 records, 2-slot
   FIFOs, a slave that may answer before the last W beat in the WPTR proof,
   RPTR moving only forward), because PDR did not close them in 15
-  minutes. The context ownership of the engines, the acquisition job queue
-  and the sample FIFO have no proof.
+  minutes. The context ownership of the engines and the sample FIFO have
+  no proof.
+- The acquisition queue proofs cut the search out and run at a queue of 3
+  places. Only `acq_queue_records` is unbounded. The order, snapshot and
+  bound proofs are bounded (depths 15, 15 and 30), because PDR had not
+  closed them after 10 to 25 minutes, so they cover every trace of that
+  length from reset but not every state of the queue. The bound holds for
+  searches of 4 to 6 cycles and a host that takes each ACQ record within
+  one cycle. The environment leaves out resets after the first cycle, the
+  snapshot unit's timing (its status bits are free), ACQ power and every
+  job field but the mode, FRESH and two tag bits. The rule that a host job
+  with FRESH = 0 names the newest host or started snapshot is checked by
+  the tests, not proved. A failing queue proof ends in ERROR, not FAIL,
+  because `yosys-witness` cannot convert ABC's trace of this wrapper. The
+  log gives the failing output and frame, and an smtbmc run of the same
+  task gives the trace.
+- `acq_queue_flush` fails at step 15: a job queued when ACQ_ABORT with
+  FLUSH acts can end other than aborted, against Section 8.10. The trace
+  has not been examined. The likely path is a host job pushed during the
+  drops of the flush, which names the current snapshot, overtakes a
+  flushed reacquisition job and is dropped in its place.
 - After an AXI error response the failed record, the bursts already in
   flight and one burst issued in the cycle of the error are written past
   WPTR, are never rewritten and are not counted in DROPS. Section 10.3
