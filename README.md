@@ -826,10 +826,12 @@ point is listed as a known miss.
   log gives the failing output and frame, and an smtbmc run of the same
   task gives the trace.
 - `acq_queue_flush` fails at step 15: a job queued when ACQ_ABORT with
-  FLUSH acts can end other than aborted, against Section 8.10. The trace
-  has not been examined. The likely path is a host job pushed during the
-  drops of the flush, which names the current snapshot, overtakes a
-  flushed reacquisition job and is dropped in its place.
+  FLUSH acts can end other than aborted, against Section 8.10. In the
+  trace two reacquisition jobs are queued when the flush acts, and a host
+  job with FRESH = 0 is pushed while the first is dropped. It names the
+  current snapshot, so it overtakes the second reacquisition job and is
+  dropped in its place. The flushed reacquisition job then leaves the
+  queue normally, and the host job pushed after the flush ends aborted.
 - After an AXI error response the failed record, the bursts already in
   flight and one burst issued in the cycle of the error are written past
   WPTR, are never rewritten and are not counted in DROPS. Section 10.3
