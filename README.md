@@ -824,7 +824,9 @@ point is listed as a known miss.
   the tests, not proved. A failing queue proof ends in ERROR, not FAIL,
   because `yosys-witness` cannot convert ABC's trace of this wrapper. The
   log gives the failing output and frame, and an smtbmc run of the same
-  task gives the trace.
+  task gives the trace. `acq_queue_cover_bound` needs smtbmc to step 29
+  and took 16 minutes on a loaded machine, past the 5 minutes aimed at
+  for one proof.
 - `acq_queue_flush` fails at step 15: a job queued when ACQ_ABORT with
   FLUSH acts can end other than aborted, against Section 8.10. In the
   trace two reacquisition jobs are queued when the flush acts, and a host
