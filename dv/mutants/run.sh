@@ -6,13 +6,18 @@
 # Usage: dv/mutants/run.sh [table]
 #
 # Each row of the table (default dv/mutants/table.tsv) holds
-#   file, line, old text, new text, test [, kind | waived: reason | known: reason]
+#   file, line, old text, new text, test [, kind | equivalent: proof |
+#   waived: reason | known: reason]
 # separated by tabs. A row is applied to a copy of rtl/ and dv/ in
 # build/mutants/<row>/ and the named test runs against the copy. A failing
 # test kills the mutant. A build error or a wall-clock time-out does not.
+# A row marked equivalent runs the named SymbiYosys proof of
+# dv/mutants/equiv/ instead of its test, with the unmutated file kept in
+# original/ of the copy. Only a passing proof counts, and a failed, errored
+# or undecided one leaves the mutant a survivor.
 # The script fails if the table is empty, if a row cannot be applied or run,
-# or if a mutant survives that is neither waived (proved equivalent) nor
-# listed as a known issue awaiting a new test.
+# or if a mutant survives that is neither waived nor listed as a known issue
+# awaiting a new test.
 
 set -uo pipefail
 
@@ -47,6 +52,8 @@ run_row() {
   rm -rf "$copy"
   mkdir -p "$copy"
   rsync -a --exclude __pycache__ "$root/rtl" "$root/dv" "$copy/"
+  mkdir -p "$(dirname "$copy/original/$file")"
+  cp "$root/$file" "$copy/original/$file"
 
   # Apply at the recorded line, or at the one line that still holds the text
   if ! python3 - "$copy/$file" "$line" "$old" "$new" >"$copy/apply.log" 2>&1 <<'EOF2'; then
@@ -65,6 +72,25 @@ lines[index] = indent + new
 open(path, "w").write("\n".join(lines))
 EOF2
     printf 'broken\trow %d: %s:%s cannot be applied\n' "$row" "$file" "$line" >"$copy/verdict"
+    return
+  fi
+
+  # Equivalence proof in place of the test
+  if [[ $note =~ ^equivalent:\ *([^\ ]+\.sby) ]]; then
+    local proof=${BASH_REMATCH[1]} result
+    if ! command -v sby >/dev/null || ! command -v yosys >/dev/null; then
+      printf 'broken\trow %d: %s:%s not run, sby or yosys not found\n' "$row" "$file" "$line" >"$copy/verdict"
+      return
+    fi
+    (cd "$copy/dv/mutants/equiv" && sby -f -d "$copy/proof" "$proof") </dev/null >"$copy/run.log" 2>&1
+    result=$(grep -o 'DONE ([A-Z]*' "$copy/run.log" | tail -1 | cut -c7-)
+    if [[ $result == PASS ]]; then
+      printf 'equivalent\trow %d: %s:%s proved equivalent by %s\n' "$row" "$file" "$line" "$proof" \
+        >"$copy/verdict"
+    else
+      printf 'survived\trow %d: %s:%s SURVIVED, %s gave %s, see %s/run.log\n' "$row" "$file" "$line" \
+        "$proof" "${result:-no result}" "$copy" >"$copy/verdict"
+    fi
     return
   fi
 
@@ -98,7 +124,7 @@ for index in "${!rows[@]}"; do
 done
 wait
 
-declare -A count=([killed]=0 [survived]=0 [waived]=0 [known]=0 [broken]=0)
+declare -A count=([killed]=0 [equivalent]=0 [survived]=0 [waived]=0 [known]=0 [broken]=0)
 for index in "${!rows[@]}"; do
   verdict_file=$work/$((index + 1))/verdict
   if [[ -f $verdict_file ]]; then
@@ -111,7 +137,8 @@ for index in "${!rows[@]}"; do
   count[$verdict]=$((count[$verdict] + 1))
 done
 
-echo "mutants: ${#rows[@]} rows, ${count[killed]} killed, ${count[survived]} survived," \
+echo "mutants: ${#rows[@]} rows, ${count[killed]} killed, ${count[equivalent]} proved equivalent," \
+  "${count[survived]} survived," \
   "${count[waived]} waived, ${count[known]} known survivors, ${count[broken]} not run"
 if [[ ${#rows[@]} -eq 0 || ${count[survived]} -ne 0 || ${count[broken]} -ne 0 ]]; then
   exit 1
