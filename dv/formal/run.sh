@@ -73,7 +73,8 @@ for index in "${!names[@]}"; do
   result=$(grep -o 'DONE ([A-Z]*' "$out/$name.log" 2> /dev/null | tail -1 | cut -c7-)
   result=${result:-ERROR}
   note=""
-  if [[ "$mode" == "prove" ]]; then
+  # PDR needs no depth, and k-induction uses its depth for both steps
+  if [[ "$mode" == "prove" && "$engine" == abc-pdr ]]; then
     depth="-"
   fi
   if [[ -n "${known[$index]}" ]]; then

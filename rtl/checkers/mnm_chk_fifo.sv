@@ -98,6 +98,90 @@ module mnm_chk_fifo #(
   end
 
   // ---------------------------------------------------------------------------
+  // Watched entry
+  // ---------------------------------------------------------------------------
+  // The properties of the formal proof of the sample FIFO. Entries are
+  // numbered by pushes and pops, and the next push is watched whenever no
+  // watched entry is waiting, so that every depth of the FIFO is reached in
+  // turn.
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1) + 1;
+
+  logic               push;
+  logic               pop;
+  logic [COUNT_W-1:0] push_count_q;
+  logic [COUNT_W-1:0] pop_count_q;
+  logic [COUNT_W-1:0] held;
+  logic               watch_armed_q;
+  logic               watch_turn_q;
+  logic               watch_done_turn_q;
+  logic [COUNT_W-1:0] watch_index_q;
+  logic [  WIDTH-1:0] watch_data_q;
+  logic               watch_waiting;
+  logic               watch_pop;
+
+  assign push          = wr_valid && wr_ready;
+  assign pop           = rd_valid && rd_ready;
+  assign held          = push_count_q - pop_count_q;
+  assign watch_waiting = watch_armed_q && watch_turn_q != watch_done_turn_q;
+  assign watch_pop     = pop && watch_waiting && pop_count_q == watch_index_q;
+
+  always_ff @(posedge wr_clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
+      push_count_q  <= '0;
+      watch_armed_q <= 1'b0;
+      watch_turn_q  <= 1'b0;
+      watch_index_q <= '0;
+      watch_data_q  <= '0;
+    end else if (push) begin
+      push_count_q <= push_count_q + 1'b1;
+      if (!watch_waiting) begin
+        watch_armed_q <= 1'b1;
+        watch_turn_q  <= !watch_done_turn_q;
+        watch_index_q <= push_count_q;
+        watch_data_q  <= wr_data;
+      end
+    end
+  end
+
+  always_ff @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      pop_count_q       <= '0;
+      watch_done_turn_q <= 1'b0;
+    end else if (pop) begin
+      pop_count_q <= pop_count_q + 1'b1;
+      if (watch_pop) begin
+        watch_done_turn_q <= watch_turn_q;
+      end
+    end
+  end
+
+  a_pop_written :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) pop |-> held != '0)
+  else $error("%m: pop with no entry held");
+
+  a_held_bound :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) held <= COUNT_W'(DEPTH))
+  else $error("%m: %0d entries held in a FIFO of %0d", held, DEPTH);
+
+  a_push_room :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) push |-> held < COUNT_W'(DEPTH))
+  else $error("%m: push into a full FIFO");
+
+  a_level_held :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) COUNT_W'(level) <= held)
+  else $error("%m: level %0d above the %0d entries held", level, held);
+
+  a_watch_order :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) watch_pop |-> rd_data == watch_data_q)
+  else
+    $error(
+        "%m: watched entry %0d left as 0x%0h, written as 0x%0h",
+        watch_index_q,
+        rd_data,
+        watch_data_q
+    );
+
+  // ---------------------------------------------------------------------------
   // Reset and handshake
   // ---------------------------------------------------------------------------
   // The reset checks start at the second edge in reset, because flops that

@@ -26,6 +26,15 @@ module mnm_fe_chk
     input logic                          fe_enable_cfg,
     input logic                          fe_enable,
 
+    // Slot accounting
+    input logic           fe_clk,
+    input logic           fe_rst_n,
+    input logic           fifo_push,
+    input sample_strobe_t fifo_rd_data,
+    input logic           mode_2bit,
+    input logic           s1_gap,
+    input sample_t        s1_sample,
+
     // Cover points
     input logic fifo_rd_entry_valid
 );
@@ -62,8 +71,9 @@ module mnm_fe_chk
   ))
   else $error("%m: discard ended before the FIFO was seen empty");
 
+  // A jump that comes while an earlier discard is still going on continues it
   a_jump_no_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_jump |-> !fifo_rd_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) slot_jump && !discard_q |-> !fifo_rd_ready)
   else $error("%m: the jump slot popped an entry");
 
   a_pop_only_valid :
@@ -82,6 +92,134 @@ module mnm_fe_chk
       fifo_rd_level
   ) >= 4)
   else $error("%m: refill ended below four entries");
+
+  // ---------------------------------------------------------------------------
+  // Slot accounting
+  // ---------------------------------------------------------------------------
+  // The properties of the formal proof of the sample path. A reference
+  // counts the entries held, finds jumps and discards from receiver time
+  // and records each slot's outcome for the next cycle.
+  localparam int unsigned HELD_W = 5;
+  localparam int unsigned REFILL_LEVEL = 4;
+
+  logic                 flush_n;
+  logic                 pop;
+  logic    [HELD_W-1:0] push_count_q;
+  logic    [HELD_W-1:0] pop_count_q;
+  logic    [HELD_W-1:0] held;
+  rxtime_t              expected_q;
+  logic                 time_known_q;
+  logic                 jump;
+  logic                 model_discard_q;
+  logic                 deliver;
+  logic                 running;
+  logic                 flush_seen_q;
+  logic                 last_slot_q;
+  logic                 last_deliver_q;
+  logic                 last_pop_q;
+  logic                 last_running_q;
+  logic                 last_mode_2bit_q;
+  sample_t              last_sample_q;
+  logic    [      31:0] last_gaps_q;
+  logic    [      31:0] gaps_expected;
+
+  assign flush_n = fe_rst_n && rst_n;
+  assign pop = fifo_rd_valid && fifo_rd_ready;
+  assign held = push_count_q - pop_count_q;
+  assign jump = tbase_slot && time_known_q && tbase_rxtime != expected_q;
+  assign deliver = tbase_slot && pop && !model_discard_q && fifo_rd_data.valid;
+  assign running = !refill_q;
+  assign gaps_expected = last_slot_q && !last_deliver_q && last_gaps_q != '1 ?
+      last_gaps_q + 1'b1 : last_gaps_q;
+
+  always_ff @(posedge fe_clk or negedge flush_n) begin
+    if (!flush_n) begin
+      push_count_q <= '0;
+    end else if (fifo_push) begin
+      push_count_q <= push_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge flush_n) begin
+    if (!flush_n) begin
+      pop_count_q  <= '0;
+      flush_seen_q <= 1'b1;
+    end else begin
+      pop_count_q  <= pop_count_q + HELD_W'(pop);
+      flush_seen_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_q       <= '0;
+      time_known_q     <= 1'b0;
+      model_discard_q  <= 1'b0;
+      last_slot_q      <= 1'b0;
+      last_deliver_q   <= 1'b0;
+      last_pop_q       <= 1'b0;
+      last_running_q   <= 1'b0;
+      last_mode_2bit_q <= 1'b0;
+      last_sample_q    <= '0;
+      last_gaps_q      <= '0;
+    end else begin
+      if (tbase_slot) begin
+        expected_q   <= tbase_rxtime + 1'b1;
+        time_known_q <= 1'b1;
+      end
+      if (jump) begin
+        model_discard_q <= 1'b1;
+      end else if (!fifo_rd_valid) begin
+        model_discard_q <= 1'b0;
+      end
+      last_slot_q      <= tbase_slot;
+      last_deliver_q   <= deliver;
+      last_pop_q       <= pop;
+      last_running_q   <= running;
+      last_mode_2bit_q <= mode_2bit;
+      last_sample_q    <= fifo_rd_data.sample;
+      last_gaps_q      <= gap_count;
+    end
+  end
+
+  // Entries leave only at slots or in a discard, which takes one per cycle
+  a_pop_slot_or_discard :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> tbase_slot || model_discard_q)
+  else $error("%m: entry popped outside a slot and a discard");
+
+  a_discard_drains :
+  assert property (@(posedge clk) disable iff (!rst_n) model_discard_q && fifo_rd_valid |-> pop)
+  else $error("%m: discard skipped a cycle with an entry present");
+
+  a_jump_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) jump && !model_discard_q |-> !pop)
+  else $error("%m: a jump slot took an entry");
+
+  // Each slot adds one to FE_GAPS unless it delivers, and nothing else does
+  a_gap_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) gap_count == gaps_expected)
+  else $error("%m: FE_GAPS %0d, expected %0d", gap_count, gaps_expected);
+
+  // The slot stage holds the delivered entry unchanged, or a gap
+  a_slot_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) last_slot_q |->
+      s1_gap == !last_deliver_q && (!last_deliver_q
+      || (s1_sample.i_sign == last_sample_q.i_sign && s1_sample.q_sign == last_sample_q.q_sign
+      && s1_sample.i_mag == (last_sample_q.i_mag && last_mode_2bit_q)
+      && s1_sample.q_mag == (last_sample_q.q_mag && last_mode_2bit_q))))
+  else $error("%m: slot sample differs from the entry popped");
+
+  // Popping starts with four entries held unless a reset has flushed them
+  // since, and a running slot that pops nothing starts a refill
+  a_run_starts_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !last_running_q && running && !flush_seen_q |-> held >= HELD_W'(REFILL_LEVEL))
+  else $error("%m: popping started with %0d entries held", held);
+
+  a_run_no_skip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      last_slot_q && last_running_q && !last_pop_q |-> !running)
+  else $error("%m: a running slot popped nothing and no refill started");
 
   // ---------------------------------------------------------------------------
   // Decimated streams
@@ -121,7 +259,7 @@ module mnm_fe_chk
       trk_due_q    <= '0;
       snap_due_q   <= '0;
     end else begin
-      since_trk_q  <= fe_trk_sample.valid ? '0 : count_up(since_trk_q);
+      since_trk_q <= fe_trk_sample.valid ? '0 : count_up(since_trk_q);
       since_snap_q <= fe_snap_sample.valid ? '0 : count_up(since_snap_q);
       since_jump_q <= slot_jump ? '0 : count_up(since_jump_q);
       trk_due_q <= {
@@ -241,6 +379,15 @@ bind mnm_fe mnm_fe_chk u_fe_chk (
     .fe_snap_index (fe_snap_index),
     .fe_enable_cfg (host_fe_cfg.enable),
     .fe_enable     (fe_enable),
+
+    // Slot accounting
+    .fe_clk      (fe_clk),
+    .fe_rst_n    (fe_rst_n),
+    .fifo_push   (fifo_wr_valid && fifo_wr_ready),
+    .fifo_rd_data(fifo_rd_data),
+    .mode_2bit   (host_fe_cfg.mode_2bit),
+    .s1_gap      (s1_gap_q),
+    .s1_sample   (s1_sample_q),
 
     // Cover points
     .fifo_rd_entry_valid(fifo_rd_data.valid)
