@@ -81,8 +81,17 @@ Make target           Contents
 
 ``make mutants`` applies each row of ``dv/mutants/table.tsv`` (one-line
 faults drawn by ``dv/mutants/draw.sh`` and rows added by hand) to a copy of
-the tree and runs the test named in the row, which must fail. The formal
-target is not yet in this tree.
+the tree and runs the test named in the row, which must fail. A row marked
+equivalent instead runs its SymbiYosys miter in ``dv/mutants/equiv/``,
+which starts the original and the mutated module in reset on the same
+inputs and must prove their outputs equal.
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal/proofs.list``.
+The sample FIFO proofs (``sample_fifo.sby``) model ``fe_clk`` and
+``core_clk`` as free clocks and prove by k-induction that a watched entry
+leaves the FIFO once, in its place and unchanged, and that every slot of
+``mnm_fe`` delivers the next entry unchanged or is counted in FE_GAPS. The
+same properties are bound as SVA in ``mnm_fe_chk`` and ``mnm_chk_fifo``.
 
 2 Test Lists
 ============

@@ -108,7 +108,10 @@ bench keeps its bus, ring and check tasks and the ring poll in class
 methods, because Verilator inlines every module task at each call and the
 tests then compiled into one coroutine that took the C++ compiler most of
 half an hour. `make mutants` applies each row to its own copy of the
-tree, one row per core or `JOBS` rows at a time. The copies share the
+tree, one row per core or `JOBS` rows at a time. A row marked equivalent
+runs its SymbiYosys comparison of the original and the mutated module
+instead of a test, and a failed or undecided comparison counts as a
+survivor. The copies share the
 compiler cache of the main build, so a row recompiles only the generated
 files that its changed line touches. `make ci` runs lint, elaboration,
 the model checks and the proofs beside the coverage builds and tests, and
@@ -595,17 +598,26 @@ Thirty were drawn by `dv/mutants/draw.sh`, three per unit, and 19 were
 chosen by hand on lines of the loop filters, the bit and lock stage, the
 two-step search and fold, and the sleep and wake logic. In the last run of
 `make mutants` (inside the final `.ci/run` on this tree), 45 rows were
-killed, two survived as waived equivalents and two as known survivors. The model's own checks (`make model`)
+killed, two survived as waived equivalents and two as known survivors.
+Those two (`mnm_fe_agc.sv:48` and `mnm_pwr_cal.sv:67`) each change a reset
+value, and they are now proved equivalent by the miters
+`dv/mutants/equiv/fe_agc_reset.sby` and `pwr_cal_reset.sby`, which run
+both modules from reset on the same free inputs, with resets free
+afterwards, and prove the outputs equal by PDR. Run alone (`make mutants`
+on a table of those two rows, niced, two rows at a time, load average
+about 35), both were proved equivalent, in 227 s and 128 s. The full table
+was not rerun. The model's own checks (`make model`)
 compare it with physics: loop pull-in, fixed against floating point, C/N0
 within 1 dB at 35 and 45 dB-Hz, bits equal to the sky's, loss of lock when
 the signal is removed, and every search surface against an FFT
 correlation.
 
-`make formal` proves properties of the host record path and the loop's
-dump capture with SymbiYosys on the shipped modules at reduced sizes,
-against an environment limited by `assume` to the interface rules. Each
-property is also written as concurrent SVA in `mnm_host_chk` or
-`mnm_loop_chk`, so every simulation that binds the checkers runs it.
+`make formal` proves properties of the host record path, the loop's dump
+capture and the front end's sample FIFO with SymbiYosys on the shipped
+modules at reduced sizes, against an environment limited by `assume` to
+the interface rules. Each property is also written as concurrent SVA in
+`mnm_host_chk`, `mnm_loop_chk`, `mnm_fe_chk` or the common FIFO checker
+`mnm_chk_fifo`, so every simulation that binds the checkers runs it.
 
 | Proof | Property | Size | Mode |
 |---|---|---|---|
@@ -613,13 +625,37 @@ property is also written as concurrent SVA in `mnm_host_chk` or
 | `host_rec_wptr` | WPTR moves only on a live OKAY, in issue order, bursts go to the next free record, never up to RPTR, and never from a stopped or disabled ring | as above, with responses allowed once AW is taken | BMC, depth 10 |
 | `host_rec_data` | every record reaches its FIFO as its source gave it, with SEQ, and leaves on W once, in order and unchanged | arbiter, two 2-slot FIFOs and the AXI master, 2 of 5 sources | BMC, depth 23 |
 | `loop_capture_prove` | no dump is lost, and dumps are queued once, in arrival order, within 24 cycles, after their slot is written | `mnm_loop_capture`, dumps at least 24 cycles apart | unbounded (PDR) |
+| `sample_fifo_fifo4`, `sample_fifo_fifo8` | a watched entry leaves once, in its place and unchanged, nothing is popped that was not written, no push into a full FIFO, the read level never above the entries held | `mnm_async_fifo` of 4 entries of 2 bits and of the shipped 8 entries of 5 bits, both clocks and both resets free | unbounded (k-induction, depth 24) |
+| `sample_fifo_slots` | entries leave only at slots or in a discard after a jump, each slot delivers the popped entry unchanged or is counted once in FE_GAPS, popping starts with four entries held, a running slot that pops nothing starts a refill, and the FIFO order above | `mnm_fe` with the shipped FIFO, both clocks and both resets free, a slot every five core cycles, any slot a jump | unbounded (k-induction, depth 36) |
 
 Cover runs show that these depths reach four bursts outstanding, a WPTR
 wrap, a FULL_DROP, a burst after an error and a resume, and the second
 record of a ring on W. `make formal` took 60 s in the final run of
-`.ci/run`. The
-tracking engine's context ownership, the acquisition job queue and the
-sample FIFO have no proof yet.
+`.ci/run`, before the sample FIFO proofs were added.
+
+The sample FIFO proofs run in SymbiYosys's multiclock mode, in which each
+clock may rise at any step of the global clock, so they hold for any rate
+and phase of `fe_clk` against `core_clk`, the ratio of 5 included. Each
+takes one watched entry, chosen by a free input at its push, and the
+k-induction closes with invariants on the pointers, their synchronized
+copies, the reset synchronizers and the watched FIFO word. The cover runs
+(`sample_fifo_cover4`, `sample_fifo_cover`) reach the watched entry leaving
+a full FIFO, the watched entry delivered as the first entry after reset and
+behind the first four, a discard with entries left, a running slot that
+finds the FIFO empty and a full FIFO, at step 15 in the FIFO alone and by
+step 34 in the unit, inside the base cases of depths 24 and 36. The five tasks took 81 s one at a time under a load average of
+about 40 (`dv/formal/run.sh` on their rows, slots 60 s). On copies of
+`rtl/` with a planted fault, the proofs failed with a counterexample: a
+read valid flag computed from the read pointer before the pop (a pop at
+empty, `a_pop_written` and the level invariant at step 15), a read pointer
+crossed in binary instead of Gray code (`a_push_room` at step 24 with the
+invariants removed, the pointer invariant at step 17 with them) and a
+popped entry with its valid bit low not counted as a gap (`a_gap_counted`
+and `a_slot_sample` at step 23). The proofs do not model a synchronizer
+sampling a word while it changes, so a crossing that is not Gray coded but
+decodes correctly would be caught only by the pointer invariant. The
+tracking engine's context ownership and the acquisition job queue have no
+proof yet.
 
 `make coverage` gave the figures below, per unit, over the 121 tests of
 `make test` in the final run of `.ci/run` on this tree. Exclusions remove
@@ -755,10 +791,10 @@ point is listed as a known miss.
   rows are drawn by the script, so the hand-chosen rows are additional to
   the drawn set and several use faults outside its operator list. Two
   drawn rows are waived as equivalent with their reasons. Two more
-  (`mnm_fe_agc.sv:48`, `mnm_pwr_cal.sv:67`) survive and are listed known:
-  each changes a reset value that cannot alter an output before it is
-  replaced, and a SymbiYosys comparison outside the repository agreed,
-  but no eqy proof is committed and the two waivers allowed are used.
+  (`mnm_fe_agc.sv:48`, `mnm_pwr_cal.sv:67`) are proved equivalent by
+  SymbiYosys miters in `dv/mutants/equiv/`, not by eqy or mcy as the
+  requirements name. eqy was not tried, because each equivalence holds
+  only from reset. The two waivers allowed are used.
 - `make pnr` has passed for `mnm_codegen` only. `mnm_pwr` and `mnm_snap`
   reached detailed routing, the other units have not been run, and a unit
   above about 5,000 cells needs several hours on this machine, most of it
@@ -773,13 +809,16 @@ point is listed as a known miss.
 - `make gl` ran on the netlist of the previous tree, with zero delays and
   an `aon_clk` of 32 core periods, not on a routed netlist or on this
   tree's netlist.
-- The formal proofs cover the host record path and the loop's dump
-  capture only. The three host proofs are bounded (depths 10 to 23), with
-  a reduced environment (2 of 5 sources, rings of up to 4 records, 2-slot
-  FIFOs, a slave that may answer before the last W beat in the WPTR proof,
-  RPTR moving only forward), because PDR did not close them in 15
-  minutes. The context ownership of the engines, the acquisition job queue
-  and the sample FIFO have no proof.
+- The formal proofs cover the host record path, the loop's dump capture
+  and the sample FIFO only. The three host proofs are bounded (depths 10
+  to 23), with a reduced environment (2 of 5 sources, rings of up to 4
+  records, 2-slot FIFOs, a slave that may answer before the last W beat in
+  the WPTR proof, RPTR moving only forward), because PDR did not close them
+  in 15 minutes. The context ownership of the engines and the acquisition
+  job queue have no proof. The sample FIFO proofs observe the unit's slot
+  stage and FIFO ports inside `mnm_fe`, leave FE_OVERFLOWS, FE_START and
+  the stages after the slot stage unproved, and take receiver time as an
+  8-bit count, so a jump comes from a set or the wrap at 256.
 - After an AXI error response the failed record, the bursts already in
   flight and one burst issued in the cycle of the error are written past
   WPTR, are never rewritten and are not counted in DROPS. Section 10.3
