@@ -1842,7 +1842,8 @@ the front end was enabled again are present.
 A slot whose receiver time is not one more than that of the slot before is
 a *jump*, forwards or backwards, and only the ``set`` makes one. From the jump the core side pops
 and discards one entry per core cycle until it finds the FIFO empty, and
-then refills as in Section 4.1. The jump slot and every slot until popping
+then refills as in Section 4.1. A jump during a discard continues it, so
+its slot also discards an entry if one is present. The jump slot and every slot until popping
 resumes are gaps, counted in FE_GAPS. FE_START then holds the receiver time
 of the first slot that pops, and input entry *k*, counted from the first
 entry written after the FIFO was found empty, is the sample of slot
