@@ -106,6 +106,20 @@ module mnm_chk_fifo #(
   // turn.
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1) + 1;
 
+  // The counts start at random values in simulation, so the checks wait
+  // until both sides have been seen in reset at a clock edge
+  logic wr_reset_seen_q;
+  logic rd_reset_seen_q;
+  logic counts_valid;
+
+  initial wr_reset_seen_q = 1'b0;
+  initial rd_reset_seen_q = 1'b0;
+
+  always @(posedge wr_clk) if (!wr_rst_n) wr_reset_seen_q <= 1'b1;
+  always @(posedge rd_clk) if (!rd_rst_n) rd_reset_seen_q <= 1'b1;
+
+  assign counts_valid = wr_reset_seen_q && rd_reset_seen_q;
+
   logic               push;
   logic               pop;
   logic [COUNT_W-1:0] push_count_q;
@@ -156,23 +170,27 @@ module mnm_chk_fifo #(
   end
 
   a_pop_written :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) pop |-> held != '0)
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || !counts_valid) pop |-> held != '0)
   else $error("%m: pop with no entry held");
 
   a_held_bound :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) held <= COUNT_W'(DEPTH))
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || !counts_valid)
+      held <= COUNT_W'(DEPTH))
   else $error("%m: %0d entries held in a FIFO of %0d", held, DEPTH);
 
   a_push_room :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) push |-> held < COUNT_W'(DEPTH))
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || !counts_valid)
+      push |-> held < COUNT_W'(DEPTH))
   else $error("%m: push into a full FIFO");
 
   a_level_held :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) COUNT_W'(level) <= held)
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || !counts_valid)
+      COUNT_W'(level) <= held)
   else $error("%m: level %0d above the %0d entries held", level, held);
 
   a_watch_order :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) watch_pop |-> rd_data == watch_data_q)
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || !counts_valid)
+      watch_pop |-> rd_data == watch_data_q)
   else
     $error(
         "%m: watched entry %0d left as 0x%0h, written as 0x%0h",

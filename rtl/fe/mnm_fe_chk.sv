@@ -123,6 +123,19 @@ module mnm_fe_chk
   logic    [      31:0] last_gaps_q;
   logic    [      31:0] gaps_expected;
 
+  // The reference starts at random values in simulation, so the checks
+  // wait until both clocks have seen a reset at an edge
+  logic                 core_reset_seen_q;
+  logic                 fe_reset_seen_q;
+  logic                 reference_off;
+
+  initial core_reset_seen_q = 1'b0;
+  initial fe_reset_seen_q = 1'b0;
+
+  always @(posedge clk) if (!rst_n) core_reset_seen_q <= 1'b1;
+  always @(posedge fe_clk) if (!flush_n) fe_reset_seen_q <= 1'b1;
+
+  assign reference_off = !rst_n || !core_reset_seen_q || !fe_reset_seen_q;
   assign flush_n = fe_rst_n && rst_n;
   assign pop = fifo_rd_valid && fifo_rd_ready;
   assign held = push_count_q - pop_count_q;
@@ -184,25 +197,26 @@ module mnm_fe_chk
 
   // Entries leave only at slots or in a discard, which takes one per cycle
   a_pop_slot_or_discard :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> tbase_slot || model_discard_q)
+  assert property (@(posedge clk) disable iff (reference_off) pop |-> tbase_slot || model_discard_q)
   else $error("%m: entry popped outside a slot and a discard");
 
   a_discard_drains :
-  assert property (@(posedge clk) disable iff (!rst_n) model_discard_q && fifo_rd_valid |-> pop)
+  assert property (@(posedge clk) disable iff (reference_off)
+      model_discard_q && fifo_rd_valid |-> pop)
   else $error("%m: discard skipped a cycle with an entry present");
 
   a_jump_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) jump && !model_discard_q |-> !pop)
+  assert property (@(posedge clk) disable iff (reference_off) jump && !model_discard_q |-> !pop)
   else $error("%m: a jump slot took an entry");
 
   // Each slot adds one to FE_GAPS unless it delivers, and nothing else does
   a_gap_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) gap_count == gaps_expected)
+  assert property (@(posedge clk) disable iff (reference_off) gap_count == gaps_expected)
   else $error("%m: FE_GAPS %0d, expected %0d", gap_count, gaps_expected);
 
   // The slot stage holds the delivered entry unchanged, or a gap
   a_slot_sample :
-  assert property (@(posedge clk) disable iff (!rst_n) last_slot_q |->
+  assert property (@(posedge clk) disable iff (reference_off) last_slot_q |->
       s1_gap == !last_deliver_q && (!last_deliver_q
       || (s1_sample.i_sign == last_sample_q.i_sign && s1_sample.q_sign == last_sample_q.q_sign
       && s1_sample.i_mag == (last_sample_q.i_mag && last_mode_2bit_q)
@@ -212,12 +226,12 @@ module mnm_fe_chk
   // Popping starts with four entries held unless a reset has flushed them
   // since, and a running slot that pops nothing starts a refill
   a_run_starts_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reference_off)
       !last_running_q && running && !flush_seen_q |-> held >= HELD_W'(REFILL_LEVEL))
   else $error("%m: popping started with %0d entries held", held);
 
   a_run_no_skip :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reference_off)
       last_slot_q && last_running_q && !last_pop_q |-> !running)
   else $error("%m: a running slot popped nothing and no refill started");
 
@@ -283,11 +297,13 @@ module mnm_fe_chk
 
   // A strobe at a slot must be followed by a sample within eight cycles
   a_trk_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_due_q[LATE_CYCLES-1] |-> fe_trk_sample.valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_due_q[LATE_CYCLES-1] |-> fe_trk_sample.valid)
   else $error("%m: tracking sample late");
 
   a_snap_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_due_q[LATE_CYCLES-1] |-> fe_snap_sample.valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snap_due_q[LATE_CYCLES-1] |-> fe_snap_sample.valid)
   else $error("%m: snapshot sample late");
 
   a_trk_index :
