@@ -635,7 +635,10 @@ record of a ring on W. `make formal` took 60 s in the final run of
 
 The sample FIFO proofs run in SymbiYosys's multiclock mode, in which each
 clock may rise at any step of the global clock, so they hold for any rate
-and phase of `fe_clk` against `core_clk`, the ratio of 5 included. Each
+and phase of `fe_clk` against `core_clk`, the ratio of 5 included. Their
+one assumption is that both resets are asserted at the start. After that
+the resets, the sample inputs, `pwr_fe_disable` and the configuration are
+free, and the wrapper makes a slot every five core cycles. Each proof
 takes one watched entry, chosen by a free input at its push, and the
 k-induction closes with invariants on the pointers, their synchronized
 copies, the reset synchronizers and the watched FIFO word. The cover runs
@@ -643,19 +646,22 @@ copies, the reset synchronizers and the watched FIFO word. The cover runs
 a full FIFO, the watched entry delivered as the first entry after reset and
 behind the first four, a discard with entries left, a running slot that
 finds the FIFO empty and a full FIFO, at step 15 in the FIFO alone and by
-step 34 in the unit, inside the base cases of depths 24 and 36. The five tasks took 81 s one at a time under a load average of
-about 40 (`dv/formal/run.sh` on their rows, slots 60 s). On copies of
-`rtl/` with a planted fault, the proofs failed with a counterexample: a
-read valid flag computed from the read pointer before the pop (a pop at
-empty, `a_pop_written` and the level invariant at step 15), a read pointer
-crossed in binary instead of Gray code (`a_push_room` at step 24 with the
-invariants removed, the pointer invariant at step 17 with them) and a
-popped entry with its valid bit low not counted as a gap (`a_gap_counted`
-and `a_slot_sample` at step 23). The proofs do not model a synchronizer
-sampling a word while it changes, so a crossing that is not Gray coded but
-decodes correctly would be caught only by the pointer invariant. The
-tracking engine's context ownership and the acquisition job queue have no
-proof yet.
+step 34 in the unit, inside the base cases of depths 24 and 36. The five
+tasks took 81 s one at a time under a load average of about 35
+(`dv/formal/run.sh` on their rows, `sample_fifo_slots` 60 s).
+
+On copies of `rtl/` with a planted fault, the proofs failed with a
+counterexample. A read valid flag computed from the read pointer before the
+pop (a pop at empty) failed the level invariant at step 15, and
+`a_pop_written` at step 15 once the invariants were removed. A read pointer
+crossed in binary instead of Gray code failed the pointer invariant at
+step 17, and `a_push_room` at step 24 without the invariants. A popped
+entry with its valid bit low that was not counted as a gap failed
+`a_gap_counted` and `a_slot_sample` at step 23. The proofs do not model a
+synchronizer sampling a word while it changes, so a crossing that is not
+Gray coded but decodes correctly would be caught only by the pointer
+invariant. The tracking engine's context ownership and the acquisition job
+queue have no proof yet.
 
 `make coverage` gave the figures below, per unit, over the 121 tests of
 `make test` in the final run of `.ci/run` on this tree. Exclusions remove
