@@ -660,8 +660,15 @@ entry with its valid bit low that was not counted as a gap failed
 `a_gap_counted` and `a_slot_sample` at step 23. The proofs do not model a
 synchronizer sampling a word while it changes, so a crossing that is not
 Gray coded but decodes correctly would be caught only by the pointer
-invariant. The tracking engine's context ownership and the acquisition job
-queue have no proof yet.
+invariant. The same properties as SVA in `mnm_fe_chk` and `mnm_chk_fifo`
+held in `tb_fe`, `tb_fe_sleep`, 17 other tests of `units.list` and 17 of
+the 18 tests of `sample.list` (`make test`, two at a time, niced, load
+average about 30). `top_pwr_job` reached the 1,200 s wall-clock limit
+without an error, and `tb_loop`, `trk_smoke`, `acqcorr_smoke`, `tb_host`
+and `acq_intake` were not run. The three FIFO wrapper tests of `tests.list`
+passed before the checks were held off until the first reset, which only
+removes checks. The tracking engine's context ownership and the
+acquisition job queue have no proof yet.
 
 `make coverage` gave the figures below, per unit, over the 121 tests of
 `make test` in the final run of `.ci/run` on this tree. Exclusions remove
