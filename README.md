@@ -108,7 +108,10 @@ bench keeps its bus, ring and check tasks and the ring poll in class
 methods, because Verilator inlines every module task at each call and the
 tests then compiled into one coroutine that took the C++ compiler most of
 half an hour. `make mutants` applies each row to its own copy of the
-tree, one row per core or `JOBS` rows at a time. The copies share the
+tree, one row per core or `JOBS` rows at a time. A row marked equivalent
+runs its SymbiYosys comparison of the original and the mutated module
+instead of a test, and a failed or undecided comparison counts as a
+survivor. The copies share the
 compiler cache of the main build, so a row recompiles only the generated
 files that its changed line touches. `make ci` runs lint, elaboration,
 the model checks and the proofs beside the coverage builds and tests, and
@@ -611,17 +614,26 @@ Thirty were drawn by `dv/mutants/draw.sh`, three per unit, and 19 were
 chosen by hand on lines of the loop filters, the bit and lock stage, the
 two-step search and fold, and the sleep and wake logic. In the last run of
 `make mutants` (inside the final `.ci/run` on this tree), 45 rows were
-killed, two survived as waived equivalents and two as known survivors. The model's own checks (`make model`)
+killed, two survived as waived equivalents and two as known survivors.
+Those two (`mnm_fe_agc.sv:48` and `mnm_pwr_cal.sv:67`) each change a reset
+value, and they are now proved equivalent by the miters
+`dv/mutants/equiv/fe_agc_reset.sby` and `pwr_cal_reset.sby`, which run
+both modules from reset on the same free inputs, with resets free
+afterwards, and prove the outputs equal by PDR. Run alone (`make mutants`
+on a table of those two rows, niced, two rows at a time, load average
+about 35), both were proved equivalent, in 227 s and 128 s. The full table
+was not rerun. The model's own checks (`make model`)
 compare it with physics: loop pull-in, fixed against floating point, C/N0
 within 1 dB at 35 and 45 dB-Hz, bits equal to the sky's, loss of lock when
 the signal is removed, and every search surface against an FFT
 correlation.
 
-`make formal` proves properties of the host record path and the loop's
-dump capture with SymbiYosys on the shipped modules at reduced sizes,
-against an environment limited by `assume` to the interface rules. Each
-property is also written as concurrent SVA in `mnm_host_chk` or
-`mnm_loop_chk`, so every simulation that binds the checkers runs it.
+`make formal` proves properties of the host record path, the loop's dump
+capture and the front end's sample FIFO with SymbiYosys on the shipped
+modules at reduced sizes, against an environment limited by `assume` to
+the interface rules. Each property is also written as concurrent SVA in
+`mnm_host_chk`, `mnm_loop_chk`, `mnm_fe_chk` or the common FIFO checker
+`mnm_chk_fifo`, so every simulation that binds the checkers runs it.
 
 | Proof | Property | Size | Mode |
 |---|---|---|---|
@@ -634,12 +646,14 @@ property is also written as concurrent SVA in `mnm_host_chk` or
 | `acq_queue_current` | a host job that passes a waiting reacquisition job names the current snapshot | as above | BMC, depth 15 |
 | `acq_queue_bound` | while a job waits, another leaves the queue at least every 18 cycles, with searches of 4 to 6 cycles and records taken within 1 cycle | as above, without watched jobs | BMC, depth 30 |
 | `acq_queue_flush` | a job queued or taken for the next search when a flush acts ends aborted (known failure) | as above | BMC, depth 20 |
+| `sample_fifo_fifo4`, `sample_fifo_fifo8` | a watched entry leaves once, in its place and unchanged, nothing is popped that was not written, no push into a full FIFO, the read level never above the entries held | `mnm_async_fifo` of 4 entries of 2 bits and of the shipped 8 entries of 5 bits, both clocks and both resets free | unbounded (k-induction, depth 24) |
+| `sample_fifo_slots` | entries leave only at slots or in a discard after a jump, each slot delivers the popped entry unchanged or is counted once in FE_GAPS, popping starts with four entries held, a running slot that pops nothing starts a refill, and the FIFO order above | `mnm_fe` with the shipped FIFO, both clocks and both resets free, a slot every five core cycles, any slot a jump | unbounded (k-induction, depth 36) |
 
 Cover runs show that these depths reach four bursts outstanding, a WPTR
 wrap, a FULL_DROP, a burst after an error and a resume, and the second
 record of a ring on W. `make formal` took 60 s in the final run of
-`.ci/run`. The
-tracking engine's context ownership and the sample FIFO have no proof yet.
+`.ci/run`, before the queue and sample FIFO proofs were added. The
+tracking engine's context ownership has no proof yet.
 
 The queue proofs drive `mnm_acqctl` (`QUEUE_DEPTH` of 3, against 8 in
 `mnm_top`) from a host that writes its registers under the APB timing and
@@ -667,6 +681,43 @@ The order, record and stop properties also run in every simulation that
 binds `mnm_acqctl_queue_chk`, a scoreboard that holds a waiting job to 8
 cycles while no search runs and the record queue is empty. The flush
 property of `acq_queue_flush` has no simulation assertion yet.
+
+The sample FIFO proofs run in SymbiYosys's multiclock mode, in which each
+clock may rise at any step of the global clock, so they hold for any rate
+and phase of `fe_clk` against `core_clk`, the ratio of 5 included. Their
+one assumption is that both resets are asserted at the start. After that
+the resets, the sample inputs, `pwr_fe_disable` and the configuration are
+free, and the wrapper makes a slot every five core cycles. Each proof
+takes one watched entry, chosen by a free input at its push, and the
+k-induction closes with invariants on the pointers, their synchronized
+copies, the reset synchronizers and the watched FIFO word. The cover runs
+(`sample_fifo_cover4`, `sample_fifo_cover`) reach the watched entry leaving
+a full FIFO, the watched entry delivered as the first entry after reset and
+behind the first four, a discard with entries left, a running slot that
+finds the FIFO empty and a full FIFO, at step 15 in the FIFO alone and by
+step 34 in the unit, inside the base cases of depths 24 and 36. The five
+tasks took 81 s one at a time under a load average of about 35
+(`dv/formal/run.sh` on their rows, `sample_fifo_slots` 60 s).
+
+On copies of `rtl/` with a planted fault, the proofs failed with a
+counterexample. A read valid flag computed from the read pointer before the
+pop (a pop at empty) failed the level invariant at step 15, and
+`a_pop_written` at step 15 once the invariants were removed. A read pointer
+crossed in binary instead of Gray code failed the pointer invariant at
+step 17, and `a_push_room` at step 24 without the invariants. A popped
+entry with its valid bit low that was not counted as a gap failed
+`a_gap_counted` and `a_slot_sample` at step 23. The proofs do not model a
+synchronizer sampling a word while it changes, so a crossing that is not
+Gray coded but decodes correctly would be caught only by the pointer
+invariant. The same properties as SVA in `mnm_fe_chk` and `mnm_chk_fifo`
+held in `tb_fe`, `tb_fe_sleep`, 17 other tests of `units.list` and 17 of
+the 18 tests of `sample.list` (`make test`, two at a time, niced, load
+average about 30). `top_pwr_job` reached the 1,200 s wall-clock limit
+without an error, and `tb_loop`, `trk_smoke`, `acqcorr_smoke`, `tb_host`
+and `acq_intake` were not run. The three FIFO wrapper tests of `tests.list`
+passed before the checks were held off until the first reset, which only
+removes checks. The tracking engine's context ownership and the
+acquisition job queue have no proof yet.
 
 `make coverage` gave the figures below, per unit, over the 121 tests of
 `make test` in the final run of `.ci/run` on this tree. Exclusions remove
@@ -798,10 +849,10 @@ point is listed as a known miss.
   rows are drawn by the script, so the hand-chosen rows are additional to
   the drawn set and several use faults outside its operator list. Two
   drawn rows are waived as equivalent with their reasons. Two more
-  (`mnm_fe_agc.sv:48`, `mnm_pwr_cal.sv:67`) survive and are listed known:
-  each changes a reset value that cannot alter an output before it is
-  replaced, and a SymbiYosys comparison outside the repository agreed,
-  but no eqy proof is committed and the two waivers allowed are used.
+  (`mnm_fe_agc.sv:48`, `mnm_pwr_cal.sv:67`) are proved equivalent by
+  SymbiYosys miters in `dv/mutants/equiv/`, not by eqy or mcy as the
+  requirements name. eqy was not tried, because each equivalence holds
+  only from reset. The two waivers allowed are used.
 - `make pnr` has passed for `mnm_codegen` only. `mnm_pwr` and `mnm_snap`
   reached detailed routing, the other units have not been run, and a unit
   above about 5,000 cells needs several hours on this machine, most of it
@@ -820,13 +871,14 @@ point is listed as a known miss.
 - `make gl` ran on the netlist of the previous tree, with zero delays and
   an `aon_clk` of 32 core periods, not on a routed netlist or on this
   tree's netlist.
-- The formal proofs cover the host record path and the loop's dump
-  capture only. The three host proofs are bounded (depths 10 to 23), with
-  a reduced environment (2 of 5 sources, rings of up to 4 records, 2-slot
-  FIFOs, a slave that may answer before the last W beat in the WPTR proof,
-  RPTR moving only forward), because PDR did not close them in 15
-  minutes. The context ownership of the engines and the sample FIFO have
-  no proof.
+- The host record proofs are bounded (depths 10 to 23), with a reduced
+  environment (2 of 5 sources, rings of up to 4 records, 2-slot FIFOs, a
+  slave that may answer before the last W beat in the WPTR proof, RPTR
+  moving only forward), because PDR did not close them in 15 minutes.
+  The sample FIFO proofs observe the unit's slot stage and FIFO ports
+  inside `mnm_fe`, leave FE_OVERFLOWS, FE_START and the stages after the
+  slot stage unproved, and take receiver time as an 8-bit count, so a
+  jump comes from a set or the wrap at 256.
 - The acquisition queue proofs cut the search out and run at a queue of 3
   places. Only `acq_queue_records` is unbounded. The order, snapshot and
   bound proofs are bounded (depths 15, 15 and 30), because PDR had not
