@@ -5,7 +5,9 @@
 module mnm_trkeng
   import mnm_pkg::*;
   import mnm_trk_pkg::*;
-(
+#(
+    parameter int unsigned CHANNELS = NUM_CHANNELS
+) (
     input  logic                                core_clk,
     input  logic                                eng0_clk,
     input  logic                                eng1_clk,
@@ -35,7 +37,7 @@ module mnm_trkeng
   // Schedule and commits
   logic                                  sched_ctl_start;
   block_t                                sched_ctl_block;
-  channel_mask_t                         sched_ctl_mask          [NUM_ENGINES];
+  logic            [       CHANNELS-1:0] sched_ctl_mask          [NUM_ENGINES];
   logic                                  sched_ctl_take          [NUM_ENGINES];
   commit_kind_e                          sched_ctl_kind;
   channel_shadow_t                       sched_ctl_shadow;
@@ -67,7 +69,7 @@ module mnm_trkeng
   logic            [UPDATE_TARGET_W-1:0] prop_sched_stop_block;
   logic                                  sched_prop_boundary;
   block_t                                sched_prop_block;
-  channel_mask_t                         sched_prop_enabled;
+  logic            [       CHANNELS-1:0] sched_prop_enabled;
   fetch_info_t                           sched_prop_info;
   logic            [    NUM_ENGINES-1:0] ctl_prop_idle;
   logic                                  prop_arb_rd_req;
@@ -104,7 +106,9 @@ module mnm_trkeng
   // ---------------------------------------------------------------------------
   // Scheduler, commits and loop updates
   // ---------------------------------------------------------------------------
-  mnm_trkeng_sched u_sched (
+  mnm_trkeng_sched #(
+      .CHANNELS(CHANNELS)
+  ) u_sched (
       .core_clk               (core_clk),
       .core_rst_n             (core_rst_n),
       .fe_trk_valid           (fe_trk_sample.valid),
@@ -139,7 +143,9 @@ module mnm_trkeng
   // ---------------------------------------------------------------------------
   // Stop, propagation and resume
   // ---------------------------------------------------------------------------
-  mnm_trkeng_prop u_prop (
+  mnm_trkeng_prop #(
+      .CHANNELS(CHANNELS)
+  ) u_prop (
       .core_clk             (core_clk),
       .core_rst_n           (core_rst_n),
       .pwr_trk_sleep        (pwr_trk_sleep),
@@ -196,7 +202,9 @@ module mnm_trkeng
   // Engines
   // ---------------------------------------------------------------------------
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
-    mnm_trkeng_ctl u_ctl (
+    mnm_trkeng_ctl #(
+        .CHANNELS(CHANNELS)
+    ) u_ctl (
         .core_clk           (core_clk),
         .core_rst_n         (core_rst_n),
         .sched_ctl_start    (sched_ctl_start),

@@ -5,12 +5,14 @@
 module mnm_trkeng_ctl
   import mnm_pkg::*;
   import mnm_trk_pkg::*;
-(
+#(
+    parameter int unsigned CHANNELS = NUM_CHANNELS
+) (
     input  logic                              core_clk,
     input  logic                              core_rst_n,
     input  logic                              sched_ctl_start,
     input  block_t                            sched_ctl_block,
-    input  channel_mask_t                     sched_ctl_mask,
+    input  logic            [   CHANNELS-1:0] sched_ctl_mask,
     input  latch_t                            tbase_trk_latch,
     input  logic                              sched_ctl_take,
     input  commit_kind_e                      sched_ctl_kind,
@@ -50,7 +52,7 @@ module mnm_trkeng_ctl
   block_t                                     block_q;
   logic                                       latch_hit_q;
   logic            [         BLOCK_POS_W-1:0] latch_position_q;
-  channel_mask_t                              remaining_q;
+  logic            [            CHANNELS-1:0] remaining_q;
   channel_t                                   next_channel;
 
   // Fetch
@@ -138,7 +140,7 @@ module mnm_trkeng_ctl
   // ---------------------------------------------------------------------------
   always_comb begin
     next_channel = '0;
-    for (int channel = NUM_CHANNELS - 1; channel >= 0; channel--) begin
+    for (int channel = CHANNELS - 1; channel >= 0; channel--) begin
       if (remaining_q[channel]) begin
         next_channel = channel_t'(channel);
       end

@@ -7,33 +7,35 @@
 module mnm_trkeng_ctl_chk
   import mnm_pkg::*;
   import mnm_trk_pkg::*;
-(
-    input logic          core_clk,
-    input logic          core_rst_n,
-    input logic          trk_pwr_eng_busy,
-    input logic          sched_ctl_start,
-    input logic          sched_ctl_take,
-    input logic          read_granted,
-    input ctx_word_t     fetch_word_q,
-    input fetch_state_e  fetch_state_q,
-    input jump_state_e   jump_state_q,
-    input channel_mask_t remaining_q,
-    input logic          start_q,
-    input logic          issuing_q,
-    input logic          issue_first,
-    input logic          s0_valid_q,
-    input logic          s0_last_q,
-    input logic          s1_valid_q,
-    input logic          s1_first_q,
-    input logic          s1_epoch_q,
-    input logic          epoch_q,
-    input logic          writeback_active_q,
-    input logic          return_q,
-    input ctx_word_t     return_word_q,
-    input logic          jump_busy,
-    input logic          ctl_prop_idle,
-    input logic          ctl_arb_rd_req,
-    input logic          ctl_arb_wr_req
+#(
+    parameter int unsigned CHANNELS = NUM_CHANNELS
+) (
+    input logic                        core_clk,
+    input logic                        core_rst_n,
+    input logic                        trk_pwr_eng_busy,
+    input logic                        sched_ctl_start,
+    input logic                        sched_ctl_take,
+    input logic                        read_granted,
+    input ctx_word_t                   fetch_word_q,
+    input fetch_state_e                fetch_state_q,
+    input jump_state_e                 jump_state_q,
+    input logic         [CHANNELS-1:0] remaining_q,
+    input logic                        start_q,
+    input logic                        issuing_q,
+    input logic                        issue_first,
+    input logic                        s0_valid_q,
+    input logic                        s0_last_q,
+    input logic                        s1_valid_q,
+    input logic                        s1_first_q,
+    input logic                        s1_epoch_q,
+    input logic                        epoch_q,
+    input logic                        writeback_active_q,
+    input logic                        return_q,
+    input ctx_word_t                   return_word_q,
+    input logic                        jump_busy,
+    input logic                        ctl_prop_idle,
+    input logic                        ctl_arb_rd_req,
+    input logic                        ctl_arb_wr_req
 );
 
   logic engine_edge;
@@ -105,7 +107,9 @@ endmodule
 // -----------------------------------------------------------------------------
 // Binding
 // -----------------------------------------------------------------------------
-bind mnm_trkeng_ctl mnm_trkeng_ctl_chk u_ctl_chk (
+bind mnm_trkeng_ctl mnm_trkeng_ctl_chk #(
+    .CHANNELS(CHANNELS)
+) u_ctl_chk (
     .core_clk          (core_clk),
     .core_rst_n        (core_rst_n),
     .trk_pwr_eng_busy  (trk_pwr_eng_busy),

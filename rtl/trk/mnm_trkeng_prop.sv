@@ -5,13 +5,15 @@
 module mnm_trkeng_prop
   import mnm_pkg::*;
   import mnm_trk_pkg::*;
-(
+#(
+    parameter int unsigned CHANNELS = NUM_CHANNELS
+) (
     input  logic                                    core_clk,
     input  logic                                    core_rst_n,
     input  sleep_trk_ctrl_t                         pwr_trk_sleep,
     output sleep_trk_status_t                       trk_pwr_sleep,
     input  block_t                                  sched_prop_block,
-    input  channel_mask_t                           sched_prop_enabled,
+    input  logic              [       CHANNELS-1:0] sched_prop_enabled,
     input  fetch_info_t                             sched_prop_info,
     output logic                                    prop_sched_skip,
     output logic                                    prop_sched_lookup,
@@ -54,7 +56,7 @@ module mnm_trkeng_prop
 
   // Channel sequence
   prop_state_e                        state_q;
-  channel_mask_t                      remaining_q;
+  logic            [    CHANNELS-1:0] remaining_q;
   channel_t                           next_channel;
   channel_t                           channel_q;
   ctx_word_t                          read_word_q;
@@ -178,7 +180,7 @@ module mnm_trkeng_prop
   // ---------------------------------------------------------------------------
   always_comb begin
     next_channel = '0;
-    for (int channel = NUM_CHANNELS - 1; channel >= 0; channel--) begin
+    for (int channel = CHANNELS - 1; channel >= 0; channel--) begin
       if (remaining_q[channel]) begin
         next_channel = channel_t'(channel);
       end

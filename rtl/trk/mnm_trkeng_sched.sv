@@ -5,7 +5,9 @@
 module mnm_trkeng_sched
   import mnm_pkg::*;
   import mnm_trk_pkg::*;
-(
+#(
+    parameter int unsigned CHANNELS = NUM_CHANNELS
+) (
     input  logic                                  core_clk,
     input  logic                                  core_rst_n,
     input  logic                                  fe_trk_valid,
@@ -16,7 +18,7 @@ module mnm_trkeng_sched
     output block_mask_t                           trk_tbase_mask,
     output logic                                  sched_ctl_start,
     output block_t                                sched_ctl_block,
-    output channel_mask_t                         sched_ctl_mask         [NUM_ENGINES],
+    output logic            [       CHANNELS-1:0] sched_ctl_mask         [NUM_ENGINES],
     input  logic                                  arb_sched_fetch_start,
     input  logic                                  arb_sched_fetch_engine,
     input  channel_t                              arb_sched_fetch_channel,
@@ -33,11 +35,14 @@ module mnm_trkeng_sched
     input  logic            [UPDATE_TARGET_W-1:0] prop_sched_stop_block,
     output logic                                  sched_prop_boundary,
     output block_t                                sched_prop_block,
-    output channel_mask_t                         sched_prop_enabled,
+    output logic            [       CHANNELS-1:0] sched_prop_enabled,
     output fetch_info_t                           sched_prop_info
 );
 
   localparam int unsigned ENTRY_W = $bits(update_entry_t);
+  localparam int unsigned ENTRY_ADDR_W = $clog2(CHANNELS);
+
+  typedef logic [CHANNELS-1:0] channel_set_t;
 
   // Block boundary
   logic                                  block_end_q;
@@ -45,13 +50,13 @@ module mnm_trkeng_sched
   block_t                                end_block_q;
   logic                                  start_q;
   block_t                                block_q;
-  channel_mask_t                         schedule_q;
-  channel_mask_t                         schedule;
-  channel_mask_t                         odd_rank;
+  channel_set_t                          schedule_q;
+  channel_set_t                          schedule;
+  channel_set_t                          odd_rank;
   logic            [               31:0] next_block_q;
 
   // Commits
-  channel_mask_t                         enabled_q;
+  channel_set_t                          enabled_q;
   logic                                  commit_valid_q;
   logic                                  commit_armed_q;
   channel_t                              commit_channel_q;
@@ -59,7 +64,7 @@ module mnm_trkeng_sched
   channel_shadow_t                       commit_shadow_q;
   logic                                  done_q;
   logic            [               31:0] commit_block_q;
-  logic            [          GEN_W-1:0] generation_q     [NUM_CHANNELS];
+  logic            [          GEN_W-1:0] generation_q     [CHANNELS];
   logic                                  immediate;
   logic                                  refused;
   logic                                  accept;
@@ -67,7 +72,7 @@ module mnm_trkeng_sched
   logic                                  take;
 
   // Loop updates
-  channel_mask_t                         update_valid_q;
+  channel_set_t                          update_valid_q;
   logic                                  lookup;
   channel_t                              lookup_channel;
   logic                                  info_prop_q;
@@ -143,7 +148,7 @@ module mnm_trkeng_sched
       done_q         <= 1'b0;
       commit_block_q <= '0;
       enabled_q      <= '0;
-      for (int unsigned channel = 0; channel < NUM_CHANNELS; channel++) begin
+      for (int unsigned channel = 0; channel < CHANNELS; channel++) begin
         generation_q[channel] <= '0;
       end
     end else begin
@@ -189,7 +194,7 @@ module mnm_trkeng_sched
   assign trk_host_status.pending      = commit_valid_q;
   assign trk_host_status.done         = done_q;
   assign trk_host_status.commit_block = commit_block_q;
-  assign trk_host_status.enabled      = enabled_q;
+  assign trk_host_status.enabled      = channel_mask_t'(enabled_q);
   assign sched_prop_enabled           = enabled_q;
   assign sched_commit_dropped         = host_trk_commit.valid && refused;
 
@@ -227,7 +232,7 @@ module mnm_trkeng_sched
   always_comb begin
     logic parity;
     parity = 1'b0;
-    for (int unsigned channel = 0; channel < NUM_CHANNELS; channel++) begin
+    for (int unsigned channel = 0; channel < CHANNELS; channel++) begin
       odd_rank[channel] = parity;
       parity            = parity ^ schedule_q[channel];
     end
@@ -240,7 +245,7 @@ module mnm_trkeng_sched
 
   assign trk_tbase_mask.valid = start_q;
   assign trk_tbase_mask.block = block_q;
-  assign trk_tbase_mask.channels = schedule_q;
+  assign trk_tbase_mask.channels = channel_mask_t'(schedule_q);
 
   // ---------------------------------------------------------------------------
   // Loop update store
@@ -266,15 +271,15 @@ module mnm_trkeng_sched
   assign bypass = lookup && update_write && loop_trk_update.channel == lookup_channel;
 
   mnm_ram_2p #(
-      .DEPTH(NUM_CHANNELS),
+      .DEPTH(CHANNELS),
       .WIDTH(ENTRY_W)
   ) u_update_ram (
       .clk    (core_clk),
       .rd_en  (lookup && !bypass),
-      .rd_addr(lookup_channel),
+      .rd_addr(lookup_channel[ENTRY_ADDR_W-1:0]),
       .rd_data(ram_rd_data),
       .wr_en  (update_write),
-      .wr_addr(loop_trk_update.channel),
+      .wr_addr(loop_trk_update.channel[ENTRY_ADDR_W-1:0]),
       .wr_data(write_entry)
   );
 
