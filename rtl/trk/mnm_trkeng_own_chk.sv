@@ -10,27 +10,29 @@ module mnm_trkeng_own_chk
 #(
     parameter int unsigned CHANNELS = NUM_CHANNELS
 ) (
-    input logic          core_clk,
-    input logic          core_rst_n,
-    input logic          ctl_arb_rd_req     [NUM_ENGINES],
-    input ctx_addr_t     ctl_arb_rd_addr    [NUM_ENGINES],
-    input logic          arb_ctl_rd_grant   [NUM_ENGINES],
-    input logic          ctl_arb_wr_req     [NUM_ENGINES],
-    input ctx_addr_t     ctl_arb_wr_addr    [NUM_ENGINES],
-    input logic          arb_ctl_wr_grant   [NUM_ENGINES],
-    input logic          prop_ctx_read,
-    input ctx_addr_t     prop_ctx_read_addr,
-    input logic          prop_ctx_write,
-    input ctx_addr_t     prop_ctx_write_addr,
-    input logic          sched_ctl_take     [NUM_ENGINES],
-    input logic          commit_valid,
-    input channel_t      commit_channel,
-    input commit_kind_e  commit_kind,
-    input logic          commit_pending,
-    input logic          commit_done,
-    input channel_mask_t commit_enabled,
-    input logic          mask_valid,
-    input channel_mask_t mask_channels
+    input logic                            core_clk,
+    input logic                            core_rst_n,
+    input logic                            ctl_arb_rd_req     [NUM_ENGINES],
+    input ctx_addr_t                       ctl_arb_rd_addr    [NUM_ENGINES],
+    input logic                            arb_ctl_rd_grant   [NUM_ENGINES],
+    input logic                            ctl_arb_wr_req     [NUM_ENGINES],
+    input ctx_addr_t                       ctl_arb_wr_addr    [NUM_ENGINES],
+    input logic                            arb_ctl_wr_grant   [NUM_ENGINES],
+    input logic                            prop_ctx_read,
+    input ctx_addr_t                       prop_ctx_read_addr,
+    input logic                            prop_ctx_write,
+    input ctx_addr_t                       prop_ctx_write_addr,
+    input logic                            sched_ctl_take     [NUM_ENGINES],
+    input logic                            commit_valid,
+    input channel_t                        commit_channel,
+    input commit_kind_e                    commit_kind,
+    input logic                            commit_pending,
+    input logic                            commit_done,
+    input channel_mask_t                   commit_enabled,
+    input logic                            mask_valid,
+    input channel_mask_t                   mask_channels,
+    input logic                            block_begin,
+    input logic          [NUM_ENGINES-1:0] engine_idle
 );
 
   typedef logic [CHANNELS-1:0] channel_set_t;
@@ -153,6 +155,12 @@ module mnm_trkeng_own_chk
       mask_valid |-> engine_held == '0 && prop_held_q == '0)
   else $error("%m: channels %h still held at the block start", engine_held | prop_held_q);
 
+  // The proof of trkeng.sby takes this as given, so every simulation checks it
+  a_own_idle_at_boundary :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      block_begin |-> &engine_idle && !mask_valid)
+  else $error("%m: block boundary while an engine is still busy");
+
   // ---------------------------------------------------------------------------
   // Commit merge
   // ---------------------------------------------------------------------------
@@ -273,7 +281,9 @@ bind mnm_trkeng mnm_trkeng_own_chk #(
     .commit_done        (trk_host_status.done),
     .commit_enabled     (trk_host_status.enabled),
     .mask_valid         (trk_tbase_mask.valid),
-    .mask_channels      (trk_tbase_mask.channels)
+    .mask_channels      (trk_tbase_mask.channels),
+    .block_begin        (sched_prop_boundary && !prop_sched_skip),
+    .engine_idle        (ctl_prop_idle)
 );
 
 `endif
