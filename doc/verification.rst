@@ -81,8 +81,24 @@ Make target           Contents
 
 ``make mutants`` applies each row of ``dv/mutants/table.tsv`` (one-line
 faults drawn by ``dv/mutants/draw.sh`` and rows added by hand) to a copy of
-the tree and runs the test named in the row, which must fail. The formal
-target is not yet in this tree.
+the tree and runs the test named in the row, which must fail.
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal/proofs.list``, and
+the README gives the property, size and mode of each. The proof of the
+tracking engine's context ownership runs on ``mnm_trkeng`` at four channels
+and is listed below. Its properties are also written as concurrent SVA in
+``mnm_trkeng_own_chk``, which every test that builds ``mnm_trkeng`` binds.
+
+================ ============================================= ===============
+Proof            Property                                      Mode
+================ ============================================= ===============
+``trkeng_prove`` One engine holds a context at a time, and a   k-induction,
+                 fetch starts only on a context that is        12 steps
+                 written back. A commit is taken once, within
+                 its block. Propagation never meets an
+                 engine's hold. Both engines are assumed idle
+                 at every processed block boundary.
+================ ============================================= ===============
 
 2 Test Lists
 ============

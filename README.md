@@ -601,11 +601,12 @@ within 1 dB at 35 and 45 dB-Hz, bits equal to the sky's, loss of lock when
 the signal is removed, and every search surface against an FFT
 correlation.
 
-`make formal` proves properties of the host record path and the loop's
-dump capture with SymbiYosys on the shipped modules at reduced sizes,
+`make formal` proves properties of the host record path, the loop's dump
+capture and the tracking engine's context ownership with SymbiYosys on the shipped modules at reduced sizes,
 against an environment limited by `assume` to the interface rules. Each
-property is also written as concurrent SVA in `mnm_host_chk` or
-`mnm_loop_chk`, so every simulation that binds the checkers runs it.
+property is also written as concurrent SVA in `mnm_host_chk`,
+`mnm_loop_chk` or `mnm_trkeng_own_chk`, so every simulation that binds the
+checkers runs it.
 
 | Proof | Property | Size | Mode |
 |---|---|---|---|
@@ -613,13 +614,37 @@ property is also written as concurrent SVA in `mnm_host_chk` or
 | `host_rec_wptr` | WPTR moves only on a live OKAY, in issue order, bursts go to the next free record, never up to RPTR, and never from a stopped or disabled ring | as above, with responses allowed once AW is taken | BMC, depth 10 |
 | `host_rec_data` | every record reaches its FIFO as its source gave it, with SEQ, and leaves on W once, in order and unchanged | arbiter, two 2-slot FIFOs and the AXI master, 2 of 5 sources | BMC, depth 23 |
 | `loop_capture_prove` | no dump is lost, and dumps are queued once, in arrival order, within 24 cycles, after their slot is written | `mnm_loop_capture`, dumps at least 24 cycles apart | unbounded (PDR) |
+| `trkeng_prove` | a context is held by one engine at a time, from the read of its word 0 to the write of its last word, every access lies inside the hold, a fetch starts only on a context that is written back, none is held at a block start, write-back gives every word back in order, a FULL or RATE commit is taken once by the fetch of its channel within the block it was armed for, PENDING and DONE follow the commit, and a propagation read or write never meets an engine's hold | `mnm_trkeng` at 4 channels, code NCO outputs, context words, block numbers and RAM contents free, both engines idle at every processed block boundary (assumed, see below) | unbounded (k-induction, 12 steps) |
 
 Cover runs show that these depths reach four bursts outstanding, a WPTR
 wrap, a FULL_DROP, a burst after an error and a resume, and the second
 record of a ring on W. `make formal` took 60 s in the final run of
-`.ci/run`. The
-tracking engine's context ownership, the acquisition job queue and the
-sample FIFO have no proof yet.
+`.ci/run`. The acquisition job queue and the sample FIFO have no proof yet.
+
+`trkeng_prove` takes as given that both engines are idle at every block
+boundary that starts processing. That is the block timing of the engines,
+not an interface rule, and no proof of it from the sample spacing closed.
+`abc pdr` on the same wrapper, with block ends at least 256 cycles apart in
+place of the assumption, ran for about 9 minutes at four channels and 3 at
+two channels, at a load average of about 30, without a result.
+`a_own_idle_at_boundary` in `mnm_trkeng_own_chk` checks it in every
+simulation instead. Thirty-three auxiliary invariants in `mnm_trkeng_fv.sv`
+tie the reference ownership to the engine, propagation and commit state, so
+that the properties are inductive in 12 steps. No cover run goes with the
+proof, because every case of interest (two contexts on one engine, a
+channel moving between engines, a propagation of an enabled channel) needs
+a processed block of about 100 cycles first, beyond what a cover run
+reaches in minutes. Each of four faults planted on a copy of `rtl/` gave a
+counterexample from reset under the same environment, listed below. The
+proof took 54 s in `dv/formal/run.sh` (the script of `make formal`) run on
+it alone, at a load average of about 30.
+
+| Fault on a copy of `rtl/` | First failed assertion |
+|---|---|
+| a fetched channel stays in `remaining_q` of `mnm_trkeng_ctl`, so it is fetched again before its write-back | the auxiliary `a_remaining_above_fetch` at step 6 (without the auxiliary invariants a BMC run was stopped at step 27, before the second fetch) |
+| engine 1 of `mnm_trkeng_sched` gets every scheduled channel | `a_fetch_returned` at step 7 |
+| a taken commit stays pending in `mnm_trkeng_sched`, so it would be merged again | `a_pending` at step 7 |
+| `held` of `mnm_trkeng_prop` rises without waiting for idle engines, so propagation starts during the last block | the auxiliary `a_held_idle` at step 6, and `a_prop_read_free` at step 8 without the auxiliary invariants |
 
 `make coverage` gave the figures below, per unit, over the 121 tests of
 `make test` in the final run of `.ci/run` on this tree. Exclusions remove
@@ -773,13 +798,18 @@ point is listed as a known miss.
 - `make gl` ran on the netlist of the previous tree, with zero delays and
   an `aon_clk` of 32 core periods, not on a routed netlist or on this
   tree's netlist.
-- The formal proofs cover the host record path and the loop's dump
-  capture only. The three host proofs are bounded (depths 10 to 23), with
+- The formal proofs cover the host record path, the loop's dump capture
+  and the context ownership of the tracking engines. The three host proofs
+  are bounded (depths 10 to 23), with
   a reduced environment (2 of 5 sources, rings of up to 4 records, 2-slot
   FIFOs, a slave that may answer before the last W beat in the WPTR proof,
   RPTR moving only forward), because PDR did not close them in 15
-  minutes. The context ownership of the engines, the acquisition job queue
-  and the sample FIFO have no proof.
+  minutes. The acquisition job queue and the sample FIFO have no proof.
+- `trkeng_prove` assumes that both engines are idle at every block
+  boundary that starts processing, which holds only because a block's
+  channels fit in the time between block ends. No formal proof of that
+  timing closed, so it rests on `a_own_idle_at_boundary`, which every
+  simulation checks.
 - After an AXI error response the failed record, the bursts already in
   flight and one burst issued in the cycle of the error are written past
   WPTR, are never rewritten and are not counted in DROPS. Section 10.3
