@@ -32,7 +32,6 @@ module mnm_trkeng_fv
   dump_t                               trk_loop_dump      [NUM_ENGINES];
   block_report_t                       trk_tbase_report   [NUM_ENGINES];
   block_mask_t                         trk_tbase_mask;
-  logic                                trk_pwr_eng_busy   [NUM_ENGINES];
   sleep_trk_status_t                   trk_pwr_sleep;
   prop_req_t                           trk_loop_prop;
   prop_report_t                        trk_tbase_prop;
