@@ -629,11 +629,13 @@ the signal is removed, and every search surface against an FFT
 correlation.
 
 `make formal` proves properties of the host record path, the loop's dump
-capture and the front end's sample FIFO with SymbiYosys on the shipped
+capture, the acquisition job queue, the front end's sample FIFO and the
+tracking engine's context ownership with SymbiYosys on the shipped
 modules at reduced sizes, against an environment limited by `assume` to
 the interface rules. Each property is also written as concurrent SVA in
-`mnm_host_chk`, `mnm_loop_chk`, `mnm_fe_chk` or the common FIFO checker
-`mnm_chk_fifo`, so every simulation that binds the checkers runs it.
+`mnm_host_chk`, `mnm_loop_chk`, `mnm_acqctl_queue_chk`, `mnm_fe_chk`, the
+common FIFO checker `mnm_chk_fifo` or `mnm_trkeng_own_chk`, so every
+simulation that binds the checkers runs it.
 
 | Proof | Property | Size | Mode |
 |---|---|---|---|
@@ -648,12 +650,13 @@ the interface rules. Each property is also written as concurrent SVA in
 | `acq_queue_flush` | a job queued or taken for the next search when a flush acts ends aborted (known failure) | as above | BMC, depth 20 |
 | `sample_fifo_fifo4`, `sample_fifo_fifo8` | a watched entry leaves once, in its place and unchanged, nothing is popped that was not written, no push into a full FIFO, the read level never above the entries held | `mnm_async_fifo` of 4 entries of 2 bits and of the shipped 8 entries of 5 bits, both clocks and both resets free | unbounded (k-induction, depth 24) |
 | `sample_fifo_slots` | entries leave only at slots or in a discard after a jump, each slot delivers the popped entry unchanged or is counted once in FE_GAPS, popping starts with four entries held, a running slot that pops nothing starts a refill, and the FIFO order above | `mnm_fe` with the shipped FIFO, both clocks and both resets free, a slot every five core cycles, any slot a jump | unbounded (k-induction, depth 36) |
+| `trkeng_prove` | a context is held by one engine at a time, from the read of its word 0 to the write of its last word, every access lies inside the hold, a fetch starts only on a context that is written back, none is held at a block start, write-back gives every word back in order, a FULL or RATE commit is taken once by the fetch of its channel within the block it was armed for, PENDING and DONE follow the commit, and a propagation read or write never meets an engine's hold | `mnm_trkeng` at 4 channels, code NCO outputs, context words, block numbers and RAM contents free, both engines idle at every processed block boundary (assumed, see below) | unbounded (k-induction, 12 steps) |
 
 Cover runs show that these depths reach four bursts outstanding, a WPTR
 wrap, a FULL_DROP, a burst after an error and a resume, and the second
 record of a ring on W. `make formal` took 60 s in the final run of
-`.ci/run`, before the queue and sample FIFO proofs were added. The
-tracking engine's context ownership has no proof yet.
+`.ci/run`, before the queue, sample FIFO and context ownership proofs
+were added.
 
 The queue proofs drive `mnm_acqctl` (`QUEUE_DEPTH` of 3, against 8 in
 `mnm_top`) from a host that writes its registers under the APB timing and
@@ -716,8 +719,32 @@ average about 30). `top_pwr_job` reached the 1,200 s wall-clock limit
 without an error, and `tb_loop`, `trk_smoke`, `acqcorr_smoke`, `tb_host`
 and `acq_intake` were not run. The three FIFO wrapper tests of `tests.list`
 passed before the checks were held off until the first reset, which only
-removes checks. The tracking engine's context ownership and the
-acquisition job queue have no proof yet.
+removes checks.
+
+`trkeng_prove` takes as given that both engines are idle at every block
+boundary that starts processing. That is the block timing of the engines,
+not an interface rule, and no proof of it from the sample spacing closed.
+`abc pdr` on the same wrapper, with block ends at least 256 cycles apart in
+place of the assumption, ran for about 9 minutes at four channels and 3 at
+two channels, at a load average of about 30, without a result.
+`a_own_idle_at_boundary` in `mnm_trkeng_own_chk` checks it in every
+simulation instead. Thirty-three auxiliary invariants in `mnm_trkeng_fv.sv`
+tie the reference ownership to the engine, propagation and commit state, so
+that the properties are inductive in 12 steps. No cover run goes with the
+proof, because every case of interest (two contexts on one engine, a
+channel moving between engines, a propagation of an enabled channel) needs
+a processed block of about 100 cycles first, beyond what a cover run
+reaches in minutes. Each of four faults planted on a copy of `rtl/` gave a
+counterexample from reset under the same environment, listed below. The
+proof took 54 s in `dv/formal/run.sh` (the script of `make formal`) run on
+it alone, at a load average of about 30.
+
+| Fault on a copy of `rtl/` | First failed assertion |
+|---|---|
+| a fetched channel stays in `remaining_q` of `mnm_trkeng_ctl`, so it is fetched again before its write-back | the auxiliary `a_remaining_above_fetch` at step 6 (without the auxiliary invariants a BMC run was stopped at step 27, before the second fetch) |
+| engine 1 of `mnm_trkeng_sched` gets every scheduled channel | `a_fetch_returned` at step 7 |
+| a taken commit stays pending in `mnm_trkeng_sched`, so it would be merged again | `a_pending` at step 7 |
+| `held` of `mnm_trkeng_prop` rises without waiting for idle engines, so propagation starts during the last block | the auxiliary `a_held_idle` at step 6, and `a_prop_read_free` at step 8 without the auxiliary invariants |
 
 `make coverage` gave the figures below, per unit, over the 121 tests of
 `make test` in the final run of `.ci/run` on this tree. Exclusions remove
@@ -902,6 +929,11 @@ point is listed as a known miss.
   current snapshot, so it overtakes the second reacquisition job and is
   dropped in its place. The flushed reacquisition job then leaves the
   queue normally, and the host job pushed after the flush ends aborted.
+- `trkeng_prove` assumes that both engines are idle at every block
+  boundary that starts processing, which holds only because a block's
+  channels fit in the time between block ends. No formal proof of that
+  timing closed, so it rests on `a_own_idle_at_boundary`, which every
+  simulation checks.
 - After an AXI error response the failed record, the bursts already in
   flight and one burst issued in the cycle of the error are written past
   WPTR, are never rewritten and are not counted in DROPS. Section 10.3
