@@ -116,9 +116,8 @@ Proof                 Mode              Property
                                         (known failure)
 ===================== ================= ==========================================
 
-The proof of the
-tracking engine's context ownership runs on ``mnm_trkeng`` at four channels
-and is listed below. Its properties are also written as concurrent SVA in
+The proof of the tracking engine's context ownership runs on ``mnm_trkeng``
+at four channels and is listed below. Its properties are also written as concurrent SVA in
 ``mnm_trkeng_own_chk``, which every test that builds ``mnm_trkeng`` binds.
 
 ================ ============================================= ===============
