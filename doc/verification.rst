@@ -199,6 +199,8 @@ Cover point                               Checker                Observes       
 ``c_abort_first_step``                    ``mnm_acqctl_chk``     an abort in a coarse or group step             ``acqjob_abort``
 ``c_abort_second_step``                   ``mnm_acqctl_chk``     an abort in a fine or resolution step          ``acqjob_abort``
 ``c_coarse_pass_flush``                   ``mnm_acqctl_chk``     a coarse test passing with passes in flight    ``acqjob_borders``
+``c_coarse_extension``                    ``mnm_acqctl_chk``     a passing coarse test extended upwards         ``acqjob_two_step``
+``c_extension_second_bin``                ``mnm_acqctl_chk``     an extension bin followed by another           ``tb_acqctl_steps``
 ``c_replay_behind_capture``               ``mnm_snap_chk``       a replay read while the capture runs           ``top_acq_queue``
 ``c_full_commit_disabled``                ``mnm_trkeng_chk``     a FULL commit to a disabled channel            ``trkeng_commits``
 ``c_disable_commit_disabled``             ``mnm_trkeng_chk``     a DISABLE commit to a disabled channel         ``trkeng_commits``

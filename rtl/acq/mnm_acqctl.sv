@@ -111,6 +111,7 @@ module mnm_acqctl
   logic                              cell_take;
   cell_t                             cell_data;
   logic                              cell_checkpoint_end;
+  logic                              cell_bin_end;
   logic         [               7:0] cell_segments;
   logic                              cell_final;
 
@@ -122,6 +123,8 @@ module mnm_acqctl
   logic         [         NCO_W-1:0] step_load_doppler;
   logic                              step_flush;
   logic                              step_clear;
+  logic                              step_restore;
+  peak_list_t                        step_restore_peaks;
   logic                              test_busy;
   logic                              test_decide;
   logic                              job_end;
@@ -335,6 +338,7 @@ module mnm_acqctl
   assign pass_load_job = step_load ? step_load_job : '{
           g2_init: pass_load_context.entry.job.g2_init,
           doppler_step: pass_load_context.entry.job.doppler_step,
+          bin_first: '0,
           bin_count: pass_load_context.entry.job.bin_count,
           segment_length: pass_load_context.entry.job.segment_length,
           segment_count: pass_load_context.entry.job.segment_count,
@@ -371,6 +375,7 @@ module mnm_acqctl
       .cell_valid               (cell_valid),
       .cell_data                (cell_data),
       .cell_checkpoint_end      (cell_checkpoint_end),
+      .cell_bin_end             (cell_bin_end),
       .cell_segments            (cell_segments),
       .cell_final               (cell_final)
   );
@@ -388,12 +393,14 @@ module mnm_acqctl
   assign peak_clear = step_clear || abort_exec;
 
   mnm_acqctl_peak u_peak (
-      .clk       (core_clk),
-      .rst_n     (core_rst_n),
-      .peak_clear(peak_clear),
-      .cell_valid(cell_take),
-      .cell_data (cell_data),
-      .peaks     (peaks)
+      .clk              (core_clk),
+      .rst_n            (core_rst_n),
+      .peak_clear       (peak_clear),
+      .peak_restore     (step_restore),
+      .peak_restore_list(step_restore_peaks),
+      .cell_valid       (cell_take),
+      .cell_data        (cell_data),
+      .peaks            (peaks)
   );
 
   mnm_acqctl_step u_step (
@@ -409,6 +416,8 @@ module mnm_acqctl
       .cell_valid         (cell_valid),
       .cell_take          (cell_take),
       .cell_checkpoint_end(cell_checkpoint_end),
+      .cell_bin_end       (cell_bin_end),
+      .cell_bin           (cell_data.bin),
       .cell_segments      (cell_segments),
       .cell_final         (cell_final),
       .peaks              (peaks),
@@ -417,6 +426,8 @@ module mnm_acqctl
       .step_load_doppler  (step_load_doppler),
       .step_flush         (step_flush),
       .step_clear         (step_clear),
+      .step_restore       (step_restore),
+      .step_restore_peaks (step_restore_peaks),
       .test_busy          (test_busy),
       .test_decide        (test_decide),
       .job_end            (job_end),

@@ -47,6 +47,20 @@ module mnm_acqctl_chk
     input logic                           setup_waiting,
     input logic                           abort_pending,
 
+    // Extension of a passed coarse step
+    input logic                       extend,
+    input logic                       enter_extension,
+    input logic                       enter_fine,
+    input logic                       decide,
+    input logic                       test,
+    input logic                       job_end,
+    input peak_list_t                 test_peaks,
+    input logic       [ACQ_BIN_W-1:0] newest_bin,
+    input logic       [ACQ_BIN_W-1:0] coarse_bins,
+    input logic       [ACQ_SEG_W-1:0] coarse_segment,
+    input logic       [          7:0] coarse_segments,
+    input logic       [          7:0] cell_segments,
+
     // Cover points
     input logic                    run_ending,
     input logic                    abort_exec,
@@ -207,6 +221,70 @@ module mnm_acqctl_chk
   else $error("%m: peak list out of order");
 
   // ---------------------------------------------------------------------------
+  // Coarse extension
+  // ---------------------------------------------------------------------------
+  logic peak_in_newest;
+
+  assign peak_in_newest = test_peaks[0].valid && test_peaks[0].bin == newest_bin
+      && 9'(newest_bin) + 9'd1 < 9'(coarse_bins);
+
+  a_extension_start :
+  assert property (@(posedge clk) disable iff (!rst_n) enter_extension |-> peak_in_newest && !extend)
+  else
+    $error(
+        "%m: extension started with the first peak in bin %0d, newest %0d of %0d",
+        test_peaks[0].bin,
+        newest_bin,
+        coarse_bins
+    );
+
+  a_extension_decide :
+  assert property (@(posedge clk) disable iff (!rst_n) decide && extend |-> enter_fine == !peak_in_newest)
+  else
+    $error(
+        "%m: extension ended or went on against the first peak in bin %0d, newest %0d",
+        test_peaks[0].bin,
+        newest_bin
+    );
+
+  a_extension_untested :
+  assert property (@(posedge clk) disable iff (!rst_n) decide && extend |-> !job_end && !coarse_next)
+  else $error("%m: test of an extension bin ended the step");
+
+  a_extension_segments_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) test && extend |=> $stable(coarse_segments))
+  else $error("%m: extension bin counted as a tested checkpoint");
+
+  a_extension_restore :
+  assert property (@(posedge clk) disable iff (!rst_n) enter_extension |=> peaks == $past(
+      test_peaks
+  ))
+  else $error("%m: coarse list at the extension differs from the list tested");
+
+  a_extension_passes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acqctl_acqcorr_pass.valid && acqcorr_acqctl_pass_ready && !acqctl_acqcorr_abort && extend
+      |-> acqctl_acqcorr_pass.segment_count == coarse_segments
+      && acqctl_acqcorr_pass.segment_length == coarse_segment)
+  else
+    $error(
+        "%m: extension pass of %0d x %0d, tested %0d segments of %0d",
+        acqctl_acqcorr_pass.segment_count,
+        acqctl_acqcorr_pass.segment_length,
+        coarse_segments,
+        coarse_segment
+    );
+
+  a_extension_last_segment :
+  assert property (@(posedge clk) disable iff (!rst_n) cell_take && extend |-> cell_segments == coarse_segments)
+  else
+    $error(
+        "%m: extension cell of %0d segments entered, passes have %0d",
+        cell_segments,
+        coarse_segments
+    );
+
+  // ---------------------------------------------------------------------------
   // Snapshot
   // ---------------------------------------------------------------------------
   a_capture_no_jobs :
@@ -259,6 +337,12 @@ module mnm_acqctl_chk
   c_coarse_pass_flush :
   cover property (@(posedge clk) disable iff (!rst_n) step_flush && pass_busy);
 
+  c_coarse_extension :
+  cover property (@(posedge clk) disable iff (!rst_n) enter_extension);
+
+  c_extension_second_bin :
+  cover property (@(posedge clk) disable iff (!rst_n) decide && extend && !enter_fine);
+
 endmodule
 
 bind mnm_acqctl mnm_acqctl_chk u_acqctl_chk (
@@ -300,6 +384,20 @@ bind mnm_acqctl mnm_acqctl_chk u_acqctl_chk (
     .coarse_next              (u_step.enter_coarse_next),
     .setup_waiting            (u_step.setup_wait_q != '0),
     .abort_pending            (abort_pending_q),
+
+    // Extension of a passed coarse step
+    .extend         (u_step.extend_q),
+    .enter_extension(u_step.enter_extension),
+    .enter_fine     (u_step.enter_fine),
+    .decide         (u_step.decide_q),
+    .test           (u_step.test_q),
+    .job_end        (job_end),
+    .test_peaks     (u_step.test_peaks_q),
+    .newest_bin     (u_step.cell_bin_q),
+    .coarse_bins    (u_step.coarse_bins_q),
+    .coarse_segment (u_step.coarse_segment_q),
+    .coarse_segments(u_step.coarse_segments_q),
+    .cell_segments  (cell_segments),
 
     // Cover points
     .run_ending     (run_ending),

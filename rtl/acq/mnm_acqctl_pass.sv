@@ -25,6 +25,7 @@ module mnm_acqctl_pass
     output logic               cell_valid,
     output cell_t              cell_data,
     output logic               cell_checkpoint_end,
+    output logic               cell_bin_end,
     output logic        [ 7:0] cell_segments,
     output logic               cell_final
 );
@@ -34,7 +35,10 @@ module mnm_acqctl_pass
 
   // Generator
   logic                          gen_active_q;
+  // The first bin is read only at the load
+  /* verilator lint_off UNUSEDSIGNAL */
   pass_job_t                     gen_job_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [   ACQ_BIN_W-1:0] gen_bin_q;
   logic       [CODE_BLOCK_W-1:0] gen_block_q;
   logic       [       NCO_W-1:0] gen_doppler_q;
@@ -74,11 +78,13 @@ module mnm_acqctl_pass
   logic                          drain_take;
   logic                          drain_checkpoint_end;
   logic                          drain_pass_end;
+  logic                          drain_bin_end;
   logic       [   ACQ_PHASE_W:0] drain_centred_sum;
   logic       [ ACQ_PHASE_W-1:0] drain_phase;
   logic                          cell_valid_q;
   cell_t                         cell_q;
   logic                          cell_checkpoint_end_q;
+  logic                          cell_bin_end_q;
   logic       [             7:0] cell_segments_q;
   logic                          cell_final_q;
 
@@ -115,7 +121,7 @@ module mnm_acqctl_pass
   always_ff @(posedge clk) begin
     if (pass_load) begin
       gen_job_q     <= pass_load_job;
-      gen_bin_q     <= '0;
+      gen_bin_q     <= pass_load_job.bin_first;
       gen_block_q   <= '0;
       gen_doppler_q <= pass_load_doppler;
       gen_first_q   <= 1'b1;
@@ -262,6 +268,7 @@ module mnm_acqctl_pass
   assign drain_checkpoint_end = drain_take && drain_lane_q == (!drain_entry.centred && drain_entry.block == LAST_BLOCK ?
       LAST_LANE_OF_LAST_BLOCK : LAST_LANE);
   assign drain_pass_end = drain_checkpoint_end && drain_last_q;
+  assign drain_bin_end = drain_pass_end && (drain_entry.centred || drain_entry.block == LAST_BLOCK);
 
   assign drain_centred_sum = (ACQ_PHASE_W + 1)'(drain_entry.base) + (ACQ_PHASE_W + 1)'(drain_lane_q);
   assign drain_phase = !drain_entry.centred ? {drain_entry.block, drain_lane_q}
@@ -280,6 +287,7 @@ module mnm_acqctl_pass
     if (drain_take) begin
       cell_q <= '{phase: drain_phase, bin: drain_entry.bin, energy: drain_energy_q};
       cell_checkpoint_end_q <= drain_checkpoint_end;
+      cell_bin_end_q <= drain_bin_end;
       cell_segments_q <= drain_segment_q + 1'b1;
       cell_final_q <= drain_pass_end && drain_entry.final_pass;
     end
@@ -288,6 +296,7 @@ module mnm_acqctl_pass
   assign cell_valid          = cell_valid_q;
   assign cell_data           = cell_q;
   assign cell_checkpoint_end = cell_checkpoint_end_q;
+  assign cell_bin_end        = cell_bin_end_q;
   assign cell_segments       = cell_segments_q;
   assign cell_final          = cell_final_q;
 

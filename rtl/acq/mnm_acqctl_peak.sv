@@ -9,6 +9,8 @@ module mnm_acqctl_peak
     input  logic       clk,
     input  logic       rst_n,
     input  logic       peak_clear,
+    input  logic       peak_restore,
+    input  peak_list_t peak_restore_list,
     input  logic       cell_valid,
     input  cell_t      cell_data,
     output peak_list_t peaks
@@ -112,6 +114,8 @@ module mnm_acqctl_peak
   // ---------------------------------------------------------------------------
   // A cell that arrives with the clear opens the new list. It is the first
   // cell of the next job, which can follow the last cell of a job directly.
+  // A restore puts back the list as a test saw it. Cells of the flushed
+  // passes may have entered while the test ran, and none arrives with it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       peaks_q <= '0;
@@ -123,6 +127,8 @@ module mnm_acqctl_peak
           bin: cell_data.bin,
           energy: cell_data.energy
       };
+    end else if (peak_restore) begin
+      peaks_q <= peak_restore_list;
     end else begin
       peaks_q <= peaks_next;
     end

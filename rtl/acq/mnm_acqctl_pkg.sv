@@ -57,12 +57,14 @@ package mnm_acqctl_pkg;
   } context_t;
 
   // Fields that every pass of one step repeats. A centred step runs one
-  // pass per bin around code_centre, a block step eight. A folded step
-  // spreads fold_bins bins over its passes, fold_ratio to a pass. A step
-  // with same_code keeps the code register of the step before it.
+  // pass per bin around code_centre, a block step eight. Bins run from
+  // bin_first to bin_count - 1. A folded step spreads fold_bins bins over
+  // its passes, fold_ratio to a pass. A step with same_code keeps the code
+  // register of the step before it.
   typedef struct packed {
     logic [CHIP_W-1:0]      g2_init;
     logic [NCO_W-1:0]       doppler_step;
+    logic [ACQ_BIN_W-1:0]   bin_first;
     logic [ACQ_BIN_W-1:0]   bin_count;
     logic [ACQ_SEG_W-1:0]   segment_length;
     logic [7:0]             segment_count;

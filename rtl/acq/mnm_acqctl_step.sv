@@ -21,6 +21,8 @@ module mnm_acqctl_step
     input  logic                        cell_valid,
     input  logic                        cell_take,
     input  logic                        cell_checkpoint_end,
+    input  logic                        cell_bin_end,
+    input  logic        [ACQ_BIN_W-1:0] cell_bin,
     input  logic        [          7:0] cell_segments,
     input  logic                        cell_final,
     input  peak_list_t                  peaks,
@@ -29,6 +31,8 @@ module mnm_acqctl_step
     output logic        [    NCO_W-1:0] step_load_doppler,
     output logic                        step_flush,
     output logic                        step_clear,
+    output logic                        step_restore,
+    output peak_list_t                  step_restore_peaks,
     output logic                        test_busy,
     output logic                        test_decide,
     output logic                        job_end,
@@ -97,9 +101,18 @@ module mnm_acqctl_step
 
   // Coarse step in use
   logic       [ACQ_BIN_W-1:0] coarse_bins_q;
+  logic       [ACQ_BIN_W-1:0] coarse_last_bin_q;
+  logic       [ACQ_SEG_W-1:0] coarse_segment_q;
   logic       [    NCO_W-1:0] coarse_bin_step_q;
+  logic       [    NCO_W-1:0] coarse_second_q;
   logic       [    NCO_W-1:0] coarse_fine_base_q;
   logic       [ACQ_BIN_W-1:0] coarse_winner_q;
+
+  // Extension of a passed coarse step
+  logic                       extend_q;
+  logic                       extend_next_q;
+  logic       [    NCO_W-1:0] extend_doppler_q;
+  logic       [  DWELL_W-1:0] extend_dwell_q;
 
   // Fold group in resolution
   logic       [ACQ_BIN_W-1:0] group_q;
@@ -107,6 +120,7 @@ module mnm_acqctl_step
   // Test pipeline
   logic                       test_now;
   logic       [          7:0] cell_segments_q;
+  logic       [ACQ_BIN_W-1:0] cell_bin_q;
   logic                       test_q;
   logic                       test_last_q;
   logic                       decide_q;
@@ -123,6 +137,7 @@ module mnm_acqctl_step
   logic                       second;
   logic                       enter_first;
   logic                       enter_coarse_next;
+  logic                       enter_extension;
   logic                       enter_fine;
   logic                       enter_resolution;
 
@@ -216,10 +231,13 @@ module mnm_acqctl_step
   // ---------------------------------------------------------------------------
   // Test pipeline
   // ---------------------------------------------------------------------------
-  // A coarse step is tested after every checkpoint, every other step after
-  // its last cell. The list is copied in the cycle after the cell, before a
-  // later cell can change it.
-  assign test_now = cell_take && (coarse ? cell_checkpoint_end : cell_final);
+  // A coarse step is tested after every checkpoint, its extension after
+  // each bin and every other step after its last cell. The list is copied
+  // in the cycle after the cell, before a later cell can change it.
+  logic test_point;
+
+  assign test_point = extend_q ? cell_bin_end : coarse ? cell_checkpoint_end : cell_final;
+  assign test_now   = cell_take && test_point;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,9 +258,17 @@ module mnm_acqctl_step
     end
   end
 
+  // Whether the first peak lies in the newest bin, below the last
+  always_ff @(posedge clk) begin
+    if (test_q) begin
+      extend_next_q <= peaks[0].valid && peaks[0].bin == cell_bin_q && cell_bin_q != coarse_last_bin_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
     logic [ACQ_ENERGY_W-1:0] e1;
     logic [ACQ_ENERGY_W-1:0] ek;
+    logic [NCO_W-1:0] coarse_offset;
     logic use_fine;
     if (test_q) begin
       use_fine = (two_step || fold) && second;
@@ -256,12 +282,17 @@ module mnm_acqctl_step
       threshold_product_q <= PRODUCT_W'(use_fine ? run_job.threshold_fine : run_job.threshold_coarse) * PRODUCT_W'(ek);
       e1_scaled_q <= PRODUCT_W'({e1, 8'h00});
 
-      // Start of the step that a passing test opens
+      // Start of the step that a passing test opens. An extension opens
+      // only when the first peak lies in the newest bin, so its first bin
+      // follows that of the first peak.
+      coarse_offset = coarse_bin_step_q * NCO_W'(peaks[0].bin);
       if (fold) begin
         next_doppler_q <= run_doppler_first + setup_bin_step_q * NCO_W'(peaks[0].bin);
       end else begin
-        next_doppler_q <= coarse_fine_base_q + coarse_bin_step_q * NCO_W'(peaks[0].bin);
+        next_doppler_q <= coarse_fine_base_q + coarse_offset;
       end
+      extend_doppler_q <= coarse_second_q + coarse_offset;
+      extend_dwell_q <= DWELL_W'(coarse_segment_q * ACQ_SEG_W'(cell_segments_q));
       next_bins_q <= ACQ_BIN_W'((ACQ_BIN_W + 2)'(run_job.bin_count)
           - ((ACQ_BIN_W + 2)'(peaks[0].bin) << fold_shift));
     end
@@ -273,19 +304,23 @@ module mnm_acqctl_step
 
   // The abort waits on a test from the cell onwards, judged before the
   // flush gating of the cell to avoid a loop through the abort
-  assign test_busy = (cell_valid && (coarse ? cell_checkpoint_end : cell_final)) || test_q || decide_q;
+  assign test_busy = (cell_valid && test_point) || test_q || decide_q;
   assign test_decide = decide_q;
 
   // ---------------------------------------------------------------------------
   // Step sequence
   // ---------------------------------------------------------------------------
   assign enter_first = phase_q == PHASE_SETUP && setup_wait_q == '0 && !job_stop;
-  assign enter_fine = decide_q && coarse && passed;
-  assign enter_coarse_next = decide_q && two_step && decide_last_q && !(coarse && passed) && !(second && passed)
-      && half_q > HALF_LAST;
+  // A passing coarse test extends the step while the first peak stays in
+  // the newest bin. Tests in the extension only check where the peak is.
+  assign enter_extension = decide_q && coarse && !extend_q && passed && extend_next_q;
+  assign enter_fine = decide_q && coarse && (passed || extend_q) && !extend_next_q;
+  assign enter_coarse_next = decide_q && two_step && decide_last_q && !extend_q && !(coarse && passed)
+      && !(second && passed) && half_q > HALF_LAST;
   assign enter_resolution = decide_q && fold && !second && passed;
 
-  assign job_end = decide_q && !enter_fine && !enter_coarse_next && !enter_resolution && (!coarse || decide_last_q);
+  assign job_end = decide_q && !extend_q && !enter_extension && !enter_fine && !enter_coarse_next
+      && !enter_resolution && (!coarse || decide_last_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -296,6 +331,7 @@ module mnm_acqctl_step
       next_half_q       <= '0;
       setup_wait_q      <= '0;
       coarse_segments_q <= '0;
+      extend_q          <= 1'b0;
     end else begin
       if (setup_wait_q != '0) begin
         setup_wait_q <= setup_wait_q - 1'b1;
@@ -323,8 +359,14 @@ module mnm_acqctl_step
         step_q <= STEP_SECOND;
       end
 
-      if (test_q && coarse) begin
+      if (test_q && coarse && !extend_q) begin
         coarse_segments_q <= cell_segments_q;
+      end
+
+      if (enter_extension) begin
+        extend_q <= 1'b1;
+      end else if (enter_fine || job_stop || job_start) begin
+        extend_q <= 1'b0;
       end
     end
   end
@@ -332,13 +374,17 @@ module mnm_acqctl_step
   always_ff @(posedge clk) begin
     if (test_now) begin
       cell_segments_q <= cell_segments;
+      cell_bin_q      <= cell_bin;
     end
   end
 
   always_ff @(posedge clk) begin
     if (enter_first || enter_coarse_next) begin
       coarse_bins_q      <= setup_bins_q;
+      coarse_last_bin_q  <= setup_bins_q - 1'b1;
+      coarse_segment_q   <= setup_segment_q;
       coarse_bin_step_q  <= setup_bin_step_q;
+      coarse_second_q    <= setup_first_q + setup_bin_step_q;
       coarse_fine_base_q <= setup_fine_base_q;
     end
     if (enter_fine) begin
@@ -353,15 +399,20 @@ module mnm_acqctl_step
   // Pass loads
   // ---------------------------------------------------------------------------
   // A coarse test that passes flushes the passes still in flight, and the
-  // fine step is loaded in the same cycle.
-  assign step_load  = enter_first || enter_coarse_next || enter_fine || enter_resolution;
-  assign step_flush = enter_fine;
-  assign step_clear = (two_step || fold) ? (step_load && !enter_first) || job_end : test_q;
+  // extension or the fine step is loaded in the same cycle. The extension
+  // runs every bin above the newest with the segments tested so far, and
+  // the end of the extension flushes the bins that it did not need.
+  assign step_load = enter_first || enter_coarse_next || enter_extension || enter_fine || enter_resolution;
+  assign step_flush = enter_extension || enter_fine;
+  assign step_clear = (two_step || fold) ? (step_load && !enter_first && !enter_extension) || job_end : test_q;
+  assign step_restore = enter_extension;
+  assign step_restore_peaks = test_peaks_q;
 
   always_comb begin
     step_load_job = '{
         g2_init: run_job.g2_init,
         doppler_step: run_job.doppler_step,
+        bin_first: '0,
         bin_count: run_job.bin_count,
         segment_length: run_job.segment_length,
         segment_count: run_job.segment_count,
@@ -388,6 +439,14 @@ module mnm_acqctl_step
         step_load_job.bin_count = next_bins_q < ACQ_BIN_W'(run_job.fold_ratio) ? next_bins_q
             : ACQ_BIN_W'(run_job.fold_ratio);
       end
+    end else if (enter_extension) begin
+      step_load_job.doppler_step   = coarse_bin_step_q;
+      step_load_job.bin_first      = cell_bin_q + 1'b1;
+      step_load_job.bin_count      = coarse_bins_q;
+      step_load_job.segment_length = coarse_segment_q;
+      step_load_job.segment_count  = cell_segments_q;
+      step_load_job.dwell          = extend_dwell_q;
+      step_load_doppler            = extend_doppler_q;
     end else if (mode_q == ACQ_MODE_FOLD) begin
       step_load_job.doppler_step = setup_bin_step_q;
       step_load_job.bin_count    = setup_bins_q;
