@@ -1187,11 +1187,17 @@ the newest bin. Extension cells are not tested, and the test that passed
 stands.
 
 The coarse step ends when the first peak lies in a bin other than n or n
-is N_F - 1. The fine step is offered its first pass in the cycle after
-the test when no bin is extended, and otherwise in the cycle after the
-last cell of the last extension pass has entered. An extension therefore
-costs eight passes of q + 1 segments for each bin it runs, and a signal
-two bins above b extends two bins.
+is N_F - 1. Each extension bin is *checked* for this after its last cell
+has entered, with the latency of a test. The fine step is offered its
+first pass in the cycle after the test when no bin is extended, and
+otherwise in the cycle after the check of the last extension bin. The
+passes of bin n + 2 can be issued while the cells of bin n + 1 are still
+entering, so that extension passes follow one another with no idle
+cycle. When the coarse step ends, those in flight are flushed by pass
+tag, and none of their cells enters any list. An extension therefore
+costs eight passes of q + 1 segments for each bin it runs. A signal two
+bins above b extends three bins, because the first peak is seen to stay
+in bin b + 2 only after bin b + 3 has run, unless b + 2 is N_F - 1.
 
 The fine step takes the phase P and coarse bin c of the first peak at the
 end of the coarse step. It runs fine bins j = 0 to F + 2 in order, one
@@ -1287,9 +1293,10 @@ every queued job also ends aborted, in queue order. The record of an
 aborted job gives the step and factor that were running and the list of
 that step as it stood when the abort took effect. Its phase, bin, energies
 and SEGMENTS depend on the cycle of the abort and are not predicted by
-the model. An abort that arrives while a list is being tested waits for
-the test, at most three cycles, so that a test that starts another step
-takes effect first and the record gives the step that it started.
+the model. An abort that arrives while a list is being tested or an
+extension bin checked waits for the test, at most three cycles, so that
+a test that starts another step takes effect first and the record gives
+the step that it started.
 
 8.11 Budget
 -----------
