@@ -56,6 +56,8 @@ module tb_acqctl;
   // The correlator model gives each cell an energy that depends only on the
   // code, the Doppler word and the code phase. ENERGY_SHIFT picks one of four
   // kinds of surface so that ties, large values and real peaks all occur.
+  // Bit 2 widens the peak of the fourth kind over about 40 Doppler steps of
+  // 0x100, so that several coarse bins see it and it rises towards the signal.
   function automatic logic [31:0] mix32(input logic [31:0] value);
     logic [31:0] x;
     x = value;
@@ -86,6 +88,7 @@ module tb_acqctl;
                                               input int phase, input logic [3:0] style);
     logic [31:0] noise;
     int          distance;
+    int          steps;
     noise = mix32(doppler ^ (32'(phase) * 32'h9E37_79B1) ^ (32'(g2) * 32'h85EB_CA6B));
     unique case (style[1:0])
       2'd0: return {16'h0000, noise[15:0]};
@@ -93,6 +96,14 @@ module tb_acqctl;
       2'd2: return noise | 32'hFF00_0000;
       default: begin
         distance = phase_distance(phase, signal_phase(g2));
+        if (style[2]) begin
+          steps = int'($signed(doppler - signal_doppler(g2))) / 256;
+          steps = steps < 0 ? -steps : steps;
+          if (distance <= 1 && steps < 40) begin
+            return {20'h00000, noise[11:0]} + ((32'h0040_0000 >> (steps / 4)) >> distance);
+          end
+          return {20'h00000, noise[11:0]};
+        end
         if (doppler == signal_doppler(g2) && distance <= 3) begin
           return {20'h00000, noise[11:0]} + (32'h0010_0000 >> distance);
         end
@@ -196,6 +207,9 @@ module tb_acqctl;
   // ---------------------------------------------------------------------------
   // The steps follow the written rules: coarse factors 8 to 2 tested at every
   // checkpoint against E5, fine and resolution steps against E3.
+  // Passing coarse steps by the number of bins their extension ran
+  int unsigned extended_bins[int];
+
   function automatic logic list_passes(ref peak_t list[$], input logic [15:0] threshold,
                                        input int rank);
     logic [63:0] left;
@@ -244,14 +258,18 @@ module tb_acqctl;
       logic        passed;
       int          winner_phase;
       int          winner_bin;
+      int          newest;
+      int          passed_bin;
       factor = 2 * half;
       coarse_bins = (int'(job.bin_count) - 1 + half) / factor + 2;
       coarse_length = (2046 + factor - 1) / factor;
       coarse_count = (dwell + coarse_length - 1) / coarse_length;
       first_centre = job.doppler_centre - 32'((coarse_bins - 1) * half) * job.doppler_step;
       passed = 1'b0;
+      newest = 0;
       list.delete();
       for (int bin = 0; bin < coarse_bins && !passed; bin++) begin
+        newest = bin;
         for (int block = 0; block < 8 && !passed; block++) begin
           for (int segment = 0; segment < coarse_count && !passed; segment++) begin
             if (segment != coarse_count - 1
@@ -289,9 +307,36 @@ module tb_acqctl;
         continue;
       end
 
+      // Extension upward while the first peak lies in the newest bin, with
+      // the segments tested and the last segment's energies only
+      passed_bin = newest;
+      while (list[0].bin == newest && newest < coarse_bins - 1) begin
+        newest++;
+        for (int block = 0; block < 8; block++) begin
+          for (int lane = 0; lane < (block == 7 ? 254 : 256); lane++) begin
+            peak_t entry;
+            entry.phase = 256 * block + lane;
+            entry.bin = newest;
+            entry.energy = running_energy(
+                cell_energy(
+                    job.g2_init,
+                    first_centre + 32'(newest * factor) * job.doppler_step,
+                    entry.phase,
+                    job.energy_shift
+                ),
+                segments_tested - 1,
+                segments_tested
+            );
+            peak_insert(list, entry);
+          end
+        end
+      end
+      extended_bins[newest-passed_bin] = extended_bins.exists(newest - passed_bin) ?
+          extended_bins[newest-passed_bin] + 1 : 1;
+
       // Fine step around the first coarse peak
       winner_phase = list[0].phase;
-      winner_bin   = list[0].bin;
+      winner_bin = list[0].bin;
       list.delete();
       for (int bin = 0; bin < factor + 3; bin++) begin
         for (int lane = 0; lane < 256; lane++) begin
@@ -563,6 +608,14 @@ module tb_acqctl;
   logic                  measure_gaps = 1'b0;
   logic                  stream_open;
 
+  // Extension passes issued back to back, measured from the first sample of
+  // an extension while passes are left to issue
+  localparam int EXTENSION_OFFSETS[6] = '{-3, 14, 24, -42, -17, -18};
+  logic            extension_watch = 1'b0;
+  logic            extension_streaming = 1'b0;
+  longint unsigned extension_cycles = 0;
+  longint unsigned extension_idle = 0;
+
   // A folded pass takes the largest energy of its NCOs at the cell
   function automatic logic [31:0] pass_energy(input acq_pass_t this_pass, input int phase);
     logic [31:0] best;
@@ -731,6 +784,19 @@ module tb_acqctl;
             begin
               schedule_checkpoint(running, segment, 1'b0);
             end
+          end
+        end
+
+        // Idle correlator inside an extension
+        if (!u_dut.u_step.extend_q) begin
+          extension_streaming = 1'b0;
+        end else if (consumed) begin
+          extension_streaming = 1'b1;
+        end
+        if (extension_watch && extension_streaming && u_dut.pass_busy) begin
+          extension_cycles++;
+          if (!consumed) begin
+            extension_idle++;
           end
         end
 
@@ -1528,6 +1594,43 @@ module tb_acqctl;
     job.threshold_fine = 16'hFFFF;
     push_job(job, ACQ_DETECTED);
     wait_all_records();
+
+    // Wide peaks placed so that the coarse test passes up to two bins below
+    // the signal's own, in it, in the last bin, or below a signal above the
+    // last bin. The coarse test passes once the peak reaches 32 times the
+    // noise, and the fine test always passes.
+    $display("[%0d] coarse extensions", cycle);
+    replay_ready_percent = 100;
+    sample_stall_percent = 0;
+    extension_watch = 1'b1;
+    for (int count = 0; count < 6; count++) begin
+      job = random_job(4'd7);
+      job.mode = ACQ_MODE_TWO_STEP;
+      job.bin_count = count == 5 ? 8'd9 : 8'd41;
+      job.doppler_centre = signal_doppler(job.g2_init) +
+          32'(EXTENSION_OFFSETS[count]) * job.doppler_step;
+      job.segment_length = 15'd512;
+      job.segment_count = 8'(1 + count % 2);
+      job.checkpoint_spacing = 8'(count % 3);
+      job.threshold_coarse = 16'h2000;
+      job.threshold_fine = 16'h0100;
+      push_job(job, ACQ_DETECTED);
+    end
+    wait_all_records();
+    extension_watch = 1'b0;
+    foreach (extended_bins[extent]) begin
+      $display("   %0d coarse steps extended by %0d bins", extended_bins[extent], extent);
+    end
+    if (!extended_bins.exists(1) || !extended_bins.exists(2) && !extended_bins.exists(3)) begin
+      fail("no coarse step extended by one bin and by more than one");
+    end
+    $display("   %0d cycles of extension passes, %0d of them idle with passes left to issue",
+             extension_cycles, extension_idle);
+    if (extension_cycles == 0 || extension_idle != 0) begin
+      fail("extension passes not streamed back to back");
+    end
+    replay_ready_percent = 80;
+    sample_stall_percent = 5;
 
     $display("[%0d] fold searches", cycle);
     for (int count = 0; count < 16; count++) begin
