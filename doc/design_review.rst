@@ -10,7 +10,9 @@ concrete cases through it: operations that meet on the same state, full
 queues, errors and resets in mid-operation, and the budgets recomputed.
 A second reading of the plan against the requirements added six cases
 (R1 to R6). Each finding below was shown by a failing case, and the plan
-and the specification were changed to remove it.
+and the specification were changed to remove it. DR14 was found later,
+in a result of ``acqjob_two_step`` against the truth of its sky, and the
+specification and the RTL were changed to remove it.
 
 2 Findings
 ==========
@@ -150,6 +152,23 @@ and the test or run that covers it.
      - The scheduler deals the enabled channels alternately to the engines
        at each block.
      - ``trkeng_eight``, ``top_trk_enable8``: 20.2 percent per engine
+   * - DR14
+     - PRN 12 at -2250 Hz and 56 dB-Hz in a two-step job of 41 bins. The
+       coarse bins run upwards and the coarse step ends at the first
+       passing test. A coarse segment spans about half a cycle of the
+       coarse bin width, so the bin below the signal's own sees it about
+       4 dB down and passes first. The fine window, one fine bin wider than
+       that bin on each side, misses the signal, which is reported at
+       -4000 Hz.
+     - high
+     - A passing coarse test is followed by an extension upwards. While
+       the first peak lies in the newest bin, the bin above runs its eight
+       block passes with the segments tested so far and enters its last
+       energies untested. The fine step takes the first peak once it stays.
+     - ``acqjob_two_step`` (PRN 12), ``acqjob_sweep_*`` (signals swept
+       across the coarse bins against the model), ``tb_acqctl_steps``
+       (extensions of one to three bins and up to the last bin against the
+       bench's reference, extension passes back to back)
    * - R1
      - The ACQ domain is powered up with no reset. Pass tags, valid bits
        and segment flags hold random values, so the first search after
