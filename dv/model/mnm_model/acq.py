@@ -469,15 +469,17 @@ class Result:
 PASS_RUN = 0
 PASS_DECIDING = 1
 PASS_SPECULATIVE = 2
+PASS_EXTENSION = 3
 
 
 @dataclasses.dataclass
 class SearchPass:
     """A pass as the control issues it, with the step it belongs to.
 
-    A deciding pass ends a coarse step at its checkpoint number entered, and
-    a speculative pass follows one in the same step, so it may be issued and
-    then flushed, or never issued.
+    A deciding pass ends the scan of a coarse step at its checkpoint number
+    entered, and a speculative pass follows one in the same step, so it may
+    be issued and then flushed, or never issued. An extension pass runs a
+    coarse bin above the deciding one and enters its last checkpoint only.
     """
     spec: Pass
     step: int
@@ -546,6 +548,22 @@ def exhaustive(job, energy_of, snapshot):
                   passes, tests)
 
 
+def extension(job, coarse_list, factor, newest, segments, energy_of):
+    """Coarse bins above the passing one, while the first peak lies in the newest.
+
+    Each runs its eight block passes with the segments of the passing test,
+    and only the last segment enters the list, untested.
+    """
+    passes = []
+    while coarse_list.peaks[0][1] == newest and newest < job.coarse_bins(factor) - 1:
+        newest += 1
+        word = job.offset_word(job.coarse_offset(factor, newest))
+        for spec in block_passes(job, word, coarse_length(factor), segments):
+            passes.append(SearchPass(spec, STEP_COARSE, factor, newest, False, PASS_EXTENSION))
+            enter_last(coarse_list, passes[-1], energy_of(spec))
+    return passes
+
+
 def two_step(job, energy_of, snapshot):
     passes = []
     tests = []
@@ -580,6 +598,7 @@ def two_step(job, energy_of, snapshot):
                 for later in step_passes[number + 1:]:
                     later.kind = PASS_SPECULATIVE
                     passes.append(later)
+                passes.extend(extension(job, coarse_list, factor, search_pass.bin_index, segments, energy_of))
                 break
         if not decided:
             if factor == FACTORS[-1]:
@@ -589,7 +608,7 @@ def two_step(job, energy_of, snapshot):
                                           bin_offset, segments), passes, tests)
             continue
 
-        # Fine step around the first coarse peak
+        # Fine step around the first coarse peak after the extension
         centre, coarse_bin, _ = coarse_list.peaks[0]
         centre_offset = job.coarse_offset(factor, coarse_bin)
         fine_list = PeakList()

@@ -278,8 +278,10 @@ def check_searches():
     found = acq.search(job, nibbles)
     kinds = [search_pass.kind for search_pass in found.passes if search_pass.step == acq.STEP_COARSE]
     deciding = kinds.index(acq.PASS_DECIDING)
-    expect(kinds.count(acq.PASS_DECIDING) == 1 and set(kinds[deciding + 1:]) <= {acq.PASS_SPECULATIVE}
-           and set(kinds[:deciding]) <= {acq.PASS_RUN}, "one deciding pass, then only speculative passes")
+    extending = kinds.index(acq.PASS_EXTENSION) if acq.PASS_EXTENSION in kinds else len(kinds)
+    expect(kinds.count(acq.PASS_DECIDING) == 1 and set(kinds[deciding + 1:extending]) <= {acq.PASS_SPECULATIVE}
+           and set(kinds[extending:]) <= {acq.PASS_EXTENSION} and set(kinds[:deciding]) <= {acq.PASS_RUN},
+           "one deciding pass, then speculative passes, then extension passes", kinds[deciding:])
     fine = [search_pass for search_pass in found.passes if search_pass.step == acq.STEP_FINE]
     expect(len(fine) == fine[0].factor + 3 and all(search_pass.spec.base == fine[0].spec.base for search_pass in fine),
            "F + 3 fine passes centred on one phase")
@@ -297,6 +299,130 @@ def check_border():
     result = acq.run_job(acq.Job(g2_init=sat.g2_init, bins=41, mode=acq.MODE_TWO_STEP), nibbles)
     expect(result.status == acq.DETECTED and result.bin_index == 4 and phase_error(result.phase, sat) <= 1.0,
            "two-step detection on a coarse-bin border", (result.status, result.phase, result.bin_index))
+
+
+# ------------------------------------------------------------------------------
+# Extension of a passing coarse bin
+# ------------------------------------------------------------------------------
+
+FLOOR = 10
+SIGNAL_PHASE = 300
+FINE_LEVEL = 100
+
+
+def synthetic_energy(job, factor, amplitudes, fine_word=None):
+    """Energies of a flat floor and one cell whose level depends on the bin.
+
+    The floor stays constant and the cell grows by its level at every
+    segment, so a coarse test passes at the first checkpoint at which the
+    cell reaches twice the floor. A fine pass at fine_word sees the cell at
+    FINE_LEVEL.
+    """
+    levels = {job.offset_word(job.coarse_offset(factor, coarse_bin)): level
+              for coarse_bin, level in amplitudes.items()}
+
+    def energy_of(spec):
+        energy = np.full((spec.segment_count, acq.PHASES), FLOOR, dtype=np.int64)
+        if spec.segment_length == acq.coarse_length(factor) and spec.doppler in levels:
+            energy[:, SIGNAL_PHASE] = levels[spec.doppler] * np.arange(1, spec.segment_count + 1)
+        elif spec.segment_length == job.segment_length and spec.doppler == fine_word:
+            energy[:, SIGNAL_PHASE] = FINE_LEVEL
+        return energy
+
+    return energy_of
+
+
+def coarse_runs(found, kind):
+    return [(search_pass.bin_index, search_pass.spec.code_block, search_pass.spec.segment_count)
+            for search_pass in found.passes if search_pass.kind == kind and search_pass.factor == 8]
+
+
+def check_extension_rule():
+    job = acq.Job(g2_init=1, bins=41, mode=acq.MODE_TWO_STEP, checkpoint=1)
+    blocks = list(range(acq.BLOCKS))
+
+    # Pass on the skirt of bin 3, move to bin 4, stop after bin 5
+    truth_word = job.offset_word(job.coarse_offset(8, 4))
+    energy_of = synthetic_energy(job, 8, {3: 30, 4: 50, 5: 20}, truth_word)
+    found = acq.search(job, None, energy_of=energy_of)
+    kinds = [search_pass.kind for search_pass in found.passes]
+    deciding = kinds.index(acq.PASS_DECIDING)
+    expect(coarse_runs(found, acq.PASS_DECIDING) == [(3, 1, 8)] and found.passes[deciding].entered == 1,
+           "coarse test passes after the first segment of bin 3, block 1", coarse_runs(found, acq.PASS_DECIDING))
+    extended = coarse_runs(found, acq.PASS_EXTENSION)
+    expect(extended == [(4, block, 1) for block in blocks] + [(5, block, 1) for block in blocks],
+           "bins 4 and 5 extend with one segment each, blocks in order", extended)
+    expect(kinds[deciding + 1:kinds.index(acq.PASS_EXTENSION)] == [acq.PASS_SPECULATIVE] * 30,
+           "the rest of the step is speculative, ahead of the extension")
+    fine = [search_pass for search_pass in found.passes if search_pass.step == acq.STEP_FINE]
+    expect(len(fine) == 11 and fine[5].spec.doppler == truth_word
+           and all(search_pass.spec.base == SIGNAL_PHASE - acq.LANES // 2 for search_pass in fine),
+           "fine step around the first peak, in bin 4")
+    coarse_tests = [test for test in found.tests if test.step == acq.STEP_COARSE]
+    expect(coarse_tests[-1].passed and coarse_tests[-1].pass_index == deciding,
+           "extension cells are not tested")
+    result = found.result
+    expect(result.status == acq.DETECTED and result.bin_index == 8 and result.phase == SIGNAL_PHASE
+           and result.segments == 1 and result.factor == 4,
+           "detected in bin 4, SEGMENTS of the passing test", (result.status, result.bin_index, result.segments))
+    ext = [search_pass for search_pass in found.passes if search_pass.kind == acq.PASS_EXTENSION]
+    expect(all(not search_pass.coarse for search_pass in ext),
+           "extension passes enter their last checkpoint only")
+
+    # Rising to the top bin, which ends the extension
+    found = acq.search(job, None, energy_of=synthetic_energy(job, 8, {3: 30, 4: 40, 5: 50, 6: 60}))
+    extended = coarse_runs(found, acq.PASS_EXTENSION)
+    expect([run[0] for run in extended[::8]] == [4, 5, 6] and len(extended) == 24,
+           "extension stops at bin N_F - 1", extended[::8])
+
+    # Passing in the last bin runs no extension
+    found = acq.search(job, None, energy_of=synthetic_energy(job, 8, {6: 30}))
+    expect(coarse_runs(found, acq.PASS_DECIDING) == [(6, 1, 8)] and not coarse_runs(found, acq.PASS_EXTENSION),
+           "no extension above the last coarse bin")
+
+    # Segments of the passing checkpoint, counted in coarse segments
+    job = acq.Job(g2_init=1, bins=41, mode=acq.MODE_TWO_STEP, checkpoint=3)
+    found = acq.search(job, None, energy_of=synthetic_energy(job, 8, {2: 30, 3: 25}))
+    extended = coarse_runs(found, acq.PASS_EXTENSION)
+    expect(extended == [(3, block, 3) for block in blocks],
+           "extension count is q + 1 of the passing checkpoint, and a weaker bin ends it", extended)
+
+
+def sweep_sky(seed, dopplers, cn0):
+    satellites = [sky.Satellite(prn=prn, code_phase=97.3 * prn + 0.11, doppler=float(doppler), cn0=cn0, nav="none")
+                  for prn, doppler in zip(range(1, 33), dopplers)]
+    made = sky.Sky(seed=seed, slots=22 * MS, satellites=satellites)
+    return satellites, acq.snapshot_stream(sky.all_slots(made), fe.FeConfig(), 0, acq.SNAPSHOT_SAMPLES)
+
+
+def check_extension_sweep():
+    """56 dB-Hz stepped by a quarter of a factor-8 bin over the whole range."""
+    misses = []
+    for part, dopplers in enumerate((range(-10000, -2999, 1000), range(-2000, 4001, 1000), range(5000, 10001, 1000))):
+        satellites, nibbles = sweep_sky(f"test_acq_sweep_{part}", dopplers, 56.0)
+        for sat in satellites:
+            job = acq.Job(g2_init=sat.g2_init, bins=41, mode=acq.MODE_TWO_STEP, checkpoint=1)
+            result = acq.run_job(job, nibbles)
+            if not (result.status == acq.DETECTED and abs(result.bin_index * 500.0 - sat.doppler) <= 500.0
+                    and phase_error(result.phase, sat) <= 2.0):
+                misses.append((sat.doppler, result.status, result.bin_index * 500, result.phase))
+    expect(not misses, "every 56 dB-Hz two-step job within one fine bin and two half chips", misses)
+
+    # Fixed-point sums of every pass, extension passes included, against the FFT
+    satellites, nibbles = sweep_sky("test_acq_sweep_0", range(-10000, -2999, 1000), 56.0)
+    for sat in satellites[1:3]:
+        job = acq.Job(g2_init=sat.g2_init, bins=41, mode=acq.MODE_TWO_STEP, checkpoint=2)
+        found = acq.search(job, nibbles)
+        extended = [p for p in found.passes if p.kind == acq.PASS_EXTENSION]
+        compared, mismatched, worst = fft.check_search(found, nibbles)
+        expect(extended and compared > 0 and mismatched == 0 and worst < 1e-3,
+               f"FFT sums equal the sums of every pass at {sat.doppler:.0f} Hz, {len(extended)} extension passes",
+               f"{mismatched} of {compared}")
+        floating = acq.search(job, nibbles, energy_of=acq.float_energy(nibbles)).result
+        expect(floating.status == acq.DETECTED and abs(floating.bin_index - found.result.bin_index) <= 1
+               and phase_error(floating.phase, sat) <= 2.0,
+               f"floating-point two-step search agrees at {sat.doppler:.0f} Hz",
+               (floating.status, floating.bin_index, found.result.bin_index, floating.phase))
 
 
 def check_truth():
@@ -323,5 +449,5 @@ def check_truth():
 if __name__ == "__main__":
     run([check_words, check_checkpoints, check_energy, check_rejections, check_record_layout, check_peak_rules,
          check_peak_prefilter, check_fft, check_pass_drain, check_truth, check_two_step_grid, check_result_fields,
-         check_offer_cells, check_searches, check_border])
+         check_offer_cells, check_searches, check_border, check_extension_rule, check_extension_sweep])
     raise SystemExit(finish())
