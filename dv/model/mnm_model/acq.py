@@ -28,6 +28,8 @@ MASK32 = (1 << 32) - 1
 PEAKS = 5
 PLACE_SEARCH = 256
 PLACE_HEAD = 256
+TRUTH_BINS = 1
+TRUTH_PHASES = 2
 
 MODE_EXHAUSTIVE = 0
 MODE_TWO_STEP = 1
@@ -552,15 +554,22 @@ def extension(job, coarse_list, factor, newest, segments, energy_of):
     """Coarse bins above the passing one, while the first peak lies in the newest.
 
     Each runs its eight block passes with the segments of the passing test,
-    and only the last segment enters the list, untested.
+    and only the last segment enters the list, untested. The passes of the
+    bin above the last one may be issued ahead and flushed.
     """
     passes = []
-    while coarse_list.peaks[0][1] == newest and newest < job.coarse_bins(factor) - 1:
-        newest += 1
-        word = job.offset_word(job.coarse_offset(factor, newest))
+    extending = True
+    while newest < job.coarse_bins(factor) - 1:
+        word = job.offset_word(job.coarse_offset(factor, newest + 1))
+        kind = PASS_EXTENSION if extending else PASS_SPECULATIVE
         for spec in block_passes(job, word, coarse_length(factor), segments):
-            passes.append(SearchPass(spec, STEP_COARSE, factor, newest, False, PASS_EXTENSION))
-            enter_last(coarse_list, passes[-1], energy_of(spec))
+            passes.append(SearchPass(spec, STEP_COARSE, factor, newest + 1, False, kind))
+            if extending:
+                enter_last(coarse_list, passes[-1], energy_of(spec))
+        if not extending:
+            break
+        newest += 1
+        extending = coarse_list.peaks[0][1] == newest
     return passes
 
 
@@ -802,7 +811,8 @@ def job_from(fields, tag):
 def job_controls(fields):
     """Testbench controls of a job: abort after a pass of its own, and flush."""
     return {"abort": int(fields.get("abort", -1)), "delay": int(fields.get("delay", 0)),
-            "flush": int(fields.get("flush", 0)), "want": int(fields.get("want", -1))}
+            "flush": int(fields.get("flush", 0)), "want": int(fields.get("want", -1)),
+            "truth": int(fields.get("truth", 0)), "first": int(fields.get("first", 0))}
 
 
 @dataclasses.dataclass
@@ -813,11 +823,26 @@ class Case:
     pass_controls: list
     jobs: list
     job_controls: list
+    skies: list = None
+    job_skies: list = None
+
+
+def sky_from(fields, satellites):
+    return sky.Sky(
+        seed=fields["seed"],
+        slots=int(round(float(fields.get("ms", 24.0)) * sky.SLOTS_PER_MS)),
+        satellites=satellites,
+        bits=int(fields.get("bits", 2)),
+        threshold_sigma=float(fields.get("threshold", 1.0)),
+        noise=bool(int(fields.get("noise", 1))),
+    )
 
 
 def load_case(path):
-    sky_fields = None
-    satellites = []
+    """A case of one or more skies. Satellites and jobs belong to the sky
+    line above them."""
+    sky_lines = []
+    job_skies = []
     fe_ctrl = 0x000A0601
     passes = []
     controls = []
@@ -825,9 +850,11 @@ def load_case(path):
     job_control = []
     for kind, fields, where in read_case(path):
         if kind == "sky":
-            sky_fields = fields
+            sky_lines.append((fields, []))
         elif kind == "sat":
-            satellites.append(satellite_from(fields))
+            if not sky_lines:
+                raise ValueError(f"{where}: satellite before the first sky line")
+            sky_lines[-1][1].append(satellite_from(fields))
         elif kind == "fe":
             fe_ctrl = parse_number(fields.get("ctrl", "0x000A0601"))
         elif kind == "pass":
@@ -848,21 +875,20 @@ def load_case(path):
         elif kind == "job":
             jobs.append(job_from(fields, len(jobs) + 1))
             job_control.append(job_controls(fields))
+            job_skies.append(max(0, len(sky_lines) - 1))
         else:
             raise ValueError(f"{where}: unknown line kind {kind}")
-    if sky_fields is None:
+    if not sky_lines:
         raise ValueError(f"{path}: no sky line")
-    ms = float(sky_fields.get("ms", 24.0))
-    made = sky.Sky(
-        seed=sky_fields["seed"],
-        slots=int(round(ms * sky.SLOTS_PER_MS)),
-        satellites=satellites,
-        bits=int(sky_fields.get("bits", 2)),
-        threshold_sigma=float(sky_fields.get("threshold", 1.0)),
-        noise=bool(int(sky_fields.get("noise", 1))),
-    )
+    skies = [sky_from(fields, satellites) for fields, satellites in sky_lines]
     config = fe.FeConfig.from_registers(fe_ctrl)
-    return Case(made, config, passes, controls, jobs, job_control)
+    return Case(skies[0], config, passes, controls, jobs, job_control, skies, job_skies)
+
+
+def single_sky(case, path):
+    if len(case.skies) != 1:
+        raise ValueError(f"{path}: only job cases may hold more than one sky")
+    return case
 
 
 # ------------------------------------------------------------------------------
@@ -894,7 +920,7 @@ def read_hex_nibbles(path):
 # ------------------------------------------------------------------------------
 
 def command_corr(args):
-    case = load_case(args.case)
+    case = single_sky(load_case(args.case), args.case)
     os.makedirs(args.out, exist_ok=True)
     file_slots = sky.all_slots(case.sky)
     nibbles = snapshot_stream(file_slots, case.fe_config, 0, SNAPSHOT_SAMPLES)
@@ -966,6 +992,44 @@ EXPECT_ABORTED = 1
 EXPECT_STATUS = 2
 
 
+def sky_truth(made, job):
+    """Half-chip phase and Doppler offset in JOB_STEP of the job's satellite.
+
+    The phase is that of snapshot sample 0, at the centre of its eight
+    slots, and the Doppler is taken at the middle of the job's dwell.
+    """
+    matches = [sat for sat in made.satellites if sat.g2_init == job.g2_init]
+    if len(matches) != 1:
+        raise ValueError(f"job of G2_INIT {job.g2_init:03x} checks the truth but has {len(matches)} satellites")
+    sat = matches[0]
+    phase = (2.0 * (sat.code_phase + 3.5 / 16.0)) % PHASES
+    doppler = sat.doppler + sat.doppler_rate * job.pass_samples / 2.0 / SNAPSHOT_RATE_HZ
+    hz_per_word = SNAPSHOT_RATE_HZ / 2.0**32
+    offset = (doppler - signed32(job.doppler_centre) * hz_per_word) / (signed32(job.doppler_step) * hz_per_word)
+    return phase, offset
+
+
+def truth_offset(result, job):
+    """Doppler offset in JOB_STEP of a result's first peak, None for a fold group."""
+    if job.mode == MODE_TWO_STEP:
+        return result.bin_index
+    if job.mode == MODE_FOLD and result.step == STEP_COARSE:
+        return None
+    return result.bin_index - job.bins // 2
+
+
+def near_truth(result, job, phase, offset):
+    reported = truth_offset(result, job)
+    distance = abs(result.phase - phase) % PHASES
+    return (result.status == DETECTED and reported is not None and abs(reported - offset) <= TRUTH_BINS
+            and min(distance, PHASES - distance) <= TRUTH_PHASES)
+
+
+def first_factor(found):
+    """Factor of the first passing coarse test of a two-step search, or 0."""
+    return next((test.factor for test in found.tests if test.step == STEP_COARSE and test.passed), 0)
+
+
 def write_lines(path, lines):
     with open(path, "w") as handle:
         for line in lines:
@@ -977,16 +1041,24 @@ def command_job(args):
 
     case = load_case(args.case)
     os.makedirs(args.out, exist_ok=True)
-    nibbles = snapshot_stream(sky.all_slots(case.sky), case.fe_config, 0, SNAPSHOT_SAMPLES)
-    write_hex_nibbles(os.path.join(args.out, "samples.hex"), nibbles)
+    snapshots = []
+    for number, made in enumerate(case.skies):
+        snapshots.append(snapshot_stream(sky.all_slots(made), case.fe_config, 0, SNAPSHOT_SAMPLES))
+        write_hex_nibbles(os.path.join(args.out, "samples.hex" if number == 0 else f"samples_{number}.hex"),
+                          snapshots[-1])
+    write_lines(os.path.join(args.out, "skies.txt"),
+                [[number, case.job_skies.index(number) if number in case.job_skies else len(case.jobs),
+                  case.job_skies.count(number)] for number in range(len(case.skies))])
 
     job_lines = []
     pass_lines = []
     entry_lines = []
     expected_lines = []
+    truth_lines = []
     status = 0
     flushed = False
     for job_index, (job, control) in enumerate(zip(case.jobs, case.job_controls)):
+        nibbles = snapshots[case.job_skies[job_index]]
         found = search(job, nibbles, snapshot=1)
         result = found.result
         kind = EXPECT_FULL
@@ -1012,8 +1084,20 @@ def command_job(args):
         expected_lines.append([job_index, kind]
                               + [f"{word:08x}" for word in result.record().words])
 
+        if control["truth"]:
+            phase, offset = sky_truth(case.skies[case.job_skies[job_index]], job)
+            truth_lines.append([job_index, f"{phase:.4f}", f"{offset:.4f}"])
+            print(f"job {job_index}: truth phase {phase:.2f} offset {offset:+.2f}, the model's first peak "
+                  f"{'is' if near_truth(result, job, phase, offset) else 'is not'} within {TRUTH_BINS} bin and "
+                  f"{TRUTH_PHASES} half chips")
+
         if control["want"] >= 0 and result.status != control["want"]:
             print(f"job {job_index}: the model gives status {result.status}, the case wants {control['want']}")
+            status = 1
+        first = first_factor(found)
+        if control["first"] and first != control["first"]:
+            print(f"job {job_index}: the first coarse test passes at factor {first}, the case wants "
+                  f"{control['first']}")
             status = 1
 
         # Independent check of every surface the search used
@@ -1022,15 +1106,17 @@ def command_job(args):
             print(f"job {job_index}: FFT check found {mismatched} of {compared} sums differing")
             status = 1
         passed = [test for test in found.tests if test.passed]
+        extended = sum(1 for search_pass in found.passes if search_pass.kind == PASS_EXTENSION) // BLOCKS
         print(f"job {job_index}: tag {job.tag} mode {job.mode} status {result.status} step {result.step} "
               f"factor {result.factor} phase {result.phase} bin {result.bin_index} segments {result.segments}, "
               f"{len(found.passes)} passes, {len(found.tests)} tests, {len(passed)} passed, "
-              f"FFT {compared} sums equal")
+              f"{extended} bins extended, FFT {compared} sums equal")
 
     write_lines(os.path.join(args.out, "jobs.txt"), job_lines)
     write_lines(os.path.join(args.out, "passes.txt"), pass_lines)
     write_lines(os.path.join(args.out, "drain.txt"), entry_lines)
     write_lines(os.path.join(args.out, "expected.txt"), expected_lines)
+    write_lines(os.path.join(args.out, "truth.txt"), truth_lines)
     print(f"{args.case}: {len(job_lines)} jobs, {len(pass_lines)} passes, {len(entry_lines)} drain entries")
     return status
 
@@ -1040,7 +1126,7 @@ def command_job(args):
 # ------------------------------------------------------------------------------
 
 def command_top(args):
-    case = load_case(args.case)
+    case = single_sky(load_case(args.case), args.case)
     os.makedirs(args.out, exist_ok=True)
     sky.write(case.sky, args.out, "sky")
     with open(os.path.join(args.out, "jobs.txt"), "w") as handle:
@@ -1099,7 +1185,7 @@ def place_file(file_slots, config, fe_gaps, t0, probe):
 
 
 def command_expect(args):
-    case = load_case(args.case)
+    case = single_sky(load_case(args.case), args.case)
     seen = read_observation(os.path.join(args.dir, "observe.txt"))
     file_slots = samples.read(os.path.join(args.dir, "sky.bin"))
     cache = {}

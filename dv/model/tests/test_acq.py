@@ -279,9 +279,12 @@ def check_searches():
     kinds = [search_pass.kind for search_pass in found.passes if search_pass.step == acq.STEP_COARSE]
     deciding = kinds.index(acq.PASS_DECIDING)
     extending = kinds.index(acq.PASS_EXTENSION) if acq.PASS_EXTENSION in kinds else len(kinds)
+    ahead = kinds[extending:].count(acq.PASS_SPECULATIVE)
     expect(kinds.count(acq.PASS_DECIDING) == 1 and set(kinds[deciding + 1:extending]) <= {acq.PASS_SPECULATIVE}
-           and set(kinds[extending:]) <= {acq.PASS_EXTENSION} and set(kinds[:deciding]) <= {acq.PASS_RUN},
-           "one deciding pass, then speculative passes, then extension passes", kinds[deciding:])
+           and set(kinds[extending:len(kinds) - ahead]) <= {acq.PASS_EXTENSION} and ahead in (0, acq.BLOCKS)
+           and set(kinds[len(kinds) - ahead:]) <= {acq.PASS_SPECULATIVE} and set(kinds[:deciding]) <= {acq.PASS_RUN},
+           "one deciding pass, speculative passes, extension passes, and the next bin's passes speculative",
+           kinds[deciding:])
     fine = [search_pass for search_pass in found.passes if search_pass.step == acq.STEP_FINE]
     expect(len(fine) == fine[0].factor + 3 and all(search_pass.spec.base == fine[0].spec.base for search_pass in fine),
            "F + 3 fine passes centred on one phase")
@@ -354,6 +357,10 @@ def check_extension_rule():
            "bins 4 and 5 extend with one segment each, blocks in order", extended)
     expect(kinds[deciding + 1:kinds.index(acq.PASS_EXTENSION)] == [acq.PASS_SPECULATIVE] * 30,
            "the rest of the step is speculative, ahead of the extension")
+    ahead = [(search_pass.bin_index, search_pass.spec.segment_count) for search_pass in found.passes
+             if search_pass.step == acq.STEP_COARSE and search_pass.factor == 8][-acq.BLOCKS:]
+    expect(ahead == [(6, 1)] * acq.BLOCKS and kinds[kinds.index(acq.PASS_EXTENSION) + 16] == acq.PASS_SPECULATIVE,
+           "the passes of bin 6 may be issued ahead and flushed", ahead)
     fine = [search_pass for search_pass in found.passes if search_pass.step == acq.STEP_FINE]
     expect(len(fine) == 11 and fine[5].spec.doppler == truth_word
            and all(search_pass.spec.base == SIGNAL_PHASE - acq.LANES // 2 for search_pass in fine),
@@ -372,8 +379,9 @@ def check_extension_rule():
     # Rising to the top bin, which ends the extension
     found = acq.search(job, None, energy_of=synthetic_energy(job, 8, {3: 30, 4: 40, 5: 50, 6: 60}))
     extended = coarse_runs(found, acq.PASS_EXTENSION)
-    expect([run[0] for run in extended[::8]] == [4, 5, 6] and len(extended) == 24,
-           "extension stops at bin N_F - 1", extended[::8])
+    expect([run[0] for run in extended[::8]] == [4, 5, 6] and len(extended) == 24
+           and found.passes[[p.kind for p in found.passes].index(acq.PASS_EXTENSION) + 24].step == acq.STEP_FINE,
+           "extension stops at bin N_F - 1, with no pass issued ahead", extended[::8])
 
     # Passing in the last bin runs no extension
     found = acq.search(job, None, energy_of=synthetic_energy(job, 8, {6: 30}))
