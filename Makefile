@@ -153,13 +153,14 @@ DETECT_DIR       ?= $(BUILD)/detection
 DETECT_POINTS    ?= 40,42,44,47
 DETECT_SNAPSHOTS ?= 200
 DETECT_RUNS      ?= 3
+DETECT_SPACE     ?= narrow
 DETECT_BENCH      = $(DETECT_DIR)/bench/Vtb_acq_job
 
 # The model results are computed on one core while the simulations run
 .PHONY: detection
 detection:
 	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.detect prepare --out $(DETECT_DIR) --points $(DETECT_POINTS) \
-	  --snapshots $(DETECT_SNAPSHOTS) --jobs $(DETECT_RUNS)
+	  --snapshots $(DETECT_SNAPSHOTS) --jobs $(DETECT_RUNS) --space $(DETECT_SPACE)
 	verilator --binary --timing --assert -j 2 -O3 --x-assign fast --timescale 1ns/1ps -MAKEFLAGS OPT_FAST=-O2 \
 	  -Wno-WIDTHEXPAND --top-module tb_acq_job --Mdir $(DETECT_DIR)/bench -o Vtb_acq_job \
 	  -F dv/tb/acqctl/tb_acq_job.f > $(DETECT_DIR)/build.log

@@ -32,6 +32,14 @@ DETECTION_MARGIN = 0.05
 FALSE_ALARM_LIMIT = 0.01
 CYCLES_PER_SNAPSHOT = 1000000
 
+# Search spaces: the narrow one of the detection target, and the default
+# space of 41 bins around 0 Hz with the truth anywhere in the 20 kHz range,
+# which compares the cycles of the three modes
+SPACES = {
+    "narrow": {"bins": BINS, "cycles": CYCLES_PER_SNAPSHOT},
+    "default": {"bins": 41, "range_hz": 10000.0, "cycles": 4000000},
+}
+
 # Jobs of every snapshot, in push order: (PRN kind, mode)
 JOBS = (("present", acq.MODE_EXHAUSTIVE), ("present", acq.MODE_TWO_STEP), ("present", acq.MODE_FOLD),
         ("absent", acq.MODE_EXHAUSTIVE), ("absent", acq.MODE_TWO_STEP), ("absent", acq.MODE_FOLD))
@@ -44,19 +52,23 @@ MODE_NAMES = {acq.MODE_EXHAUSTIVE: "exhaustive", acq.MODE_TWO_STEP: "two-step", 
 # Skies
 # ------------------------------------------------------------------------------
 
-def snapshot_sky(cn0, number):
+def snapshot_sky(cn0, number, space="narrow"):
     """One satellite with its truth, drawn from a seed named by point and number."""
     name = f"detect_{cn0:.1f}_{number}"
     rng = np.random.default_rng(int.from_bytes(name.encode(), "little") % (1 << 63))
     centre = STEP_HZ * int(rng.integers(-CENTRE_SPAN_HZ / STEP_HZ, CENTRE_SPAN_HZ / STEP_HZ + 1))
     doppler = centre + float(rng.uniform(-TRUTH_SPREAD_HZ, TRUTH_SPREAD_HZ))
+    if space == "default":
+        centre = 0.0
+        doppler = float(rng.uniform(-SPACES[space]["range_hz"], SPACES[space]["range_hz"]))
     present = PRESENT_PRNS[number % len(PRESENT_PRNS)]
     absent = ABSENT_PRNS[number % len(ABSENT_PRNS)]
     satellite = sky.Satellite(prn=present, code_phase=float(rng.uniform(0.0, gold.CODE_LENGTH)), doppler=doppler,
                               cn0=cn0, nav="gps", symbol_offset=int(rng.integers(0, 20)))
     made = sky.Sky(seed=name, slots=22 * sky.SLOTS_PER_MS, satellites=[satellite])
     return made, {"cn0": cn0, "number": number, "present": present, "absent": absent, "centre_hz": centre,
-                  "doppler_hz": doppler, "code_phase": satellite.code_phase}
+                  "doppler_hz": doppler, "code_phase": satellite.code_phase, "space": space,
+                  "bins": SPACES[space]["bins"]}
 
 
 def snapshot_jobs(truth):
@@ -64,7 +76,7 @@ def snapshot_jobs(truth):
     for index, (kind, mode) in enumerate(JOBS):
         jobs.append(acq.Job(g2_init=gold.g2_init(truth[kind]), tag=index + 1,
                             doppler_centre=acq.doppler_word(truth["centre_hz"]), doppler_step=acq.doppler_word(STEP_HZ),
-                            bins=BINS, checkpoint=CHECKPOINT, mode=mode, fold_ratio=FOLD_RATIO))
+                            bins=truth.get("bins", BINS), checkpoint=CHECKPOINT, mode=mode, fold_ratio=FOLD_RATIO))
     return jobs
 
 
@@ -98,14 +110,14 @@ def correct(result, job, truth):
 # Prepare: snapshot folders and model results
 # ------------------------------------------------------------------------------
 
-def snapshot_nibbles(cn0, number):
-    made, truth = snapshot_sky(cn0, number)
+def snapshot_nibbles(cn0, number, space="narrow"):
+    made, truth = snapshot_sky(cn0, number, space)
     return acq.snapshot_stream(sky.all_slots(made), fe.FeConfig(), 0, acq.SNAPSHOT_SAMPLES), truth
 
 
 def prepare_one(task):
-    out, number, cn0, index = task
-    nibbles, truth = snapshot_nibbles(cn0, number)
+    out, number, cn0, index, space = task
+    nibbles, truth = snapshot_nibbles(cn0, number, space)
     folder = os.path.join(out, f"snap_{index}")
     os.makedirs(folder, exist_ok=True)
     acq.write_hex_nibbles(os.path.join(folder, "samples.hex"), nibbles)
@@ -149,14 +161,14 @@ def command_prepare(args):
     tasks = []
     for number in range(args.snapshots):
         for cn0 in points:
-            tasks.append((args.out, number, cn0, len(tasks)))
+            tasks.append((args.out, number, cn0, len(tasks), args.space))
     os.makedirs(args.out, exist_ok=True)
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
         for done, _ in enumerate(pool.map(prepare_one, tasks, chunksize=8), 1):
             if done % 200 == 0 or done == len(tasks):
                 print(f"{done} of {len(tasks)} snapshots prepared", flush=True)
     with open(os.path.join(args.out, "plan.json"), "w") as handle:
-        json.dump({"points": points, "snapshots": args.snapshots, "count": len(tasks)}, handle)
+        json.dump({"points": points, "snapshots": args.snapshots, "count": len(tasks), "space": args.space}, handle)
     return 0
 
 
@@ -178,6 +190,7 @@ def command_run(args):
     with open(os.path.join(args.dir, "plan.json")) as handle:
         plan = json.load(handle)
     total = plan["count"]
+    budget = SPACES[plan.get("space", "narrow")]["cycles"]
     share = -(-total // args.runs)
     started = time.monotonic()
     processes = []
@@ -188,7 +201,7 @@ def command_run(args):
             break
         log = open(os.path.join(args.dir, f"run_{run}.log"), "w")
         command = [args.bench, "+test=detection", f"+detect={args.dir}", f"+first={first}", f"+count={count}",
-                   f"+max_cycles={count * CYCLES_PER_SNAPSHOT}", f"+verilator+seed+{run + 1}",
+                   f"+max_cycles={count * budget}", f"+verilator+seed+{run + 1}",
                    "+verilator+rand+reset+2"]
         processes.append((run, count, log, subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT)))
 
@@ -210,7 +223,7 @@ def command_run(args):
         cycles = [line.split()[0] for line in text.splitlines() if line.endswith(" cycles")]
         print(f"run {run}: {count} snapshots, {cycles[-1] if cycles else '?'} cycles, "
               f"{'passed' if passed else 'FAILED, see ' + log.name}")
-    print(f"{len(processes)} parallel runs, budget {CYCLES_PER_SNAPSHOT} cycles per snapshot, "
+    print(f"{len(processes)} parallel runs, budget {budget} cycles per snapshot, "
           f"{time.monotonic() - started:.0f} s")
     return 1 if failed else 0
 
@@ -246,7 +259,7 @@ def command_score(args):
     seen = read_records(args.dir)
     mismatched = missing = unrun = unmodelled = 0
     table = {}
-    cycles = {job: 0 for job in JOBS}
+    cycles = {job: [] for job in JOBS}
     for index in range(plan["count"]):
         if not any((index, number) in seen for number in range(len(JOBS))):
             unrun += 1
@@ -275,7 +288,7 @@ def command_score(args):
                           f"   got  {' '.join(f'{word:08x}' for word in words)}\n"
                           f"   want {' '.join(f'{word:08x}' for word in want)}")
             result, used = result_of(words)
-            cycles[(kind, mode)] += used
+            cycles[(kind, mode)].append(used)
             entry = table.setdefault((truth["cn0"], mode), {"trials": 0, "rtl": 0, "float": 0, "absent": 0,
                                                               "false": 0, "float_false": 0})
             if kind == "present":
@@ -288,8 +301,12 @@ def command_score(args):
                 entry["float_false"] += int(truth["float"][number]["status"] == acq.DETECTED)
 
     scored = plan["count"] - unrun - unmodelled
-    print(f"Detection on {plan['snapshots']} snapshots per point ({scored} of {plan['count']} scored), "
-          f"{BINS} bins of {STEP_HZ:.0f} Hz around a centre within {TRUTH_SPREAD_HZ:.0f} Hz of the truth, "
+    space = plan.get("space", "narrow")
+    where = (f"{BINS} bins of {STEP_HZ:.0f} Hz around a centre within {TRUTH_SPREAD_HZ:.0f} Hz of the truth"
+             if space == "narrow" else
+             f"{SPACES[space]['bins']} bins of {STEP_HZ:.0f} Hz around 0 Hz with the truth anywhere in "
+             f"{2 * SPACES[space]['range_hz'] / 1000:.0f} kHz")
+    print(f"Detection on {plan['snapshots']} snapshots per point ({scored} of {plan['count']} scored), {where}, "
           f"one 2046-sample segment, CHECKPOINT {CHECKPOINT}, default thresholds. A detection is the true cell within {PHASE_TOLERANCE} half chips and "
           f"{BIN_TOLERANCE} bin.")
     print(f"{'C/N0':>6} {'mode':>10} {'trials':>6} {'RTL':>7} {'float':>7} {'diff':>6} {'false':>7} {'float':>7}  result")
@@ -310,8 +327,15 @@ def command_score(args):
               f"{verdict}")
 
     # Cycles against exhaustive search on the same skies, a figure only
+    print(f"{'PRNs':>8} {'mode':>10} {'jobs':>6} {'mean':>10} {'least':>10} {'most':>10}  cycles from the ACQ records")
+    for kinds, name in ((("present",), "present"), (("absent",), "absent")):
+        for _, mode in JOBS[:len(JOBS) // 2]:
+            used = [value for kind in kinds for value in cycles[(kind, mode)]]
+            if used:
+                print(f"{name:>8} {MODE_NAMES[mode]:>10} {len(used):6d} {sum(used) / len(used):10.0f} "
+                      f"{min(used):10d} {max(used):10d}")
     for kinds, name in ((("present", "absent"), "all"), (("present",), "present"), (("absent",), "absent")):
-        used = {mode: sum(cycles[(kind, mode)] for kind in kinds) for _, mode in JOBS}
+        used = {mode: sum(sum(cycles[(kind, mode)]) for kind in kinds) for _, mode in JOBS}
         exhaustive = used[acq.MODE_EXHAUSTIVE]
         for mode in (acq.MODE_TWO_STEP, acq.MODE_FOLD):
             if exhaustive:
@@ -335,6 +359,8 @@ def main(argv=None):
     prepare.add_argument("--points", default=",".join(f"{value:g}" for value in POINTS_DB_HZ))
     prepare.add_argument("--snapshots", type=int, default=SNAPSHOTS)
     prepare.add_argument("--jobs", type=int, default=3)
+    prepare.add_argument("--space", choices=sorted(SPACES), default="narrow",
+                         help="narrow: the detection target, default: 41 bins over the 20 kHz range")
     prepare.set_defaults(handler=command_prepare)
     run = commands.add_parser("run", help="split the snapshots over parallel runs of the testbench")
     run.add_argument("--dir", required=True)
