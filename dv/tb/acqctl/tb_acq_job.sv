@@ -13,6 +13,10 @@ module tb_acq_job;
   localparam int unsigned MAX_JOBS = 64;
   localparam int unsigned PASS_SPECULATIVE = 2;
   localparam int unsigned PASS_DECIDING = 1;
+  localparam int unsigned PASS_EXTENSION = 3;
+  localparam int unsigned STEP_COARSE = 1;
+  localparam int unsigned TRUTH_BINS = 1;
+  localparam int unsigned TRUTH_PHASES = 2;
   localparam int unsigned KIND_FULL = 0;
   localparam int unsigned KIND_ABORTED = 1;
 
@@ -272,6 +276,11 @@ module tb_acq_job;
   pass_info_t passes    [$];
   entry_t     entries   [$];
   expect_t    expected  [$];
+  int         sky_first   [$];
+  int         sky_count   [$];
+  bit         truth_check [MAX_JOBS];
+  real        truth_phase [MAX_JOBS];
+  real        truth_offset[MAX_JOBS];
 
   function automatic acq_job_t job_from(input logic [31:0] words[8]);
     acq_job_t job;
@@ -437,6 +446,45 @@ module tb_acq_job;
     $fclose(fd);
     if (expected.size() != jobs.size()) mnm_tb_pkg::fail("expected.txt does not match jobs.txt");
 
+    // Skies of the case, each with its own run of jobs
+    sky_first.delete();
+    sky_count.delete();
+    fd = $fopen({folder, "/skies.txt"}, "r");
+    if (fd == 0) mnm_tb_pkg::fail("no skies.txt");
+    while (!$feof(
+        fd
+    )) begin
+      int number;
+      int first_job;
+      int job_count;
+      fields = $fscanf(fd, "%d %d %d\n", number, first_job, job_count);
+      if (fields != 3) break;
+      if (first_job + job_count > jobs.size()) mnm_tb_pkg::fail("skies.txt names jobs beyond jobs.txt");
+      sky_first.push_back(first_job);
+      sky_count.push_back(job_count);
+    end
+    $fclose(fd);
+    if (sky_first.size() == 0) mnm_tb_pkg::fail("skies.txt names no sky");
+
+    // Sky truth of the jobs that check it
+    foreach (truth_check[index]) truth_check[index] = 1'b0;
+    fd = $fopen({folder, "/truth.txt"}, "r");
+    if (fd == 0) mnm_tb_pkg::fail("no truth.txt");
+    while (!$feof(
+        fd
+    )) begin
+      int  index;
+      real phase;
+      real offset;
+      fields = $fscanf(fd, "%d %f %f\n", index, phase, offset);
+      if (fields != 3) break;
+      if (index < 0 || index >= jobs.size()) mnm_tb_pkg::fail("truth.txt names no job");
+      truth_check[index]  = 1'b1;
+      truth_phase[index]  = phase;
+      truth_offset[index] = offset;
+    end
+    $fclose(fd);
+
     first = 0;
     foreach (jobs[index]) begin
       jobs[index].first_pass = first;
@@ -454,6 +502,9 @@ module tb_acq_job;
   bit              pass_matched      [      ];
   bit              pass_skip_optional[      ];
   int              pass_seen         [      ];
+  bit              pass_aliased      [      ];
+  int              alias_source      [      ];
+  int              tag_alias         [      16];
   bit              job_aborted       [MAX_JOBS];
   int              current_job = 0;
   longint unsigned abort_at = 0;
@@ -494,7 +545,7 @@ module tb_acq_job;
     while (index < passes.size() && !descriptor_matches(
         desc, passes[index]
     )) begin
-      if (passes[index].kind != PASS_SPECULATIVE && !job_aborted[passes[index].job]) break;
+      if (passes[index].kind != PASS_SPECULATIVE && !pass_aliased[index] && !job_aborted[passes[index].job]) break;
       index++;
     end
     if (index >= passes.size() || !descriptor_matches(desc, passes[index])) begin
@@ -515,9 +566,25 @@ module tb_acq_job;
       return;
     end
     tag_pass[desc.pass_tag]   = index;
+    tag_alias[desc.pass_tag]  = -1;
     pass_matched[index]       = 1'b1;
     pass_skip_optional[index] = desc.checkpoint_spacing == '0;
     next_pass                 = index + 1;
+
+    // A speculative pass and a later extension pass of the same bin can
+    // share one descriptor. The pass counts as the extension pass unless
+    // the control flushes its tag.
+    if (passes[index].kind == PASS_SPECULATIVE) begin
+      for (int later = index + 1; later < passes.size() && passes[later].job == passes[index].job; later++) begin
+        if (passes[later].kind == PASS_EXTENSION && !pass_matched[later] && !pass_aliased[later]
+            && descriptor_matches(desc, passes[later])) begin
+          tag_alias[desc.pass_tag] = later;
+          pass_aliased[later]      = 1'b1;
+          alias_source[later]      = index;
+          break;
+        end
+      end
+    end
 
     // An abort counts from a pass of the job
     if (passes[index].job < jobs.size() && jobs[passes[index].job].abort_pass >= 0
@@ -532,6 +599,19 @@ module tb_acq_job;
     if (rst_n && pass.valid && pass_ready && !abort) begin
       tag_masked[pass.pass_tag] = pass.code_block == 3'd7;
       if (check_passes) take_descriptor(pass);
+    end
+  end
+
+  // A flushed pass was speculative after all
+  always @(posedge clk) begin
+    if (check_passes && rst_n && abort) begin
+      for (int tag = 0; tag < 16; tag++) begin
+        if (abort_mask[tag] && tag_alias[tag] >= 0) begin
+          pass_aliased[tag_alias[tag]] = 1'b0;
+          if (tag_alias[tag] < next_pass) next_pass = tag_alias[tag];
+          tag_alias[tag] = -1;
+        end
+      end
     end
   end
 
@@ -672,6 +752,40 @@ module tb_acq_job;
              cycle, name, got[15:13], got[60:59], got[63:61], got[42:32], bin, got[58:51], used);
   endfunction
 
+  // First peak against the sky truth, within one bin and two half chips
+  function automatic void compare_truth(input int index, input record_t got);
+    acq_job_t          job;
+    logic signed [7:0] bin;
+    real               offset;
+    real               distance;
+    bit                known_offset;
+    job          = jobs[index].job;
+    bin          = got[50:43];
+    known_offset = 1'b1;
+    if (job.mode == ACQ_MODE_TWO_STEP) begin
+      offset = real'(bin);
+    end else if (job.mode == ACQ_MODE_FOLD && int'(got[60:59]) == STEP_COARSE) begin
+      offset = 0.0;
+      known_offset = 1'b0;
+    end else begin
+      offset = real'(int'(got[50:43]) - int'(job.bin_count) / 2);
+    end
+    distance = real'(got[42:32]) - truth_phase[index];
+    if (distance < 0.0) distance = -distance;
+    if (distance > 1023.0) distance = 2046.0 - distance;
+    check(got[15:13] == ACQ_DETECTED && known_offset && offset - truth_offset[index] <= real'(TRUTH_BINS)
+          && truth_offset[index] - offset <= real'(TRUTH_BINS) && distance <= real'(TRUTH_PHASES), $sformatf(
+          "job %0d (tag %0d): status %0d phase %0d offset %0.0f, the sky has phase %0.2f offset %0.2f",
+          index,
+          job.tag,
+          got[15:13],
+          got[42:32],
+          offset,
+          truth_phase[index],
+          truth_offset[index]
+          ));
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Host
   // ---------------------------------------------------------------------------
@@ -723,19 +837,41 @@ module tb_acq_job;
     pass_matched       = new[passes.size()];
     pass_skip_optional = new[passes.size()];
     pass_seen          = new[passes.size()];
+    pass_aliased       = new[passes.size()];
+    alias_source       = new[passes.size()];
     foreach (tag_pass[tag]) tag_pass[tag] = -1;
+    foreach (tag_alias[tag]) tag_alias[tag] = -1;
     $display("%s: %0d jobs, %0d passes, %0d drain entries", case_name, jobs.size(), passes.size(),
              entries.size());
 
     strobe_capture();
     check_passes = 1'b1;
+
+    // A later sky replaces the snapshot by backdoor once every job before it has ended
     fork
-      for (int index = 0; index < jobs.size(); index++) push(index);
+      for (int number = 0; number < sky_first.size(); number++) begin
+        if (number != 0) begin
+          wait (records_seen.size() == sky_first[number]);
+          wait (!status.busy && status.queue_level == 0 && corr_idle);
+          $readmemh({work_dir, $sformatf("/samples_%0d.hex", number)}, snapshot);
+        end
+        for (int index = sky_first[number]; index < sky_first[number] + sky_count[number]; index++) push(index);
+      end
     join_none
     wait (records_seen.size() == jobs.size());
     repeat (STEADY_CYCLES) @(posedge clk);
     check(records_seen.size() == jobs.size(), "one record per job");
     check(corr_idle && !status.busy, "idle after the last record");
+
+    // An extension pass issued under a speculative pass's descriptor
+    foreach (passes[index]) begin
+      if (pass_aliased[index]) begin
+        pass_matched[index]                     = 1'b1;
+        pass_seen[index]                        = pass_seen[alias_source[index]];
+        pass_skip_optional[index]               = pass_skip_optional[alias_source[index]];
+        pass_matched[alias_source[index]]       = 1'b0;
+      end
+    end
 
     // Passes issued and fully drained
     foreach (least[index]) least[index] = 0;
@@ -785,6 +921,7 @@ module tb_acq_job;
             ));
       compare_record(index, records_seen[index], expected[index], least[index],
                      record_cycle[index] - pushed_at[index]);
+      if (truth_check[index]) compare_truth(index, records_seen[index]);
       if (job_aborted[index] && abort_cycle[index] != 0 && expected[index].kind == KIND_ABORTED) begin
         check(record_cycle[index] >= abort_cycle[index], "aborted job recorded before its abort");
       end
