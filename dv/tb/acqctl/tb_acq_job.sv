@@ -586,7 +586,9 @@ module tb_acq_job;
       end
     end
 
-    // An abort counts from a pass of the job
+    // An abort counts from a pass of the job, or from the extension pass
+    // that a speculative descriptor may turn out to be
+    if (tag_alias[desc.pass_tag] >= 0) index = tag_alias[desc.pass_tag];
     if (passes[index].job < jobs.size() && jobs[passes[index].job].abort_pass >= 0
         && index == jobs[passes[index].job].first_pass + jobs[passes[index].job].abort_pass) begin
       abort_at    = cycle + longint'(jobs[passes[index].job].abort_delay);
