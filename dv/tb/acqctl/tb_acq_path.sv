@@ -348,17 +348,20 @@ module tb_acq_path;
       logic        passed;
       int          winner_phase;
       int          winner_bin;
+      int          newest;
       factor = 2 * half;
       coarse_bins = (int'(job.bin_count) - 1 + half) / factor + 2;
       coarse_length = (2046 + factor - 1) / factor;
       coarse_count = (dwell + coarse_length - 1) / coarse_length;
       first_centre = job.doppler_centre - 32'((coarse_bins - 1) * half) * job.doppler_step;
       passed = 1'b0;
+      newest = 0;
       list.delete();
       for (int bin = 0; bin < coarse_bins && !passed; bin++) begin
         logic [31:0] words[$];
         int wiped_i[];
         int wiped_q[];
+        newest = bin;
         words.push_back(first_centre + 32'(bin * factor) * job.doppler_step);
         wipe(base, coarse_length * coarse_count, words, wiped_i, wiped_q);
         for (int block = 0; block < 8 && !passed; block++) begin
@@ -394,6 +397,29 @@ module tb_acq_path;
           return record;
         end
         continue;
+      end
+
+      // Extension upward while the first peak lies in the newest bin, with
+      // the segments tested and the last segment's energies only
+      while (list[0].bin == newest && newest < coarse_bins - 1) begin
+        logic [31:0] words[$];
+        int wiped_i[];
+        int wiped_q[];
+        newest++;
+        words.push_back(first_centre + 32'(newest * factor) * job.doppler_step);
+        wipe(base, coarse_length * segments_tested, words, wiped_i, wiped_q);
+        for (int block = 0; block < 8; block++) begin
+          for (int lane = 0; lane < (block == 7 ? 254 : 256); lane++) begin
+            logic [31:0] energies[];
+            peak_t entry;
+            entry.phase = 256 * block + lane;
+            entry.bin   = newest;
+            running_energy(chips, wiped_i, wiped_q, entry.phase, coarse_length, segments_tested,
+                           int'(job.energy_shift), energies);
+            entry.energy = energies[segments_tested-1];
+            peak_insert(list, entry);
+          end
+        end
       end
 
       winner_phase = list[0].phase;
