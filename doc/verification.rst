@@ -84,6 +84,39 @@ faults drawn by ``dv/mutants/draw.sh`` and rows added by hand) to a copy of
 the tree and runs the test named in the row, which must fail. The formal
 target is not yet in this tree.
 
+1.6 Two-step sweeps
+-------------------
+
+The ``acqjob_sweep_*`` tests step one satellite per job across the coarse
+grid of a two-step search over 41 bins of 500 Hz with a 2046-sample dwell.
+Several skies share a test, and each is loaded into the snapshot by
+backdoor once the jobs of the sky before it have ended. Every descriptor,
+drain entry and ACQ record is compared with the model, and the first peak
+of every job must also lie within one bin of JOB_STEP and two half chips of
+its satellite in the sky. Each step is a quarter of a coarse bin at the
+factor named. At 50 dB-Hz some jobs near a factor-8 border first pass at a
+lower factor. The C/N0 of the weak satellites was chosen with the model on
+the named seeds, and the job command fails when the first passing coarse
+test of a job is not at the factor that its case names. The tests are
+listed below.
+
+========================== ===========================================================
+Test                       Satellites
+========================== ===========================================================
+``acqjob_sweep_56_up``     56 dB-Hz, 0 to 10 kHz in steps of 1 kHz, a quarter of a
+                           factor-8 bin, so every centre and border of that grid
+``acqjob_sweep_56_down``   56 dB-Hz, -1 to -10 kHz in steps of 1 kHz
+``acqjob_sweep_50_up``     50 dB-Hz, 0 to 10 kHz in steps of 1 kHz
+``acqjob_sweep_50_down``   50 dB-Hz, -1 to -10 kHz in steps of 1 kHz
+``acqjob_sweep_f6``        first passing at factor 6, -750 Hz to 3 kHz in steps of
+                           750 Hz
+``acqjob_sweep_f4``        first passing at factor 4, -1 to 1.5 kHz in steps of
+                           500 Hz
+``acqjob_sweep_f2_lower``  first passing at factor 2, -1 kHz to -250 Hz in steps of
+                           250 Hz
+``acqjob_sweep_f2_upper``  first passing at factor 2, 0 to 500 Hz in steps of 250 Hz
+========================== ===========================================================
+
 2 Test Lists
 ============
 
