@@ -604,11 +604,13 @@ module tb_acq_job;
     end
   end
 
-  // A flushed pass was speculative after all
+  // A flushed pass was speculative after all. The mask may also name a pass
+  // that has drained its last entry, which the flush cannot touch.
   always @(posedge clk) begin
     if (check_passes && rst_n && abort) begin
       for (int tag = 0; tag < 16; tag++) begin
-        if (abort_mask[tag] && tag_alias[tag] >= 0) begin
+        if (abort_mask[tag] && tag_alias[tag] >= 0
+            && pass_seen[tag_pass[tag]] < passes[tag_pass[tag]].entries) begin
           pass_aliased[tag_alias[tag]] = 1'b0;
           if (tag_alias[tag] < next_pass) next_pass = tag_alias[tag];
           tag_alias[tag] = -1;
