@@ -167,7 +167,11 @@ segments and the default thresholds. A detection is the true cell within 2
 half chips and one bin. The points 40, 42, 44 and 47 dB-Hz take exhaustive
 search from 1.6 % to 100 % detection. The snapshots of the four
 points are interleaved and split over three simulations, so a run stopped
-early still covers every point alike.
+early still covers every point alike. With `DETECT_SPACE=default` the
+satellite of each snapshot lies anywhere in the 20 kHz range, every job
+searches 41 bins of 500 Hz around 0 Hz, and the score adds the cycles of
+each mode from the ACQ records, as mean and range for the present and the
+absent PRNs.
 
 The run of 200 snapshots per point did not finish. The machine was shared
 with other builds at a load average of 30 to 43 for most of the run, and
