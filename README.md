@@ -199,8 +199,9 @@ On the same skies the two-step search used 225.2 % of the cycles of the
 exhaustive search and the fold search 40.2 % (figures, not targets). The
 absent PRNs run every factor to its end and take 252.3 % in two steps,
 against 198.1 % for the present PRNs, of which the weak ones also run
-every factor. A detected two-step job of the 41-bin job tests took 78,359
-cycles, against 671,088 for an exhaustive job (`acqjob_two_step`).
+every factor. With the coarse extension, the two detected two-step jobs
+of `acqjob_two_step` took 86,822 and 75,550 cycles, against 671,088 for an
+exhaustive job (`make test TESTS=acqjob_two_step`).
 
 A snapshot takes about 650,000 cycles, with no idle cycle between its six
 jobs. Measured on one snapshot, three builds side by side, the bench built with
@@ -721,14 +722,11 @@ point is listed as a known miss.
   appeared in two-step at 40 and 44 dB-Hz and in exhaustive at 47 dB-Hz,
   so the 1 % false-alarm limit is undecided, and the floating-point search
   also gave false alarms at those thresholds.
-- The two-step search scans the coarse bins in order and ends the coarse
-  step at the first passing checkpoint. For a strong signal a neighbouring
-  coarse bin can pass on its skirt first, and the fine window, one fine bin
-  wider than that coarse bin on each side, then misses the truth
-  (`acqjob_two_step`: a 56 dB-Hz satellite at -2250 Hz is reported at
-  -4000 Hz). This follows the method as specified. On the detection skies
+- On the detection skies of an earlier tree, before the coarse extension,
   the two-step search used 225 % of the cycles of exhaustive search,
-  driven by absent and weak PRNs that run every factor to its end.
+  driven by absent and weak PRNs that run every factor to its end. The
+  comparison over the default space (`make detection DETECT_SPACE=default`)
+  has not been run beyond a trial.
 - The specified third-order PLL has a damping of about 0.21 and rings for
   about a second after pull-in. With a PLL bandwidth well below the FLL's
   the phase stays 40 to 60 degrees off, phase lock is never declared and
