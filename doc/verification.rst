@@ -131,6 +131,39 @@ Proof            Property                                      Mode
                  at every processed block boundary.
 ================ ============================================= ===============
 
+1.6 Two-step sweeps
+-------------------
+
+The ``acqjob_sweep_*`` tests step one satellite per job across the coarse
+grid of a two-step search over 41 bins of 500 Hz with a 2046-sample dwell.
+Several skies share a test, and each is loaded into the snapshot by
+backdoor once the jobs of the sky before it have ended. Every descriptor,
+drain entry and ACQ record is compared with the model, and the first peak
+of every job must also lie within one bin of JOB_STEP and two half chips of
+its satellite in the sky. Each step is a quarter of a coarse bin at the
+factor named. At 50 dB-Hz some jobs near a factor-8 border first pass at a
+lower factor. The C/N0 of the weak satellites was chosen with the model on
+the named seeds, and the job command fails when the first passing coarse
+test of a job is not at the factor that its case names. The tests are
+listed below.
+
+========================== ===========================================================
+Test                       Satellites
+========================== ===========================================================
+``acqjob_sweep_56_up``     56 dB-Hz, 0 to 10 kHz in steps of 1 kHz, a quarter of a
+                           factor-8 bin, so every centre and border of that grid
+``acqjob_sweep_56_down``   56 dB-Hz, -1 to -10 kHz in steps of 1 kHz
+``acqjob_sweep_50_up``     50 dB-Hz, 0 to 10 kHz in steps of 1 kHz
+``acqjob_sweep_50_down``   50 dB-Hz, -1 to -10 kHz in steps of 1 kHz
+``acqjob_sweep_f6``        first passing at factor 6, -750 Hz to 3 kHz in steps of
+                           750 Hz
+``acqjob_sweep_f4``        first passing at factor 4, -1 to 1.5 kHz in steps of
+                           500 Hz
+``acqjob_sweep_f2_lower``  first passing at factor 2, -1 kHz to -250 Hz in steps of
+                           250 Hz
+``acqjob_sweep_f2_upper``  first passing at factor 2, 0 to 500 Hz in steps of 250 Hz
+========================== ===========================================================
+
 2 Test Lists
 ============
 
@@ -246,6 +279,8 @@ Cover point                               Checker                Observes       
 ``c_abort_first_step``                    ``mnm_acqctl_chk``     an abort in a coarse or group step             ``acqjob_abort``
 ``c_abort_second_step``                   ``mnm_acqctl_chk``     an abort in a fine or resolution step          ``acqjob_abort``
 ``c_coarse_pass_flush``                   ``mnm_acqctl_chk``     a coarse test passing with passes in flight    ``acqjob_borders``
+``c_coarse_extension``                    ``mnm_acqctl_chk``     a passing coarse test extended upwards         ``acqjob_two_step``
+``c_extension_second_bin``                ``mnm_acqctl_chk``     an extension bin followed by another           ``tb_acqctl_steps``
 ``c_replay_behind_capture``               ``mnm_snap_chk``       a replay read while the capture runs           ``top_acq_queue``
 ``c_full_commit_disabled``                ``mnm_trkeng_chk``     a FULL commit to a disabled channel            ``trkeng_commits``
 ``c_disable_commit_disabled``             ``mnm_trkeng_chk``     a DISABLE commit to a disabled channel         ``trkeng_commits``

@@ -170,7 +170,11 @@ segments and the default thresholds. A detection is the true cell within 2
 half chips and one bin. The points 40, 42, 44 and 47 dB-Hz take exhaustive
 search from 1.6 % to 100 % detection. The snapshots of the four
 points are interleaved and split over three simulations, so a run stopped
-early still covers every point alike.
+early still covers every point alike. With `DETECT_SPACE=default` the
+satellite of each snapshot lies anywhere in the 20 kHz range, every job
+searches 41 bins of 500 Hz around 0 Hz, and the score adds the cycles of
+each mode from the ACQ records, as mean and range for the present and the
+absent PRNs.
 
 The run of 200 snapshots per point did not finish. The machine was shared
 with other builds at a load average of 30 to 43 for most of the run, and
@@ -198,8 +202,9 @@ On the same skies the two-step search used 225.2 % of the cycles of the
 exhaustive search and the fold search 40.2 % (figures, not targets). The
 absent PRNs run every factor to its end and take 252.3 % in two steps,
 against 198.1 % for the present PRNs, of which the weak ones also run
-every factor. A detected two-step job of the 41-bin job tests took 78,359
-cycles, against 671,088 for an exhaustive job (`acqjob_two_step`).
+every factor. With the coarse extension, the two detected two-step jobs
+of `acqjob_two_step` took 86,822 and 75,550 cycles, against 671,088 for an
+exhaustive job (`make test TESTS=acqjob_two_step`).
 
 A snapshot takes about 650,000 cycles, with no idle cycle between its six
 jobs. Measured on one snapshot, three builds side by side, the bench built with
@@ -838,14 +843,11 @@ point is listed as a known miss.
   appeared in two-step at 40 and 44 dB-Hz and in exhaustive at 47 dB-Hz,
   so the 1 % false-alarm limit is undecided, and the floating-point search
   also gave false alarms at those thresholds.
-- The two-step search scans the coarse bins in order and ends the coarse
-  step at the first passing checkpoint. For a strong signal a neighbouring
-  coarse bin can pass on its skirt first, and the fine window, one fine bin
-  wider than that coarse bin on each side, then misses the truth
-  (`acqjob_two_step`: a 56 dB-Hz satellite at -2250 Hz is reported at
-  -4000 Hz). This follows the method as specified. On the detection skies
+- On the detection skies of an earlier tree, before the coarse extension,
   the two-step search used 225 % of the cycles of exhaustive search,
-  driven by absent and weak PRNs that run every factor to its end.
+  driven by absent and weak PRNs that run every factor to its end. The
+  comparison over the default space (`make detection DETECT_SPACE=default`)
+  has not been run beyond a trial.
 - The specified third-order PLL has a damping of about 0.21 and rings for
   about a second after pull-in. With a PLL bandwidth well below the FLL's
   the phase stays 40 to 60 degrees off, phase lock is never declared and
