@@ -22,7 +22,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl/
 SLANG_LINT     = slang --quiet --top $(TOP) -Wunassigned-variable -Wundriven-port -Werror \
                  -f rtl/lint/slang.f
 
-.PHONY: all lint elab model test test-long accuracy coverage ci mutants formal synth pnr gl clean
+.PHONY: all lint elab model test test-long accuracy thresholds coverage ci mutants formal synth pnr gl clean
 
 all: ci
 
@@ -71,6 +71,14 @@ model:
 # RTL tracking error against the floating-point loop, outside CI
 accuracy:
 	$(PYTHON) dv/tb/trk_path/accuracy.py $(if $(JOBS),--jobs $(JOBS))
+
+# False alarms of the reset thresholds on noise, and the model's detection
+# rates at the thresholds before and after, outside CI
+thresholds:
+	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.thresholds check --bins 41 --trials 2000 $(if $(JOBS),--jobs $(JOBS))
+	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.thresholds check --bins 5 --trials 3000 $(if $(JOBS),--jobs $(JOBS))
+	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.thresholds detection --snapshots 200 --pairs 0x200,0x200:0x200,0x260 \
+	  $(if $(JOBS),--jobs $(JOBS))
 
 # Lint, elaboration and the model checks run beside the test builds, which
 # leave cores idle while the largest bench compiles. The tests run once, on

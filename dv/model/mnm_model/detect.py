@@ -44,9 +44,9 @@ MODE_NAMES = {acq.MODE_EXHAUSTIVE: "exhaustive", acq.MODE_TWO_STEP: "two-step", 
 # Skies
 # ------------------------------------------------------------------------------
 
-def snapshot_sky(cn0, number, prefix="detect"):
+def snapshot_sky(cn0, number):
     """One satellite with its truth, drawn from a seed named by point and number."""
-    name = f"{prefix}_{cn0:.1f}_{number}"
+    name = f"detect_{cn0:.1f}_{number}"
     rng = np.random.default_rng(int.from_bytes(name.encode(), "little") % (1 << 63))
     centre = STEP_HZ * int(rng.integers(-CENTRE_SPAN_HZ / STEP_HZ, CENTRE_SPAN_HZ / STEP_HZ + 1))
     doppler = centre + float(rng.uniform(-TRUTH_SPREAD_HZ, TRUTH_SPREAD_HZ))

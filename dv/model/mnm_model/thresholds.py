@@ -100,27 +100,14 @@ def passes(first, other, threshold):
 # Two-step search, every stopping point of the coarse scan
 # ------------------------------------------------------------------------------
 
-def enter_bin(peak_list, job, energy_of, factor, coarse_bin, segment):
-    length = acq.coarse_length(factor)
-    word = job.offset_word(job.coarse_offset(factor, coarse_bin))
-    for spec in acq.block_passes(job, word, length, job.coarse_count(factor)):
-        _, phases = spec.lanes()
-        peak_list.offer_cells(phases, coarse_bin, energy_of(spec)[segment, phases])
-
-
 def fine_energies(job, energy_of, factor, peaks, coarse_bin, segment):
     """E1 and E3 of the fine step that follows a coarse test passing here.
 
-    The extension runs as in the specification, on copies of the coarse
-    list, and the running energy after segment q of a full coarse pass is
-    that of an extension pass of q + 1 segments.
+    The extension of the model runs on a copy of the coarse list.
     """
     coarse_list = acq.PeakList()
     coarse_list.peaks = list(peaks)
-    newest = coarse_bin
-    while coarse_list.peaks[0][1] == newest and newest < job.coarse_bins(factor) - 1:
-        newest += 1
-        enter_bin(coarse_list, job, energy_of, factor, newest, segment)
+    acq.extension(job, coarse_list, factor, coarse_bin, segment + 1, energy_of)
 
     centre, chosen, _ = coarse_list.peaks[0]
     offset = job.coarse_offset(factor, chosen)
@@ -224,14 +211,20 @@ def upper_bound(count, trials):
     return 1.0 if count >= trials else float(stats.beta.ppf(CONFIDENCE, count + 1, trials - count))
 
 
-def run_trials(seeds, count, jobs, bins):
-    tasks = [(seeds, number, bins) for number in range(count)]
+def run_trials(seeds, first, count, jobs, bins, save=None):
+    tasks = [(seeds, number, bins) for number in range(first, first + count)]
     results = []
+    handle = open(save, "a") if save else None
     with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
         for done, result in enumerate(pool.map(trial, tasks, chunksize=4), 1):
             results.append(result)
+            if handle:
+                handle.write(json.dumps(result) + "\n")
+                handle.flush()
             if done % 250 == 0 or done == count:
                 print(f"{done} of {count} noise snapshots", flush=True)
+    if handle:
+        handle.close()
     return results
 
 
@@ -242,12 +235,9 @@ def run_trials(seeds, count, jobs, bins):
 def command_sweep(args):
     if args.load:
         with open(args.load) as handle:
-            results = json.load(handle)
+            results = [json.loads(line) for line in handle if line.strip()]
     else:
-        results = run_trials(SWEEP_SEEDS, args.trials, args.jobs, args.bins)
-    if args.save:
-        with open(args.save, "w") as handle:
-            json.dump(results, handle)
+        results = run_trials(SWEEP_SEEDS, args.first, args.trials, args.jobs, args.bins, args.save)
 
     print(f"False alarms in {len(results)} noise-only jobs of each mode")
     for mode in (acq.MODE_EXHAUSTIVE, acq.MODE_FOLD, acq.MODE_TWO_STEP):
@@ -266,23 +256,31 @@ def command_sweep(args):
 # ------------------------------------------------------------------------------
 
 def check_one(task):
-    seeds, number, bins, coarse, fine = task
+    """The model's jobs on FFT sums, and on its own sums where asked."""
+    seeds, number, bins, coarse, fine, own_sums = task
     nibbles, prn = noise_snapshot(seeds, number)
+    energy_of = fft_energy(nibbles)
     out = {}
+    differ = 0
     for mode in (acq.MODE_EXHAUSTIVE, acq.MODE_TWO_STEP, acq.MODE_FOLD):
-        found = acq.search(noise_job(prn, mode, coarse, fine, bins), nibbles)
+        job = noise_job(prn, mode, coarse, fine, bins)
+        found = acq.search(job, nibbles, energy_of=energy_of)
         out[mode] = (found.result.status == acq.DETECTED, len(found.tests))
-    return out, statistics(nibbles, prn, bins)
+        if own_sums:
+            differ += acq.search(job, nibbles).result.record().words != found.result.record().words
+    return out, statistics(nibbles, prn, bins), differ
 
 
 def command_check(args):
-    tasks = [(CHECK_SEEDS, number, args.bins, args.coarse, args.fine) for number in range(args.trials)]
+    tasks = [(CHECK_SEEDS, number, args.bins, args.coarse, args.fine, number % args.own_sums == 0)
+             for number in range(args.trials)]
     counts = {mode: 0 for mode in detect.MODE_NAMES}
     tests = {mode: 0 for mode in detect.MODE_NAMES}
-    disagree = 0
+    disagree = differ = 0
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        for done, (found, statistics) in enumerate(pool.map(check_one, tasks, chunksize=4), 1):
-            predicted = alarms(statistics, args.coarse, args.fine)
+        for done, (found, energies, records) in enumerate(pool.map(check_one, tasks, chunksize=4), 1):
+            differ += records
+            predicted = alarms(energies, args.coarse, args.fine)
             for mode, (alarm, count) in found.items():
                 counts[mode] += alarm
                 tests[mode] += count
@@ -302,7 +300,10 @@ def command_check(args):
         failed |= not ok
         print(f"{detect.MODE_NAMES[mode]:>10} {tests[mode] / args.trials:9.1f} {args.trials:6d} {counts[mode]:6d} "
               f"{100 * rate:6.2f}% {100 * bound:6.2f}%  {'pass' if ok else 'FAIL'}")
-    print(f"stopping-point statistics and the model's jobs disagree on {disagree} jobs")
+    own = len(range(0, args.trials, args.own_sums))
+    print(f"stopping-point statistics and the model's jobs disagree on {disagree} jobs, and the records "
+          f"on FFT sums and on the model's own sums differ in {differ} of {3 * own} jobs")
+    failed |= differ != 0
     print("false-alarm bound " + ("FAILED" if failed else "met"))
     return 1 if failed else 0
 
@@ -311,11 +312,26 @@ def command_check(args):
 # Detection: skies of the detection runs on seeds of their own
 # ------------------------------------------------------------------------------
 
+def signal_sky(cn0, number):
+    """A sky as in the detection runs, its truth drawn from the whole seed name."""
+    name = f"{SIGNAL_SEEDS}_{cn0:.1f}_{number}"
+    rng = sky.generator(name, 0)
+    span = int(detect.CENTRE_SPAN_HZ / detect.STEP_HZ)
+    centre = detect.STEP_HZ * int(rng.integers(-span, span + 1))
+    doppler = centre + float(rng.uniform(-detect.TRUTH_SPREAD_HZ, detect.TRUTH_SPREAD_HZ))
+    present = detect.PRESENT_PRNS[number % len(detect.PRESENT_PRNS)]
+    absent = detect.ABSENT_PRNS[number % len(detect.ABSENT_PRNS)]
+    satellite = sky.Satellite(prn=present, code_phase=float(rng.uniform(0.0, gold.CODE_LENGTH)), doppler=doppler,
+                              cn0=cn0, nav="gps", symbol_offset=int(rng.integers(0, 20)))
+    made = sky.Sky(seed=name, slots=2 * sky.SLOTS_PER_MS, satellites=[satellite])
+    return made, {"present": present, "absent": absent, "centre_hz": centre, "doppler_hz": doppler,
+                  "code_phase": satellite.code_phase}
+
+
 def detection_one(task):
     """Correct detections and false alarms of one sky at each threshold pair."""
     cn0, number, pairs = task
-    made, truth = detect.snapshot_sky(cn0, number, SIGNAL_SEEDS)
-    made = dataclasses.replace(made, slots=2 * sky.SLOTS_PER_MS)
+    made, truth = signal_sky(cn0, number)
     nibbles = acq.snapshot_stream(sky.all_slots(made), fe.FeConfig(), 0, SNAPSHOT_USED)
     sums = {"fixed": fft_energy(nibbles), "float": acq.float_energy(nibbles)}
     out = []
@@ -367,16 +383,19 @@ def main(argv=None):
     commands = parser.add_subparsers(dest="command", required=True)
     sweep = commands.add_parser("sweep", help="false alarms over a grid of COARSE and FINE")
     sweep.add_argument("--trials", type=int, default=1500)
-    sweep.add_argument("--save", help="JSON file for the list energies of every trial")
+    sweep.add_argument("--first", type=int, default=0, help="number of the first noise snapshot")
+    sweep.add_argument("--save", help="file to which the list energies of every trial are added")
     sweep.add_argument("--load", help="report a saved sweep instead of running one")
     sweep.set_defaults(handler=command_sweep)
     check = commands.add_parser("check", help="false alarms of the model's jobs at one COARSE and FINE")
     check.add_argument("--trials", type=int, default=3000)
-    check.add_argument("--coarse", type=lambda text: int(text, 0), required=True)
-    check.add_argument("--fine", type=lambda text: int(text, 0), required=True)
+    check.add_argument("--coarse", type=lambda text: int(text, 0), default=acq.Job.threshold_coarse)
+    check.add_argument("--fine", type=lambda text: int(text, 0), default=acq.Job.threshold_fine)
+    check.add_argument("--own-sums", type=int, default=10, help="every how many trials the model's own sums run")
     check.set_defaults(handler=command_check)
     detection = commands.add_parser("detection", help="detection rates at threshold pairs on skies of make detection")
-    detection.add_argument("--pairs", default="0x200,0x200", help="COARSE,FINE pairs separated by colons")
+    detection.add_argument("--pairs", default=f"{acq.Job.threshold_coarse:#x},{acq.Job.threshold_fine:#x}",
+                           help="COARSE,FINE pairs separated by colons")
     detection.add_argument("--points", default=",".join(f"{value:g}" for value in detect.POINTS_DB_HZ))
     detection.add_argument("--snapshots", type=int, default=200)
     detection.set_defaults(handler=command_detection)
