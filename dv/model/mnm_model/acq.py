@@ -383,7 +383,7 @@ class Job:
     mode: int = MODE_EXHAUSTIVE
     fresh: bool = False
     threshold_coarse: int = 0x200
-    threshold_fine: int = 0x200
+    threshold_fine: int = 0x260
     fold_ratio: int = 2
 
     # Register images, in the JOB_* layout, JOB_FOLD last
@@ -794,7 +794,7 @@ def job_from(fields, tag):
         mode=int(fields.get("mode", MODE_EXHAUSTIVE)),
         fresh=bool(int(fields.get("fresh", 0))),
         threshold_coarse=parse_number(fields.get("coarse", "0x200")),
-        threshold_fine=parse_number(fields.get("fine", "0x200")),
+        threshold_fine=parse_number(fields.get("fine", "0x260")),
         fold_ratio=int(fields.get("fold", 2)),
     )
 
