@@ -77,7 +77,7 @@ accuracy:
 thresholds:
 	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.thresholds check --bins 41 --trials 2000 $(if $(JOBS),--jobs $(JOBS))
 	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.thresholds check --bins 5 --trials 3000 $(if $(JOBS),--jobs $(JOBS))
-	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.thresholds detection --snapshots 200 --pairs 0x200,0x200:0x200,0x260 \
+	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.thresholds detection --snapshots 200 --pairs 0x200,0x200:0x220,0x280 \
 	  $(if $(JOBS),--jobs $(JOBS))
 
 # Lint, elaboration and the model checks run beside the test builds, which

@@ -366,7 +366,7 @@ module mnm_gl_tb;
     expect_read(12'h0EC, 32'h00000064, "WAKE_MS");
     expect_read(12'h10C, 32'h00000029, "JOB_BINS");
     expect_read(12'h110, 32'h000107FE, "JOB_SEGMENT");
-    expect_read(12'h118, 32'h02600200, "JOB_THRESHOLD");
+    expect_read(12'h118, 32'h02800220, "JOB_THRESHOLD");
     expect_read(12'h140, 32'h00000002, "JOB_FOLD");
     expect_read(12'h20C, 32'h40000000, "CH_CODE_RATE");
     expect_read(12'h218, 32'h01000080, "CH_SPACING");

@@ -275,8 +275,8 @@ module mnm_host_cfg
       job_fresh_q            <= 1'b0;
       job_energy_shift_q     <= '0;
       job_checkpoint_q       <= '0;
-      job_threshold_coarse_q <= 16'h0200;
-      job_threshold_fine_q   <= 16'h0260;
+      job_threshold_coarse_q <= 16'h0220;
+      job_threshold_fine_q   <= 16'h0280;
       job_fold_ratio_q       <= 3'd2;
     end else if (reg_write) begin
       if (reg_addr == REG_JOB_PRN) begin

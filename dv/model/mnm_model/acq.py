@@ -382,8 +382,8 @@ class Job:
     energy_shift: int = 0
     mode: int = MODE_EXHAUSTIVE
     fresh: bool = False
-    threshold_coarse: int = 0x200
-    threshold_fine: int = 0x260
+    threshold_coarse: int = 0x220
+    threshold_fine: int = 0x280
     fold_ratio: int = 2
 
     # Register images, in the JOB_* layout, JOB_FOLD last
@@ -793,8 +793,8 @@ def job_from(fields, tag):
         energy_shift=int(fields.get("shift", 0)),
         mode=int(fields.get("mode", MODE_EXHAUSTIVE)),
         fresh=bool(int(fields.get("fresh", 0))),
-        threshold_coarse=parse_number(fields.get("coarse", "0x200")),
-        threshold_fine=parse_number(fields.get("fine", "0x260")),
+        threshold_coarse=parse_number(fields.get("coarse", "0x220")),
+        threshold_fine=parse_number(fields.get("fine", "0x280")),
         fold_ratio=int(fields.get("fold", 2)),
     )
 

@@ -34,7 +34,7 @@ FALSE_ALARM_LIMIT = detect.FALSE_ALARM_LIMIT
 
 # Seed sets, named apart from the detection snapshots (detect_*)
 SWEEP_SEEDS = "thresholds_sweep"
-CHECK_SEEDS = "thresholds_check"
+CHECK_SEEDS = "thresholds_measure"
 SIGNAL_SEEDS = "thresholds_signal"
 
 COARSE_GRID = tuple(range(0x180, 0x381, 0x20))

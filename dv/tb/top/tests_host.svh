@@ -861,7 +861,7 @@ class host_tests;
     host_reg(12'h10C, "JOB_BINS",        HOST_RW,  32'h0000_0029, 32'h0000_00FF);
     host_reg(12'h110, "JOB_SEGMENT",     HOST_RW,  32'h0001_07FE, 32'h00FF_7FFF);
     host_reg(12'h114, "JOB_CONTROL",     HOST_RW,  32'h0000_0000, 32'h00FF_0F07);
-    host_reg(12'h118, "JOB_THRESHOLD",   HOST_RW,  32'h0260_0200, 32'hFFFF_FFFF);
+    host_reg(12'h118, "JOB_THRESHOLD",   HOST_RW,  32'h0280_0220, 32'hFFFF_FFFF);
     host_reg(12'h11C, "JOB_PUSH",        HOST_WO,  32'h0000_0000, 32'h0000_0000);
     host_reg(12'h120, "ACQ_STATUS",      HOST_RO,  32'h0000_0000, 32'h0000_0000);
     host_reg(12'h124, "ACQ_ABORT",       HOST_WO,  32'h0000_0000, 32'h0000_0000);
