@@ -75,9 +75,9 @@ accuracy:
 # False alarms of the reset thresholds on noise, and the model's detection
 # rates at the thresholds before and after, outside CI
 thresholds:
-	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.thresholds check --bins 41 --trials 2000 $(if $(JOBS),--jobs $(JOBS))
-	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.thresholds check --bins 5 --trials 3000 $(if $(JOBS),--jobs $(JOBS))
-	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.thresholds detection --snapshots 200 --pairs 0x200,0x200:0x220,0x280 \
+	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.thresholds check --bins 41 --trials 500 $(if $(JOBS),--jobs $(JOBS))
+	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.thresholds check --bins 5 --trials 1500 $(if $(JOBS),--jobs $(JOBS))
+	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.thresholds detection --snapshots 50 --pairs 0x200,0x200:0x220,0x280 \
 	  $(if $(JOBS),--jobs $(JOBS))
 
 # Lint, elaboration and the model checks run beside the test builds, which

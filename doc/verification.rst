@@ -77,6 +77,8 @@ Make target           Contents
 ``make accuracy``     carrier and code error of the RTL loop against the
                       floating-point loop
 ``make detection``    detection rate and false alarms of the acquisition units
+``make thresholds``   false alarms of the reset thresholds on noise and the
+                      model's detection rates before and after, in the model
 ===================== ==========================================================
 
 ``make mutants`` applies each row of ``dv/mutants/table.tsv`` (one-line

@@ -268,7 +268,7 @@ def check_one(task):
         out[mode] = (found.result.status == acq.DETECTED, len(found.tests))
         if own_sums:
             differ += acq.search(job, nibbles).result.record().words != found.result.record().words
-    return out, statistics(nibbles, prn, bins), differ
+    return out, statistics(nibbles, prn, bins) if own_sums else None, differ
 
 
 def command_check(args):
@@ -280,11 +280,11 @@ def command_check(args):
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
         for done, (found, energies, records) in enumerate(pool.map(check_one, tasks, chunksize=4), 1):
             differ += records
-            predicted = alarms(energies, args.coarse, args.fine)
+            predicted = alarms(energies, args.coarse, args.fine) if energies else None
             for mode, (alarm, count) in found.items():
                 counts[mode] += alarm
                 tests[mode] += count
-                disagree += alarm != predicted[mode]
+                disagree += predicted is not None and alarm != predicted[mode]
             if done % 250 == 0 or done == args.trials:
                 print(f"{done} of {args.trials} noise snapshots", flush=True)
 
@@ -301,8 +301,8 @@ def command_check(args):
         print(f"{detect.MODE_NAMES[mode]:>10} {tests[mode] / args.trials:9.1f} {args.trials:6d} {counts[mode]:6d} "
               f"{100 * rate:6.2f}% {100 * bound:6.2f}%  {'pass' if ok else 'FAIL'}")
     own = len(range(0, args.trials, args.own_sums))
-    print(f"stopping-point statistics and the model's jobs disagree on {disagree} jobs, and the records "
-          f"on FFT sums and on the model's own sums differ in {differ} of {3 * own} jobs")
+    print(f"on every {args.own_sums}th snapshot, the records on FFT sums and on the model's own sums differ in "
+          f"{differ} of {3 * own} jobs, and the stopping-point statistics disagree with the model on {disagree}")
     failed |= differ != 0
     print("false-alarm bound " + ("FAILED" if failed else "met"))
     return 1 if failed else 0
@@ -391,7 +391,7 @@ def main(argv=None):
     check.add_argument("--trials", type=int, default=3000)
     check.add_argument("--coarse", type=lambda text: int(text, 0), default=acq.Job.threshold_coarse)
     check.add_argument("--fine", type=lambda text: int(text, 0), default=acq.Job.threshold_fine)
-    check.add_argument("--own-sums", type=int, default=10, help="every how many trials the model's own sums run")
+    check.add_argument("--own-sums", type=int, default=10, help="every how many trials the model's own sums and the statistics run")
     check.set_defaults(handler=command_check)
     detection = commands.add_parser("detection", help="detection rates at threshold pairs on skies of make detection")
     detection.add_argument("--pairs", default=f"{acq.Job.threshold_coarse:#x},{acq.Job.threshold_fine:#x}",

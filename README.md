@@ -79,6 +79,7 @@ make gl        # the synthesized netlist in Icarus from X (after make synth)
 make pnr       # layout unit by unit (outside CI)
 make accuracy  # RTL tracking error against the floating-point loop
 make detection # detection and false-alarm rates of the acquisition units
+make thresholds # false alarms of the reset thresholds on noise, in the model
 make test TESTS=top_regs,tb_fe
 ```
 
@@ -197,6 +198,26 @@ absent PRNs run every factor to its end and take 252.3 % in two steps,
 against 198.1 % for the present PRNs, of which the weak ones also run
 every factor. A detected two-step job of the 41-bin job tests took 78,359
 cycles, against 671,088 for an exhaustive job (`acqjob_two_step`).
+
+That run used the earlier reset thresholds, 0x200 for both COARSE and
+FINE. The reset values are now 0x220 and 0x280, derived on noise in the
+model (Section 8.12 of the specification), and `make detection` has not
+been run with them. On skies made as for `make detection` from seeds of
+their own (50 per point, so one sky moves a rate by 2 points), the
+model's detection rates at the earlier and the present thresholds are
+given below, fixed point against floating point (`make thresholds`).
+
+| C/N0 | Exhaustive, 0x200 / 0x200 | Exhaustive, 0x220 / 0x280 | Two-step, 0x200 / 0x200 | Two-step, 0x220 / 0x280 | Fold, 0x200 / 0x200 | Fold, 0x220 / 0x280 |
+|---|---|---|---|---|---|---|
+| 40 dB-Hz | 0 / 0 % | 0 / 0 % | 0 / 2 % | 0 / 0 % | 0 / 0 % | 0 / 0 % |
+| 42 dB-Hz | 10 / 10 % | 10 / 10 % | 8 / 6 % | 4 / 2 % | 0 / 0 % | 0 / 0 % |
+| 44 dB-Hz | 38 / 44 % | 30 / 38 % | 28 / 32 % | 26 / 28 % | 2 / 2 % | 2 / 2 % |
+| 47 dB-Hz | 90 / 94 % | 86 / 90 % | 92 / 92 % | 82 / 86 % | 14 / 18 % | 12 / 14 % |
+
+On the absent PRNs of these skies the only false alarm was one two-step
+job at 40 dB-Hz, fixed and floating point alike, which the present
+thresholds do not remove. With one satellite present, that is 1 of 200
+two-step jobs and 0 of 200 in the other modes.
 
 A snapshot takes about 650,000 cycles, with no idle cycle between its six
 jobs. Measured on one snapshot, three builds side by side, the bench built with
@@ -716,7 +737,14 @@ point is listed as a known miss.
   5-point margin, but one false alarm in about 61 absent-PRN jobs (1.6 %)
   appeared in two-step at 40 and 44 dB-Hz and in exhaustive at 47 dB-Hz,
   so the 1 % false-alarm limit is undecided, and the floating-point search
-  also gave false alarms at those thresholds.
+  also gave false alarms at those thresholds. The reset thresholds have
+  since been raised (COARSE 0x220, FINE 0x280), and `make detection` has
+  not been run with them.
+- Every snapshot of `make detection` has the same truth (centre 4,500 Hz,
+  Doppler 4,595.3 Hz, code phase 112.01 chips), because `detect.py` seeds
+  the truth from the low 63 bits of the snapshot name read as a
+  little-endian number, which hold only its first eight characters
+  (`detect_4`). The snapshots differ in PRN and noise alone.
 - The two-step search scans the coarse bins in order and ends the coarse
   step at the first passing checkpoint. For a strong signal a neighbouring
   coarse bin can pass on its skirt first, and the fine window, one fine bin
