@@ -1209,7 +1209,8 @@ the last cell of the last fine pass the fine list is tested. The job is
 Otherwise the coarse step at factor F - 2 follows, starting again from its
 first bin with an empty list, or the job ends not detected if F is 2.
 
-The reset values of COARSE and FINE (0x200) set both ratios to 2.
+The reset values of COARSE (0x220) and FINE (0x280) set the ratios to
+2.125 and 2.5 (Section 8.12).
 
 8.8 Fold search
 ---------------
@@ -1298,6 +1299,51 @@ An exhaustive cold search of 32 PRNs, 41 bins and one segment of 2046
 samples, started with a host capture *now* and jobs with FRESH = 0 pushed
 as the queue allows, must take at most 24,000,000 core cycles from the
 SNAP_CTRL write to the last ACQ record written to memory.
+
+8.12 Reset thresholds
+---------------------
+
+The reset values of JOB_THRESHOLD hold the false alarms on an absent PRN
+to at most 1 % in every mode. A false alarm is a job that ends detected on
+a snapshot of receiver noise alone. A two-step job counts every coarse and
+fine test of all four factors, because a failed fine test hands the job to
+the next factor. An exhaustive job has one test, and a fold job the group
+test and, if that passes, the resolution test.
+
+Most two-step false alarms start at the first checkpoints of a coarse
+step, where the list holds the cells of one or two passes over a dwell of
+a few hundred samples and E5 is still low. The fine step then searches
+the window of a noise peak, and only its ratio can stop the job, so FINE
+is set above COARSE. COARSE alone decides an exhaustive job and the group
+test of a fold job, and it is kept close to 2 because it sets their
+detection rate.
+
+The values were chosen on noise snapshots of one seed set (3,016 with 5
+bins and 748 with 41 bins) and measured on snapshots of another by the
+fixed-point model (``make thresholds``), with one segment of 2046 samples,
+CHECKPOINT 2, bins of 500 Hz and a fold ratio of 4. The 5 bins of the
+detection runs are measured beside the 41 bins of the default search
+space, because lists of fewer cells pass their tests more easily. The
+results are listed below, with the one-sided 95 % Clopper-Pearson upper
+bound of each rate.
+
+==== ========== ============= ====== ============ ====== ==========
+Bins Mode       Tests per job Trials False alarms Rate   95 % bound
+==== ========== ============= ====== ============ ====== ==========
+5    exhaustive 1             1500   4            0.27 % 0.61 %
+5    two-step   243.9         1500   2            0.13 % 0.42 %
+5    fold       1             1500   0            0 %    0.20 %
+41   exhaustive 1             500    0            0 %    0.60 %
+41   two-step   796.0         500    1            0.20 % 0.95 %
+41   fold       1             500    0            0 %    0.60 %
+==== ========== ============= ====== ============ ====== ==========
+
+Tests per job is the mean number of list tests. A two-step job on noise
+runs nearly every coarse checkpoint of the four factors. The 41-bin rows
+rest on fewer trials, so their bounds are wide. On the selection set the
+same values gave no false alarm in 748 jobs of each mode with 41 bins, and
+3 exhaustive, 2 two-step and no fold false alarms in 3,016 jobs with 5
+bins.
 
 9 Power
 =======
@@ -2232,7 +2278,7 @@ Offset  Name              Type Reset       Fields
 0x114   JOB_CONTROL       RW   0x00000000  [1:0] MODE [2] FRESH
                                            [11:8] ENERGY_SHIFT
                                            [23:16] CHECKPOINT
-0x118   JOB_THRESHOLD     RW   0x02000200  [15:0] COARSE [31:16] FINE
+0x118   JOB_THRESHOLD     RW   0x02800220  [15:0] COARSE [31:16] FINE
 0x11C   JOB_PUSH          WO   -           any write pushes the job
 0x120   ACQ_STATUS        RO   0x00000000  [3:0] QUEUE_LEVEL [4] BUSY
                                            [5] CAPTURING [6] SNAP_VALID
