@@ -59,6 +59,12 @@ def parse_data(path):
     return points
 
 
+def checker_of(fields):
+    """Checker module of a cover point, without the suffix that Verilator
+    gives a module elaborated with other parameter values."""
+    return re.sub(r"__\w+$", "", fields.get("page", "").split("/", 1)[-1])
+
+
 def design_path(root, name):
     """File of a point relative to the repository root."""
     return os.path.relpath(os.path.normpath(root / name), root)
@@ -209,8 +215,7 @@ def main():
     for fields, count in points:
         path = design_path(root, fields["f"])
         if fields["t"] == "user":
-            checker = fields.get("page", "").split("/", 1)[-1]
-            key = (checker, fields.get("o", ""))
+            key = (checker_of(fields), fields.get("o", ""))
             covers[key] = covers.get(key, 0) + count
             continue
         if fields["t"] not in ("line", "branch") or not path.startswith("rtl/"):
@@ -222,7 +227,7 @@ def main():
     for test, test_points in sorted(per_test.items()):
         for fields, count in test_points:
             if fields["t"] == "user" and count:
-                hit_by[(fields.get("page", "").split("/", 1)[-1], fields.get("o", ""))].append(test)
+                hit_by[(checker_of(fields), fields.get("o", ""))].append(test)
 
     # Lines and branches per unit
     totals = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
