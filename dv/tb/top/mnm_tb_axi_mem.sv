@@ -34,6 +34,8 @@ module mnm_tb_axi_mem (
   logic [31:0] error_addr_lo    = '1;  // bursts starting in [lo, hi] get SLVERR
   logic [31:0] error_addr_hi    = '0;
   logic [1:0]  error_resp       = 2'b10;  // SLVERR, or EXOKAY as 2'b01
+  bit          b_gate           = 1'b0;   // when set, one response per credit
+  int unsigned b_credits        = 0;
 
   // ---------------------------------------------------------------------------
   // State
@@ -129,10 +131,11 @@ module mnm_tb_axi_mem (
 
       // response
       if (bvalid && bready) bvalid <= 1'b0;
-      if ((!bvalid || bready) && b_queue.size() != 0 && stall_cycles == 0) begin
+      if ((!bvalid || bready) && b_queue.size() != 0 && stall_cycles == 0 && (!b_gate || b_credits != 0)) begin
         if (b_wait == 0) begin
           burst_t done;
           done   = b_queue.pop_front();
+          if (b_gate) b_credits = b_credits - 1;
           bvalid <= 1'b1;
           bid    <= done.id;
           bresp  <= done.error ? error_resp : 2'b00;

@@ -102,6 +102,7 @@ localparam int unsigned HOST_MARK_LOW      = 48;
 localparam int unsigned HOST_MARK_SPACING  = 1200;
 localparam int unsigned HOST_FIFO_RECORDS  = 128;
 localparam int unsigned HOST_PEAK_RECORDS  = 121;
+localparam int unsigned HOST_LOST_RECORDS  = 8;
 localparam logic [31:0] HOST_MEAS_BASE     = 32'h2000_0000;
 localparam logic [31:0] HOST_BITS_BASE     = 32'h2800_0000;
 localparam logic [31:0] HOST_CODE_RATE     = 32'h4000_0000;
@@ -166,6 +167,7 @@ longint unsigned host_b_count = 0;
 int unsigned     host_outstanding = 0;
 longint unsigned host_tbase_taken = 0;
 longint unsigned host_tbase_taken_at_error = 0;
+longint unsigned host_aw_count_at_error = 0;
 longint          host_b_cycle = 0;
 longint unsigned host_aw_presented = 0;
 longint unsigned host_w_started = 0;
@@ -251,7 +253,10 @@ always @(posedge core_clk) begin
     if (bvalid && bready) begin
       host_b_count++;
       host_outstanding--;
-      if (bresp != 2'b00) host_tbase_taken_at_error = host_tbase_taken;
+      if (bresp != 2'b00) begin
+        host_tbase_taken_at_error = host_tbase_taken;
+        host_aw_count_at_error    = host_aw_count;
+      end
       if (host_trace) $display("[%0t] B %0d", $time, bresp);
       host_b_cycle = host_cycle_now() - 1;
     end
@@ -1723,6 +1728,227 @@ class host_tests;
   endtask
 
   // -------------------------------------------------------------------------
+  // top_axi_error_lost
+  // -------------------------------------------------------------------------
+  // The memory holds every response until the test releases it, so four
+  // bursts are outstanding when the error comes.
+  task host_hold_four(input longint unsigned aw_start, input string what);
+    int unsigned waited;
+    waited = 0;
+    while (host_aw_count < aw_start + 4 && waited < 4000) begin
+      @(posedge core_clk);
+      waited++;
+    end
+    core_cycles(50);
+    check_eq(host_aw_count - aw_start, 4, $sformatf("%s: bursts outstanding with the responses held", what));
+  endtask
+
+  task host_release_one(input string what);
+    longint unsigned taken;
+    int unsigned     waited;
+    taken = host_b_count;
+    axi_mem.b_credits = axi_mem.b_credits + 1;
+    waited = 0;
+    while (host_b_count == taken && waited < 4000) begin
+      @(posedge core_clk);
+      waited++;
+    end
+    check_eq(host_b_count, taken + 1, $sformatf("%s: held response taken", what));
+    core_cycles(8);
+  endtask
+
+  function int unsigned host_ring_index(input longint value);
+    return 32'(value % host_ring_size[0]);
+  endfunction
+
+  task host_error_round(input int unsigned position, input logic [1:0] response);
+    string           what;
+    logic [31:0]     wptr_start;
+    logic [31:0]     drops_start;
+    logic [31:0]     value;
+    longint unsigned aw_start;
+    int unsigned     lost;
+    int unsigned     kept;
+    int unsigned     count;
+
+    what = $sformatf("%s on outstanding burst %0d", response == 2'b01 ? "EXOKAY" : "SLVERR", position);
+    host_settle();
+    host_drain(0, count);
+    host_read(RING_MEAS + HOST_RING_WPTR, wptr_start);
+    host_read(RING_MEAS + HOST_RING_DROPS, drops_start);
+    host_write(HOST_IRQ_STATUS, 32'h7FF);
+    host_irq_level(1'b0, $sformatf("%s: irq low before the round", what));
+
+    // eight records, four bursts held
+    aw_start = host_aw_count;
+    axi_mem.b_credits   = 0;
+    axi_mem.b_gate      = 1'b1;
+    axi_mem.error_resp  = response;
+    axi_mem.error_burst = axi_mem.burst_count + position;
+    repeat (HOST_LOST_RECORDS) host_timemark(1'b1, HOST_MARK_LOW);
+    host_hold_four(aw_start, what);
+
+    // responses ahead of the failed burst
+    for (int unsigned index = 1; index < position; index++) begin
+      host_release_one(what);
+      host_expect(RING_MEAS + HOST_RING_WPTR, host_ring_index(wptr_start + index),
+                  $sformatf("%s: WPTR after OKAY %0d", what, index));
+      host_expect(RING_MEAS + HOST_RING_DROPS, drops_start, $sformatf("%s: DROPS after OKAY %0d", what, index));
+    end
+
+    // the failed burst
+    host_release_one(what);
+    lost = 32'(host_aw_count_at_error - (aw_start + position) + 1);
+    check(lost >= 1 && lost <= 4, $sformatf("%s: %0d records lost at the error", what, lost));
+    host_expect(RING_MEAS + HOST_RING_WPTR, host_ring_index(wptr_start + position - 1),
+                $sformatf("%s: WPTR at the failed record", what));
+    host_read(RING_MEAS + HOST_RING_STATUS, value);
+    check_eq(value[1:0], 2'b10, $sformatf("%s: ERROR set and RUN low", what));
+    host_expect(RING_MEAS + HOST_RING_DROPS, drops_start + 1, $sformatf("%s: failed record in DROPS", what));
+    host_read(HOST_STATUS, value);
+    check_eq(value[5], 1'b0, $sformatf("%s: STATUS.MRING_RUN low", what));
+    host_read(HOST_IRQ_STATUS, value);
+    check(value[HOST_IRQ_MRING_ERR], $sformatf("%s: MRING_ERR cause", what));
+    host_irq_level(1'b1, $sformatf("%s: irq high after the error", what));
+
+    // each discarded response counts its record as it arrives
+    for (int unsigned index = 1; index < lost; index++) begin
+      host_release_one(what);
+      host_expect(RING_MEAS + HOST_RING_DROPS, drops_start + 1 + index,
+                  $sformatf("%s: DROPS after discarded response %0d", what, index));
+      host_expect(RING_MEAS + HOST_RING_WPTR, host_ring_index(wptr_start + position - 1),
+                  $sformatf("%s: WPTR after discarded response %0d", what, index));
+    end
+    core_cycles(200);
+    check_eq(host_outstanding, 0, $sformatf("%s: no burst left outstanding", what));
+    check_eq(host_aw_count, host_aw_count_at_error, $sformatf("%s: no burst issued after the error", what));
+    axi_mem.b_gate      = 1'b0;
+    axi_mem.error_burst = 0;
+    axi_mem.error_resp  = 2'b10;
+
+    // stopped: new records are dropped without a SEQ number
+    repeat (2) host_timemark(1'b0);
+    core_cycles(100);
+    host_expect(RING_MEAS + HOST_RING_DROPS, drops_start + lost + 2, $sformatf("%s: DROPS with STOP_DROP", what));
+    host_read(RING_MEAS + HOST_RING_STATUS, value);
+    check_eq(value[3:0], (1 << HOST_ERROR) | (1 << HOST_STOP_DROP), $sformatf("%s: ERROR and STOP_DROP", what));
+    host_read(HOST_IRQ_STATUS, value);
+    check(value[HOST_IRQ_MRING_DROP], $sformatf("%s: MRING_DROP cause", what));
+    host_expect(RING_MEAS + HOST_RING_WPTR, host_ring_index(wptr_start + position - 1),
+                $sformatf("%s: WPTR held while stopped", what));
+
+    // records ahead of the failed one are valid, the lost ones took SEQ numbers
+    host_drain(0, count);
+    check_eq(count, position - 1, $sformatf("%s: records written before the error", what));
+    repeat (lost) host_marks.delete(0);
+    host_seq_skip = lost;
+
+    // resume at WPTR with the records kept in the FIFO
+    kept = HOST_LOST_RECORDS - (position - 1) - lost;
+    host_write(RING_MEAS + HOST_RING_STATUS, 32'h1E);
+    host_write(HOST_IRQ_STATUS, 32'h7FF);
+    host_write(RING_MEAS + HOST_RING_CTRL, 32'h1);
+    host_wait_unread(0, kept, 8000);
+    host_settle();
+    host_expect(RING_MEAS + HOST_RING_WPTR, host_ring_index(wptr_start + position - 1 + kept),
+                $sformatf("%s: WPTR after the kept records", what));
+    host_drain(0, count);
+    check_eq(count, kept, $sformatf("%s: kept records written from the failed slot", what));
+    check_eq(host_marks.size(), 0, $sformatf("%s: every kept record read", what));
+    host_expect(RING_MEAS + HOST_RING_DROPS, drops_start + lost + 2, $sformatf("%s: no drop after resuming", what));
+    host_expect(RING_MEAS + HOST_RING_STATUS, 1 << HOST_RUN, $sformatf("%s: ring running", what));
+    host_irq_level(1'b0, $sformatf("%s: irq low after resuming", what));
+  endtask
+
+  // BASE or SIZE written with four bursts outstanding
+  task host_rebase_round(input bit size_write);
+    string           what;
+    logic [31:0]     wptr_start;
+    logic [31:0]     drops_start;
+    logic [31:0]     value;
+    longint unsigned aw_start;
+    int unsigned     count;
+
+    what = size_write ? "SIZE written with bursts outstanding" : "BASE written with bursts outstanding";
+    host_settle();
+    host_drain(0, count);
+    host_read(RING_MEAS + HOST_RING_WPTR, wptr_start);
+    host_read(RING_MEAS + HOST_RING_DROPS, drops_start);
+    aw_start = host_aw_count;
+    axi_mem.b_credits = 0;
+    axi_mem.b_gate    = 1'b1;
+    repeat (HOST_LOST_RECORDS) host_timemark(1'b1, HOST_MARK_LOW);
+    host_hold_four(aw_start, what);
+
+    // one OKAY, and its slot is refilled from the FIFO
+    host_release_one(what);
+    host_expect(RING_MEAS + HOST_RING_WPTR, host_ring_index(wptr_start + 1), $sformatf("%s: WPTR after OKAY", what));
+    core_cycles(50);
+    check_eq(host_aw_count - aw_start, 5, $sformatf("%s: bursts issued", what));
+    host_drain(0, count);
+    check_eq(count, 1, $sformatf("%s: record before the write", what));
+
+    host_write(RING_MEAS + HOST_RING_CTRL, 32'h0);
+    if (size_write) begin
+      host_write(RING_MEAS + HOST_RING_SIZE, 32'd12);
+      host_ring_size[0] = 12;
+    end else begin
+      host_write(RING_MEAS + HOST_RING_BASE, HOST_MEAS_BASE + 32'h1000);
+      host_ring_base_addr[0] = HOST_MEAS_BASE + 32'h1000;
+    end
+    host_expect(RING_MEAS + HOST_RING_WPTR, 32'h0, $sformatf("%s: WPTR set to 0", what));
+    host_write(RING_MEAS + HOST_RING_RPTR, 32'h0);
+    host_ring_rptr[0] = 0;
+
+    // the four responses are discarded and their records counted
+    for (int unsigned index = 1; index <= 4; index++) begin
+      host_release_one(what);
+      host_expect(RING_MEAS + HOST_RING_DROPS, drops_start + index,
+                  $sformatf("%s: DROPS after discarded response %0d", what, index));
+      host_expect(RING_MEAS + HOST_RING_WPTR, 32'h0, $sformatf("%s: WPTR after discarded response %0d", what, index));
+    end
+    core_cycles(200);
+    check_eq(host_outstanding, 0, $sformatf("%s: no burst left outstanding", what));
+    check_eq(host_aw_count - aw_start, 5, $sformatf("%s: no burst issued while EN is 0", what));
+    host_read(RING_MEAS + HOST_RING_STATUS, value);
+    check_eq(value[1:0], 2'b00, $sformatf("%s: RUN and ERROR low", what));
+    axi_mem.b_gate = 1'b0;
+
+    // the kept records go to the new ring from slot 0
+    repeat (4) host_marks.delete(0);
+    host_seq_skip = 4;
+    host_write(RING_MEAS + HOST_RING_STATUS, 32'h1E);
+    host_write(RING_MEAS + HOST_RING_CTRL, 32'h1);
+    host_wait_unread(0, HOST_LOST_RECORDS - 5, 8000);
+    host_settle();
+    host_expect(RING_MEAS + HOST_RING_WPTR, HOST_LOST_RECORDS - 5, $sformatf("%s: WPTR after the kept records", what));
+    host_drain(0, count);
+    check_eq(count, HOST_LOST_RECORDS - 5, $sformatf("%s: kept records written from slot 0", what));
+    check_eq(host_marks.size(), 0, $sformatf("%s: every kept record read", what));
+    host_expect(RING_MEAS + HOST_RING_DROPS, drops_start + 4, $sformatf("%s: no drop after resuming", what));
+  endtask
+
+  task test_top_axi_error_lost();
+    int unsigned count;
+    host_begin();
+    host_write(HOST_IRQ_STATUS, 32'h7FF);
+    host_write(HOST_IRQ_ENABLE, (1 << HOST_IRQ_MRING_ERR) | (1 << HOST_IRQ_MRING_DROP));
+    host_ring_setup(0, HOST_MEAS_BASE, 16);
+
+    // a few records to start the SEQ check
+    repeat (3) host_timemark();
+    host_wait_unread(0, 3, 4000);
+    host_drain(0, count);
+
+    for (int unsigned position = 1; position <= 4; position++) host_error_round(position, 2'b10);
+    host_error_round(2, 2'b01);
+    host_rebase_round(1'b0);
+    host_rebase_round(1'b1);
+    host_write(HOST_IRQ_ENABLE, 32'h0);
+    host_end();
+  endtask
+
+  // -------------------------------------------------------------------------
   // top_axi_stall
   // -------------------------------------------------------------------------
   // 24 host-loop channels put 48 records in one block every millisecond, the
@@ -2326,6 +2552,7 @@ task automatic run_host_test(input string name, output bit known);
     "top_ring_full_bp":  tests.test_top_ring_full(1'b1);
     "top_axi_error":     tests.test_top_axi_error(1'b0);
     "top_axi_error_bp":  tests.test_top_axi_error(1'b1);
+    "top_axi_error_lost": tests.test_top_axi_error_lost();
     "top_axi_stall":     tests.test_top_axi_stall(1'b0);
     "top_axi_stall_bp":  tests.test_top_axi_stall(1'b1);
     "top_irq_coal":      tests.test_top_irq_coal(1'b0);
