@@ -93,6 +93,7 @@ def top_prep(args):
             for candidate in range(intended, intended + 6):
                 program = trk_case.program_for(line, made, candidate, time_start, rng)
                 program.reacq_enable = bool(int(values.get("reacq", 0)))
+                program.sbas = bool(int(values.get("sbas", 0)))
                 programs.append([channel, candidate] + trk_case.register_row(program))
             loop_init.append((channel, intended, float(made.satellites[index].doppler), index))
     with open(os.path.join(args.out, "programs.txt"), "w") as handle:
@@ -319,11 +320,14 @@ def bit_checks(tally, plan, made, series, got_bits, slot_of=None):
     minimum = int(plan["checks"].get("bits", {}).get("records", 1))
     for channel, _, _, sat_index in plan["loop_init"]:
         sat = made.satellites[sat_index]
+        period = sat.nav_period
         mine = [records.decode_bits(record) for record in got_bits if record.channel == channel]
         if not tally.check(len(mine) >= minimum, f"channel {channel}: {len(mine)} BITS records",
                            f"at least {minimum} expected") or not mine:
             continue
-        before = mine[0]["time"] + mine[0]["count"] * GPS_BIT_MS * SLOTS_PER_MS
+        tally.check(all(entry["sbas"] == (sat.nav == "sbas") for entry in mine),
+                    f"channel {channel}: BITS record SBAS flag", f"satellite navigation {sat.nav}")
+        before = mine[0]["time"] + mine[0]["count"] * period * SLOTS_PER_MS
         locked = [(time, meas) for time, meas in series.get(channel, []) if meas["phase_lock"] and time < before]
         if not tally.check(len(locked) >= 2, f"channel {channel}: no phase-locked MEAS record to resolve the sign"):
             continue
@@ -345,10 +349,10 @@ def bit_checks(tally, plan, made, series, got_bits, slot_of=None):
             offset = whole - epoch * gold.CODE_LENGTH
             tally.check(abs(offset) < 1.0, f"channel {channel}: BITS record time {entry['time']} is "
                         f"{offset:.2f} chip from a code epoch")
-            tally.check((epoch + sat.symbol_offset) % GPS_BIT_MS == 0,
+            tally.check((epoch + sat.symbol_offset) % period == 0,
                         f"channel {channel}: BITS record time {entry['time']} not on a bit edge",
                         f"code epoch {epoch}, symbol offset {sat.symbol_offset}")
-            first_symbol = (epoch + sat.symbol_offset) // GPS_BIT_MS
+            first_symbol = (epoch + sat.symbol_offset) // period
             for index in range(min(count, 32)):
                 want = sat.symbols[first_symbol + index] ^ int(inverted)
                 have = (entry["bits"] >> index) & 1
@@ -356,7 +360,8 @@ def bit_checks(tally, plan, made, series, got_bits, slot_of=None):
                 mismatched += int(have != want)
         tally.check(mismatched == 0, f"channel {channel}: {mismatched} of {total} bits differ from the sky",
                     f"carrier {'inverted' if inverted else 'upright'}, phase centre {centre:.3f} cycle")
-        print(f"figure: channel {channel} {total} bits in {len(mine)} BITS records equal the sky's navigation bits "
+        print(f"figure: channel {channel} {total} {'SBAS symbols' if sat.nav == 'sbas' else 'bits'} in "
+              f"{len(mine)} BITS records equal the sky's navigation data "
               f"({'inverted' if inverted else 'upright'}, carrier phase centre {centre:+.3f} cycle)")
 
 
