@@ -29,6 +29,7 @@ UPDATE_DELAY = hwloop.UPDATE_DELAY_BLOCKS
 GPS_BIT_MS = 20
 SNAPSHOT_SLOTS = 8
 ACC_KEYS = ("p_i", "p_q", "e_i", "e_q", "l_i", "l_q", "ve_i", "ve_q", "vl_i", "vl_q")
+JOB_WORDS = 7
 JOB_FIELDS = ("bin_count", "checkpoint_spacing", "doppler_centre", "doppler_step", "energy_shift", "fresh_capture",
               "g2_init", "mode", "segment_count", "segment_length", "tag", "threshold_coarse", "threshold_fine")
 EVENT_CAPTURE = 2
@@ -52,6 +53,19 @@ def loop_registers(entries):
                     raise ValueError(f"unknown loop register {name}")
                 out[name] = int(value) & MASK32
     return out
+
+
+def host_job(values, made):
+    """A host job of a case line: one exhaustive search of a snapshot with
+    FRESH = 0, centred on a satellite's Doppler or on a given one."""
+    prn = int(values["prn"])
+    doppler = float(values.get("doppler", 0.0))
+    if "sat" in values:
+        doppler = float(made.satellites[int(values["sat"])].doppler)
+    return acq.Job(g2_init=gold.g2_init(prn), tag=int(values["tag"]), doppler_centre=acq.doppler_word(doppler),
+                   doppler_step=acq.doppler_word(float(values.get("step_hz", 500.0))),
+                   bins=int(values.get("bins", 1)), segment_length=int(values.get("length", 2046)),
+                   segment_count=int(values.get("count", 1)))
 
 
 def top_prep(args):
@@ -100,6 +114,11 @@ def top_prep(args):
         for row in programs:
             handle.write(" ".join(str(int(value)) for value in row) + "\n")
 
+    host_jobs = [host_job(values, made) for kind, values in entries if kind == "job"]
+    with open(os.path.join(args.out, "host_jobs.txt"), "w") as handle:
+        for job in host_jobs:
+            handle.write(" ".join(str(word) for word in job.registers()[:JOB_WORDS]) + "\n")
+
     registers = loop_registers(entries)
     with open(os.path.join(args.out, "loop_regs.txt"), "w") as handle:
         for name, value in registers.items():
@@ -118,6 +137,10 @@ def top_prep(args):
         "dummy_slots": int(top.get("dummy_slots", 2048)),
         "loss_channel": int(top.get("loss_channel", -1)),
         "acq_bins": int(top.get("acq_bins", 41)),
+        "host_jobs": len(host_jobs),
+        "jobs_slot": int(round(float(top.get("jobs_ms", 0)) * SLOTS_PER_MS)),
+        "reacq_refusals": int(top.get("refusals", 0)),
+        "aborted_job": int(top.get("aborted_job", -1)),
     }
     if settings["horizon"] * BLOCK + 8 * BLOCK > tracking.size:
         raise ValueError("sky shorter than the run")
@@ -131,6 +154,7 @@ def top_prep(args):
         "loop_init": loop_init,
         "stops": {index: sat.stop_slot for index, sat in enumerate(made.satellites) if sat.stop_slot is not None},
         "checks": {values.get("name"): values for kind, values in entries if kind == "check"},
+        "host_jobs": [dataclasses.asdict(job) for job in host_jobs],
     }
     with open(os.path.join(args.out, "plan.json"), "w") as handle:
         json.dump(plan, handle, indent=1)
@@ -365,17 +389,79 @@ def bit_checks(tally, plan, made, series, got_bits, slot_of=None):
               f"({'inverted' if inverted else 'upright'}, carrier phase centre {centre:+.3f} cycle)")
 
 
-def reacq_checks(tally, plan, case_dir, got_meas, jobs, losses):
-    """The ACQ record of each reacquisition job against the search model run
-    on the snapshot that its capture took."""
-    time_start = plan["settings"]["time_start"]
-    stimulus = samples.read(os.path.join(case_dir, "stimulus.bin"))
+def capture_times(got_meas):
+    """Snapshot number to capture time, from the EVENT CAPTURE records."""
     captures = {}
     for record in got_meas:
         if record.type == records.EVENT:
             event = records.decode_event(record)
             if event["code"] == EVENT_CAPTURE:
                 captures[event["value"]] = event["time"]
+    return captures
+
+
+def model_acq_record(tally, stimulus, time_start, t0, search, snapshot):
+    """The search model's ACQ record of a job on the snapshot captured at t0,
+    or None if the model's snapshot stream does not start there."""
+    count = search.pass_samples
+    placed = fe.place(stimulus, [fe.Segment(time_start, 0, stimulus.size)], (count + 1) * SNAPSHOT_SLOTS,
+                      first_slot=t0)
+    path = fe.run(placed, fe.FeConfig(), first_slot=t0)
+    if not tally.check(path.snapshot_first * SNAPSHOT_SLOTS == t0 or path.snapshot_first == 0,
+                       "snapshot stream of the model starts at the capture"):
+        return None
+    return acq.run_job(search, path.snapshot[:count], snapshot=snapshot).record()
+
+
+def compare_acq(tally, what, record, want):
+    """An ACQ record against the model's, with the cycle count left out."""
+    have = records.Record(list(record.words))
+    have.words[2] &= 0xFF
+    want.words[2] &= 0xFF
+    trk_case.compare_lists(tally, f"{what} (cycles left out)", [have.without_seq()], [want.without_seq()])
+
+
+def host_job_checks(tally, plan, case_dir, got_meas):
+    """ACQ records of the host jobs, in push order. The aborted job is checked
+    for the fields that do not depend on the cycle of the abort, the others
+    against the search model on the host snapshot."""
+    time_start = plan["settings"]["time_start"]
+    stimulus = samples.read(os.path.join(case_dir, "stimulus.bin"))
+    captures = capture_times(got_meas)
+    jobs = plan["host_jobs"]
+    results = [record for record in got_meas if record.type == records.ACQ and record.generation < hwloop.REACQ_TAG]
+    tally.check(len(results) == len(jobs), f"{len(results)} ACQ records of host jobs", f"{len(jobs)} pushed")
+    aborted = int(plan["settings"].get("aborted_job", -1))
+    snapshot = None
+    for index, (record, fields) in enumerate(zip(results, jobs)):
+        decoded = records.decode_acq(record)
+        tally.check(decoded["tag"] == fields["tag"], f"host ACQ record {index} tag 0x{decoded['tag']:02x}",
+                    f"job tag 0x{fields['tag']:02x}")
+        snapshot = decoded["snapshot"] if snapshot is None else snapshot
+        tally.check(decoded["snapshot"] == snapshot, f"host job 0x{fields['tag']:02x} on snapshot "
+                    f"{decoded['snapshot']}", f"first host job on {snapshot}")
+        if index == aborted:
+            tally.check(decoded["status"] == 2 and decoded["step"] == 0 and (record.words[1] >> 29) == 0,
+                        f"host job 0x{fields['tag']:02x} ended aborted in the exhaustive search",
+                        f"status {decoded['status']}, step {decoded['step']}, factor {record.words[1] >> 29}")
+            continue
+        if not tally.check(snapshot in captures, f"EVENT CAPTURE of snapshot {snapshot} in the ring"):
+            continue
+        want = model_acq_record(tally, stimulus, time_start, captures[snapshot], acq.Job(**fields), snapshot)
+        if want is None:
+            continue
+        compare_acq(tally, f"ACQ record of host job tag 0x{fields['tag']:02x}", record, want)
+        status = {0: "detected", 1: "not detected", 2: "aborted", 3: "rejected"}[decoded["status"]]
+        print(f"figure: host job tag 0x{fields['tag']:02x} on snapshot {snapshot}: {status}, "
+              f"E1 {decoded['energies'][0]}, E5 {decoded['energies'][4]}")
+
+
+def reacq_checks(tally, plan, case_dir, got_meas, jobs, losses):
+    """The ACQ record of each reacquisition job against the search model run
+    on the snapshot that its capture took."""
+    time_start = plan["settings"]["time_start"]
+    stimulus = samples.read(os.path.join(case_dir, "stimulus.bin"))
+    captures = capture_times(got_meas)
     results = [record for record in got_meas if record.type == records.ACQ and record.generation >= hwloop.REACQ_TAG]
     taken = [job for job in jobs if job[-1]]
     tally.check(len(results) == len(taken), f"{len(results)} ACQ records of reacquisition jobs",
@@ -395,20 +481,10 @@ def reacq_checks(tally, plan, case_dir, got_meas, jobs, losses):
                          checkpoint=fields["checkpoint_spacing"], energy_shift=fields["energy_shift"],
                          mode=fields["mode"], fresh=bool(fields["fresh_capture"]),
                          threshold_coarse=fields["threshold_coarse"], threshold_fine=fields["threshold_fine"])
-        count = search.pass_samples
-        placed = fe.place(stimulus, [fe.Segment(time_start, 0, stimulus.size)], (count + 1) * SNAPSHOT_SLOTS,
-                          first_slot=t0)
-        path = fe.run(placed, fe.FeConfig(), first_slot=t0)
-        if not tally.check(path.snapshot_first * SNAPSHOT_SLOTS == t0 or path.snapshot_first == 0,
-                           "snapshot stream of the model starts at the capture"):
+        want = model_acq_record(tally, stimulus, time_start, t0, search, snapshot)
+        if want is None:
             continue
-        nibbles = path.snapshot[:count]
-        want = acq.run_job(search, nibbles, snapshot=snapshot).record()
-        have = records.Record(list(record.words))
-        have.words[2] &= 0xFF
-        want.words[2] &= 0xFF
-        trk_case.compare_lists(tally, f"ACQ record of job tag 0x{fields['tag']:02x} (cycles left out)",
-                               [have.without_seq()], [want.without_seq()])
+        compare_acq(tally, f"ACQ record of job tag 0x{fields['tag']:02x}", record, want)
         status = {0: "detected", 1: "not detected", 2: "aborted", 3: "rejected"}[decoded["status"]]
         print(f"figure: reacquisition job tag 0x{fields['tag']:02x} on snapshot {snapshot} captured at receiver "
               f"time {t0}: {status}, E1 {decoded['energies'][0]}, E5 {decoded['energies'][4]}")
@@ -434,6 +510,17 @@ def closed_inputs(case_dir, plan):
             "registers": plan["registers"]}
 
 
+def queue_after_refusals(refusals):
+    """Acceptance by a job queue that the host keeps full through the first
+    reacquisition offers and then frees."""
+    offers = [0]
+
+    def accepts(job):
+        offers[0] += 1
+        return offers[0] > refusals
+    return accepts
+
+
 def closed_run(case_dir, plan, inputs):
     horizon = inputs["horizon"]
     tracking = np.fromfile(os.path.join(case_dir, "tracking_all.bin"), dtype=np.uint8)
@@ -443,7 +530,8 @@ def closed_run(case_dir, plan, inputs):
     in_range = [commit for commit in commits if commit.block <= horizon]
     epochs = tbase.epoch_slots(inputs["meas"][0][0], plan["settings"]["period_ms"], horizon * SLOTS_PER_BLOCK)
     latches = [tbase.latch_sample(slot) for slot in epochs]
-    return hwloop.run_closed_loop(stream, in_range, horizon, config=config, latches=latches)
+    unit = hwloop.LoopUnit(config, queue_accepts=queue_after_refusals(plan["settings"].get("reacq_refusals", 0)))
+    return hwloop.run_closed_loop(stream, in_range, horizon, unit=unit, latches=latches)
 
 
 def top_model(args):
@@ -515,6 +603,8 @@ def top_check(args):
     in_range = [commit for commit in commits if commit.block <= horizon]
     closed = closed_from_model(args.dir, plan) if epochs else None
     tally.note("model: closed-loop run " + ("made beside the simulation" if closed is not None else "made now"))
+    if closed is None and epochs:
+        closed = closed_run(args.dir, plan, closed_inputs(args.dir, plan))
     expected = hwloop.expected_records(stream, in_range, horizon, epochs, offsets, config=config, closed=closed)
     closed = expected["closed"]
     tally.note(f"model: {len(closed.dumps)} dumps, {len(closed.updates)} updates, "
@@ -542,6 +632,11 @@ def top_check(args):
         bit_checks(tally, plan, made, series, got_bits)
     if jobs:
         reacq_checks(tally, plan, args.dir, got_meas, jobs, losses)
+    if plan.get("host_jobs"):
+        host_job_checks(tally, plan, args.dir, got_meas)
+    refusals = settings.get("reacq_refusals", 0)
+    refused = sum(1 for job in jobs if not job[-1])
+    tally.check(refused == refusals, f"model refused {refused} reacquisition offers", f"{refusals} intended")
     return tally.done()
 
 

@@ -214,7 +214,8 @@ endtask
 
 // Drain both rings, check the counters of the bit and lock stage, and hand
 // the run to the model.
-task automatic hw_finish(input logic [31:0] lost_mask, input int unsigned pushed);
+task automatic hw_finish(input logic [31:0] lost_mask, input int unsigned pushed,
+                         input int unsigned refused = 0);
   logic [31:0] value;
   int unsigned headers;
   trk_ring_poll();
@@ -236,7 +237,7 @@ task automatic hw_finish(input logic [31:0] lost_mask, input int unsigned pushed
   reg_read(HW_REACQ_PUSHED, value);
   check_eq(value, pushed, "REACQ_PUSHED");
   reg_read(HW_REACQ_REFUSED, value);
-  check_eq(value, 0, "REACQ_REFUSED");
+  check_eq(value, refused, "REACQ_REFUSED");
   reg_read(HW_REACQ_CANCELED, value);
   check_eq(value, 0, "REACQ_CANCELLED");
   check_eq(hw_lost_seen, lost_mask, "LOST_STATUS read at the loss-of-lock interrupts");
