@@ -1676,7 +1676,7 @@ class host_tests;
     // later records are dropped until EN is written again
     repeat (3) host_timemark(1'b0);
     core_cycles(100);
-    host_expect(RING_MEAS + HOST_RING_DROPS, 32'd3, "STOP_DROP count");
+    host_expect(RING_MEAS + HOST_RING_DROPS, 32'd4, "failed record and STOP_DROP count");
     host_expect(RING_MEAS + HOST_RING_STATUS, (1 << HOST_ERROR) | (1 << HOST_STOP_DROP), "STOP_DROP");
     host_read(HOST_IRQ_STATUS, value);
     check(value[HOST_IRQ_MRING_DROP], "MRING_DROP cause");
@@ -1711,7 +1711,7 @@ class host_tests;
                                                        queued, lost));
     kept    = queued - 2 - lost;
     host_expect(RING_MEAS + HOST_RING_WPTR, wptr + 1, "WPTR at the second of four records");
-    host_expect(RING_MEAS + HOST_RING_DROPS, drops + 4 - queued, "records dropped after the stop");
+    host_expect(RING_MEAS + HOST_RING_DROPS, drops + 1 + lost + 4 - queued, "records lost and dropped after the stop");
     repeat (1 + lost) host_marks.delete(1);
     repeat (4 - queued) void'(host_marks.pop_back());
     host_drain(0, count);
