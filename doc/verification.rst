@@ -52,7 +52,10 @@ behavioural models of the front end, the SoC power controller and an AXI
 memory with random backpressure and error responses, and a host-firmware
 task layer. Its tests compare the ring records in memory with the model's
 expected files, and they cover each clock domain's reset alone in
-mid-traffic, with an access in the first cycle after it.
+mid-traffic, with an access in the first cycle after it. The memory model
+can also hold its write responses and release them one at a time, so that
+a test chooses which of four outstanding bursts gets an error and reads
+the ring registers after each response.
 
 1.4 Common rules
 ----------------
@@ -104,9 +107,11 @@ List                  Contents
                       top-level searches
 ``trk.list``          engines and code generators, top-level tracking
 ``trk_path.list``     tracking path with the hardware loops closed
-``hwloop.list``       loss of lock and reacquisition at the top level
-``host.list``         registers, refusals, rings, AXI errors and stalls,
-                      interrupts and resets at the top level
+``hwloop.list``       loss of lock, reacquisition offers refused by a full
+                      queue and retried, and SBAS symbol sync at the top level
+``host.list``         registers, refusals, rings, AXI errors on each of four
+                      outstanding bursts and stalls, interrupts and resets at
+                      the top level
 ``sleep.list``        sleep and wake at the top level
 ===================== ==========================================================
 
