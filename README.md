@@ -811,10 +811,6 @@ point is listed as a known miss.
   RPTR moving only forward), because PDR did not close them in 15
   minutes. The context ownership of the engines, the acquisition job queue
   and the sample FIFO have no proof.
-- After an AXI error response the failed record, the bursts already in
-  flight and one burst issued in the cycle of the error are written past
-  WPTR, are never rewritten and are not counted in DROPS. Section 10.3
-  implies this but does not say it.
 - The count table of `mnm_tbase` has no reset and is cleared by a 24-cycle
   sweep after reset, so a propagation report in those cycles would be
   lost. A checker asserts that none comes.
