@@ -1228,7 +1228,7 @@ class host_tests;
     host_expect(RING_MEAS + HOST_RING_WPTR, 32'h1, "WPTR of a full ring");
     status = (1 << HOST_RUN) | (1 << HOST_ERROR) | (1 << HOST_FULL_DROP) | (1 << HOST_STOP_DROP);
     host_expect(RING_MEAS + HOST_RING_STATUS, status, "ring status after error and drops");
-    host_expect(RING_MEAS + HOST_RING_DROPS, 32'd2, "DROPS after a full-ring drop");
+    host_expect(RING_MEAS + HOST_RING_DROPS, 32'd3, "DROPS after a lost and a full-ring drop");
     host_drain(0, count);
 
     // interrupt line against the enables
@@ -1262,7 +1262,7 @@ class host_tests;
       status[bit_index] = 1'b0;
       host_expect(RING_MEAS + HOST_RING_STATUS, status, $sformatf("ring status after clearing bit %0d", bit_index));
     end
-    host_expect(RING_MEAS + HOST_RING_DROPS, 32'd2, "DROPS kept by status clears");
+    host_expect(RING_MEAS + HOST_RING_DROPS, 32'd3, "DROPS kept by status clears");
     host_write(RING_BITS + HOST_RING_STATUS, 32'h1F);
     host_expect(RING_BITS + HOST_RING_STATUS, 32'h0, "bit ring status");
 
