@@ -517,13 +517,53 @@ RAM outputs over its capacitance limit. The macro halo is 40 um, because
 with 20 um global routing of `mnm_snap` could not clear the channel between
 two banks whose pin edges face each other.
 
-| Unit | Cells placed | Std-cell area, utilization | Routed, DRC | Setup slow / fast (ns) | Hold slow / fast (ns) | Run time | Make target |
-|---|---|---|---|---|---|---|---|
-| `mnm_codegen` | 3,072 | 40,813 um2, 48.0 % | yes, 0 | 1.735 / 5.712 | 0.334 / 0.112 | 7,552 s | `make pnr PNR_UNITS=mnm_codegen` |
+A port of a unit meets a flop of a neighbouring unit on the same clock
+tree, so the SDC takes every port delay from a virtual copy of the port's
+clock that carries an insertion delay of 0.30 ns, the tree latency of the
+smaller units at the fast corner. Maximum delays are 30 % of the period.
+Minimum delays are a neighbour's clock-to-Q at the fast corner (0.10 ns)
+on inputs and its hold time, which the library gives as negative and is
+taken as zero, on outputs. The earlier rule took minimum delays from the
+ideal edge. It put 337 hold buffers into `mnm_codegen` at its outputs,
+and the present rule 252, on input paths that reach a flop with no logic,
+which come from the 0.2 ns hold margin of the repair rather than from the
+port delays.
 
-`mnm_pwr` and `mnm_snap` reached detailed routing, with positive setup and
-hold slack at both corners after global routing, and were stopped there.
-No other unit has been laid out.
+The earlier layout of `mnm_codegen` took 7,552 s. Run again alone on an
+idle machine with 8 threads, synthesis took 11 s, the floorplan 7 s,
+placement 26 s, clock-tree synthesis 14 s and global routing 95 s, and
+detailed routing left 1,699 violations after its first pass (2.5 min)
+and 5 after its fifth, where it stayed up to its 27th iteration, 31
+minutes in all, when it was stopped. Other builds loaded the machine
+from the third pass on. All 5 were Metal3 spacing violations between pins
+placed at the die edge and the via stacks of the platform's core ring, which with the
+platform's core margin of 17.5 um reaches to 1 um of the edge. The router
+cannot move a pin or the ring, so it ran towards its 64 iterations. The
+core margin is now 25 um (`syn/config.mk`), and the same unit then routed
+with no violation after 4 iterations. Two other settings were needed for
+the units with SRAM macros. The flow's own makefile misses an order
+between stages under a jobserver, so `make pnr` runs each unit's stages
+one after another and `make -jN pnr` still runs N units side by side. The
+macros block Metal2 to Metal4, so no vertical route could cross one, and
+global routing of `mnm_tbase` overflowed 2,924 times around the ends of
+its 700 um wide count table macro. TopMetal1, which is vertical, is now a
+routing layer, and the overflow fell to 232, still a failure.
+
+The table below gives each unit that `make pnr` has finished or failed on
+with these settings (`make pnr PNR_UNITS=<unit>`), with the tree it ran on.
+
+| Unit | Tree | Cells placed | Std-cell area, utilization | Routed, DRC | Setup slow / fast (ns) | Hold slow / fast (ns) | Run time | Result |
+|---|---|---|---|---|---|---|---|---|
+| `mnm_codegen` | `5611719`, routing to Metal5 | 3,000 | 39,656 um2, 46.7 % | yes, 0 | 3.908 / 6.663 | 0.470 / 0.192 | 3,471 s, 2 threads, load average about 30 | pass |
+| `mnm_tbase` | `5611719` and `5d0b3ba` | | | global routing overflow 2,924, then 232 with TopMetal1 | | | 20 and 16 min of global routing | fail, two attempts |
+
+`mnm_loop` and the 16-lane `mnm_acqcorr` (tree `5d0b3ba`) had passed
+global routing with TopMetal1 and were in detailed routing, and
+`mnm_pwr`, `mnm_snap` and `mnm_fe` (tree `394d715`) were in global
+routing, when this tree was submitted, so they have no result. They ran
+beside each other and beside the other work of this tree at load averages
+of 15 to 40. `mnm_acqctl`, `mnm_trkeng`, `mnm_host` and `mnm_loop_post`
+have not been laid out with these settings.
 
 The whole correlator is about 200,000 cells, far past the 40,000 that one
 layout may hold, so `make pnr` lays `mnm_acqcorr` out at 16 of its 256
@@ -533,8 +573,9 @@ and `make synth-sta` keep all 256 lanes in the whole block. `make synth
 TOP=mnm_acqcorr` runs the same synthesis alone and gave the row below.
 Each lane is 677 cells, and the code store, the drain with its
 noncoherent memory in flip-flops and the pass control are the other
-26,733. The same run at 32 lanes gave 50,351 cells. The reduced
-correlator has not been laid out yet.
+26,733. The same run at 32 lanes gave 50,351 cells. The layout of the
+reduced correlator had not finished when this tree was submitted (see
+above).
 
 | Unit | Lanes | Cells | Flow time of synthesis | Make target |
 |---|---|---|---|---|
@@ -697,9 +738,9 @@ simulation that binds the checkers runs it.
 
 Cover runs show that these depths reach four bursts outstanding, a WPTR
 wrap, a FULL_DROP, a burst after an error and a resume, and the second
-record of a ring on W. `make formal` took 60 s in the final run of
-`.ci/run`, before the queue, sample FIFO and context ownership proofs
-were added.
+record of a ring on W. `make formal` took 821 s of wall time in the final
+run of `.ci/run` on this tree, four proofs at a time, 660 s of it in
+`acq_queue_cover_bound`.
 
 The queue proofs drive `mnm_acqctl` (`QUEUE_DEPTH` of 3, against 8 in
 `mnm_top`) from a host that writes its registers under the APB timing and
@@ -922,24 +963,32 @@ point is listed as a known miss.
   SymbiYosys miters in `dv/mutants/equiv/`, not by eqy or mcy as the
   requirements name. eqy was not tried, because each equivalence holds
   only from reset. The two waivers allowed are used.
-- `make pnr` has passed for `mnm_codegen` only. `mnm_pwr` and `mnm_snap`
-  reached detailed routing, the other units have not been run, and a unit
-  above about 5,000 cells needs several hours on this machine, most of it
-  in the router's pin access. `mnm_acqcorr` is laid out at 16 lanes only,
-  so the paths that grow with the lane count (the OR of the lane sums into
-  the drain and the broadcast shift enable and code chips) are timed at
-  256 lanes by `make sta` and `make synth-sta` alone. Neither has timed
-  the correlator since `LANES` became a parameter: `make sta
-  STA_UNITS=mnm_acqcorr` was stopped after 20 minutes, still in mapping
-  on a loaded machine. Units laid out alone
-  do not cover the paths between units. The port minimum delays are taken from an ideal clock edge, which put
-  528 hold buffers into `mnm_pwr`.
+- `make pnr` has passed for `mnm_codegen` only, on a tree before
+  TopMetal1 became a routing layer. `mnm_tbase` failed global routing
+  twice (overflow 2,924 when routing to Metal5, 232 with TopMetal1). Its
+  700 um wide count table macro sits along one edge of the die and routes
+  crowd around its ends. A macro placement away from the pin edges, or
+  letting detailed routing take the last overflow, has not been tried.
+  `mnm_loop`, the 16-lane `mnm_acqcorr`, `mnm_pwr`, `mnm_snap` and
+  `mnm_fe` were started and had not finished when this tree was
+  submitted, and `mnm_acqctl`, `mnm_trkeng`, `mnm_host` and
+  `mnm_loop_post` have not been run with the present settings. A layout
+  run beside other work takes several times as long as on an idle
+  machine. `mnm_acqcorr` is laid out at 16 lanes only, so the paths that
+  grow with the lane count (the OR of the lane sums into the drain and the
+  broadcast shift enable and code chips) are timed at 256 lanes by `make
+  sta` and `make synth-sta` alone. Neither has timed the correlator since
+  `LANES` became a parameter: `make sta STA_UNITS=mnm_acqcorr` was stopped
+  after 20 minutes, still in mapping on a loaded machine. Units laid out
+  alone do not cover the paths between units. The hold buffers that
+  remain at unit inputs come from the 0.2 ns hold margin of the repair.
 - The context RAM outputs of `mnm_trkeng` are buffered before repair and
   are within their capacitance limit in `make sta`, but have not been
   checked after a layout.
-- `make gl` ran on the netlist of the previous tree, with zero delays and
-  an `aon_clk` of 32 core periods, not on a routed netlist or on this
-  tree's netlist.
+- `make gl` and `make synth-sta` ran on the netlist of an earlier tree,
+  `make gl` with zero delays and an `aon_clk` of 32 core periods, not on a
+  routed netlist or on this tree's netlist. `make synth` of this tree was
+  started and had not finished when the tree was submitted.
 - The host record proofs are bounded (depths 10 to 23), with a reduced
   environment (2 of 5 sources, rings of up to 4 records, 2-slot FIFOs, a
   slave that may answer before the last W beat in the WPTR proof, RPTR
