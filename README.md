@@ -330,11 +330,14 @@ of wall time (39 s of simulator CPU time) against 16 s (14 s) on one
 thread, and the first 700,000 cycles of `top_acq_search` took 445 s
 (335 s) against 100 s (72 s). Every bench therefore runs on one thread.
 
-`.ci/run` on a fresh clone of this tree, before its README commit, with
-an empty home folder and an empty compiler cache, passed in 16 min 37 s of
-wall time (102 min of CPU time) on the machine with two niced long runs
-beside it: lint, elab, 469 model checks, the proofs (60 s), 121 tests on
-the coverage builds with the coverage report (671 s) and 49 mutant rows.
+`.ci/run` on a fresh clone of this tree, before its README commits, with
+an empty home folder and an empty compiler cache, passed in 38 min 21 s of
+wall time (227 min of CPU time) with five layout runs and a synthesis
+beside it at the lowest priority: lint, elab, 493 model checks, the
+proofs (821 s), 134 tests on the coverage builds with the coverage report
+and 49 mutant rows (45 killed, 2 proved equivalent, 2 waived). An earlier
+run on a tree without the top-level tests of this tree passed the same
+stages in 16 min 37 s on a machine with two niced long runs beside it.
 The top-level bench built in 271 s, against 1,680 s before its tasks moved
 into class methods. An earlier `make ci JOBS=4` under a load average of 30
 to 40 spent 943 s of simulator CPU time in all, led by `top_pwr_job`
@@ -698,15 +701,15 @@ Thirty were drawn by `dv/mutants/draw.sh`, three per unit, and 19 were
 chosen by hand on lines of the loop filters, the bit and lock stage, the
 two-step search and fold, and the sleep and wake logic. In the last run of
 `make mutants` (inside the final `.ci/run` on this tree), 45 rows were
-killed, two survived as waived equivalents and two as known survivors.
-Those two (`mnm_fe_agc.sv:48` and `mnm_pwr_cal.sv:67`) each change a reset
-value, and they are now proved equivalent by the miters
-`dv/mutants/equiv/fe_agc_reset.sby` and `pwr_cal_reset.sby`, which run
+killed, two were proved equivalent and two survived as waived
+equivalents. The two proved equivalent (`mnm_fe_agc.sv:48` and
+`mnm_pwr_cal.sv:67`) each change a reset value, and the miters
+`dv/mutants/equiv/fe_agc_reset.sby` and `pwr_cal_reset.sby` run
 both modules from reset on the same free inputs, with resets free
 afterwards, and prove the outputs equal by PDR. Run alone (`make mutants`
 on a table of those two rows, niced, two rows at a time, load average
-about 35), both were proved equivalent, in 227 s and 128 s. The full table
-was not rerun. The model's own checks (`make model`)
+about 35), both were proved equivalent, in 227 s and 128 s. The model's
+own checks (`make model`)
 compare it with physics: loop pull-in, fixed against floating point, C/N0
 within 1 dB at 35 and 45 dB-Hz, bits equal to the sky's, loss of lock when
 the signal is removed, and every search surface against an FFT
@@ -830,34 +833,32 @@ it alone, at a load average of about 30.
 | a taken commit stays pending in `mnm_trkeng_sched`, so it would be merged again | `a_pending` at step 7 |
 | `held` of `mnm_trkeng_prop` rises without waiting for idle engines, so propagation starts during the last block | the auxiliary `a_held_idle` at step 6, and `a_prop_read_free` at step 8 without the auxiliary invariants |
 
-`make coverage` gave the figures below, per unit, over the 121 tests of
-`make test` in the final run of `.ci/run` on this tree. Exclusions remove
-the checker modules, the protocol checkers, the SRAM macro models, the
-simulation-only backdoor tasks of the RAM wrapper, the scan bypass of the
-reset synchronizer and the default arms of nine state machines, each with
-its reason in `dv/coverage/exclusions.txt`.
+`make coverage` gave the figures below, per unit, over the 134 tests of
+`make test` in the final run of `.ci/run` on this tree, before its README
+commits. Exclusions remove the checker modules, the protocol checkers,
+the SRAM macro models, the simulation-only backdoor tasks of the RAM
+wrapper, the scan bypass of the reset synchronizer and the default arms
+of nine state machines, each with its reason in
+`dv/coverage/exclusions.txt`.
 
 | Unit | Lines | Branches |
 |---|---|---|
 | Common wrappers | 27/27, 100 % | 40/40, 100 % |
 | `mnm_acqcorr` | 45/45, 100 % | 124/124, 100 % |
-| `mnm_acqctl` | 106/108, 98.1 % | 160/162, 98.8 % |
+| `mnm_acqctl` | 110/112, 98.2 % | 168/170, 98.8 % |
 | `mnm_codegen` | 16/16, 100 % | 18/18, 100 % |
 | `mnm_fe` | 76/76, 100 % | 73/76, 96.1 % |
 | `mnm_host` | 246/246, 100 % | 202/204, 99.0 % |
 | `mnm_loop` | 450/457, 98.5 % | 214/214, 100 % |
-| `mnm_loop_post` | 64/66, 97.0 % | 137/140, 97.9 % |
+| `mnm_loop_post` | 66/66, 100 % | 149/152, 98.0 % |
 | `mnm_pwr` | 74/74, 100 % | 119/122, 97.5 % |
 | `mnm_snap` | 53/55, 96.4 % | 62/62, 100 % |
 | `mnm_tbase` | 134/137, 97.8 % | 170/174, 97.7 % |
 | `mnm_trkeng` | 95/102, 93.1 % | 218/220, 99.1 % |
-| Total | 1386/1409, 98.4 % | 1537/1556, 98.8 % |
+| Total | 1392/1413, 98.5 % | 1557/1576, 98.8 % |
 
-Of the 38 cover points of `doc/verification.rst` at the time of that run,
-37 were hit. The miss, `c_bits_with_loss`, and the two points added since
-for a DISABLE (`c_disable_filling`, `c_disable_dump_ignored`) were then hit
-by `loop_post` alone on a coverage build. The table above was not rerun
-with them.
+Every one of the 42 cover points of `doc/verification.rst` was hit in that
+run, and none is listed as a known miss.
 
 `make gl` simulates the netlist of `make synth` in Icarus Verilog with the
 PDK's cell models and the SRAM models of `rtl/common/sim`, from X. After
@@ -874,8 +875,9 @@ periods.
 ## Known issues
 
 The items below are open. Tests marked `known` in the lists run in CI and
-are reported without failing it. No test is marked `known`, and no cover
-point is listed as a known miss.
+are reported without failing it. No test is marked `known`, no cover
+point is listed as a known miss, and one proof (`acq_queue_flush`) is
+marked `known` in `dv/formal/proofs.list`.
 
 - Duty cycling needs settled loops. With the reset PLL gains (damping
   0.215) the filter frequency is still about 2 Hz off after 500 ms of
