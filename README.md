@@ -560,10 +560,11 @@ with these settings (`make pnr PNR_UNITS=<unit>`), with the tree it ran on.
 | `mnm_codegen` | `5611719`, routing to Metal5 | 3,000 | 39,656 um2, 46.7 % | yes, 0 | 3.908 / 6.663 | 0.470 / 0.192 | 3,471 s, 2 threads, load average about 30 | pass |
 | `mnm_tbase` | `5611719` and `5d0b3ba` | | | global routing overflow 2,924, then 232 with TopMetal1 | | | 20 and 16 min of global routing | fail, two attempts |
 
-`mnm_loop` and the 16-lane `mnm_acqcorr` (tree `5d0b3ba`) had passed
-global routing with TopMetal1 and were in detailed routing, and
-`mnm_pwr`, `mnm_snap` and `mnm_fe` (tree `394d715`) were in global
-routing, when this tree was submitted, so they have no result. They ran
+`mnm_loop` and the 16-lane `mnm_acqcorr` (tree `5d0b3ba`), and
+`mnm_snap` and `mnm_fe` (tree `394d715`), had passed global routing with
+TopMetal1 and were in detailed routing, and `mnm_pwr` (tree `394d715`)
+was in global routing, when this tree was submitted, so they have no
+result. They ran
 beside each other and beside the other work of this tree at load averages
 of 15 to 40. `mnm_acqctl`, `mnm_trkeng`, `mnm_host` and `mnm_loop_post`
 have not been laid out with these settings.
