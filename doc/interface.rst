@@ -17,9 +17,7 @@ results are written as 32-byte records into rings in system memory by an
 AXI4 write master, and software programs the block over APB.
 
 This document specifies what is seen at the ports and registers. Every
-number that a test needs is given here once. Features marked *not yet
-built* are specified so that the rest of the design can rely on them, and
-their registers are not mapped in this version.
+number that a test needs is given here once.
 
 1.1 Units
 ---------
@@ -92,12 +90,21 @@ Reset          Effect
                ``awvalid`` and ``wvalid`` are low while it is asserted.
 ``aon_rst_n``  The tick counter restarts at 0 and ``core_clk_req`` is
                asserted. Core logic sees the tick count jump, and a running
-               calibration window is discarded (Section 9.3).
+               calibration window is discarded (Section 9.3). A sleep in
+               progress ends with receiver time marked unknown (Section
+               9.5.6).
 ============== ===============================================================
 
 No port accepts a transfer while the logic behind it is in reset. The
 first APB access may start in the first ``core_clk`` cycle after the
 synchronized core reset is released.
+
+While the core reset is asserted, every ``core_clk`` output is 0 except
+``acq_iso_en`` and ``snap_iso_en``, which are 1, and the AXI fields that
+Section 3 gives as constants. ``pready`` and ``bready`` stay low in the
+first cycle after the release and are high from the second. ``awaddr``,
+``wdata`` and ``wlast`` are not reset and are defined only while their
+valid is high. ``core_clk_req`` is 1 while the AON reset is asserted.
 
 The ACQ power domain has its own reset, driven by ``mnm_pwr``
 (Section 9.2), which is asserted whenever the domain is off and is
@@ -175,7 +182,8 @@ the ACQ and SNAP requests at once, so the SoC power controller must accept
 a request that falls before its acknowledge has risen. ``core_clk_req``
 falls only in sleep entry and rises at the end of the sleep (Section
 9.5.3). ``aon_wake_req`` ends a sleep and is readable in
-PWR_STATUS.WAKE_REQ.
+PWR_STATUS.WAKE_REQ. The AON domain samples it without a synchronizer, so
+it must be driven from ``aon_clk``.
 
 4 Sample Path
 =============
