@@ -2237,8 +2237,9 @@ unit sees it low before the dump's effects are complete.
 10.1 APB
 --------
 
-The APB slave is zero wait state: ``pready`` is high in every access
-phase except during core reset. ``paddr[1:0]`` are ignored. An access gets
+The APB slave is zero wait state: ``pready`` is low during core reset and
+in the first cycle after it, and high in every later cycle.
+``paddr[1:0]`` are ignored. An access gets
 ``pslverr`` (and a write has no effect) if its address is not mapped, if
 it writes a read-only register, or for the refusals given with each
 register. A read of a write-only register returns 0.
@@ -2247,7 +2248,10 @@ register. A read of a write-only register returns 0.
 -----------------
 
 The registers are listed below with their reset values. Fields not listed
-read as 0 and ignore writes.
+read as 0 and ignore writes. An RW register reads back the value last
+written to its fields. An RO register refuses writes. In a W1C register a
+written 1 clears its bit and a written 0 leaves it, and the fields marked
+(RO) ignore writes. A WO register acts on the write and reads as 0.
 
 ======= ================= ==== =========== ===================================
 Offset  Name              Type Reset       Fields
@@ -2260,7 +2264,8 @@ Offset  Name              Type Reset       Fields
                                            [6] BRING_RUN
 0x00C   IRQ_STATUS        W1C  0x00000000  causes, below
 0x010   IRQ_ENABLE        RW   0x00000000  one bit per cause
-0x014   IRQ_COAL          RW   0x00000001  [7:0] COUNT [31:16] TIMEOUT
+0x014   IRQ_COAL          RW   0x00000001  [7:0] COUNT, records
+                                           [31:16] TIMEOUT, 1024 cycles
 0x040   FE_CTRL           RW   0x000A0601  [0] MODE_2BIT [2:1] MIX
                                            [3] BLANK_EN [11:8] DEC4_THR
                                            [20:16] DEC8_THR
@@ -2277,7 +2282,8 @@ Offset  Name              Type Reset       Fields
 0x068   FE_START_LO       RO   0x00000000  receiver time [31:0]
 0x06C   FE_START_HI       RO   0x00000000  [15:0] receiver time [47:32]
 0x080   RXTIME_LO         RO   0x00000000  receiver time [31:0]
-0x084   RXTIME_HI         RO   0x00000000  [15:0] bits [47:32]
+0x084   RXTIME_HI         RO   0x00000000  [15:0] bits [47:32] as of the
+                                           last RXTIME_LO read
 0x088   MEAS_CTRL         RW   0x00010000  [0] MEAS_EN [31:16] PERIOD_MS
 0x08C   MEAS_COUNT        RO   0x00000000  epochs emitted
 0x090   PPS_TIME_LO       RW   0x00000000  first pulse slot [31:0]
@@ -2301,9 +2307,11 @@ Offset  Name              Type Reset       Fields
                                            [8] CAL_VALID [9] WAKE_REQ
 0x0C8   TICK_COUNT        RO   0x00000000  ticks of aon_clk
 0x0CC   CAL_VALUE         RO   0x00000000  core cycles per window
-0x0D0   CYCLE_COUNT       RO   0x00000000  core cycles
-0x0D4   ENG0_ON           RO   0x00000000  engine 0 gate-on cycles
-0x0D8   ENG1_ON           RO   0x00000000  engine 1 gate-on cycles
+0x0D0   CYCLE_COUNT       RO   0x00000000  core cycles, saturating
+0x0D4   ENG0_ON           RO   0x00000000  engine 0 gate-on cycles,
+                                           saturating
+0x0D8   ENG1_ON           RO   0x00000000  engine 1 gate-on cycles,
+                                           saturating
 0x0DC   COUNT_CLEAR       WO   -           any write clears 0x0D0 to 0x0D8
 0x0E0   SLEEP_CTRL        RW   0x00000000  [0] DUTY_EN [1] ACQ_RETAIN
 0x0E4   SLEEP_REQ         WO   -           any write requests a sleep
@@ -2313,8 +2321,8 @@ Offset  Name              Type Reset       Fields
                                            [8] TIME_UNKNOWN
                                            [9] NOMINAL (RO)
 0x0F4   SLEEP_COUNT       RO   0x00000000  completed sleeps
-0x0F8   SLEEP_ELAPSED     RO   0x00000000  E of the last sleep
-0x0FC   SLEEP_RESUME      RO   0x00000000  R[31:0] of the last sleep
+0x0F8   SLEEP_ELAPSED     RO   0x00000000  E of the last sleep, ticks
+0x0FC   SLEEP_RESUME      RO   0x00000000  R[31:0] of the last sleep, block
 0x100   JOB_PRN           RW   0x00000000  [9:0] G2_INIT [23:16] TAG
 0x104   JOB_DOPPLER       RW   0x00000000  centre Doppler word (signed)
 0x108   JOB_STEP          RW   0x00000000  bin step word
@@ -2347,7 +2355,8 @@ Offset  Name              Type Reset       Fields
 0x21C   CH_MODE           RW   0x00000001  [0] HOST_LOOP [1] SBAS
                                            [2] REACQ_EN
 0x220   CH_COMMIT         WO   -           [4:0] CHANNEL [9:8] KIND
-0x224   CH_STATUS         RO   0x00000000  [0] PENDING [12:8] CHANNEL
+0x224   CH_STATUS         RO   0x00000000  [0] PENDING [12:8] CHANNEL of
+                                           the last accepted CH_COMMIT
 0x228   CH_ENABLED        RO   0x00000000  [23:0] enabled channels
 0x22C   CH_COMMIT_BLOCK   RO   0x00000000  block of the last commit
 0x300   MRING_BASE        RW   0x00000000  [31:5] base, [4:0] read 0
@@ -2398,6 +2407,24 @@ Offset  Name              Type Reset       Fields
 0x47C   POST_CLEAR        WO   -           any write clears 0x46C to 0x478
 ======= ================= ==== =========== ===================================
 
+STATUS repeats bits kept elsewhere. FE_RUNNING is 1 while the sample path
+pops entries, that is, while it is not refilling (Section 4.1). ACQ_BUSY,
+SNAP_VALID and CAPTURING are the bits of ACQ_STATUS, COMMIT_PENDING is
+CH_STATUS.PENDING, and MRING_RUN and BRING_RUN are the RUN bits of the ring
+status registers. In ACQ_STATUS, BUSY is 1 while a job runs, CAPTURING
+while a capture is requested or running, and SNAP_VALID while the current
+snapshot is valid (Section 8.1). QUEUE_LEVEL counts the queued jobs,
+including one taken for the next search (Section 8.2), and SNAP_ID is the
+number of the current snapshot.
+
+The shadow registers (0x200 to 0x21C) keep their values after a commit and
+read back the values last written, so the commit of another channel needs
+only the fields that differ. SNAP_CTRL.CAPTURE reads back the value last
+written, and a capture is requested only by a write with CAPTURE = 1. A
+capture requested with AT_TIME = 1 starts at SNAP_TIME, and every other
+capture, including that of a job with FRESH = 1, is a capture *now*
+(Section 8.1).
+
 The registers from 0x440 to 0x47F belong to the loop's bit and lock stage
 (Sections 7.8 to 7.11). A write to one of its configuration registers
 applies to the dumps processed after it. The reset values give a bit sync
@@ -2405,7 +2432,10 @@ count of 8 with a margin of 4, a C/N0 limit of 25 dB-Hz over 100 dumps,
 and five reacquisition bins of 500 Hz with one segment of 2046 samples.
 
 The interrupt causes in IRQ_STATUS and IRQ_ENABLE are listed below.
-``irq`` is high while any bit of IRQ_STATUS and IRQ_ENABLE is set in both.
+``irq`` is registered, and is high in the cycle after one in which a bit
+is set in both IRQ_STATUS and IRQ_ENABLE. A write to IRQ_STATUS clears its
+bits one cycle after the access, so ``irq`` falls in the third cycle after
+the access that clears the last enabled cause.
 
 === ============ ============================================================
 Bit Name         Set when
@@ -2414,8 +2444,9 @@ Bit Name         Set when
 1   BRING        coalescing condition met on the bit ring
 2   MRING_ERR    measurement ring stopped by an error response
 3   BRING_ERR    bit ring stopped by an error response
-4   MRING_DROP   a record for the measurement ring was dropped
-5   BRING_DROP   a record for the bit ring was dropped
+4   MRING_DROP   a record for the measurement ring was dropped or lost
+                 (Section 10.3)
+5   BRING_DROP   a record for the bit ring was dropped or lost
 6   ACQ_DONE     an ACQ record was written to memory
 7   LOSS_LOCK    loss of lock was declared on a channel (Section 7.10)
 8   AGC          an AGC window ended
@@ -2436,9 +2467,9 @@ The refusals, each answered with ``pslverr`` and no effect, are:
 * MEAS_CTRL with MEAS_EN = 1 while MEAS_EN is 1, or with PERIOD_MS = 0;
 * PPS_CTRL with OFFSET above 4;
 * xRING_BASE or xRING_SIZE while that ring's EN is 1, xRING_SIZE below 2,
-  and xRING_RPTR at or above xRING_SIZE.
+  and xRING_RPTR at or above xRING_SIZE;
 * LOOP_CTRL with CN0_LOG above 8;
-* PLOCK_THR or CLOCK_THR with OFF above ON.
+* PLOCK_THR or CLOCK_THR with OFF above ON;
 * the sleep refusals of Section 9.5.6.
 
 10.3 Rings
