@@ -2478,8 +2478,11 @@ The refusals, each answered with ``pslverr`` and no effect, are:
 Each ring is an array of SIZE records of 32 bytes at BASE. Software owns
 BASE, SIZE and RPTR, and the block owns WPTR, the index of the next record
 to be written. Records RPTR up to WPTR - 1 (modulo SIZE) are valid. Writing
-BASE or SIZE sets WPTR to 0. A ring is *full* when WPTR + 1 equals RPTR
-modulo SIZE.
+BASE or SIZE sets WPTR to 0 and leaves RPTR unchanged. A SIZE write does
+not check RPTR, so software writes RPTR below the new SIZE (normally 0)
+before it sets EN. A ring is *full* when I + 1 equals RPTR modulo SIZE,
+where I is the index of the next burst to issue, that is, WPTR advanced by
+the bursts of the ring that await their responses.
 
 A record for a ring is dropped, counted in DROPS and flagged in STATUS,
 when the ring's record FIFO is full (FIFO_DROP), when the ring is full at
@@ -2518,11 +2521,11 @@ SIZE is below 2 counts as full.
 10.4 Interrupt coalescing
 -------------------------
 
-Each ring counts the records whose responses arrive. Its cause bit is set
-when the count reaches IRQ_COAL.COUNT (0 is taken as 1), or when
+Each ring counts the records whose OKAY responses arrive. Its cause bit is
+set when the count reaches IRQ_COAL.COUNT (0 is taken as 1), or when
 IRQ_COAL.TIMEOUT x 1024 core cycles have passed since the first record
 counted, if TIMEOUT is not 0. The count and the timer are then cleared.
-The error, ACQ_DONE, LOSS_LOCK, AGC and TIMEMARK causes are set at once.
+Every other cause is set at each of its events, without coalescing.
 
 10.5 Records
 ------------
@@ -2537,7 +2540,8 @@ Bits    Field      Meaning
 [12:8]  CHANNEL    channel, or 0
 [23:16] GEN / TAG  channel generation, or job tag for ACQ
 [31:24] SEQ        per-ring sequence number, incremented for every record
-                   accepted into the ring's FIFO
+                   accepted into the ring's FIFO, 0 for the first after a
+                   core reset and unchanged by ring register writes
 ======= ========== ==========================================================
 
 Bits [15:13] of word 0 depend on the type. The record types are given
@@ -2548,7 +2552,8 @@ DUMP (0x01)
   ==== ========================================================================
   Word Content
   ==== ========================================================================
-  1    [15:0] block of the epoch sample [21:16] position of it in the block
+  1    [15:0] block of the epoch sample, bits 15:0 [21:16] position of the
+       epoch sample in the block
   2-7  the ten 18-bit accumulators packed from bit 0 of word 2 upward:
        P_I, P_Q, E_I, E_Q, L_I, L_Q, VE_I, VE_Q, VL_I, VL_Q (180 bits,
        bits 180 to 191 are 0)
@@ -2563,7 +2568,7 @@ FLL_VALID.
   1    as DUMP
   2    [15:0] PLL [31:16] FLL
   3    [15:0] DLL
-  4    prompt magnitude
+  4    [18:0] prompt magnitude, unsigned
   5-7  0
   ==== ========================================================================
 
@@ -2630,9 +2635,11 @@ EVENT (0x06)
   5-7  0, except t0 for SKIPPED (Section 9.7.5)
   ==== ========================================================================
 
-An EVENT record with code LOSS_LOCK carries the channel and generation in
-word 0, and the receiver time and C/N0 of the dump that declared the loss
-(Section 7.10). It goes to the measurement ring.
+Words 2 and 3 of an EVENT record give the receiver time of the timemark
+(TIMEMARK), the snapshot time (CAPTURE), t1 (SKIPPED) or the epoch sample
+of the dump that declared the loss (LOSS_LOCK, Section 7.10). A LOSS_LOCK
+record carries the channel and generation in word 0, and the other codes
+have 0 there. Every EVENT record goes to the measurement ring.
 
 BITS (0x07), written to the bit ring. Word 0 bit 13 is SBAS (symbols of
 2 ms), and bits 15:14 are 0. A channel makes no BITS record once its
@@ -2653,7 +2660,7 @@ DISABLE commit has been accepted (Section 7.12).
 Records of one source reach a ring in the order in which the source made
 them. The sources are the loop (DUMP, DISC), the loop's bit and lock stage
 (BITS, EVENT LOSS_LOCK), the receiver time unit (MEAS_HDR, MEAS, EVENT
-TIMEMARK), the acquisition control (ACQ) and the snapshot (EVENT
+TIMEMARK and SKIPPED), the acquisition control (ACQ) and the snapshot (EVENT
 CAPTURE). A dump that completes a BITS record and declares loss of lock
 makes the BITS record first. The bit and lock stage holds four records
 for the host. A record that finds them full is dropped and counted in
@@ -2744,6 +2751,9 @@ bit and lock stage record buffer  record dropped and counted in POST_DROPS,
 full                              the loop never waits
 POST_CLEAR against a count        the clear wins and the count reads 0
 increment in the same cycle
+W1C clear of an IRQ_STATUS or     the bit stays set
+ring STATUS bit against a new
+event of that bit
 configuration write against a     the dump processed in the cycle of the
 dump being processed              write may use the old or the new value,
                                   later dumps use the new one
