@@ -1394,13 +1394,17 @@ bins.
 ----------------
 
 Each tracking engine, the acquisition array and the loop datapath has a
-clock gate. With PWR_CTRL.GATE_EN = 1 each gate is enabled only while its
-unit has work: an engine from one cycle before its first channel of a
-block until the write-back of its last, the array while the ACQ domain is
-on, and the loop datapath while a dump is being processed. ``cg_test_en``
-forces every gate on. CYCLE_COUNT, ENG0_ON and ENG1_ON count core cycles
-and the cycles in which each engine gate is enabled, so the enable
-fraction is ENGx_ON / CYCLE_COUNT.
+clock gate. With PWR_CTRL.GATE_EN = 1 the engine and loop gates are
+enabled only while their unit has work: an engine from one cycle before
+its first channel of a block until the write-back of its last, and the
+loop datapath while a dump is being processed. With GATE_EN = 0 they are
+always enabled. The array gate is enabled while the ACQ domain is on,
+whatever GATE_EN says, because a running clock would drive the domain
+before its acknowledge (Section 9.2). ``cg_test_en`` forces every gate on.
+CYCLE_COUNT, ENG0_ON and ENG1_ON count core cycles and the cycles in which
+each engine gate is enabled, so the enable fraction is ENGx_ON /
+CYCLE_COUNT. They saturate at 2^32 - 1, which takes about 52 s, and a
+write of COUNT_CLEAR restarts all three.
 
 9.2 Power domains
 -----------------
@@ -1411,10 +1415,12 @@ no job runs. Power-up: ``acq_pwr_req`` rises, and after the synchronized
 acknowledge the ACQ reset is held for 4 cycles with the clock running,
 released, and then ``acq_iso_en`` falls. Power-down: ``acq_iso_en`` rises,
 the ACQ reset is asserted, the clock is stopped and ``acq_pwr_req`` falls.
-The SNAP domain (snapshot banks) follows the same sequence without a
-reset. It is requested before a capture and released as in Section 8.1. No
+The SNAP domain (snapshot banks) follows the same sequence without the
+reset and clock steps, because the banks have no reset or clock of their
+own. It is requested before a capture and released as in Section 8.1. No
 logic drives into a domain before its acknowledge, and every output of a
-domain is clamped to 0 while ``*_iso_en`` is high.
+domain is clamped while ``*_iso_en`` is high, to 0 except for the idle flag
+of the correlator, which is clamped to 1.
 
 9.3 Always-on counter and calibration
 -------------------------------------
@@ -1423,9 +1429,14 @@ The AON domain counts ``aon_clk`` ticks in a 32-bit counter, read as
 TICK_COUNT through a Gray-coded synchronizer. With PWR_CTRL.CAL_EN = 1 the
 core counts its own cycles over 2^(CAL_K + CAL_AVG) ticks, starting at a
 tick edge, and stores the count in CAL_VALUE with CAL_VALID set. Windows
-repeat while CAL_EN is 1. Counting core cycles rather than slots, and over
-several windows, keeps the extrapolation error after sleep under one slot
-per 2^(CAL_AVG) seconds of sleep for K = 11.
+repeat while CAL_EN is 1, and clearing CAL_EN keeps the last value. The
+count saturates at 2^32 - 1, which a window of more than 2^20 ticks
+reaches, so CAL_K + CAL_AVG should be at most 20. Core cycles are five
+times finer than slots, and the count is exact to about one cycle, so the
+count alone puts an error of about 2^15 / (5 x 2^D) slots per second of
+sleep into the elapsed time of Section 9.5.4, with D = CAL_K + CAL_AVG.
+That is 3.2 slots per second for the reset CAL_K of 11 with CAL_AVG = 0,
+and 0.4 for D = 14.
 
 9.4 Sleep
 ---------
@@ -1617,7 +1628,7 @@ CAL_VALUE keeps the value of the last complete window. The next window
 starts at the first tick step after the set. If CAL_VALID is 0,
 C = 639375 and D = 8 are used, which is the nominal 499.51171875 slots
 per tick, and SLEEP_STATUS.NOMINAL is set
-for this sleep. An error of 20 ppm between the clocks gives about 10
+for this sleep. An error of 20 ppm between the clocks gives about 330
 slots per second of sleep, so software should enable calibration before
 duty cycling.
 
@@ -1856,8 +1867,9 @@ R. A commit still pending is taken at block R as in Section 6.5.
 ^^^^^^^^^^^^^^^^^^^^^^
 
 One channel takes at most 294 cycles from its selection to the selection
-of the next. The loop unit answers within 256 of them, and the fixed part
-is given below.
+of the next. The engines allow 256 of them for the loop answer, which the
+loop unit gives within 160 (Section 9.8.1), and the fixed part is given
+below.
 
 ================================== ========
 Step                               Cycles
