@@ -559,6 +559,7 @@
 #define MNM_REC_DISC_DLL_SHIFT               0u
 #define MNM_REC_DISC_DLL_MASK                0x0000FFFFu
 #define MNM_REC_DISC_PROMPT_MAG_WORD         4u
+#define MNM_REC_DISC_PROMPT_MAG_MASK         0x0007FFFFu
 
 /* MEAS_HDR */
 #define MNM_REC_MEAS_HDR_TIME_LO_WORD        1u
@@ -663,6 +664,9 @@
 #define MNM_REC_BITS_TIME_HI_SHIFT           0u
 #define MNM_REC_BITS_TIME_HI_MASK            0x0000FFFFu
 #define MNM_REC_BITS_DATA_WORD               4u
+#define MNM_REC_BITS_COUNT_WORD              5u
+#define MNM_REC_BITS_COUNT_SHIFT             0u
+#define MNM_REC_BITS_COUNT_MASK              0x0000003Fu
 #define MNM_REC_BITS_PER_RECORD              32u
 
 #endif /* MNM_REGS_H */
