@@ -338,8 +338,11 @@ after the slot strobe of slot PPS_TIME and stays high for PPS_CTRL.WIDTH
 slots (0 is taken as 1). With PPS_PERIOD not 0 it repeats at PPS_TIME +
 k x PPS_PERIOD. A pulse whose slot has passed before it becomes due, for
 example because EN was set late, is skipped, and the next one is due one
-period later. A sleep ends the pulse in progress and moves the next pulse
-past the resume block (Section 9.7.4).
+period later. PPS_TIME is loaded while EN is 0, so a PPS_TIME written
+while EN is 1 takes effect only after EN is cleared and set again. A
+PPS_PERIOD write sets the distance from the next pulse due to the one after
+it. A sleep ends the pulse in progress and moves the next pulse past the
+resume block (Section 9.7.4).
 
 5.4 Timemark
 ------------
@@ -2514,7 +2517,7 @@ A response other than OKAY stops the ring. Its WPTR stays at the failed
 record, the responses of bursts issued after it are discarded, ERROR is
 set, the ring's error cause is raised, and records for the ring are then
 dropped (STOP_DROP) until software writes CTRL.EN = 1 again, which
-resumes writing at WPTR. The failed burst and every burst whose response
+resumes writing at WPTR, whether or not EN was already 1. The failed burst and every burst whose response
 is discarded are lost. These are the bursts outstanding behind the failed
 one and a burst whose AW is issued in the cycle of the error response,
 so up to four records are lost at one error. Their data may already be
@@ -2523,7 +2526,9 @@ writing resumes over them. Each lost record is counted in DROPS when its
 response arrives, and it has taken its SEQ number. A burst whose response
 is discarded because BASE or SIZE was written after it was issued is lost
 and counted in the same way. Writing CTRL.EN = 0 stops the ring once its
-outstanding bursts have their responses. Records already in the FIFO when
+outstanding bursts have their responses. STATUS.RUN is 1 while the ring
+runs, that is, while EN is 1 and no error has stopped it, or while EN is 0
+and bursts of the ring still await their responses. Records already in the FIFO when
 a ring stops are kept and written after it resumes. EXOKAY is treated as
 an error, because the master never issues exclusive accesses, and ``bid``
 is not checked. A record dropped as FULL_DROP has already taken its SEQ
@@ -2774,6 +2779,8 @@ ring full                         record dropped, counted, FULL_DROP set,
                                   drop cause raised
 AXI error response                ring stopped at the failed record,
                                   ERROR set, error cause raised
+TMARK_HI read against a new       VALID stays set for the new timemark
+timemark
 RXTIME_LO read against its        the read returns the value before the
 increment                         increment and RXTIME_HI is latched from
                                   the same value
