@@ -2253,7 +2253,8 @@ unit sees it low before the dump's effects are complete.
 --------
 
 The APB slave is zero wait state: ``pready`` is low during core reset and
-in the first cycle after it, and high in every later cycle.
+in the first cycle after it, and high in every later cycle. It has no
+``pprot`` or ``pstrb``, so a write always writes the whole register, and
 ``paddr[1:0]`` are ignored. An access gets
 ``pslverr`` (and a write has no effect) if its address is not mapped, if
 it writes a read-only register, or for the refusals given with each
@@ -2508,7 +2509,8 @@ core cycles) at the highest record rate of Section 10.6. The bit ring's
 FIFO holds 16 records.
 
 Each record is written as one burst of eight beats, word 0 first, at
-BASE + 32 x WPTR. WPTR advances after the burst's OKAY response, in the
+BASE + 32 x WPTR, so no burst crosses a 4 KB boundary. The master has no
+read channels. WPTR advances after the burst's OKAY response, in the
 order in which bursts were issued. At most four bursts are outstanding.
 An AW is never issued later than the first W beat of its burst. The two
 rings are served round robin by record.
