@@ -1681,8 +1681,9 @@ set of receiver time, the sleep ends at once if it has not yet, E is
 taken as 0, so t1 = t0, receiver time jumps back to t1, R follows from
 the running receiver time, and TIME_UNKNOWN is set. The
 channels are then propagated over the blocks from S to R only and will
-in general lose lock. An AON reset while the core is awake only restarts
-the tick counter (Section 2).
+in general lose lock. An AON reset while the core is awake restarts the
+tick counter and ends a running calibration window (Section 2), and its
+flag is cleared by the arm handshake of the next sleep.
 
 The core clock is stopped only in ASLEEP. An APB access while it is
 stopped is not answered until the clock runs again, so the SoC bus stalls
