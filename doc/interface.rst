@@ -289,8 +289,9 @@ RXTIME_HI, so a read of RXTIME_LO followed by RXTIME_HI is atomic.
 
 With MEAS_CTRL.MEAS_EN = 1, a measurement epoch occurs at every slot *t*
 that is a multiple of PERIOD_MS x 16368 and lies at least 512 slots after
-the receiver time of the cycle that follows the write setting MEAS_EN. Its *latch sample* is tracking sample L = t / 4, in block
-L / 64 at position L mod 64.
+the receiver time of the cycle that follows the write setting MEAS_EN. Its
+*latch sample* is tracking sample L = t / 4, in block L / 64 at position L
+mod 64.
 
 Each engine captures, for every channel it processes in the latch block,
 the carrier phase, carrier frequency, chip index and code fraction of the
@@ -2519,24 +2520,25 @@ rings are served round robin by record.
 A response other than OKAY stops the ring. Its WPTR stays at the failed
 record, the responses of bursts issued after it are discarded, ERROR is
 set, the ring's error cause is raised, and records for the ring are then
-dropped (STOP_DROP) until software writes CTRL.EN = 1 again, which
-resumes writing at WPTR, whether or not EN was already 1. The failed burst and every burst whose response
-is discarded are lost. These are the bursts outstanding behind the failed
-one and a burst whose AW is issued in the cycle of the error response,
-so up to four records are lost at one error. Their data may already be
-in memory at WPTR and the slots after it, but WPTR never covers them and
-writing resumes over them. Each lost record is counted in DROPS when its
-response arrives, and it has taken its SEQ number. A burst whose response
-is discarded because BASE or SIZE was written after it was issued is lost
-and counted in the same way. Writing CTRL.EN = 0 stops the ring once its
-outstanding bursts have their responses. STATUS.RUN is 1 while the ring
-runs, that is, while EN is 1 and no error has stopped it, or while EN is 0
-and bursts of the ring still await their responses. Records already in the FIFO when
-a ring stops are kept and written after it resumes. EXOKAY is treated as
-an error, because the master never issues exclusive accesses, and ``bid``
-is not checked. A record dropped as FULL_DROP has already taken its SEQ
-number, and one dropped as FIFO_DROP or STOP_DROP has not. A ring whose
-SIZE is below 2 counts as full.
+dropped (STOP_DROP) until software writes CTRL.EN = 1 again, which resumes
+writing at WPTR, whether or not EN was already 1. The failed burst and
+every burst whose response is discarded are lost. These are the bursts
+outstanding behind the failed one and a burst whose AW is issued in the
+cycle of the error response, so up to four records are lost at one error.
+Their data may already be in memory at WPTR and the slots after it, but
+WPTR never covers them and writing resumes over them. Each lost record is
+counted in DROPS when its response arrives, and it has taken its SEQ
+number. A burst whose response is discarded because BASE or SIZE was
+written after it was issued is lost and counted in the same way. Writing
+CTRL.EN = 0 stops the ring once its outstanding bursts have their
+responses. STATUS.RUN is 1 while the ring runs, that is, while EN is 1 and
+no error has stopped it, or while EN is 0 and bursts of the ring still
+await their responses. Records already in the FIFO when a ring stops are
+kept and written after it resumes. EXOKAY is treated as an error, because
+the master never issues exclusive accesses, and ``bid`` is not checked. A
+record dropped as FULL_DROP has already taken its SEQ number, and one
+dropped as FIFO_DROP or STOP_DROP has not. A ring whose SIZE is below 2
+counts as full.
 
 10.4 Interrupt coalescing
 -------------------------
