@@ -1314,11 +1314,11 @@ fold       group           1    L / 2  g
 fold       resolution      2    L / 2  i
 ========== =============== ==== ====== ====
 
-FACTOR is that of the coarse step in use. In fold mode the group of a
-resolution result is floor(i / L). SEGMENTS is N for exhaustive and fold jobs. For a two-step
-job it is s + 1 for the last coarse checkpoint tested (after segment *s*),
-so a detected job reports the checkpoint at which its coarse step passed,
-and it is 0 if no coarse test has been made.
+In two-step mode FACTOR is that of the coarse step in use. In fold mode
+the group of a resolution result is floor(i / L). SEGMENTS is N for exhaustive and fold
+jobs. For a two-step job it is s + 1 for the last coarse checkpoint tested
+(after segment *s*), so a detected job reports the checkpoint at which its
+coarse step passed, and it is 0 if no coarse test has been made.
 
 For a job that ends not detected after factor 2, STEP is 1 if the coarse
 step at factor 2 never passed and 2 if its fine step failed.
