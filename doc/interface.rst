@@ -1080,8 +1080,8 @@ tau_j = (P - 128 + j) modulo 2046 around a centre phase P, and none of its
 lanes is masked. Every pass replays snapshot samples 0 to S x N - 1.
 Passes follow one another with no idle cycle within a step, and from
 one exhaustive job to the next. Each pass in flight carries its own *pass
-tag*. A pass that is *flushed by pass tag* stops at once, and none of its
-cells enters a list.
+tag*. A pass that is *flushed by pass tag* is dropped wherever it is in
+the correlator, and none of its cells enters a list.
 
 An exhaustive job (mode 0) searches bins i = 0 to B - 1, where B is
 JOB_BINS, with Doppler word D_i = JOB_DOPPLER + (i - floor(B / 2)) x
