@@ -101,10 +101,11 @@ synchronized core reset is released.
 
 While the core reset is asserted, every ``core_clk`` output is 0 except
 ``acq_iso_en`` and ``snap_iso_en``, which are 1, and the AXI fields that
-Section 3 gives as constants. ``pready`` and ``bready`` stay low in the
-first cycle after the release and are high from the second. ``awaddr``,
-``wdata`` and ``wlast`` are not reset and are defined only while their
-valid is high. ``core_clk_req`` is 1 while the AON reset is asserted.
+Section 3 gives as constants. ``pready`` and ``bready`` rise at the first
+``core_clk`` edge after the release, which also starts the slot strobe of
+slot 0 (Section 5.1). ``awaddr``, ``wdata`` and ``wlast`` are not reset
+and are defined only while their valid is high. ``core_clk_req`` is 1
+while the AON reset is asserted.
 
 The ACQ power domain has its own reset, driven by ``mnm_pwr``
 (Section 9.2), which is asserted whenever the domain is off and is
@@ -2257,7 +2258,7 @@ unit sees it low before the dump's effects are complete.
 --------
 
 The APB slave is zero wait state: ``pready`` is low during core reset and
-in the first cycle after it, and high in every later cycle. It has no
+high from the first ``core_clk`` edge after it (Section 2). It has no
 ``pprot`` or ``pstrb``, so a write always writes the whole register, and
 ``paddr[1:0]`` are ignored. An access gets
 ``pslverr`` (and a write has no effect) if its address is not mapped, if
