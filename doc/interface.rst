@@ -2455,9 +2455,10 @@ and five reacquisition bins of 500 Hz with one segment of 2046 samples.
 
 The interrupt causes in IRQ_STATUS and IRQ_ENABLE are listed below.
 ``irq`` is registered, and is high in the cycle after one in which a bit
-is set in both IRQ_STATUS and IRQ_ENABLE. A write to IRQ_STATUS clears its
-bits one cycle after the access, so ``irq`` falls in the third cycle after
-the access that clears the last enabled cause.
+is set in both IRQ_STATUS and IRQ_ENABLE. The bits that a write to
+IRQ_STATUS clears read as 0 from the second cycle after its access phase,
+and ``irq`` falls in the third cycle after the access that clears the last
+enabled cause.
 
 === ============ ============================================================
 Bit Name         Set when
