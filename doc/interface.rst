@@ -1473,18 +1473,19 @@ it to complete.
    step 4 of wake.
 4. New records are blocked, the record FIFOs are drained to memory and
    every AXI write response is received.
-5. At the next ``aon_clk`` tick edge seen by the core, receiver time t0
-   and the tick count are noted, FE_EN is cleared and ``core_clk_req``
-   falls.
+5. At the next ``aon_clk`` tick step seen by the core, receiver time t0
+   and the tick count are noted, ``fe_enable`` falls, and the AON domain
+   then lowers ``core_clk_req`` (Sections 9.5.2 and 9.5.3).
 
 Wake comes from the end of the programmed sleep or from ``aon_wake_req``.
 It takes the steps below.
 
-1. ``core_clk_req`` rises. When the clock runs, FE_EN is set and the
-   sample FIFO refills while gap samples flow.
-2. At the next tick edge seen by the core, after E ticks since the noted
-   edge, receiver time is set to t1 = t0 + round(E x CAL_VALUE /
-   (5 x 2^(CAL_K + CAL_AVG))), as given in Section 9.5.
+1. ``core_clk_req`` rises. When the clock runs, ``fe_enable`` rises
+   again and the sample FIFO refills while gap samples flow. FE_EN itself
+   is not changed by a sleep.
+2. At a later tick step seen by the core, E ticks after the noted one,
+   receiver time is set to t1 = t0 + round(E x CAL_VALUE / (5 x 2^D)),
+   with D and the rounding of Section 9.5.4.
 3. The *resume block* is R = floor(t1 / 256) + 8. Every enabled channel is
    propagated over the n = 64 x (R - S) tracking samples from the start
    of block S to the start of block R (Section 9.6). Propagation ends
