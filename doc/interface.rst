@@ -63,6 +63,9 @@ acquisition code phase       half chips 0 to 2045
 
 The block has three clocks. ``core_clk`` is exactly five times ``fe_clk``
 because both come from one TCXO, but their phase relation is unknown.
+Every crossing between the clocks goes through a two-flop synchronizer, a
+Gray-coded count or the sample FIFO, so the three clocks are asynchronous
+to one another for timing.
 
 ============ ============= ===================================================
 Clock        Frequency     Logic
