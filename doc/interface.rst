@@ -1322,10 +1322,11 @@ fold       resolution      2    L / 2  i
 ========== =============== ==== ====== ====
 
 In two-step mode FACTOR is that of the coarse step in use. In fold mode
-the group of a resolution result is floor(i / L). SEGMENTS is N for exhaustive and fold
-jobs. For a two-step job it is s + 1 for the last coarse checkpoint tested
-(after segment *s*), so a detected job reports the checkpoint at which its
-coarse step passed, and it is 0 if no coarse test has been made.
+the group of a resolution result is floor(i / L). SEGMENTS is N for
+exhaustive and fold jobs. For a two-step job it is s + 1 for the last
+coarse checkpoint tested (after segment *s*), so a detected job reports
+the checkpoint at which its coarse step passed, and it is 0 if no coarse
+test has been made.
 
 For a job that ends not detected after factor 2, STEP is 1 if the coarse
 step at factor 2 never passed and 2 if its fine step failed.
@@ -2265,10 +2266,10 @@ unit sees it low before the dump's effects are complete.
 The APB slave is zero wait state: ``pready`` is low during core reset and
 high from the first ``core_clk`` edge after it (Section 2). It has no
 ``pprot`` or ``pstrb``, so a write always writes the whole register, and
-``paddr[1:0]`` are ignored. An access gets
-``pslverr`` (and a write has no effect) if its address is not mapped, if
-it writes a read-only register, or for the refusals given with each
-register. A read of a write-only register returns 0.
+``paddr[1:0]`` are ignored. An access gets ``pslverr`` (and a write has no
+effect) if its address is not mapped, if it writes a read-only register,
+or for the refusals given with each register. A read of a write-only
+register returns 0.
 
 10.2 Register map
 -----------------
