@@ -135,8 +135,8 @@ Port                         Dir Width   Clock      Function
 ``fe_q_sign``                in  1       fe_clk     Q sign
 ``fe_q_mag``                 in  1       fe_clk     Q magnitude
 ``fe_valid``                 in  1       fe_clk     sample present
-``fe_enable``                out 1       core_clk   front-end enable (FE_EN
-                                                    outside sleep, Section 9.7.2)
+``fe_enable``                out 1       core_clk   front-end enable, FE_EN when
+                                                    awake (Section 9.7.2)
 ``psel``                     in  1       core_clk   APB select
 ``penable``                  in  1       core_clk   APB enable
 ``pwrite``                   in  1       core_clk   APB write
