@@ -2784,8 +2784,7 @@ bit and lock stage record buffer  record dropped and counted in POST_DROPS,
 full                              the loop never waits
 POST_CLEAR against a count        the clear wins and the count reads 0
 increment in the same cycle
-W1C clear of an IRQ_STATUS or     the bit stays set
-ring STATUS bit against a new
+W1C clear of a bit against a new  the bit stays set
 event of that bit
 configuration write against a     the dump processed in the cycle of the
 dump being processed              write may use the old or the new value,
