@@ -2612,7 +2612,7 @@ MEAS_HDR (0x03)
   ==== ========================================================================
   1    receiver time of the latch slot [31:0]
   2    [15:0] receiver time [47:32] [31:16] epoch count [15:0]
-  3    [23:0] channels in this epoch
+  3    [23:0] channels in this epoch, one MEAS record each (Section 5.2)
   4-7  0
   ==== ========================================================================
 
