@@ -2439,8 +2439,9 @@ pops entries, that is, while it is not refilling (Section 4.1). ACQ_BUSY,
 SNAP_VALID and CAPTURING are the bits of ACQ_STATUS, COMMIT_PENDING is
 CH_STATUS.PENDING, and MRING_RUN and BRING_RUN are the RUN bits of the ring
 status registers. In ACQ_STATUS, BUSY is 1 while a job runs, CAPTURING
-while a capture is requested or running, and SNAP_VALID while the current
-snapshot is valid (Section 8.1). QUEUE_LEVEL counts the queued jobs,
+while a capture is starting or running (a job with FRESH = 1 that waits in
+the queue does not set it), and SNAP_VALID while the current snapshot is
+valid (Section 8.1). QUEUE_LEVEL counts the queued jobs,
 including one taken for the next search (Section 8.2), and SNAP_ID is the
 number of the current snapshot.
 
