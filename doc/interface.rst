@@ -1442,8 +1442,8 @@ TICK_COUNT through a Gray-coded synchronizer. With PWR_CTRL.CAL_EN = 1 the
 core counts its own cycles over 2^(CAL_K + CAL_AVG) ticks, starting at a
 tick edge, and stores the count in CAL_VALUE with CAL_VALID set. Windows
 repeat while CAL_EN is 1, and clearing CAL_EN keeps the last value. The
-count saturates at 2^32 - 1, which a window of more than 2^20 ticks
-reaches, so CAL_K + CAL_AVG should be at most 20. Core cycles are five
+count would saturate at 2^32 - 1 in a window of more than 2^20 ticks,
+so a PWR_CTRL write with CAL_K + CAL_AVG above 20 is refused. Core cycles are five
 times finer than slots, and the count is exact to about one cycle, so the
 count alone puts an error of about 2^15 / (5 x 2^D) slots per second of
 sleep into the elapsed time of Section 9.5.4, with D = CAL_K + CAL_AVG.
@@ -2496,10 +2496,11 @@ The refusals, each answered with ``pslverr`` and no effect, are:
   is requested or running;
 * MEAS_CTRL with MEAS_EN = 1 while MEAS_EN is 1, or with PERIOD_MS = 0;
 * PPS_CTRL with OFFSET above 4;
-* xRING_BASE or xRING_SIZE while that ring's EN is 1, xRING_SIZE below 2,
-  and xRING_RPTR at or above xRING_SIZE;
+* xRING_BASE or xRING_SIZE while that ring's EN is 1, xRING_SIZE below 2
+  or at or below xRING_RPTR, and xRING_RPTR at or above xRING_SIZE;
 * LOOP_CTRL with CN0_LOG above 8;
 * PLOCK_THR or CLOCK_THR with OFF above ON;
+* PWR_CTRL with CAL_K + CAL_AVG above 20 (Section 9.3);
 * the sleep refusals of Section 9.5.6.
 
 10.3 Rings
@@ -2508,9 +2509,9 @@ The refusals, each answered with ``pslverr`` and no effect, are:
 Each ring is an array of SIZE records of 32 bytes at BASE. Software owns
 BASE, SIZE and RPTR, and the block owns WPTR, the index of the next record
 to be written. Records RPTR up to WPTR - 1 (modulo SIZE) are valid. Writing
-BASE or SIZE sets WPTR to 0 and leaves RPTR unchanged. A SIZE write does
-not check RPTR, so software writes RPTR below the new SIZE (normally 0)
-before it sets EN. A ring is *full* when I + 1 equals RPTR modulo SIZE,
+BASE or SIZE sets WPTR to 0 and leaves RPTR unchanged. A SIZE write at or
+below RPTR is refused, so software that shrinks a ring writes RPTR first
+(normally 0). A ring is *full* when I + 1 equals RPTR modulo SIZE,
 where I is the index of the next burst to issue, that is, WPTR advanced by
 the bursts of the ring that await their responses.
 
