@@ -233,16 +233,37 @@ def command_run(args):
 # ------------------------------------------------------------------------------
 
 def read_records(folder):
+    """RTL records by snapshot and job, and the lines that could not be read."""
     seen = {}
+    unread = []
     for name in sorted(os.listdir(folder)):
         if not (name.startswith("records_") and name.endswith(".txt")):
             continue
         with open(os.path.join(folder, name)) as handle:
-            for line in handle:
+            for line_number, line in enumerate(handle, 1):
                 words = line.split()
-                if len(words) == 10:
-                    seen[(int(words[0]), int(words[1]))] = [int(word, 16) for word in words[2:]]
-    return seen
+                try:
+                    key = (int(words[0]), int(words[1]))
+                    record = [int(word, 16) for word in words[2:]]
+                except (IndexError, ValueError):
+                    record = []
+                if len(words) != 10 or len(record) != 8:
+                    unread.append(f"{name} line {line_number}: not a record: {line.rstrip()[:60]}")
+                elif key in seen:
+                    unread.append(f"{name} line {line_number}: second record of snapshot {key[0]} job {key[1]}")
+                else:
+                    seen[key] = record
+    return seen, unread
+
+
+def same_record(rtl, model):
+    """Equal but for the cycle count, which the model does not predict."""
+    return rtl[:2] + [rtl[2] & 0xFF] + rtl[3:] == list(model)
+
+
+def alarm_limit(jobs):
+    """Most false alarms in a row that stay at or under the limit."""
+    return int(FALSE_ALARM_LIMIT * jobs + 1e-9)
 
 
 def result_of(words):
@@ -253,10 +274,28 @@ def result_of(words):
                       fields["segments"], fields["energies"], step=fields["step"]), fields["cycles"]
 
 
+def describe_space(space):
+    if space == "narrow":
+        return f"{BINS} bins of {STEP_HZ:.0f} Hz around a centre within {TRUTH_SPREAD_HZ:.0f} Hz of the truth"
+    return (f"{SPACES[space]['bins']} bins of {STEP_HZ:.0f} Hz around 0 Hz with the truth anywhere in "
+            f"{2 * SPACES[space]['range_hz'] / 1000:.0f} kHz")
+
+
+def target_verdict(rows_failed, snapshots, problems=()):
+    if problems:
+        return "FAILED, because " + ", ".join(problems)
+    if rows_failed:
+        return "FAILED"
+    if snapshots < SNAPSHOTS:
+        return f"not decided, because {snapshots} snapshots per point were run and the targets are set on {SNAPSHOTS}"
+    return "met"
+
+
 def command_score(args):
     with open(os.path.join(args.dir, "plan.json")) as handle:
         plan = json.load(handle)
-    seen = read_records(args.dir)
+    seen, unread = read_records(args.dir)
+    extra = sum(1 for index, number in seen if not (0 <= index < plan["count"] and 0 <= number < len(JOBS)))
     mismatched = missing = unrun = unmodelled = 0
     table = {}
     cycles = {job: [] for job in JOBS}
@@ -279,9 +318,7 @@ def command_score(args):
                 missing += 1
                 continue
             want = [int(word, 16) for word in truth["expected"][number]]
-            got = list(words)
-            got[2] &= 0xFF
-            if got != want:
+            if not same_record(words, want):
                 mismatched += 1
                 if mismatched <= 5:
                     print(f"snapshot {index} job {number}: record differs from the model\n"
@@ -299,52 +336,57 @@ def command_score(args):
                 entry["absent"] += 1
                 entry["false"] += int(result.status == acq.DETECTED)
                 entry["float_false"] += int(truth["float"][number]["status"] == acq.DETECTED)
+    for line in unread[:5]:
+        print(line)
 
     scored = plan["count"] - unrun - unmodelled
-    space = plan.get("space", "narrow")
-    where = (f"{BINS} bins of {STEP_HZ:.0f} Hz around a centre within {TRUTH_SPREAD_HZ:.0f} Hz of the truth"
-             if space == "narrow" else
-             f"{SPACES[space]['bins']} bins of {STEP_HZ:.0f} Hz around 0 Hz with the truth anywhere in "
-             f"{2 * SPACES[space]['range_hz'] / 1000:.0f} kHz")
-    print(f"Detection on {plan['snapshots']} snapshots per point ({scored} of {plan['count']} scored), {where}, "
-          f"one 2046-sample segment, CHECKPOINT {CHECKPOINT}, default thresholds. A detection is the true cell within {PHASE_TOLERANCE} half chips and "
-          f"{BIN_TOLERANCE} bin.")
-    print(f"{'C/N0':>6} {'mode':>10} {'trials':>6} {'RTL':>7} {'float':>7} {'diff':>6} {'false':>7} {'float':>7}  result")
-    failed = mismatched != 0 or missing != 0 or unrun != 0 or unmodelled != 0
+    print(f"Detection on {plan['snapshots']} snapshots per point ({scored} of {plan['count']} scored), "
+          f"{describe_space(plan.get('space', 'narrow'))}, one 2046-sample segment, CHECKPOINT {CHECKPOINT}, "
+          f"default thresholds. A detection is the true cell within {PHASE_TOLERANCE} half chips and "
+          f"{BIN_TOLERANCE} bin. False alarms are counted on the absent PRNs, RTL and float, against the "
+          f"limit of {100 * FALSE_ALARM_LIMIT:g} % as a count.")
+    print(f"{'C/N0':>6} {'mode':>10} {'trials':>6} {'RTL':>7} {'float':>7} {'diff':>6} {'absent':>6} {'false':>5} "
+          f"{'limit':>5} {'float':>5}  result")
+    rows_failed = False
     for (cn0, mode), entry in sorted(table.items()):
         rtl = entry["rtl"] / max(1, entry["trials"])
         floating = entry["float"] / max(1, entry["trials"])
-        false_rate = entry["false"] / max(1, entry["absent"])
-        float_false = entry["float_false"] / max(1, entry["absent"])
-        ok = abs(rtl - floating) <= DETECTION_MARGIN and false_rate <= FALSE_ALARM_LIMIT
+        limit = alarm_limit(entry["absent"])
+        ok = abs(rtl - floating) <= DETECTION_MARGIN and entry["false"] <= limit
         verdict = "pass" if ok else "FAIL"
         if mode in TARGET_MODES:
-            failed |= not ok
+            rows_failed |= not ok
         else:
             verdict = "figure only"
         print(f"{cn0:6.1f} {MODE_NAMES[mode]:>10} {entry['trials']:6d} {100 * rtl:6.1f}% {100 * floating:6.1f}% "
-              f"{100 * (rtl - floating):+5.1f} {100 * false_rate:6.1f}% {100 * float_false:6.1f}%  "
-              f"{verdict}")
+              f"{100 * (rtl - floating):+6.1f} {entry['absent']:6d} {entry['false']:5d} {limit:5d} "
+              f"{entry['float_false']:5d}  {verdict}")
 
     # Cycles against exhaustive search on the same skies, a figure only
-    print(f"{'PRNs':>8} {'mode':>10} {'jobs':>6} {'mean':>10} {'least':>10} {'most':>10}  cycles from the ACQ records")
-    for kinds, name in ((("present",), "present"), (("absent",), "absent")):
+    print(f"{'PRNs':>8} {'mode':>10} {'jobs':>6} {'mean':>10} {'least':>10} {'most':>10} {'of exhaustive':>14}  "
+          f"cycles from the ACQ records")
+    for kinds, name in ((("present",), "present"), (("absent",), "absent"), (("present", "absent"), "all")):
+        means = {}
         for _, mode in JOBS[:len(JOBS) // 2]:
             used = [value for kind in kinds for value in cycles[(kind, mode)]]
-            if used:
-                print(f"{name:>8} {MODE_NAMES[mode]:>10} {len(used):6d} {sum(used) / len(used):10.0f} "
-                      f"{min(used):10d} {max(used):10d}")
-    for kinds, name in ((("present", "absent"), "all"), (("present",), "present"), (("absent",), "absent")):
-        used = {mode: sum(sum(cycles[(kind, mode)]) for kind in kinds) for _, mode in JOBS}
-        exhaustive = used[acq.MODE_EXHAUSTIVE]
-        for mode in (acq.MODE_TWO_STEP, acq.MODE_FOLD):
-            if exhaustive:
-                print(f"{name} PRNs: {MODE_NAMES[mode]} jobs {used[mode]} cycles, exhaustive jobs {exhaustive} "
-                      f"({100.0 * used[mode] / exhaustive:.1f} % of exhaustive)")
-    print(f"{len(seen)} RTL records, {mismatched} differ from the fixed-point model, {missing} missing, "
-          f"{unrun} snapshots not run, {unmodelled} run but without model results")
-    print("detection targets " + ("FAILED" if failed else "met"))
-    return 1 if failed else 0
+            if not used:
+                continue
+            means[mode] = sum(used) / len(used)
+            share = ""
+            if mode != acq.MODE_EXHAUSTIVE and means.get(acq.MODE_EXHAUSTIVE):
+                share = f"{100.0 * means[mode] / means[acq.MODE_EXHAUSTIVE]:.1f} %"
+            print(f"{name:>8} {MODE_NAMES[mode]:>10} {len(used):6d} {means[mode]:10.0f} {min(used):10d} "
+                  f"{max(used):10d} {share:>14}".rstrip())
+
+    problems = [f"{count} {what}" for count, what in (
+        (mismatched, "records differ from the fixed-point model"), (missing, "records are missing"),
+        (unrun, "snapshots were not run"), (unmodelled, "snapshots were run without model results"),
+        (len(unread), "lines of the record files were not read"), (extra, "records lie outside the plan")) if count]
+    print(f"{len(seen)} RTL records: " + (", ".join(problems) if problems else
+                                          "every record of every snapshot equal to the fixed-point model"))
+    verdict = target_verdict(rows_failed, plan["snapshots"], problems)
+    print("detection targets " + verdict)
+    return 0 if verdict == "met" else 1
 
 
 # ------------------------------------------------------------------------------

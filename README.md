@@ -179,7 +179,9 @@ early still covers every point alike. With `DETECT_SPACE=default` the
 satellite of each snapshot lies anywhere in the 20 kHz range, every job
 searches 41 bins of 500 Hz around 0 Hz, and the score adds the cycles of
 each mode from the ACQ records, as mean and range for the present and the
-absent PRNs.
+absent PRNs. The score fails on a record that differs from the model, a
+missing record, an unrun snapshot or an unread line, and leaves the
+targets undecided on fewer than 200 snapshots per point.
 
 The run of 200 snapshots per point did not finish. The machine was shared
 with other builds at a load average of 30 to 43 for most of the run, and
