@@ -164,6 +164,7 @@ DETECT_POINTS    ?= 40,42,44,47
 DETECT_SNAPSHOTS ?= 200
 DETECT_RUNS      ?= 3
 DETECT_SPACE     ?= narrow
+DETECT_RTL_DIR   ?= $(BUILD)/detection_default
 DETECT_BENCH      = $(DETECT_DIR)/bench/Vtb_acq_job
 
 # The model results are computed on one core while the simulations run
@@ -177,3 +178,11 @@ detection:
 	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.detect run --dir $(DETECT_DIR) --bench $(DETECT_BENCH) \
 	  --runs $(DETECT_RUNS) --model-jobs 1
 	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.detect score --dir $(DETECT_DIR)
+
+# False alarms of the default space in the fixed-point model on the same
+# skies, with the records of a default-space run of make detection checked
+# against it
+.PHONY: detection-model
+detection-model:
+	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.detect model --points $(DETECT_POINTS) \
+	  --snapshots $(DETECT_SNAPSHOTS) --jobs $(or $(JOBS),3) --rtl $(DETECT_RTL_DIR)

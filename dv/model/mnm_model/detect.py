@@ -4,11 +4,17 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import json
 import os
+import resource
 import subprocess
 import sys
 import time
+
+# One BLAS thread per process. Set before NumPy loads, because the model's
+# circulant products otherwise start a thread per core in every worker.
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
 
 import numpy as np
 
@@ -390,6 +396,128 @@ def command_score(args):
 
 
 # ------------------------------------------------------------------------------
+# Model: false alarms of the default space in the fixed-point model
+# ------------------------------------------------------------------------------
+
+def sample_digest(nibbles):
+    return hashlib.sha256(np.asarray(nibbles, dtype=np.uint8).tobytes()).hexdigest()
+
+
+def model_one(task):
+    """Fixed-point records and outcomes of the six jobs of one default-space sky."""
+    cn0, number = task
+    nibbles, truth = snapshot_nibbles(cn0, number, "default")
+    records = []
+    hits = []
+    for (kind, _), job in zip(JOBS, snapshot_jobs(truth)):
+        result = acq.run_job(job, nibbles, snapshot=1)
+        records.append(result.record().words)
+        hits.append(correct(result, job, truth) if kind == "present" else result.status == acq.DETECTED)
+    return truth, sample_digest(nibbles), records, hits
+
+
+def check_rtl(directory, models):
+    """RTL records of a default-space run against the model's skies and records."""
+    plan_path = os.path.join(directory, "plan.json")
+    if not os.path.exists(plan_path):
+        return 0, [f"no run of make detection in {directory}"]
+    with open(plan_path) as handle:
+        plan = json.load(handle)
+    problems = []
+    if plan.get("space") != "default":
+        problems.append(f"{directory} holds a run of the {plan.get('space', 'narrow')} space")
+    seen, unread = read_records(directory)
+    problems += unread
+    equal = 0
+    for index in range(plan["count"]):
+        folder = os.path.join(directory, f"snap_{index}")
+        with open(os.path.join(folder, "truth.json")) as handle:
+            truth = json.load(handle)
+        model = models.get((truth["cn0"], truth["number"]))
+        if model is None:
+            problems.append(f"snapshot {index} (detect_{truth['cn0']:.1f}_{truth['number']}) is not among the "
+                            f"model's skies")
+            continue
+        model_truth, digest, records, _ = model
+        if any(truth.get(field) != value for field, value in model_truth.items()):
+            problems.append(f"snapshot {index}: truth differs from the model's sky")
+        if sample_digest(acq.read_hex_nibbles(os.path.join(folder, "samples.hex"))) != digest:
+            problems.append(f"snapshot {index}: samples differ from the model's sky")
+        for number, words in enumerate(records):
+            rtl = seen.get((index, number))
+            if rtl is None:
+                problems.append(f"snapshot {index} job {number}: no RTL record")
+            elif not same_record(rtl, words):
+                problems.append(f"snapshot {index} job {number}: RTL record differs from the model's")
+            else:
+                equal += 1
+    extra = sum(1 for index, number in seen if not (0 <= index < plan["count"] and 0 <= number < len(JOBS)))
+    if extra:
+        problems.append(f"{extra} RTL records lie outside the plan")
+    return equal, problems
+
+
+def command_model(args):
+    # Imported here, because thresholds imports this module
+    from .thresholds import upper_bound
+
+    points = [float(value) for value in args.points.split(",")]
+    tasks = [(cn0, number) for number in range(args.snapshots) for cn0 in points]
+    started = time.monotonic()
+    models = {}
+    counts = {}
+    with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        for done, model in enumerate(pool.map(model_one, tasks, chunksize=2), 1):
+            truth, _, _, hits = model
+            models[(truth["cn0"], truth["number"])] = model
+            for job, hit in zip(JOBS, hits):
+                counts[(truth["cn0"], job)] = counts.get((truth["cn0"], job), 0) + int(hit)
+            if done % 200 == 0 or done == len(tasks):
+                print(f"{done} of {len(tasks)} skies", flush=True)
+    used = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"{len(tasks)} skies on {args.jobs} processes in {time.monotonic() - started:.0f} s, "
+          f"{used.ru_utime + used.ru_stime:.0f} s of CPU time")
+
+    # False alarms on the absent PRNs, detection on the present ones
+    limit = alarm_limit(args.snapshots)
+    print(f"\nFixed-point model on {args.snapshots} skies per point of make detection (detect_<C/N0>_0 to "
+          f"_{args.snapshots - 1}), {describe_space('default')}, one 2046-sample segment, CHECKPOINT {CHECKPOINT}, "
+          f"default thresholds. False alarms are counted on the absent PRNs against the limit of "
+          f"{100 * FALSE_ALARM_LIMIT:g} % as a count, with the one-sided 95 % Clopper-Pearson bound of the rate.")
+    print(f"{'C/N0':>6} {'mode':>10} {'jobs':>5} {'false':>5} {'limit':>5} {'rate':>7} {'bound':>7} "
+          f"{'detected':>8}  result")
+    rows_failed = False
+    for cn0 in points:
+        for _, mode in JOBS[:len(JOBS) // 2]:
+            alarms = counts.get((cn0, ("absent", mode)), 0)
+            detected = counts.get((cn0, ("present", mode)), 0)
+            verdict = "pass" if alarms <= limit else "FAIL"
+            if mode in TARGET_MODES:
+                rows_failed |= alarms > limit
+            else:
+                verdict = "figure only"
+            print(f"{cn0:6.1f} {MODE_NAMES[mode]:>10} {args.snapshots:5d} {alarms:5d} {limit:5d} "
+                  f"{100 * alarms / args.snapshots:6.2f}% {100 * upper_bound(alarms, args.snapshots):6.2f}% "
+                  f"{100 * detected / args.snapshots:7.1f}%  {verdict}")
+
+    # The RTL sample of a default-space run, on the same skies
+    problems = []
+    if args.rtl:
+        equal, found = check_rtl(args.rtl, models)
+        for line in found[:10]:
+            print(line)
+        print(f"RTL run in {args.rtl}: {equal} records equal to the model's on the same skies, "
+              f"{len(found)} problems")
+        if found:
+            problems.append(f"{len(found)} problems in the RTL sample")
+    else:
+        print("RTL sample not checked, because no default-space run was given (--rtl)")
+    verdict = target_verdict(rows_failed, args.snapshots, problems)
+    print("false-alarm limit " + verdict)
+    return 0 if verdict == "met" else 1
+
+
+# ------------------------------------------------------------------------------
 # Entry
 # ------------------------------------------------------------------------------
 
@@ -413,6 +541,12 @@ def main(argv=None):
     score = commands.add_parser("score", help="detection and false alarms of the RTL records")
     score.add_argument("--dir", required=True)
     score.set_defaults(handler=command_score)
+    model = commands.add_parser("model", help="false alarms of the default space in the fixed-point model")
+    model.add_argument("--points", default=",".join(f"{value:g}" for value in POINTS_DB_HZ))
+    model.add_argument("--snapshots", type=int, default=SNAPSHOTS)
+    model.add_argument("--jobs", type=int, default=3)
+    model.add_argument("--rtl", help="folder of a default-space run whose records are checked on the same skies")
+    model.set_defaults(handler=command_model)
     args = parser.parse_args(argv)
     sky.tune_allocator()
     return args.handler(args)

@@ -79,6 +79,7 @@ make gl        # the synthesized netlist in Icarus from X (after make synth)
 make pnr       # layout unit by unit (outside CI)
 make accuracy  # RTL tracking error against the floating-point loop
 make detection # detection and false-alarm rates of the acquisition units
+make detection-model # false alarms of the default search space in the model
 make thresholds # false alarms of the reset thresholds on noise, in the model
 make test TESTS=top_regs,tb_fe
 ```
@@ -182,6 +183,14 @@ each mode from the ACQ records, as mean and range for the present and the
 absent PRNs. The score fails on a record that differs from the model, a
 missing record, an unrun snapshot or an unread line, and leaves the
 targets undecided on fewer than 200 snapshots per point.
+`make detection-model` runs the six jobs of the default-space skies
+(numbers 0 to 199 at each point) in the fixed-point model alone, in `JOBS`
+processes, and gives the false alarms of each mode as a count against the
+limit with the one-sided 95 % Clopper-Pearson bound, beside the model's
+detection rate. It also checks that the default-space run of
+`make detection` in `DETECT_RTL_DIR` (`build/detection_default`) holds
+the same skies and that its RTL records equal the model's, so that the
+RTL sample covers those jobs.
 
 The run of 200 snapshots per point did not finish. The machine was shared
 with other builds at a load average of 30 to 43 for most of the run, and
