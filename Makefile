@@ -159,15 +159,17 @@ synth-sta:
 # -----------------------------------------------------------------------------
 # Detection and false alarms on the acquisition units, outside CI
 # -----------------------------------------------------------------------------
-DETECT_DIR       ?= $(BUILD)/detection
-DETECT_POINTS    ?= 40,42,44,47
-DETECT_SNAPSHOTS ?= 200
-DETECT_RUNS      ?= 3
-DETECT_SPACE     ?= narrow
-DETECT_RTL_DIR   ?= $(BUILD)/detection_default
-DETECT_BENCH      = $(DETECT_DIR)/bench/Vtb_acq_job
+DETECT_SPACE       ?= narrow
+DETECT_DIR         ?= $(BUILD)/detection$(if $(filter default,$(DETECT_SPACE)),_default)
+DETECT_POINTS      ?= 40,42,44,47
+DETECT_SNAPSHOTS   ?= 200
+DETECT_RUNS        ?= 3
+DETECT_MODEL_JOBS  ?= 1
+DETECT_RTL_DIR     ?= $(BUILD)/detection_default
+DETECT_MODEL_SAVE  ?= $(BUILD)/detection_model.jsonl
+DETECT_BENCH        = $(DETECT_DIR)/bench/Vtb_acq_job
 
-# The model results are computed on one core while the simulations run
+# The model results are computed beside the simulations
 .PHONY: detection
 detection:
 	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.detect prepare --out $(DETECT_DIR) --points $(DETECT_POINTS) \
@@ -176,13 +178,12 @@ detection:
 	  -Wno-WIDTHEXPAND --top-module tb_acq_job --Mdir $(DETECT_DIR)/bench -o Vtb_acq_job \
 	  -F dv/tb/acqctl/tb_acq_job.f > $(DETECT_DIR)/build.log
 	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.detect run --dir $(DETECT_DIR) --bench $(DETECT_BENCH) \
-	  --runs $(DETECT_RUNS) --model-jobs 1
+	  --runs $(DETECT_RUNS) --model-jobs $(DETECT_MODEL_JOBS)
 	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.detect score --dir $(DETECT_DIR)
 
-# False alarms of the default space in the fixed-point model on the same
-# skies, with the records of a default-space run of make detection checked
-# against it
+# The save file lets a stopped run resume, so delete it after a model change
 .PHONY: detection-model
 detection-model:
+	mkdir -p $(dir $(DETECT_MODEL_SAVE))
 	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.detect model --points $(DETECT_POINTS) \
-	  --snapshots $(DETECT_SNAPSHOTS) --jobs $(or $(JOBS),3) --rtl $(DETECT_RTL_DIR)
+	  --snapshots $(DETECT_SNAPSHOTS) --jobs $(or $(JOBS),3) --rtl $(DETECT_RTL_DIR) --save $(DETECT_MODEL_SAVE)

@@ -169,6 +169,12 @@ def command_prepare(args):
         for cn0 in points:
             tasks.append((args.out, number, cn0, len(tasks), args.space))
     os.makedirs(args.out, exist_ok=True)
+
+    # Records and logs of an earlier run in this folder are stale
+    for name in os.listdir(args.out):
+        if name.startswith(("records_", "run_")) and name.endswith((".txt", ".log")):
+            os.remove(os.path.join(args.out, name))
+
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
         for done, _ in enumerate(pool.map(prepare_one, tasks, chunksize=8), 1):
             if done % 200 == 0 or done == len(tasks):
@@ -403,17 +409,44 @@ def sample_digest(nibbles):
     return hashlib.sha256(np.asarray(nibbles, dtype=np.uint8).tobytes()).hexdigest()
 
 
+def test_counts(tests):
+    """Tests made and passed in the first step and in the second.
+
+    The first step is the search of an exhaustive job, the coarse steps of
+    a two-step job or the group step of a fold job, and the second the fine
+    or resolution steps.
+    """
+    first = [test.passed for test in tests if test.step != acq.STEP_FINE]
+    second = [test.passed for test in tests if test.step == acq.STEP_FINE]
+    return [len(first), sum(first), len(second), sum(second)]
+
+
 def model_one(task):
-    """Fixed-point records and outcomes of the six jobs of one default-space sky."""
-    cn0, number = task
+    """Fixed-point records, outcomes and list tests of the six jobs of one default-space sky.
+
+    The lane sums come from FFT correlation rounded to integers, which is
+    many times faster than the model's circulant products. On a sky with
+    own_sums set the jobs are also run on the model's own sums, and every
+    record that differs is counted.
+    """
+    # Imported here, because thresholds imports this module
+    from .thresholds import fft_energy
+
+    cn0, number, own_sums = task
     nibbles, truth = snapshot_nibbles(cn0, number, "default")
-    records = []
-    hits = []
+    energy_of = fft_energy(nibbles)
+    out = {"cn0": cn0, "number": number, "truth": truth, "digest": sample_digest(nibbles), "records": [],
+           "hits": [], "tests": [], "own_sums": own_sums, "differ": 0}
     for (kind, _), job in zip(JOBS, snapshot_jobs(truth)):
-        result = acq.run_job(job, nibbles, snapshot=1)
-        records.append(result.record().words)
-        hits.append(correct(result, job, truth) if kind == "present" else result.status == acq.DETECTED)
-    return truth, sample_digest(nibbles), records, hits
+        found = acq.search(job, nibbles, snapshot=1, energy_of=energy_of)
+        words = found.result.record().words
+        if own_sums:
+            out["differ"] += int(acq.run_job(job, nibbles, snapshot=1).record().words != words)
+        out["records"].append([f"{word:08x}" for word in words])
+        out["hits"].append(bool(correct(found.result, job, truth)) if kind == "present"
+                           else found.result.status == acq.DETECTED)
+        out["tests"].append(test_counts(found.tests))
+    return out
 
 
 def check_rtl(directory, models):
@@ -438,16 +471,15 @@ def check_rtl(directory, models):
             problems.append(f"snapshot {index} (detect_{truth['cn0']:.1f}_{truth['number']}) is not among the "
                             f"model's skies")
             continue
-        model_truth, digest, records, _ = model
-        if any(truth.get(field) != value for field, value in model_truth.items()):
+        if any(truth.get(field) != value for field, value in model["truth"].items()):
             problems.append(f"snapshot {index}: truth differs from the model's sky")
-        if sample_digest(acq.read_hex_nibbles(os.path.join(folder, "samples.hex"))) != digest:
+        if sample_digest(acq.read_hex_nibbles(os.path.join(folder, "samples.hex"))) != model["digest"]:
             problems.append(f"snapshot {index}: samples differ from the model's sky")
-        for number, words in enumerate(records):
+        for number, words in enumerate(model["records"]):
             rtl = seen.get((index, number))
             if rtl is None:
                 problems.append(f"snapshot {index} job {number}: no RTL record")
-            elif not same_record(rtl, words):
+            elif not same_record(rtl, [int(word, 16) for word in words]):
                 problems.append(f"snapshot {index} job {number}: RTL record differs from the model's")
             else:
                 equal += 1
@@ -457,51 +489,104 @@ def check_rtl(directory, models):
     return equal, problems
 
 
+def load_models(path):
+    """Skies already modelled in a save file, by point and number."""
+    models = {}
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                if line.strip():
+                    model = json.loads(line)
+                    models[(model["cn0"], model["number"])] = model
+    return models
+
+
+def run_models(args, points):
+    """Model every sky not yet in the save file, adding each as it ends.
+
+    Skies go in number order with the points interleaved, so a run that is
+    stopped early still covers every point alike.
+    """
+    models = load_models(args.save)
+    tasks = [(cn0, number, args.own_sums > 0 and number % args.own_sums == 0)
+             for number in range(args.snapshots) for cn0 in points if (cn0, number) not in models]
+    if args.report_only or not tasks:
+        return models
+    started = time.monotonic()
+    handle = open(args.save, "a") if args.save else None
+    with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        for done, model in enumerate(pool.map(model_one, tasks), 1):
+            models[(model["cn0"], model["number"])] = model
+            if handle:
+                handle.write(json.dumps(model) + "\n")
+                handle.flush()
+            if done % 20 == 0 or done == len(tasks):
+                print(f"{done} of {len(tasks)} skies, {time.monotonic() - started:.0f} s", flush=True)
+    if handle:
+        handle.close()
+    used = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"{len(tasks)} skies on {args.jobs} processes in {time.monotonic() - started:.0f} s, "
+          f"{used.ru_utime + used.ru_stime:.0f} s of CPU time")
+    return models
+
+
 def command_model(args):
     # Imported here, because thresholds imports this module
     from .thresholds import upper_bound
 
     points = [float(value) for value in args.points.split(",")]
-    tasks = [(cn0, number) for number in range(args.snapshots) for cn0 in points]
-    started = time.monotonic()
-    models = {}
-    counts = {}
-    with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        for done, model in enumerate(pool.map(model_one, tasks, chunksize=2), 1):
-            truth, _, _, hits = model
-            models[(truth["cn0"], truth["number"])] = model
-            for job, hit in zip(JOBS, hits):
-                counts[(truth["cn0"], job)] = counts.get((truth["cn0"], job), 0) + int(hit)
-            if done % 200 == 0 or done == len(tasks):
-                print(f"{done} of {len(tasks)} skies", flush=True)
-    used = resource.getrusage(resource.RUSAGE_CHILDREN)
-    print(f"{len(tasks)} skies on {args.jobs} processes in {time.monotonic() - started:.0f} s, "
-          f"{used.ru_utime + used.ru_stime:.0f} s of CPU time")
+    models = run_models(args, points)
+
+    # Whole numbers from 0 at every point, so that the points stay alike
+    counts = {cn0: 0 for cn0 in points}
+    for cn0 in points:
+        while (cn0, counts[cn0]) in models and counts[cn0] < args.snapshots:
+            counts[cn0] += 1
+    skies = min(counts.values())
+    if skies == 0:
+        print("false-alarm limit FAILED, because no sky has been modelled at every point")
+        return 1
+    used = [models[(cn0, number)] for cn0 in points for number in range(skies)]
 
     # False alarms on the absent PRNs, detection on the present ones
-    limit = alarm_limit(args.snapshots)
-    print(f"\nFixed-point model on {args.snapshots} skies per point of make detection (detect_<C/N0>_0 to "
-          f"_{args.snapshots - 1}), {describe_space('default')}, one 2046-sample segment, CHECKPOINT {CHECKPOINT}, "
-          f"default thresholds. False alarms are counted on the absent PRNs against the limit of "
-          f"{100 * FALSE_ALARM_LIMIT:g} % as a count, with the one-sided 95 % Clopper-Pearson bound of the rate.")
-    print(f"{'C/N0':>6} {'mode':>10} {'jobs':>5} {'false':>5} {'limit':>5} {'rate':>7} {'bound':>7} "
-          f"{'detected':>8}  result")
+    limit = alarm_limit(skies)
+    print(f"\nFixed-point model on {skies} skies per point of make detection (detect_<C/N0>_0 to _{skies - 1}), "
+          f"{describe_space('default')}, one 2046-sample segment, CHECKPOINT {CHECKPOINT}, fold ratio "
+          f"{FOLD_RATIO}, default thresholds. A false alarm is an absent-PRN job that ends detected, which a "
+          f"two-step job can do at the fine test of any factor and a fold job at its resolution test. First-step "
+          f"passes are absent-PRN jobs in which a coarse, group or exhaustive test passed. False alarms are "
+          f"counted against the limit of {100 * FALSE_ALARM_LIMIT:g} % as a count, with the one-sided 95 % "
+          f"Clopper-Pearson bound of the rate.")
+    print(f"{'C/N0':>6} {'mode':>10} {'jobs':>5} {'tests/job':>9} {'first':>5} {'false':>5} {'limit':>5} "
+          f"{'rate':>7} {'bound':>7} {'detected':>8}  result")
     rows_failed = False
     for cn0 in points:
-        for _, mode in JOBS[:len(JOBS) // 2]:
-            alarms = counts.get((cn0, ("absent", mode)), 0)
-            detected = counts.get((cn0, ("present", mode)), 0)
+        for number, (_, mode) in enumerate(JOBS[:len(JOBS) // 2]):
+            absent = number + len(JOBS) // 2
+            rows = [model for model in used if model["cn0"] == cn0]
+            alarms = sum(model["hits"][absent] for model in rows)
+            detected = sum(model["hits"][number] for model in rows)
+            tests = sum(model["tests"][absent][0] + model["tests"][absent][2] for model in rows)
+            first = sum(model["tests"][absent][1] > 0 for model in rows)
             verdict = "pass" if alarms <= limit else "FAIL"
             if mode in TARGET_MODES:
                 rows_failed |= alarms > limit
             else:
                 verdict = "figure only"
-            print(f"{cn0:6.1f} {MODE_NAMES[mode]:>10} {args.snapshots:5d} {alarms:5d} {limit:5d} "
-                  f"{100 * alarms / args.snapshots:6.2f}% {100 * upper_bound(alarms, args.snapshots):6.2f}% "
-                  f"{100 * detected / args.snapshots:7.1f}%  {verdict}")
+            print(f"{cn0:6.1f} {MODE_NAMES[mode]:>10} {skies:5d} {tests / max(1, skies):9.1f} {first:5d} "
+                  f"{alarms:5d} {limit:5d} {100 * alarms / max(1, skies):6.2f}% "
+                  f"{100 * upper_bound(alarms, skies):6.2f}% {100 * detected / max(1, skies):7.1f}%  {verdict}")
+
+    # Sums of the model against the FFT sums
+    problems = []
+    own = [model for model in used if model["own_sums"]]
+    differ = sum(model["differ"] for model in own)
+    print(f"on {len(own)} skies the records on FFT sums and on the model's own sums differ in {differ} of "
+          f"{len(JOBS) * len(own)} jobs")
+    if differ:
+        problems.append(f"{differ} records on FFT sums differ from the model's own")
 
     # The RTL sample of a default-space run, on the same skies
-    problems = []
     if args.rtl:
         equal, found = check_rtl(args.rtl, models)
         for line in found[:10]:
@@ -512,7 +597,7 @@ def command_model(args):
             problems.append(f"{len(found)} problems in the RTL sample")
     else:
         print("RTL sample not checked, because no default-space run was given (--rtl)")
-    verdict = target_verdict(rows_failed, args.snapshots, problems)
+    verdict = target_verdict(rows_failed, skies, problems)
     print("false-alarm limit " + verdict)
     return 0 if verdict == "met" else 1
 
@@ -546,6 +631,10 @@ def main(argv=None):
     model.add_argument("--snapshots", type=int, default=SNAPSHOTS)
     model.add_argument("--jobs", type=int, default=3)
     model.add_argument("--rtl", help="folder of a default-space run whose records are checked on the same skies")
+    model.add_argument("--save", help="file of modelled skies, added to as each ends and resumed from")
+    model.add_argument("--own-sums", type=int, default=50,
+                       help="every how many sky numbers the model's own sums also run, 0 for none")
+    model.add_argument("--report-only", action="store_true", help="report the skies of the save file, run none")
     model.set_defaults(handler=command_model)
     args = parser.parse_args(argv)
     sky.tune_allocator()

@@ -183,14 +183,26 @@ each mode from the ACQ records, as mean and range for the present and the
 absent PRNs. The score fails on a record that differs from the model, a
 missing record, an unrun snapshot or an unread line, and leaves the
 targets undecided on fewer than 200 snapshots per point.
+A default-space run goes to `build/detection_default`, and
+`DETECT_MODEL_JOBS` sets the processes that compute the model results
+beside the simulations.
+
 `make detection-model` runs the six jobs of the default-space skies
 (numbers 0 to 199 at each point) in the fixed-point model alone, in `JOBS`
-processes, and gives the false alarms of each mode as a count against the
-limit with the one-sided 95 % Clopper-Pearson bound, beside the model's
-detection rate. It also checks that the default-space run of
-`make detection` in `DETECT_RTL_DIR` (`build/detection_default`) holds
-the same skies and that its RTL records equal the model's, so that the
-RTL sample covers those jobs.
+processes. Its lane sums come from FFT correlation rounded to integers,
+and on every 50th sky number the jobs also run on the model's own sums,
+where any record that differs fails the target. A false alarm is an
+absent-PRN job that ends detected, so a two-step job counts the coarse
+and fine tests of all four factors and a fold job its group and
+resolution tests. The false alarms of each mode are given as a count
+against the limit with the one-sided 95 % Clopper-Pearson bound, beside
+the number of absent-PRN jobs in which a first-step test passed and the
+model's detection rate. Each sky is added to `DETECT_MODEL_SAVE`
+(`build/detection_model.jsonl`) as it ends, so a stopped run resumes from
+there, and the file must be deleted after a model change. The target also
+checks that the default-space run of `make detection` in `DETECT_RTL_DIR`
+(`build/detection_default`) holds the same skies and that its RTL records
+equal the model's.
 
 The run of 200 snapshots per point did not finish. The machine was shared
 with other builds at a load average of 30 to 43 for most of the run, and
