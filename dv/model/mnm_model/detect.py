@@ -310,7 +310,7 @@ def command_score(args):
     extra = sum(1 for index, number in seen if not (0 <= index < plan["count"] and 0 <= number < len(JOBS)))
     mismatched = missing = unrun = unmodelled = 0
     table = {}
-    cycles = {job: [] for job in JOBS}
+    cycles = {}
     for index in range(plan["count"]):
         if not any((index, number) in seen for number in range(len(JOBS))):
             unrun += 1
@@ -337,7 +337,7 @@ def command_score(args):
                           f"   got  {' '.join(f'{word:08x}' for word in words)}\n"
                           f"   want {' '.join(f'{word:08x}' for word in want)}")
             result, used = result_of(words)
-            cycles[(kind, mode)].append(used)
+            cycles.setdefault((truth["cn0"], kind, mode), []).append(used)
             entry = table.setdefault((truth["cn0"], mode), {"trials": 0, "rtl": 0, "float": 0, "absent": 0,
                                                               "false": 0, "float_false": 0})
             if kind == "present":
@@ -375,19 +375,23 @@ def command_score(args):
               f"{entry['float_false']:5d}  {verdict}")
 
     # Cycles against exhaustive search on the same skies, a figure only
-    print(f"{'PRNs':>8} {'mode':>10} {'jobs':>6} {'mean':>10} {'least':>10} {'most':>10} {'of exhaustive':>14}  "
+    print(f"{'PRNs':>12} {'mode':>10} {'jobs':>6} {'mean':>10} {'least':>10} {'most':>10} {'of exhaustive':>14}  "
           f"cycles from the ACQ records")
-    for kinds, name in ((("present",), "present"), (("absent",), "absent"), (("present", "absent"), "all")):
+    points = sorted({cn0 for cn0, _, _ in cycles})
+    groups = [(f"present {cn0:g}", [(cn0, "present")]) for cn0 in points]
+    groups += [("present", [(cn0, "present") for cn0 in points]), ("absent", [(cn0, "absent") for cn0 in points]),
+               ("all", [(cn0, kind) for cn0 in points for kind in ("present", "absent")])]
+    for name, keys in groups:
         means = {}
         for _, mode in JOBS[:len(JOBS) // 2]:
-            used = [value for kind in kinds for value in cycles[(kind, mode)]]
+            used = [value for cn0, kind in keys for value in cycles.get((cn0, kind, mode), [])]
             if not used:
                 continue
             means[mode] = sum(used) / len(used)
             share = ""
             if mode != acq.MODE_EXHAUSTIVE and means.get(acq.MODE_EXHAUSTIVE):
                 share = f"{100.0 * means[mode] / means[acq.MODE_EXHAUSTIVE]:.1f} %"
-            print(f"{name:>8} {MODE_NAMES[mode]:>10} {len(used):6d} {means[mode]:10.0f} {min(used):10d} "
+            print(f"{name:>12} {MODE_NAMES[mode]:>10} {len(used):6d} {means[mode]:10.0f} {min(used):10d} "
                   f"{max(used):10d} {share:>14}".rstrip())
 
     problems = [f"{count} {what}" for count, what in (
