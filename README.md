@@ -152,7 +152,9 @@ in this repository's own runs. None of them comes from a layout.
 | One of four hardware-loop satellites ends, with nine host jobs holding the job queue full at the loss of lock | offers refused and counted while the queue is full, the job kept pending and taken once the queue drains | loss of lock at 50.7 ms, three offers refused (REACQ_REFUSED 3, REACQ_PENDING set, POST_DROPS 0), the fourth taken after the running host job was aborted, its job on a fresh capture not detected, every offer, the aborted host record and eight host ACQ records (three detected, five not) equal to the model, all 239 dumps, 239 loop updates and 145 MEAS_HDR and MEAS records equal to the model | `make test TESTS=top_reacq_refused` |
 | Two SBAS satellites (44 and 46 dB-Hz) in hardware-loop mode, the channels started from the truth | symbol sync, BITS records equal to the sky's symbols | both channels synchronized, all 175 dumps, 175 loop updates, 21 MEAS_HDR and MEAS records and 2 BITS records equal to the model, 64 symbols equal to the sky's, lock flags set in every MEAS record from 20 ms after the commits | `make test TESTS=top_sbas_bits` |
 | Carrier and code error standard deviation of the RTL against the floating-point loop on the same samples, hardware loops at reset gains, FLL off, 4 runs of 8 channels and 300 ms per point | within 10 % | 30 dB-Hz: carrier 0.977, code 0.977; 40 dB-Hz: carrier 1.005, code 1.001 (ratios) | `make accuracy` |
-| Detection rate of the RTL against the floating-point search on the same snapshots, and false alarms on absent PRNs, at 40, 42, 44 and 47 dB-Hz, exhaustive and two-step | 200 snapshots per point, within 5 points, at most 1 % false alarms | not complete: 246 of 800 snapshots (61 to 62 per point), see below | `make detection` |
+| Detection rate of the RTL against the floating-point search on the same snapshots, and false alarms on absent PRNs, at 40, 42, 44 and 47 dB-Hz, exhaustive and two-step | 200 snapshots per point, within 5 points, at most 1 % false alarms | met: at most 1.5 points apart, at most 1 false alarm in 200 per row (limit 2), all 4,800 records equal to the fixed-point model, see below | `make detection` |
+| False alarms on absent PRNs in the default search space (41 bins of 500 Hz), fixed-point model, 200 skies per point at 40, 42, 44 and 47 dB-Hz, exhaustive and two-step | at most 1 % (2 of 200 per row) | met in the model: one two-step false alarm at 42 dB-Hz, none in any other row, see below | `make detection-model` |
+| Default search space (41 bins of 500 Hz), 10 skies per point at 40, 42, 44 and 47 dB-Hz, six jobs each, RTL records against the fixed-point model, and the cycles of each mode | records equal to the model | all 240 records equal; two-step 117.1 % and fold 26.8 % of the exhaustive cycles on average, see below | `make detection DETECT_SPACE=default` |
 
 The engine clock-enable figures, with and without duty cycling, and
 `top_loss_lock` were measured again on this tree in the final run of
@@ -174,13 +176,14 @@ present and an absent PRN are each searched exhaustively, in two steps and
 with a fold of 4, with one 2046-sample segment, a checkpoint every 2
 segments and the default thresholds. A detection is the true cell within 2
 half chips and one bin. The points 40, 42, 44 and 47 dB-Hz take exhaustive
-search from 1.6 % to 100 % detection. The snapshots of the four
+search from 0.5 % to 90.5 % detection. The snapshots of the four
 points are interleaved and split over three simulations, so a run stopped
 early still covers every point alike. With `DETECT_SPACE=default` the
-satellite of each snapshot lies anywhere in the 20 kHz range, every job
-searches 41 bins of 500 Hz around 0 Hz, and the score adds the cycles of
-each mode from the ACQ records, as mean and range for the present and the
-absent PRNs. The score fails on a record that differs from the model, a
+satellite of each snapshot lies anywhere in the 20 kHz range, and every
+job searches 41 bins of 500 Hz around 0 Hz. The score also gives the
+cycles of each mode from the ACQ records, as mean and range for the
+present PRNs of each point and for the absent PRNs. It fails on a record
+that differs from the model, a
 missing record, an unrun snapshot or an unread line, and leaves the
 targets undecided on fewer than 200 snapshots per point.
 A default-space run goes to `build/detection_default`, and
@@ -204,41 +207,31 @@ checks that the default-space run of `make detection` in `DETECT_RTL_DIR`
 (`build/detection_default`) holds the same skies and that its RTL records
 equal the model's.
 
-The run of 200 snapshots per point did not finish. The machine was shared
-with other builds at a load average of 30 to 43 for most of the run, and
-each simulation got 30 % of a core on average. The run was stopped after 139
-minutes with 246 of the 800 snapshots done (61 to 62 per point), so one
-snapshot moves a rate by about 1.6 points. Every one of the 1,476 RTL
-records equalled the fixed-point model bit for bit, so the gaps between RTL
-and floating point below are fixed-point effects on a small sample, not RTL
-faults. Every exhaustive and two-step row is within the 5-point margin on
-this sample. With about 61 absent-PRN jobs per row, one false alarm is
-1.6 %, above the 1 % limit, so the false-alarm target cannot be decided on
-this sample. The RTL gave one false alarm in each of two-step at 40 dB-Hz,
-two-step at 44 dB-Hz and exhaustive at 47 dB-Hz, and the floating-point
-search three (two in two-step at 44 dB-Hz and one in exhaustive at 47
-dB-Hz). The table gives the rates, RTL against floating point.
+The run of 200 snapshots per point (`make detection DETECT_RUNS=8` on
+the RTL and acquisition model of this tree) met both targets. Every one of the 4,800 RTL
+records equalled the fixed-point model bit for bit, so the gaps between
+RTL and floating point below are fixed-point effects, not RTL faults. The
+largest gap is 1.5 points, and no row has more than one false alarm in
+its 200 absent-PRN jobs, against a limit of 2. The table gives the
+detection rates, RTL against floating point, and the false alarms as
+counts, RTL against floating point.
 
-| C/N0 | Snapshots | Exhaustive | Two-step | Fold (figure only) | False alarms, exhaustive | False alarms, two-step |
-|---|---|---|---|---|---|---|
-| 40 dB-Hz | 61 | 1.6 / 1.6 % | 1.6 / 1.6 % | 0 / 0 % | 0 / 0 % | 1.6 / 0 % |
-| 42 dB-Hz | 61 | 18 / 23 % | 9.8 / 11.5 % | 1.6 / 1.6 % | 0 / 0 % | 0 / 0 % |
-| 44 dB-Hz | 62 | 54.8 / 56.5 % | 41.9 / 43.5 % | 0 / 0 % | 0 / 0 % | 1.6 / 3.2 % |
-| 47 dB-Hz | 62 | 100 / 100 % | 93.5 / 93.5 % | 32.3 / 27.4 % | 1.6 / 1.6 % | 0 / 0 % |
+| C/N0 | Exhaustive | Two-step | Fold (figure only) | False alarms, exhaustive | False alarms, two-step | False alarms, fold | Limit |
+|---|---|---|---|---|---|---|---|
+| 40 dB-Hz | 0.5 / 1.0 % | 0.5 / 0.5 % | 0 / 0 % | 0 / 0 | 1 / 1 | 0 / 0 | 2 of 200 |
+| 42 dB-Hz | 5.0 / 6.0 % | 1.5 / 2.5 % | 0 / 0 % | 1 / 1 | 1 / 1 | 0 / 0 | 2 of 200 |
+| 44 dB-Hz | 26.0 / 27.5 % | 17.5 / 18.5 % | 0.5 / 1.0 % | 0 / 0 | 0 / 0 | 0 / 0 | 2 of 200 |
+| 47 dB-Hz | 90.5 / 92.0 % | 79.5 / 79.5 % | 24.5 / 22.5 % | 1 / 1 | 0 / 0 | 0 / 0 | 2 of 200 |
 
-On the same skies the two-step search used 225.2 % of the cycles of the
-exhaustive search and the fold search 40.2 % (figures, not targets). The
-absent PRNs run every factor to its end and take 252.3 % in two steps,
-against 198.1 % for the present PRNs, of which the weak ones also run
-every factor. With the coarse extension, the two detected two-step jobs
-of `acqjob_two_step` took 86,822 and 75,550 cycles, against 671,088 for an
-exhaustive job (`make test TESTS=acqjob_two_step`).
+The cycles of each mode on these skies are compared with those of the
+default space further below. With the coarse extension, the two detected
+two-step jobs of `acqjob_two_step` took 86,822 and 75,550 cycles, against
+671,088 for an exhaustive job (`make test TESTS=acqjob_two_step`).
 
-That run used the earlier reset thresholds, 0x200 for both COARSE and
-FINE. The reset values are now 0x220 and 0x280, derived on noise in the
-model (Section 8.12 of the specification), and `make detection` has not
-been run with them. On skies made as for `make detection` from seeds of
-their own (50 per point, so one sky moves a rate by 2 points), the
+The run used the reset thresholds COARSE 0x220 and FINE 0x280, derived
+on noise in the model (Section 8.12 of the specification) in place of the
+earlier 0x200 for both. On skies made as for `make detection` from seeds
+of their own (50 per point, so one sky moves a rate by 2 points), the
 model's detection rates at the earlier and the present thresholds are
 given below, fixed point against floating point (`make thresholds`).
 
@@ -254,8 +247,56 @@ job at 40 dB-Hz, fixed and floating point alike, which the present
 thresholds do not remove. With one satellite present, that is 1 of 200
 two-step jobs and 0 of 200 in the other modes.
 
-A snapshot takes about 650,000 cycles, with no idle cycle between its six
-jobs. Measured on one snapshot, three builds side by side, the bench built with
+In the default search space of 41 bins the false alarms were counted by
+the fixed-point model alone (`make detection-model`, sky numbers 0 to 199
+of `DETECT_SPACE=default` at each point), so they are model figures, not
+RTL figures. Every absent-PRN job ran all the list tests of its mode: the
+one test of an exhaustive job, 795 to 803 coarse and fine tests on
+average in a two-step job, and the group test of a fold job, which never
+passed, so no resolution step ran. The table gives the false alarms as
+counts against the limit, the absent-PRN two-step jobs in which a coarse
+test passed and a fine test then followed, and the model's detection
+rate. Every exhaustive and two-step row is within the limit. With 200 jobs
+a row, no count can show the rate below 1 % at 95 % confidence (0 of 200
+gives a bound of 1.49 %). On 16 of the skies the records on FFT sums and
+on the model's own sums were equal in all 96 jobs.
+
+| C/N0 | False alarms, exhaustive | False alarms, two-step | Coarse passes, two-step | False alarms, fold (figure only) | Limit | Detection, exhaustive / two-step / fold |
+|---|---|---|---|---|---|---|
+| 40 dB-Hz | 0 | 0 | 8 | 0 | 2 of 200 | 0 / 0 / 0 % |
+| 42 dB-Hz | 0 | 1 | 11 | 0 | 2 of 200 | 0.5 / 0.5 / 0 % |
+| 44 dB-Hz | 0 | 0 | 9 | 0 | 2 of 200 | 8.5 / 7.5 / 0.5 % |
+| 47 dB-Hz | 0 | 0 | 5 | 0 | 2 of 200 | 66.0 / 60.5 / 9.0 % |
+
+The RTL ran the first 10 of those skies at each point
+(`make detection DETECT_SPACE=default DETECT_SNAPSHOTS=10`, three
+simulations), and all 240 of its records equalled the fixed-point model
+bit for bit, which `make detection-model` also checked against its own
+records of the same skies. Its detection and false-alarm rates match the
+floating-point search on every row, but 10 skies a row decide no target.
+The table compares the cycles of each mode from the ACQ records in the
+default space with those of the 5-bin run above, as mean and, where they
+differ, least to most. These are figures, not targets.
+
+| PRNs | Exhaustive, 41 bins | Two-step, 41 bins | Fold, 41 bins | Exhaustive, 5 bins | Two-step, 5 bins | Fold, 5 bins |
+|---|---|---|---|---|---|---|
+| Present, 40 dB-Hz | 672,394 | 770,728 (114.6 %), 489,909 to 820,815 | 180,323 (26.8 %) | 83,146 | 212,954 (256.1 %), 162,857 to 236,541 | 33,011 (39.7 %) |
+| Present, 42 dB-Hz | 672,394 | 788,952 (117.3 %), 502,185 to 820,815 | 180,323 (26.8 %) | 83,146 | 212,453 (255.5 %), 177,677 to 221,675 | 33,011 (39.7 %) |
+| Present, 44 dB-Hz | 672,394 | 820,815 (122.1 %) | 180,323 (26.8 %) | 83,146 | 209,768 (252.3 %), 149,780 to 225,765 | 33,096 (39.8 %), 33,011 to 41,468 |
+| Present, 47 dB-Hz | 672,394 | 637,685 (94.8 %), 136,990 to 820,815 | 180,323 (26.8 %) | 83,146 | 151,498 (182.2 %), 56,606 to 225,765 | 35,210 (42.3 %), 33,011 to 41,468 |
+| Absent, all points | 672,381 | 820,815 (122.1 %) | 180,323 (26.8 %) | 83,133 | 213,880 (257.3 %), 135,773 to 214,991 | 33,053 (39.8 %), 33,011 to 41,468 |
+| All jobs | 672,388 | 787,680 (117.1 %), 136,990 to 820,815 | 180,323 (26.8 %) | 83,140 | 205,274 (246.9 %), 56,606 to 236,541 | 33,318 (40.1 %), 33,011 to 41,468 |
+
+A two-step job that finds nothing runs every coarse checkpoint of all
+four factors, which in 41 bins costs 22 % more than the exhaustive search
+and in 5 bins more than twice as much. Only at 47 dB-Hz does the mean fall
+below exhaustive search, and the fastest detected job took 136,990
+cycles. The fold search takes about a quarter of the exhaustive cycles in
+41 bins, but detects far less (9.0 % against 66.0 % at 47 dB-Hz in the
+model).
+
+A snapshot takes about 650,000 cycles in 5 bins and 3.3 million in the
+default space, with no idle cycle between its six jobs. Measured on one snapshot, three builds side by side, the bench built with
 Verilator `-O3` used 37 s of CPU time against 50 s with the earlier flags,
 and with two Verilator threads 207 s, because each thread waits by
 spinning on a loaded machine. The bench therefore runs on one thread. Most
@@ -284,6 +325,9 @@ alone.
 | SBAS symbol sync and BITS records, load average about 32 | 7.4 million | 508 s | 146 s | `make test TESTS=top_sbas_bits` |
 | Four-satellite search | 3.0 million budget | 72.6 s | 61 s | `make test TESTS=top_acq_search` |
 | Detection, 246 snapshots in three runs, load average 30 to 43, later 5 | 149 million | 139 min | 124 min | `make detection` |
+| Detection, 800 snapshots in eight runs, load average 16 to 40 | 515 million | 79.6 min | 57.1 min per simulation | `make detection` |
+| Default-space detection, 40 snapshots in three runs, load average about 10 | 131 million | 36.0 min | 35.7 min per simulation | `make detection DETECT_SPACE=default` |
+| Default-space false alarms in the model, 800 skies on three processes, load average about 12 | | 73 s | 218 s | `make detection-model` |
 | Build of the top-level bench, two compiler jobs | | 590 s | 612 s | `make test` |
 | Phase continuity through three sleeps with 50 ms wake periods, earlier tree, load average about 35 | 26.6 million | 10.8 min | 10.5 min | `top_sleep_proof` from `dv/tests/long/long.list` |
 | Phase continuity through three sleeps with 150 ms wake periods, on its branch, load average about 28 | about 67 million | 22.2 min | about 21 min | `top_sleep_proof` from `dv/tests/long/long.list` |
@@ -940,25 +984,17 @@ marked `known` in `dv/formal/proofs.list`.
 - The tracking proof searches a snapshot of 4 ms at 1.5 times the fifth
   peak, which does not detect 42 dB-Hz, so its weakest satellite is at
   44 dB-Hz.
-- The detection target is not met as stated, after two runs of
-  `make detection`. The second, the best so far, covered 61 to 62
-  snapshots per point, not 200, because it did not finish in the time it
-  had on the shared machine. Every detection rate on it is within the
-  5-point margin, but one false alarm in about 61 absent-PRN jobs (1.6 %)
-  appeared in two-step at 40 and 44 dB-Hz and in exhaustive at 47 dB-Hz,
-  so the 1 % false-alarm limit is undecided, and the floating-point search
-  also gave false alarms at those thresholds. Both runs also drew every
-  snapshot's truth from one seed (centre 4,500 Hz, Doppler 4,595.3 Hz,
-  code phase 112.01 chips), because `detect.py` read only the first eight
-  characters of the snapshot name, so their snapshots differed in PRN
-  and noise alone. The seed now comes from a hash of the whole name. The
-  reset thresholds have since been raised (COARSE 0x220, FINE 0x280),
-  and `make detection` has not been run with them or with the new seeds.
-- On the detection skies of an earlier tree, before the coarse extension,
-  the two-step search used 225 % of the cycles of exhaustive search,
-  driven by absent and weak PRNs that run every factor to its end. The
-  comparison over the default space (`make detection DETECT_SPACE=default`)
-  has not been run beyond a trial.
+- Two-step search saves cycles only on strong signals. In the default
+  space of 41 bins it took 117.1 % of the exhaustive cycles on average and
+  122.1 % on absent PRNs, and fell below exhaustive search only at
+  47 dB-Hz (94.8 %). In 5 bins it took 246.9 %. At 47 dB-Hz it also
+  detects less than exhaustive search (79.5 % against 90.5 % in 5 bins,
+  RTL, and 60.5 % against 66.0 % in 41 bins, model). The savings are
+  reported, not required.
+- The false alarms of the default search space (41 bins) were counted in
+  the fixed-point model alone, on 200 skies per point. The RTL ran 10 of
+  those skies per point, and every one of its records equalled the
+  model's.
 - The specified third-order PLL has a damping of about 0.21 and rings for
   about a second after pull-in. With a PLL bandwidth well below the FLL's
   the phase stays 40 to 60 degrees off, phase lock is never declared and
