@@ -183,10 +183,9 @@ satellite of each snapshot lies anywhere in the 20 kHz range, and every
 job searches 41 bins of 500 Hz around 0 Hz. The score also gives the
 cycles of each mode from the ACQ records, as mean and range for the
 present PRNs of each point and for the absent PRNs. It fails on a record
-that differs from the model, a
-missing record, an unrun snapshot or an unread line, and leaves the
-targets undecided on fewer than 200 snapshots per point.
-A default-space run goes to `build/detection_default`, and
+that differs from the model, a missing record, an unrun snapshot or an
+unread line, and leaves the targets undecided on fewer than 200 snapshots
+per point. A default-space run goes to `build/detection_default`, and
 `DETECT_MODEL_JOBS` sets the processes that compute the model results
 beside the simulations.
 
