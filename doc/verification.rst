@@ -82,9 +82,10 @@ Make target           Contents
                       across three sleeps
 ``make accuracy``     carrier and code error of the RTL loop against the
                       floating-point loop
-``make detection``    detection rate and false alarms of the acquisition units,
-                      and with ``make detection-model`` the false alarms of
-                      the default search space in the fixed-point model
+``make detection``    detection rate, false alarms and cycles of each mode of
+                      the acquisition units, and with ``make detection-model``
+                      the false alarms of the default search space in the
+                      fixed-point model
 ``make thresholds``   false alarms of the reset thresholds on noise and the
                       model's detection rates before and after, in the model
 ===================== ==========================================================
