@@ -4,11 +4,17 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import json
 import os
+import resource
 import subprocess
 import sys
 import time
+
+# One BLAS thread per process. Set before NumPy loads, because the model's
+# circulant products otherwise start a thread per core in every worker.
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
 
 import numpy as np
 
@@ -163,6 +169,12 @@ def command_prepare(args):
         for cn0 in points:
             tasks.append((args.out, number, cn0, len(tasks), args.space))
     os.makedirs(args.out, exist_ok=True)
+
+    # Records and logs of an earlier run in this folder are stale
+    for name in os.listdir(args.out):
+        if name.startswith(("records_", "run_")) and name.endswith((".txt", ".log")):
+            os.remove(os.path.join(args.out, name))
+
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
         for done, _ in enumerate(pool.map(prepare_one, tasks, chunksize=8), 1):
             if done % 200 == 0 or done == len(tasks):
@@ -233,16 +245,37 @@ def command_run(args):
 # ------------------------------------------------------------------------------
 
 def read_records(folder):
+    """RTL records by snapshot and job, and the lines that could not be read."""
     seen = {}
+    unread = []
     for name in sorted(os.listdir(folder)):
         if not (name.startswith("records_") and name.endswith(".txt")):
             continue
         with open(os.path.join(folder, name)) as handle:
-            for line in handle:
+            for line_number, line in enumerate(handle, 1):
                 words = line.split()
-                if len(words) == 10:
-                    seen[(int(words[0]), int(words[1]))] = [int(word, 16) for word in words[2:]]
-    return seen
+                try:
+                    key = (int(words[0]), int(words[1]))
+                    record = [int(word, 16) for word in words[2:]]
+                except (IndexError, ValueError):
+                    record = []
+                if len(words) != 10 or len(record) != 8:
+                    unread.append(f"{name} line {line_number}: not a record: {line.rstrip()[:60]}")
+                elif key in seen:
+                    unread.append(f"{name} line {line_number}: second record of snapshot {key[0]} job {key[1]}")
+                else:
+                    seen[key] = record
+    return seen, unread
+
+
+def same_record(rtl, model):
+    """Equal but for the cycle count, which the model does not predict."""
+    return rtl[:2] + [rtl[2] & 0xFF] + rtl[3:] == list(model)
+
+
+def alarm_limit(jobs):
+    """Most false alarms in a row that stay at or under the limit."""
+    return int(FALSE_ALARM_LIMIT * jobs + 1e-9)
 
 
 def result_of(words):
@@ -253,13 +286,31 @@ def result_of(words):
                       fields["segments"], fields["energies"], step=fields["step"]), fields["cycles"]
 
 
+def describe_space(space):
+    if space == "narrow":
+        return f"{BINS} bins of {STEP_HZ:.0f} Hz around a centre within {TRUTH_SPREAD_HZ:.0f} Hz of the truth"
+    return (f"{SPACES[space]['bins']} bins of {STEP_HZ:.0f} Hz around 0 Hz with the truth anywhere in "
+            f"{2 * SPACES[space]['range_hz'] / 1000:.0f} kHz")
+
+
+def target_verdict(rows_failed, snapshots, problems=()):
+    if problems:
+        return "FAILED, because " + ", ".join(problems)
+    if rows_failed:
+        return "FAILED"
+    if snapshots < SNAPSHOTS:
+        return f"not decided, because {snapshots} snapshots per point were run and the targets are set on {SNAPSHOTS}"
+    return "met"
+
+
 def command_score(args):
     with open(os.path.join(args.dir, "plan.json")) as handle:
         plan = json.load(handle)
-    seen = read_records(args.dir)
+    seen, unread = read_records(args.dir)
+    extra = sum(1 for index, number in seen if not (0 <= index < plan["count"] and 0 <= number < len(JOBS)))
     mismatched = missing = unrun = unmodelled = 0
     table = {}
-    cycles = {job: [] for job in JOBS}
+    cycles = {}
     for index in range(plan["count"]):
         if not any((index, number) in seen for number in range(len(JOBS))):
             unrun += 1
@@ -279,16 +330,14 @@ def command_score(args):
                 missing += 1
                 continue
             want = [int(word, 16) for word in truth["expected"][number]]
-            got = list(words)
-            got[2] &= 0xFF
-            if got != want:
+            if not same_record(words, want):
                 mismatched += 1
                 if mismatched <= 5:
                     print(f"snapshot {index} job {number}: record differs from the model\n"
                           f"   got  {' '.join(f'{word:08x}' for word in words)}\n"
                           f"   want {' '.join(f'{word:08x}' for word in want)}")
             result, used = result_of(words)
-            cycles[(kind, mode)].append(used)
+            cycles.setdefault((truth["cn0"], kind, mode), []).append(used)
             entry = table.setdefault((truth["cn0"], mode), {"trials": 0, "rtl": 0, "float": 0, "absent": 0,
                                                               "false": 0, "float_false": 0})
             if kind == "present":
@@ -299,52 +348,262 @@ def command_score(args):
                 entry["absent"] += 1
                 entry["false"] += int(result.status == acq.DETECTED)
                 entry["float_false"] += int(truth["float"][number]["status"] == acq.DETECTED)
+    for line in unread[:5]:
+        print(line)
 
     scored = plan["count"] - unrun - unmodelled
-    space = plan.get("space", "narrow")
-    where = (f"{BINS} bins of {STEP_HZ:.0f} Hz around a centre within {TRUTH_SPREAD_HZ:.0f} Hz of the truth"
-             if space == "narrow" else
-             f"{SPACES[space]['bins']} bins of {STEP_HZ:.0f} Hz around 0 Hz with the truth anywhere in "
-             f"{2 * SPACES[space]['range_hz'] / 1000:.0f} kHz")
-    print(f"Detection on {plan['snapshots']} snapshots per point ({scored} of {plan['count']} scored), {where}, "
-          f"one 2046-sample segment, CHECKPOINT {CHECKPOINT}, default thresholds. A detection is the true cell within {PHASE_TOLERANCE} half chips and "
-          f"{BIN_TOLERANCE} bin.")
-    print(f"{'C/N0':>6} {'mode':>10} {'trials':>6} {'RTL':>7} {'float':>7} {'diff':>6} {'false':>7} {'float':>7}  result")
-    failed = mismatched != 0 or missing != 0 or unrun != 0 or unmodelled != 0
+    print(f"Detection on {plan['snapshots']} snapshots per point ({scored} of {plan['count']} scored), "
+          f"{describe_space(plan.get('space', 'narrow'))}, one 2046-sample segment, CHECKPOINT {CHECKPOINT}, "
+          f"default thresholds. A detection is the true cell within {PHASE_TOLERANCE} half chips and "
+          f"{BIN_TOLERANCE} bin. False alarms are counted on the absent PRNs, RTL and float, against the "
+          f"limit of {100 * FALSE_ALARM_LIMIT:g} % as a count.")
+    print(f"{'C/N0':>6} {'mode':>10} {'trials':>6} {'RTL':>7} {'float':>7} {'diff':>6} {'absent':>6} {'false':>5} "
+          f"{'limit':>5} {'float':>5}  result")
+    rows_failed = False
     for (cn0, mode), entry in sorted(table.items()):
         rtl = entry["rtl"] / max(1, entry["trials"])
         floating = entry["float"] / max(1, entry["trials"])
-        false_rate = entry["false"] / max(1, entry["absent"])
-        float_false = entry["float_false"] / max(1, entry["absent"])
-        ok = abs(rtl - floating) <= DETECTION_MARGIN and false_rate <= FALSE_ALARM_LIMIT
+        limit = alarm_limit(entry["absent"])
+        ok = abs(rtl - floating) <= DETECTION_MARGIN and entry["false"] <= limit
         verdict = "pass" if ok else "FAIL"
         if mode in TARGET_MODES:
-            failed |= not ok
+            rows_failed |= not ok
         else:
             verdict = "figure only"
         print(f"{cn0:6.1f} {MODE_NAMES[mode]:>10} {entry['trials']:6d} {100 * rtl:6.1f}% {100 * floating:6.1f}% "
-              f"{100 * (rtl - floating):+5.1f} {100 * false_rate:6.1f}% {100 * float_false:6.1f}%  "
-              f"{verdict}")
+              f"{100 * (rtl - floating):+6.1f} {entry['absent']:6d} {entry['false']:5d} {limit:5d} "
+              f"{entry['float_false']:5d}  {verdict}")
 
     # Cycles against exhaustive search on the same skies, a figure only
-    print(f"{'PRNs':>8} {'mode':>10} {'jobs':>6} {'mean':>10} {'least':>10} {'most':>10}  cycles from the ACQ records")
-    for kinds, name in ((("present",), "present"), (("absent",), "absent")):
+    print(f"{'PRNs':>12} {'mode':>10} {'jobs':>6} {'mean':>10} {'least':>10} {'most':>10} {'of exhaustive':>14}  "
+          f"cycles from the ACQ records")
+    points = sorted({cn0 for cn0, _, _ in cycles})
+    groups = [(f"present {cn0:g}", [(cn0, "present")]) for cn0 in points]
+    groups += [("present", [(cn0, "present") for cn0 in points]), ("absent", [(cn0, "absent") for cn0 in points]),
+               ("all", [(cn0, kind) for cn0 in points for kind in ("present", "absent")])]
+    for name, keys in groups:
+        means = {}
         for _, mode in JOBS[:len(JOBS) // 2]:
-            used = [value for kind in kinds for value in cycles[(kind, mode)]]
-            if used:
-                print(f"{name:>8} {MODE_NAMES[mode]:>10} {len(used):6d} {sum(used) / len(used):10.0f} "
-                      f"{min(used):10d} {max(used):10d}")
-    for kinds, name in ((("present", "absent"), "all"), (("present",), "present"), (("absent",), "absent")):
-        used = {mode: sum(sum(cycles[(kind, mode)]) for kind in kinds) for _, mode in JOBS}
-        exhaustive = used[acq.MODE_EXHAUSTIVE]
-        for mode in (acq.MODE_TWO_STEP, acq.MODE_FOLD):
-            if exhaustive:
-                print(f"{name} PRNs: {MODE_NAMES[mode]} jobs {used[mode]} cycles, exhaustive jobs {exhaustive} "
-                      f"({100.0 * used[mode] / exhaustive:.1f} % of exhaustive)")
-    print(f"{len(seen)} RTL records, {mismatched} differ from the fixed-point model, {missing} missing, "
-          f"{unrun} snapshots not run, {unmodelled} run but without model results")
-    print("detection targets " + ("FAILED" if failed else "met"))
-    return 1 if failed else 0
+            used = [value for cn0, kind in keys for value in cycles.get((cn0, kind, mode), [])]
+            if not used:
+                continue
+            means[mode] = sum(used) / len(used)
+            share = ""
+            if mode != acq.MODE_EXHAUSTIVE and means.get(acq.MODE_EXHAUSTIVE):
+                share = f"{100.0 * means[mode] / means[acq.MODE_EXHAUSTIVE]:.1f} %"
+            print(f"{name:>12} {MODE_NAMES[mode]:>10} {len(used):6d} {means[mode]:10.0f} {min(used):10d} "
+                  f"{max(used):10d} {share:>14}".rstrip())
+
+    problems = [f"{count} {what}" for count, what in (
+        (mismatched, "records differ from the fixed-point model"), (missing, "records are missing"),
+        (unrun, "snapshots were not run"), (unmodelled, "snapshots were run without model results"),
+        (len(unread), "lines of the record files were not read"), (extra, "records lie outside the plan")) if count]
+    print(f"{len(seen)} RTL records: " + (", ".join(problems) if problems else
+                                          "every record of every snapshot equal to the fixed-point model"))
+    verdict = target_verdict(rows_failed, plan["snapshots"], problems)
+    print("detection targets " + verdict)
+    return 0 if verdict == "met" else 1
+
+
+# ------------------------------------------------------------------------------
+# Model: false alarms of the default space in the fixed-point model
+# ------------------------------------------------------------------------------
+
+def sample_digest(nibbles):
+    return hashlib.sha256(np.asarray(nibbles, dtype=np.uint8).tobytes()).hexdigest()
+
+
+def test_counts(tests):
+    """Tests made and passed in the first step and in the second.
+
+    The first step is the search of an exhaustive job, the coarse steps of
+    a two-step job or the group step of a fold job, and the second the fine
+    or resolution steps.
+    """
+    first = [test.passed for test in tests if test.step != acq.STEP_FINE]
+    second = [test.passed for test in tests if test.step == acq.STEP_FINE]
+    return [len(first), sum(first), len(second), sum(second)]
+
+
+def model_one(task):
+    """Fixed-point records, outcomes and list tests of the six jobs of one default-space sky.
+
+    The lane sums come from FFT correlation rounded to integers, which is
+    many times faster than the model's circulant products. On a sky with
+    own_sums set the jobs are also run on the model's own sums, and every
+    record that differs is counted.
+    """
+    # Imported here, because thresholds imports this module
+    from .thresholds import fft_energy
+
+    cn0, number, own_sums = task
+    nibbles, truth = snapshot_nibbles(cn0, number, "default")
+    energy_of = fft_energy(nibbles)
+    out = {"cn0": cn0, "number": number, "truth": truth, "digest": sample_digest(nibbles), "records": [],
+           "hits": [], "tests": [], "own_sums": own_sums, "differ": 0}
+    for (kind, _), job in zip(JOBS, snapshot_jobs(truth)):
+        found = acq.search(job, nibbles, snapshot=1, energy_of=energy_of)
+        words = found.result.record().words
+        if own_sums:
+            out["differ"] += int(acq.run_job(job, nibbles, snapshot=1).record().words != words)
+        out["records"].append([f"{word:08x}" for word in words])
+        out["hits"].append(bool(correct(found.result, job, truth)) if kind == "present"
+                           else found.result.status == acq.DETECTED)
+        out["tests"].append(test_counts(found.tests))
+    return out
+
+
+def check_rtl(directory, models):
+    """RTL records of a default-space run against the model's skies and records."""
+    plan_path = os.path.join(directory, "plan.json")
+    if not os.path.exists(plan_path):
+        return 0, [f"no run of make detection in {directory}"]
+    with open(plan_path) as handle:
+        plan = json.load(handle)
+    problems = []
+    if plan.get("space") != "default":
+        problems.append(f"{directory} holds a run of the {plan.get('space', 'narrow')} space")
+    seen, unread = read_records(directory)
+    problems += unread
+    equal = 0
+    for index in range(plan["count"]):
+        folder = os.path.join(directory, f"snap_{index}")
+        with open(os.path.join(folder, "truth.json")) as handle:
+            truth = json.load(handle)
+        model = models.get((truth["cn0"], truth["number"]))
+        if model is None:
+            problems.append(f"snapshot {index} (detect_{truth['cn0']:.1f}_{truth['number']}) is not among the "
+                            f"model's skies")
+            continue
+        if any(truth.get(field) != value for field, value in model["truth"].items()):
+            problems.append(f"snapshot {index}: truth differs from the model's sky")
+        if sample_digest(acq.read_hex_nibbles(os.path.join(folder, "samples.hex"))) != model["digest"]:
+            problems.append(f"snapshot {index}: samples differ from the model's sky")
+        for number, words in enumerate(model["records"]):
+            rtl = seen.get((index, number))
+            if rtl is None:
+                problems.append(f"snapshot {index} job {number}: no RTL record")
+            elif not same_record(rtl, [int(word, 16) for word in words]):
+                problems.append(f"snapshot {index} job {number}: RTL record differs from the model's")
+            else:
+                equal += 1
+    extra = sum(1 for index, number in seen if not (0 <= index < plan["count"] and 0 <= number < len(JOBS)))
+    if extra:
+        problems.append(f"{extra} RTL records lie outside the plan")
+    return equal, problems
+
+
+def load_models(path):
+    """Skies already modelled in a save file, by point and number."""
+    models = {}
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                if line.strip():
+                    model = json.loads(line)
+                    models[(model["cn0"], model["number"])] = model
+    return models
+
+
+def run_models(args, points):
+    """Model every sky not yet in the save file, adding each as it ends.
+
+    Skies go in number order with the points interleaved, so a run that is
+    stopped early still covers every point alike.
+    """
+    models = load_models(args.save)
+    tasks = [(cn0, number, args.own_sums > 0 and number % args.own_sums == 0)
+             for number in range(args.snapshots) for cn0 in points if (cn0, number) not in models]
+    if args.report_only or not tasks:
+        return models
+    started = time.monotonic()
+    handle = open(args.save, "a") if args.save else None
+    with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        for done, model in enumerate(pool.map(model_one, tasks), 1):
+            models[(model["cn0"], model["number"])] = model
+            if handle:
+                handle.write(json.dumps(model) + "\n")
+                handle.flush()
+            if done % 20 == 0 or done == len(tasks):
+                print(f"{done} of {len(tasks)} skies, {time.monotonic() - started:.0f} s", flush=True)
+    if handle:
+        handle.close()
+    used = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"{len(tasks)} skies on {args.jobs} processes in {time.monotonic() - started:.0f} s, "
+          f"{used.ru_utime + used.ru_stime:.0f} s of CPU time")
+    return models
+
+
+def command_model(args):
+    # Imported here, because thresholds imports this module
+    from .thresholds import upper_bound
+
+    points = [float(value) for value in args.points.split(",")]
+    models = run_models(args, points)
+
+    # Whole numbers from 0 at every point, so that the points stay alike
+    counts = {cn0: 0 for cn0 in points}
+    for cn0 in points:
+        while (cn0, counts[cn0]) in models and counts[cn0] < args.snapshots:
+            counts[cn0] += 1
+    skies = min(counts.values())
+    if skies == 0:
+        print("false-alarm limit FAILED, because no sky has been modelled at every point")
+        return 1
+    used = [models[(cn0, number)] for cn0 in points for number in range(skies)]
+
+    # False alarms on the absent PRNs, detection on the present ones
+    limit = alarm_limit(skies)
+    print(f"\nFixed-point model on {skies} skies per point of make detection (detect_<C/N0>_0 to _{skies - 1}), "
+          f"{describe_space('default')}, one 2046-sample segment, CHECKPOINT {CHECKPOINT}, fold ratio "
+          f"{FOLD_RATIO}, default thresholds. A false alarm is an absent-PRN job that ends detected, which a "
+          f"two-step job can do at the fine test of any factor and a fold job at its resolution test. First-step "
+          f"passes are absent-PRN jobs in which a coarse, group or exhaustive test passed. False alarms are "
+          f"counted against the limit of {100 * FALSE_ALARM_LIMIT:g} % as a count, with the one-sided 95 % "
+          f"Clopper-Pearson bound of the rate.")
+    print(f"{'C/N0':>6} {'mode':>10} {'jobs':>5} {'tests/job':>9} {'first':>5} {'false':>5} {'limit':>5} "
+          f"{'rate':>7} {'bound':>7} {'detected':>8}  result")
+    rows_failed = False
+    for cn0 in points:
+        for number, (_, mode) in enumerate(JOBS[:len(JOBS) // 2]):
+            absent = number + len(JOBS) // 2
+            rows = [model for model in used if model["cn0"] == cn0]
+            alarms = sum(model["hits"][absent] for model in rows)
+            detected = sum(model["hits"][number] for model in rows)
+            tests = sum(model["tests"][absent][0] + model["tests"][absent][2] for model in rows)
+            first = sum(model["tests"][absent][1] > 0 for model in rows)
+            verdict = "pass" if alarms <= limit else "FAIL"
+            if mode in TARGET_MODES:
+                rows_failed |= alarms > limit
+            else:
+                verdict = "figure only"
+            print(f"{cn0:6.1f} {MODE_NAMES[mode]:>10} {skies:5d} {tests / max(1, skies):9.1f} {first:5d} "
+                  f"{alarms:5d} {limit:5d} {100 * alarms / max(1, skies):6.2f}% "
+                  f"{100 * upper_bound(alarms, skies):6.2f}% {100 * detected / max(1, skies):7.1f}%  {verdict}")
+
+    # Sums of the model against the FFT sums
+    problems = []
+    own = [model for model in used if model["own_sums"]]
+    differ = sum(model["differ"] for model in own)
+    print(f"on {len(own)} skies the records on FFT sums and on the model's own sums differ in {differ} of "
+          f"{len(JOBS) * len(own)} jobs")
+    if differ:
+        problems.append(f"{differ} records on FFT sums differ from the model's own")
+
+    # The RTL sample of a default-space run, on the same skies
+    if args.rtl:
+        equal, found = check_rtl(args.rtl, models)
+        for line in found[:10]:
+            print(line)
+        print(f"RTL run in {args.rtl}: {equal} records equal to the model's on the same skies, "
+              f"{len(found)} problems")
+        if found:
+            problems.append(f"{len(found)} problems in the RTL sample")
+    else:
+        print("RTL sample not checked, because no default-space run was given (--rtl)")
+    verdict = target_verdict(rows_failed, skies, problems)
+    print("false-alarm limit " + verdict)
+    return 0 if verdict == "met" else 1
 
 
 # ------------------------------------------------------------------------------
@@ -371,6 +630,16 @@ def main(argv=None):
     score = commands.add_parser("score", help="detection and false alarms of the RTL records")
     score.add_argument("--dir", required=True)
     score.set_defaults(handler=command_score)
+    model = commands.add_parser("model", help="false alarms of the default space in the fixed-point model")
+    model.add_argument("--points", default=",".join(f"{value:g}" for value in POINTS_DB_HZ))
+    model.add_argument("--snapshots", type=int, default=SNAPSHOTS)
+    model.add_argument("--jobs", type=int, default=3)
+    model.add_argument("--rtl", help="folder of a default-space run whose records are checked on the same skies")
+    model.add_argument("--save", help="file of modelled skies, added to as each ends and resumed from")
+    model.add_argument("--own-sums", type=int, default=50,
+                       help="every how many sky numbers the model's own sums also run, 0 for none")
+    model.add_argument("--report-only", action="store_true", help="report the skies of the save file, run none")
+    model.set_defaults(handler=command_model)
     args = parser.parse_args(argv)
     sky.tune_allocator()
     return args.handler(args)
