@@ -21,6 +21,7 @@ from . import detect
 from . import fe
 from . import fft
 from . import gold
+from . import hwloop
 from . import sky
 
 BINS = 41
@@ -36,9 +37,13 @@ FALSE_ALARM_LIMIT = detect.FALSE_ALARM_LIMIT
 SWEEP_SEEDS = "thresholds_sweep"
 CHECK_SEEDS = "thresholds_measure"
 SIGNAL_SEEDS = "thresholds_signal"
+REACQ_SEEDS = {"select": "thresholds_reacq_select", "measure": "thresholds_reacq_measure"}
+REACQ_SIGNAL_SEEDS = "thresholds_reacq_signal"
 
 COARSE_GRID = tuple(range(0x180, 0x381, 0x20))
 FINE_GRID = tuple(range(0x180, 0x381, 0x20))
+REACQ_GRID = tuple(range(0x1C0, 0x2C1, 0x10))
+REACQ_CENTRE_HZ = 10000.0
 
 
 # ------------------------------------------------------------------------------
@@ -312,9 +317,9 @@ def command_check(args):
 # Detection: skies of the detection runs on seeds of their own
 # ------------------------------------------------------------------------------
 
-def signal_sky(cn0, number):
+def signal_sky(cn0, number, seeds=SIGNAL_SEEDS):
     """A sky as in the detection runs, its truth drawn from the whole seed name."""
-    name = f"{SIGNAL_SEEDS}_{cn0:.1f}_{number}"
+    name = f"{seeds}_{cn0:.1f}_{number}"
     rng = sky.generator(name, 0)
     span = int(detect.CENTRE_SPAN_HZ / detect.STEP_HZ)
     centre = detect.STEP_HZ * int(rng.integers(-span, span + 1))
@@ -375,6 +380,123 @@ def command_detection(args):
 
 
 # ------------------------------------------------------------------------------
+# Reacquisition job of the loop unit
+# ------------------------------------------------------------------------------
+
+def reacq_job(prn, centre, coarse=None):
+    """The job that the loop unit offers with its registers at reset."""
+    config = hwloop.LoopConfig.from_registers()
+    return acq.Job(g2_init=gold.g2_init(prn), tag=hwloop.REACQ_TAG, doppler_centre=centre,
+                   doppler_step=config.reacq_step, bins=config.reacq_bins, segment_length=config.reacq_length,
+                   segment_count=config.reacq_segments, checkpoint=config.reacq_checkpoint,
+                   energy_shift=config.reacq_energy_shift, mode=acq.MODE_EXHAUSTIVE, fresh=True,
+                   threshold_coarse=config.reacq_coarse if coarse is None else coarse,
+                   threshold_fine=config.reacq_fine)
+
+
+def passes_exhaustive(first, fifth, threshold):
+    """E1 x 256 >= threshold x E5, the exhaustive decision, E1 = 0 included."""
+    return first * 256 >= threshold * fifth
+
+
+def reacq_one(task):
+    """E1 and E5 of the reacquisition job on one noise snapshot.
+
+    The Doppler centre stands for twice the tracking word at the loss of
+    lock, drawn anywhere in the Doppler range.
+    """
+    seeds, number, own_sums = task
+    nibbles, prn = noise_snapshot(seeds, number)
+    rng = sky.generator(f"{seeds}_{number}", 1)
+    centre = acq.doppler_word(float(rng.uniform(-REACQ_CENTRE_HZ, REACQ_CENTRE_HZ)))
+    job = reacq_job(prn, centre)
+    if job.pass_samples > SNAPSHOT_USED:
+        raise ValueError(f"a dwell of {job.pass_samples} samples is longer than the noise snapshot")
+    found = acq.search(job, nibbles, energy_of=fft_energy(nibbles))
+    differ = own_sums and acq.search(job, nibbles).result.record().words != found.result.record().words
+    energies = found.tests[0].energies
+    return energies[0], energies[4], found.result.status == acq.DETECTED, bool(differ)
+
+
+def command_reacq(args):
+    coarse = reacq_job(1, 0).threshold_coarse
+    seeds = REACQ_SEEDS[args.seeds]
+    tasks = [(seeds, number, number % args.own_sums == 0) for number in range(args.first, args.first + args.trials)]
+    ratios = []
+    detected = differ = disagree = 0
+    with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        for done, (first, fifth, alarm, records) in enumerate(pool.map(reacq_one, tasks, chunksize=16), 1):
+            ratios.append((first, fifth))
+            detected += alarm
+            differ += records
+            disagree += alarm != passes_exhaustive(first, fifth, coarse)
+            if done % 2000 == 0 or done == args.trials:
+                print(f"{done} of {args.trials} noise snapshots", flush=True)
+
+    job = reacq_job(1, 0)
+    print(f"\nReacquisition job at reset: {job.bins} bins of word 0x{job.doppler_step:08x}, "
+          f"{job.segment_count} segment of {job.segment_length} samples, CHECKPOINT {job.checkpoint}, "
+          f"ENERGY_SHIFT {job.energy_shift}, exhaustive, seeds {seeds}_{args.first} to _{args.first + args.trials - 1}")
+    print("false alarms over COARSE, E1 x 256 >= COARSE x E5")
+    print(f"{'COARSE':>7} {'alarms':>6} {'rate':>7} {'bound':>7}")
+    for value in sorted(set(REACQ_GRID) | {coarse}):
+        count = sum(passes_exhaustive(first, fifth, value) for first, fifth in ratios)
+        print(f"{value:#7x} {count:6d} {100 * count / args.trials:6.2f}% {100 * upper_bound(count, args.trials):6.2f}%"
+              + ("  reset value" if value == coarse else ""))
+
+    rate = detected / args.trials
+    bound = upper_bound(detected, args.trials)
+    failed = bound > FALSE_ALARM_LIMIT or differ != 0 or disagree != 0
+    print(f"COARSE 0x{coarse:x} at reset: {detected} false alarms in {args.trials} jobs, rate {100 * rate:.2f} %, "
+          f"95 % bound {100 * bound:.2f} %, limit {100 * FALSE_ALARM_LIMIT:.0f} %")
+    own = len([task for task in tasks if task[2]])
+    print(f"on every {args.own_sums}th snapshot, the records on FFT sums and on the model's own sums differ in "
+          f"{differ} of {own} jobs, and the ratio disagrees with the model's decision on {disagree}")
+    print("false-alarm bound " + ("FAILED" if failed else "met"))
+    return 1 if failed else 0
+
+
+def reacq_detection_one(task):
+    """Correct detections and false alarms of one sky at each COARSE."""
+    cn0, number, values = task
+    made, truth = signal_sky(cn0, number, REACQ_SIGNAL_SEEDS)
+    nibbles = acq.snapshot_stream(sky.all_slots(made), fe.FeConfig(), 0, SNAPSHOT_USED)
+    energy_of = fft_energy(nibbles)
+    out = []
+    for value in values:
+        for kind in ("present", "absent"):
+            job = reacq_job(truth[kind], acq.doppler_word(truth["centre_hz"]), value)
+            result = acq.search(job, nibbles, snapshot=1, energy_of=energy_of).result
+            hit = detect.correct(result, job, truth) if kind == "present" else result.status == acq.DETECTED
+            out.append((value, kind, hit))
+    return cn0, out
+
+
+def command_reacq_detection(args):
+    values = [int(value, 0) for value in args.coarse.split(",")]
+    points = [float(value) for value in args.points.split(",")]
+    tasks = [(cn0, number, values) for number in range(args.snapshots) for cn0 in points]
+    counts = {}
+    with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        for done, (cn0, out) in enumerate(pool.map(reacq_detection_one, tasks, chunksize=8), 1):
+            for value, kind, hit in out:
+                counts[(cn0, value, kind)] = counts.get((cn0, value, kind), 0) + int(hit)
+            if done % 1000 == 0 or done == len(tasks):
+                print(f"{done} of {len(tasks)} skies", flush=True)
+
+    print(f"\n{args.snapshots} skies per point as in make detection (truth within {detect.TRUTH_SPREAD_HZ:.0f} Hz "
+          f"of the job's centre), seeds {REACQ_SIGNAL_SEEDS}_*, reacquisition job at reset but for COARSE, "
+          f"fixed-point model, detection rate of the present PRN and false alarms on the absent one")
+    print(f"{'C/N0':>6} " + " ".join(f"{'detected ' + hex(value):>15}" for value in values) + " "
+          + " ".join(f"{'false ' + hex(value):>12}" for value in values))
+    for cn0 in points:
+        cells = [f"{100.0 * counts.get((cn0, value, 'present'), 0) / args.snapshots:14.1f}%" for value in values]
+        cells += [f"{100.0 * counts.get((cn0, value, 'absent'), 0) / args.snapshots:11.1f}%" for value in values]
+        print(f"{cn0:6.1f} " + " ".join(cells))
+    return 0
+
+
+# ------------------------------------------------------------------------------
 # Entry
 # ------------------------------------------------------------------------------
 
@@ -399,9 +521,21 @@ def main(argv=None):
     detection.add_argument("--points", default=",".join(f"{value:g}" for value in detect.POINTS_DB_HZ))
     detection.add_argument("--snapshots", type=int, default=200)
     detection.set_defaults(handler=command_detection)
+    reacq = commands.add_parser("reacq", help="false alarms of the reacquisition job at reset on noise")
+    reacq.add_argument("--seeds", choices=sorted(REACQ_SEEDS), default="measure")
+    reacq.add_argument("--trials", type=int, default=20000)
+    reacq.add_argument("--first", type=int, default=0, help="number of the first noise snapshot")
+    reacq.add_argument("--own-sums", type=int, default=10, help="every how many trials the model's own sums run")
+    reacq.set_defaults(handler=command_reacq)
+    reacq_detection = commands.add_parser("reacq-detection", help="detection rates of the reacquisition job")
+    reacq_detection.add_argument("--coarse", default=f"{reacq_job(1, 0).threshold_coarse:#x}",
+                                 help="COARSE values separated by commas")
+    reacq_detection.add_argument("--points", default=",".join(f"{value:g}" for value in detect.POINTS_DB_HZ))
+    reacq_detection.add_argument("--snapshots", type=int, default=1000)
+    reacq_detection.set_defaults(handler=command_reacq_detection)
     for command in (sweep, check):
         command.add_argument("--bins", type=int, default=BINS)
-    for command in (sweep, check, detection):
+    for command in (sweep, check, detection, reacq, reacq_detection):
         command.add_argument("--jobs", type=int, default=3)
     args = parser.parse_args(argv)
     sky.tune_allocator()
