@@ -72,13 +72,15 @@ model:
 accuracy:
 	$(PYTHON) dv/tb/trk_path/accuracy.py $(if $(JOBS),--jobs $(JOBS))
 
-# False alarms of the reset thresholds on noise, and the model's detection
-# rates at the thresholds before and after, outside CI
+# False alarms of the reset thresholds on noise, the model's detection
+# rates at the thresholds before and after, and the reacquisition job's
+# COARSE, outside CI
 thresholds:
 	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.thresholds check --bins 41 --trials 500 $(if $(JOBS),--jobs $(JOBS))
 	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.thresholds check --bins 5 --trials 1500 $(if $(JOBS),--jobs $(JOBS))
 	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.thresholds detection --snapshots 50 --pairs 0x200,0x200:0x220,0x280 \
 	  $(if $(JOBS),--jobs $(JOBS))
+	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.thresholds reacq --select 10000 --trials 20000 $(if $(JOBS),--jobs $(JOBS))
 
 # Lint, elaboration and the model checks run beside the test builds, which
 # leave cores idle while the largest bench compiles. The tests run once, on

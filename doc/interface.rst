@@ -1379,6 +1379,35 @@ same values gave no false alarm in 748 jobs of each mode with 41 bins, and
 3 exhaustive, 2 two-step and no fold false alarms in 3,016 jobs with 5
 bins.
 
+The reset value of REACQ_THRESHOLD is set for the reacquisition job that
+the registers of Section 7.11 form at reset. That job is an exhaustive
+search of 5 bins of 500 Hz with one segment of 2046 samples and
+ENERGY_SHIFT 0, around a Doppler centre that can lie anywhere in the
+20 kHz range. Only COARSE decides an exhaustive job, so FINE is copied into
+the job and not used, and its reset value of 0x200 has no effect. COARSE
+was derived as the smallest multiple of 0x10 at which the one-sided 95 %
+Clopper-Pearson bound of the false-alarm rate on 10,000 noise snapshots of
+one seed set is at most 1 %. The reset value was then measured on 20,000
+snapshots of another seed set, both sets apart from those of JOB_THRESHOLD
+and of the detection runs (fixed-point model, ``make thresholds``). The
+results are listed below.
+
+=========== ========= ================ ============ ====== ==========
+Set         Snapshots COARSE           False alarms Rate   95 % bound
+=========== ========= ================ ============ ====== ==========
+selection   10,000    0x1D0            87           0.87 % 1.04 %
+selection   10,000    0x1E0 (derived)  52           0.52 % 0.65 %
+selection   10,000    0x200 (reset)    24           0.24 % 0.34 %
+measurement 20,000    0x1E0            86           0.43 % 0.51 %
+measurement 20,000    0x200 (reset)    29           0.14 % 0.20 %
+=========== ========= ================ ============ ====== ==========
+
+The reset value lies one step of 0x10 above the derived value (E1 / E5
+of 2.0 against 1.875, a margin of 0.28 dB), and its measured bound is a
+fifth of the limit. A snapshot taken at a loss of lock also holds the
+satellites in view, whose cross-correlation peaks these noise-only runs
+leave out.
+
 9 Power
 =======
 

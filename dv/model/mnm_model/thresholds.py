@@ -42,7 +42,7 @@ REACQ_SIGNAL_SEEDS = "thresholds_reacq_signal"
 
 COARSE_GRID = tuple(range(0x180, 0x381, 0x20))
 FINE_GRID = tuple(range(0x180, 0x381, 0x20))
-REACQ_GRID = tuple(range(0x1C0, 0x2C1, 0x10))
+REACQ_GRID = tuple(range(0x180, 0x301, 0x10))
 REACQ_CENTRE_HZ = 10000.0
 
 
@@ -415,44 +415,100 @@ def reacq_one(task):
     found = acq.search(job, nibbles, energy_of=fft_energy(nibbles))
     differ = own_sums and acq.search(job, nibbles).result.record().words != found.result.record().words
     energies = found.tests[0].energies
-    return energies[0], energies[4], found.result.status == acq.DETECTED, bool(differ)
+    return {"number": number, "first": energies[0], "fifth": energies[4],
+            "detected": found.result.status == acq.DETECTED, "own_sums": bool(own_sums), "differ": bool(differ)}
+
+
+def reacq_set(seeds, count, jobs, own_sums, save):
+    """Results of noise snapshots 0 to count - 1 of a seed set.
+
+    Each result is added to the save file as it ends, and a later run
+    resumes from the results already there.
+    """
+    results = {}
+    if save and os.path.exists(save):
+        with open(save) as handle:
+            for line in handle:
+                if line.strip():
+                    result = json.loads(line)
+                    results[result["number"]] = result
+    tasks = [(seeds, number, own_sums > 0 and number % own_sums == 0)
+             for number in range(count) if number not in results]
+    handle = open(save, "a") if save and tasks else None
+    with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+        for done, result in enumerate(pool.map(reacq_one, tasks, chunksize=16), 1):
+            results[result["number"]] = result
+            if handle:
+                handle.write(json.dumps(result) + "\n")
+                handle.flush()
+            if done % 1000 == 0 or done == len(tasks):
+                print(f"{seeds}: {done} of {len(tasks)} noise snapshots", flush=True)
+    if handle:
+        handle.close()
+    return [results[number] for number in range(count)]
+
+
+def reacq_alarms(results, coarse):
+    return sum(passes_exhaustive(result["first"], result["fifth"], coarse) for result in results)
 
 
 def command_reacq(args):
-    coarse = reacq_job(1, 0).threshold_coarse
-    seeds = REACQ_SEEDS[args.seeds]
-    tasks = [(seeds, number, number % args.own_sums == 0) for number in range(args.first, args.first + args.trials)]
-    ratios = []
-    detected = differ = disagree = 0
-    with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        for done, (first, fifth, alarm, records) in enumerate(pool.map(reacq_one, tasks, chunksize=16), 1):
-            ratios.append((first, fifth))
-            detected += alarm
-            differ += records
-            disagree += alarm != passes_exhaustive(first, fifth, coarse)
-            if done % 2000 == 0 or done == args.trials:
-                print(f"{done} of {args.trials} noise snapshots", flush=True)
-
     job = reacq_job(1, 0)
+    reset = job.threshold_coarse
+    sets = {}
+    for name, count in (("select", args.select), ("measure", args.trials)):
+        save = os.path.join(args.save_dir, f"reacq_{name}.jsonl") if args.save_dir else None
+        sets[name] = reacq_set(REACQ_SEEDS[name], count, args.jobs, args.own_sums, save)
+    select, measure = sets["select"], sets["measure"]
+
+    # Smallest COARSE of the grid whose bound meets the limit on the selection set
+    derived = next((value for value in REACQ_GRID
+                    if upper_bound(reacq_alarms(select, value), len(select)) <= FALSE_ALARM_LIMIT), None)
+
     print(f"\nReacquisition job at reset: {job.bins} bins of word 0x{job.doppler_step:08x}, "
           f"{job.segment_count} segment of {job.segment_length} samples, CHECKPOINT {job.checkpoint}, "
-          f"ENERGY_SHIFT {job.energy_shift}, exhaustive, seeds {seeds}_{args.first} to _{args.first + args.trials - 1}")
-    print("false alarms over COARSE, E1 x 256 >= COARSE x E5")
-    print(f"{'COARSE':>7} {'alarms':>6} {'rate':>7} {'bound':>7}")
-    for value in sorted(set(REACQ_GRID) | {coarse}):
-        count = sum(passes_exhaustive(first, fifth, value) for first, fifth in ratios)
-        print(f"{value:#7x} {count:6d} {100 * count / args.trials:6.2f}% {100 * upper_bound(count, args.trials):6.2f}%"
-              + ("  reset value" if value == coarse else ""))
+          f"ENERGY_SHIFT {job.energy_shift}, exhaustive, Doppler centre anywhere within "
+          f"{REACQ_CENTRE_HZ / 1000:.0f} kHz. COARSE is chosen on seeds {REACQ_SEEDS['select']}_0 to "
+          f"_{len(select) - 1} and measured on {REACQ_SEEDS['measure']}_0 to _{len(measure) - 1}. A false alarm "
+          f"is E1 x 256 >= COARSE x E5, given with the one-sided 95 % Clopper-Pearson bound of its rate.")
+    print(f"{'COARSE':>7} {'ratio':>6} {'select':>6} {'bound':>7} {'measure':>7} {'rate':>7} {'bound':>7}")
+    for value in sorted(set(REACQ_GRID) | {reset}):
+        chosen = reacq_alarms(select, value)
+        measured = reacq_alarms(measure, value)
+        notes = [note for note, match in (("reset value", value == reset), ("derived", value == derived)) if match]
+        print(f"{value:#7x} {value / 256:6.3f} {chosen:6d} {100 * upper_bound(chosen, len(select)):6.2f}% "
+              f"{measured:7d} {100 * measured / len(measure):6.2f}% "
+              f"{100 * upper_bound(measured, len(measure)):6.2f}%  {', '.join(notes)}".rstrip())
 
-    rate = detected / args.trials
-    bound = upper_bound(detected, args.trials)
-    failed = bound > FALSE_ALARM_LIMIT or differ != 0 or disagree != 0
-    print(f"COARSE 0x{coarse:x} at reset: {detected} false alarms in {args.trials} jobs, rate {100 * rate:.2f} %, "
-          f"95 % bound {100 * bound:.2f} %, limit {100 * FALSE_ALARM_LIMIT:.0f} %")
-    own = len([task for task in tasks if task[2]])
-    print(f"on every {args.own_sums}th snapshot, the records on FFT sums and on the model's own sums differ in "
-          f"{differ} of {own} jobs, and the ratio disagrees with the model's decision on {disagree}")
-    print("false-alarm bound " + ("FAILED" if failed else "met"))
+    # Reset value against the derived one, and on the measurement set
+    failed = False
+    if derived is None:
+        print(f"no COARSE up to {REACQ_GRID[-1]:#x} meets the limit on the selection set")
+        failed = True
+    else:
+        margin = 10 * np.log10(reset / derived)
+        relation = "equals" if reset == derived else ("lies above" if reset > derived else "lies below")
+        print(f"derived COARSE {derived:#x} (ratio {derived / 256:.4f}); the reset value {reset:#x} {relation} it, "
+              f"a margin of {margin:+.2f} dB in E1 / E5")
+        failed |= reset < derived
+    measured = reacq_alarms(measure, reset)
+    bound = upper_bound(measured, len(measure))
+    failed |= bound > FALSE_ALARM_LIMIT
+    print(f"COARSE {reset:#x} at reset on the measurement set: {measured} false alarms in {len(measure)} jobs, "
+          f"rate {100 * measured / len(measure):.2f} %, 95 % bound {100 * bound:.2f} %, limit "
+          f"{100 * FALSE_ALARM_LIMIT:.0f} %")
+
+    # Decisions of the model against the ratio, and FFT sums against its own
+    everything = select + measure
+    disagree = sum(result["detected"] != passes_exhaustive(result["first"], result["fifth"], reset)
+                   for result in everything)
+    own = [result for result in everything if result["own_sums"]]
+    differ = sum(result["differ"] for result in own)
+    print(f"on {len(own)} snapshots the records on FFT sums and on the model's own sums differ in {differ}, "
+          f"and the ratio disagrees with the model's decision on {disagree} of {len(everything)}")
+    failed |= differ != 0 or disagree != 0
+    print(f"FINE {job.threshold_fine:#x} at reset is not used, because the reacquisition job is exhaustive")
+    print("reacquisition threshold " + ("FAILED" if failed else "met"))
     return 1 if failed else 0
 
 
@@ -521,11 +577,11 @@ def main(argv=None):
     detection.add_argument("--points", default=",".join(f"{value:g}" for value in detect.POINTS_DB_HZ))
     detection.add_argument("--snapshots", type=int, default=200)
     detection.set_defaults(handler=command_detection)
-    reacq = commands.add_parser("reacq", help="false alarms of the reacquisition job at reset on noise")
-    reacq.add_argument("--seeds", choices=sorted(REACQ_SEEDS), default="measure")
-    reacq.add_argument("--trials", type=int, default=20000)
-    reacq.add_argument("--first", type=int, default=0, help="number of the first noise snapshot")
-    reacq.add_argument("--own-sums", type=int, default=10, help="every how many trials the model's own sums run")
+    reacq = commands.add_parser("reacq", help="COARSE of the reacquisition job, chosen and measured on noise")
+    reacq.add_argument("--select", type=int, default=10000, help="noise snapshots of the selection set")
+    reacq.add_argument("--trials", type=int, default=20000, help="noise snapshots of the measurement set")
+    reacq.add_argument("--own-sums", type=int, default=50, help="every how many trials the model's own sums run")
+    reacq.add_argument("--save-dir", help="folder of the result files, added to and resumed from")
     reacq.set_defaults(handler=command_reacq)
     reacq_detection = commands.add_parser("reacq-detection", help="detection rates of the reacquisition job")
     reacq_detection.add_argument("--coarse", default=f"{reacq_job(1, 0).threshold_coarse:#x}",
