@@ -1041,3 +1041,9 @@ marked `known` in `dv/formal/proofs.list`.
 - Coverage counts cost up to about 30 % more simulation time, in the
   tests and the mutant rows. Exclusions by line range are checked only for
   matching some point, not for staying on the code they name.
+- The reset COARSE of REACQ_THRESHOLD (0x200) was checked on snapshots
+  of receiver noise alone, where it gave 29 false alarms in 20,000 jobs
+  (`make thresholds`, Section 8.12 of the specification). A reacquisition
+  snapshot also holds the satellites in view, whose cross-correlation
+  peaks were not modelled. The derived value, 0x1E0, lies one step below
+  the reset value.
