@@ -1384,13 +1384,13 @@ the registers of Section 7.11 form at reset. That job is an exhaustive
 search of 5 bins of 500 Hz with one segment of 2046 samples and
 ENERGY_SHIFT 0, around a Doppler centre that can lie anywhere in the
 20 kHz range. Only COARSE decides an exhaustive job, so FINE is copied into
-the job and not used, and its reset value of 0x200 has no effect. COARSE
-was derived as the smallest multiple of 0x10 at which the one-sided 95 %
-Clopper-Pearson bound of the false-alarm rate on 10,000 noise snapshots of
-one seed set is at most 1 %. The reset value was then measured on 20,000
-snapshots of another seed set, both sets apart from those of JOB_THRESHOLD
-and of the detection runs (fixed-point model, ``make thresholds``). The
-results are listed below.
+the job and not used, and its reset value of 0x200 has no effect. The
+derived COARSE is the smallest multiple of 0x10 at which the one-sided
+95 % Clopper-Pearson bound of the false-alarm rate on 10,000 noise
+snapshots of one seed set is at most 1 %. The reset value was checked
+against it and then measured on 20,000 snapshots of another seed set.
+Neither set is shared with JOB_THRESHOLD or the detection runs
+(fixed-point model, ``make thresholds``). The results are listed below.
 
 =========== ========= ================ ============ ====== ==========
 Set         Snapshots COARSE           False alarms Rate   95 % bound
