@@ -81,6 +81,8 @@ thresholds:
 	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.thresholds detection --snapshots 50 --pairs 0x200,0x200:0x220,0x280 \
 	  $(if $(JOBS),--jobs $(JOBS))
 	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.thresholds reacq --select 10000 --trials 20000 $(if $(JOBS),--jobs $(JOBS))
+	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.thresholds reacq-detection --snapshots 200 --coarse 0x1e0,0x200 \
+	  $(if $(JOBS),--jobs $(JOBS))
 
 # Lint, elaboration and the model checks run beside the test builds, which
 # leave cores idle while the largest bench compiles. The tests run once, on

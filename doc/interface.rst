@@ -1406,7 +1406,11 @@ The reset value lies one step of 0x10 above the derived value (E1 / E5
 of 2.0 against 1.875, a margin of 0.28 dB), and its measured bound is a
 fifth of the limit. A snapshot taken at a loss of lock also holds the
 satellites in view, whose cross-correlation peaks these noise-only runs
-leave out.
+leave out. On 200 skies per point with one satellite at 40, 42, 44 and
+47 dB-Hz, made as for the detection runs, the derived value raised the
+detection rate of the present PRN by 2.5 to 5.5 points over the reset
+value and gave 3 false alarms in the 800 absent-PRN jobs, against none at
+the reset value.
 
 9 Power
 =======
