@@ -1408,7 +1408,7 @@ fifth of the limit. A snapshot taken at a loss of lock also holds the
 satellites in view, whose cross-correlation peaks these noise-only runs
 leave out. On 200 skies per point with one satellite at 40, 42, 44 and
 47 dB-Hz, made as for the detection runs, the derived value raised the
-detection rate of the present PRN by 2.5 to 5.5 points over the reset
+detection rate of the present PRN by 0.5 to 5.5 points over the reset
 value and gave 3 false alarms in the 800 absent-PRN jobs, against none at
 the reset value.
 
