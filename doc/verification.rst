@@ -84,8 +84,7 @@ Make target           Contents
                       floating-point loop
 ``make detection``    detection rate and false alarms of the acquisition units
 ``make thresholds``   false alarms of the reset thresholds on noise and the
-                      model's detection rates before and after, and the
-                      COARSE threshold of the reacquisition job, in the model
+                      model's detection rates before and after, in the model
 ===================== ==========================================================
 
 ``make mutants`` applies each row of ``dv/mutants/table.tsv`` (one-line
