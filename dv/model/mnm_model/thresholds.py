@@ -21,6 +21,7 @@ from . import detect
 from . import fe
 from . import fft
 from . import gold
+from . import hwloop
 from . import sky
 
 BINS = 41
@@ -36,9 +37,13 @@ FALSE_ALARM_LIMIT = detect.FALSE_ALARM_LIMIT
 SWEEP_SEEDS = "thresholds_sweep"
 CHECK_SEEDS = "thresholds_measure"
 SIGNAL_SEEDS = "thresholds_signal"
+REACQ_SEEDS = {"select": "thresholds_reacq_select", "measure": "thresholds_reacq_measure"}
+REACQ_SIGNAL_SEEDS = "thresholds_reacq_signal"
 
 COARSE_GRID = tuple(range(0x180, 0x381, 0x20))
 FINE_GRID = tuple(range(0x180, 0x381, 0x20))
+REACQ_GRID = tuple(range(0x180, 0x301, 0x10))
+REACQ_CENTRE_HZ = 10000.0
 
 
 # ------------------------------------------------------------------------------
@@ -312,9 +317,9 @@ def command_check(args):
 # Detection: skies of the detection runs on seeds of their own
 # ------------------------------------------------------------------------------
 
-def signal_sky(cn0, number):
+def signal_sky(cn0, number, seeds=SIGNAL_SEEDS):
     """A sky as in the detection runs, its truth drawn from the whole seed name."""
-    name = f"{SIGNAL_SEEDS}_{cn0:.1f}_{number}"
+    name = f"{seeds}_{cn0:.1f}_{number}"
     rng = sky.generator(name, 0)
     span = int(detect.CENTRE_SPAN_HZ / detect.STEP_HZ)
     centre = detect.STEP_HZ * int(rng.integers(-span, span + 1))
@@ -375,6 +380,179 @@ def command_detection(args):
 
 
 # ------------------------------------------------------------------------------
+# Reacquisition job of the loop unit
+# ------------------------------------------------------------------------------
+
+def reacq_job(prn, centre, coarse=None):
+    """The job that the loop unit offers with its registers at reset."""
+    config = hwloop.LoopConfig.from_registers()
+    return acq.Job(g2_init=gold.g2_init(prn), tag=hwloop.REACQ_TAG, doppler_centre=centre,
+                   doppler_step=config.reacq_step, bins=config.reacq_bins, segment_length=config.reacq_length,
+                   segment_count=config.reacq_segments, checkpoint=config.reacq_checkpoint,
+                   energy_shift=config.reacq_energy_shift, mode=acq.MODE_EXHAUSTIVE, fresh=True,
+                   threshold_coarse=config.reacq_coarse if coarse is None else coarse,
+                   threshold_fine=config.reacq_fine)
+
+
+def passes_exhaustive(first, fifth, threshold):
+    """E1 x 256 >= threshold x E5, the exhaustive decision, E1 = 0 included."""
+    return first * 256 >= threshold * fifth
+
+
+def reacq_one(task):
+    """E1 and E5 of the reacquisition job on one noise snapshot.
+
+    The Doppler centre stands for twice the tracking word at the loss of
+    lock, drawn anywhere in the Doppler range.
+    """
+    seeds, number, own_sums = task
+    nibbles, prn = noise_snapshot(seeds, number)
+    rng = sky.generator(f"{seeds}_{number}", 1)
+    centre = acq.doppler_word(float(rng.uniform(-REACQ_CENTRE_HZ, REACQ_CENTRE_HZ)))
+    job = reacq_job(prn, centre)
+    if job.pass_samples > SNAPSHOT_USED:
+        raise ValueError(f"a dwell of {job.pass_samples} samples is longer than the noise snapshot")
+    found = acq.search(job, nibbles, energy_of=fft_energy(nibbles))
+    differ = own_sums and acq.search(job, nibbles).result.record().words != found.result.record().words
+    energies = found.tests[0].energies
+    return {"number": number, "first": energies[0], "fifth": energies[4],
+            "detected": found.result.status == acq.DETECTED, "own_sums": bool(own_sums), "differ": bool(differ)}
+
+
+def reacq_set(seeds, count, jobs, own_sums, save):
+    """Results of noise snapshots 0 to count - 1 of a seed set.
+
+    Each result is added to the save file as it ends, and a later run
+    resumes from the results already there.
+    """
+    results = {}
+    if save and os.path.exists(save):
+        with open(save) as handle:
+            for line in handle:
+                if line.strip():
+                    result = json.loads(line)
+                    results[result["number"]] = result
+    tasks = [(seeds, number, own_sums > 0 and number % own_sums == 0)
+             for number in range(count) if number not in results]
+    handle = open(save, "a") if save and tasks else None
+    with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+        for done, result in enumerate(pool.map(reacq_one, tasks, chunksize=16), 1):
+            results[result["number"]] = result
+            if handle:
+                handle.write(json.dumps(result) + "\n")
+                handle.flush()
+            if done % 1000 == 0 or done == len(tasks):
+                print(f"{seeds}: {done} of {len(tasks)} noise snapshots", flush=True)
+    if handle:
+        handle.close()
+    return [results[number] for number in range(count)]
+
+
+def reacq_alarms(results, coarse):
+    return sum(passes_exhaustive(result["first"], result["fifth"], coarse) for result in results)
+
+
+def command_reacq(args):
+    job = reacq_job(1, 0)
+    reset = job.threshold_coarse
+    sets = {}
+    for name, count in (("select", args.select), ("measure", args.trials)):
+        save = os.path.join(args.save_dir, f"reacq_{name}.jsonl") if args.save_dir else None
+        sets[name] = reacq_set(REACQ_SEEDS[name], count, args.jobs, args.own_sums, save)
+    select, measure = sets["select"], sets["measure"]
+
+    # Smallest COARSE of the grid whose bound meets the limit on the selection set
+    derived = next((value for value in REACQ_GRID
+                    if upper_bound(reacq_alarms(select, value), len(select)) <= FALSE_ALARM_LIMIT), None)
+
+    print(f"\nReacquisition job at reset: {job.bins} bins of word 0x{job.doppler_step:08x}, "
+          f"{job.segment_count} segment of {job.segment_length} samples, CHECKPOINT {job.checkpoint}, "
+          f"ENERGY_SHIFT {job.energy_shift}, exhaustive, Doppler centre anywhere within "
+          f"{REACQ_CENTRE_HZ / 1000:.0f} kHz. COARSE is chosen on seeds {REACQ_SEEDS['select']}_0 to "
+          f"_{len(select) - 1} and measured on {REACQ_SEEDS['measure']}_0 to _{len(measure) - 1}. A false alarm "
+          f"is E1 x 256 >= COARSE x E5, given with the one-sided 95 % Clopper-Pearson bound of its rate.")
+    print(f"{'COARSE':>7} {'ratio':>6} {'select':>6} {'bound':>7} {'measure':>7} {'rate':>7} {'bound':>7}")
+    for value in sorted(set(REACQ_GRID) | {reset}):
+        chosen = reacq_alarms(select, value)
+        measured = reacq_alarms(measure, value)
+        notes = [note for note, match in (("reset value", value == reset), ("derived", value == derived)) if match]
+        print(f"{value:#7x} {value / 256:6.3f} {chosen:6d} {100 * upper_bound(chosen, len(select)):6.2f}% "
+              f"{measured:7d} {100 * measured / len(measure):6.2f}% "
+              f"{100 * upper_bound(measured, len(measure)):6.2f}%  {', '.join(notes)}".rstrip())
+
+    # Reset value against the derived one, and on the measurement set
+    failed = False
+    if derived is None:
+        print(f"no COARSE up to {REACQ_GRID[-1]:#x} meets the limit on the selection set")
+        failed = True
+    else:
+        margin = 10 * np.log10(reset / derived)
+        relation = "equals" if reset == derived else ("lies above" if reset > derived else "lies below")
+        print(f"derived COARSE {derived:#x} (ratio {derived / 256:.4f}); the reset value {reset:#x} {relation} it, "
+              f"a margin of {margin:+.2f} dB in E1 / E5")
+        failed |= reset < derived
+    measured = reacq_alarms(measure, reset)
+    bound = upper_bound(measured, len(measure))
+    failed |= bound > FALSE_ALARM_LIMIT
+    print(f"COARSE {reset:#x} at reset on the measurement set: {measured} false alarms in {len(measure)} jobs, "
+          f"rate {100 * measured / len(measure):.2f} %, 95 % bound {100 * bound:.2f} %, limit "
+          f"{100 * FALSE_ALARM_LIMIT:.0f} %")
+
+    # Decisions of the model against the ratio, and FFT sums against its own
+    everything = select + measure
+    disagree = sum(result["detected"] != passes_exhaustive(result["first"], result["fifth"], reset)
+                   for result in everything)
+    own = [result for result in everything if result["own_sums"]]
+    differ = sum(result["differ"] for result in own)
+    print(f"on {len(own)} snapshots the records on FFT sums and on the model's own sums differ in {differ}, "
+          f"and the ratio disagrees with the model's decision on {disagree} of {len(everything)}")
+    failed |= differ != 0 or disagree != 0
+    print(f"FINE {job.threshold_fine:#x} at reset is not used, because the reacquisition job is exhaustive")
+    print("reacquisition threshold " + ("FAILED" if failed else "met"))
+    return 1 if failed else 0
+
+
+def reacq_detection_one(task):
+    """Correct detections and false alarms of one sky at each COARSE."""
+    cn0, number, values = task
+    made, truth = signal_sky(cn0, number, REACQ_SIGNAL_SEEDS)
+    nibbles = acq.snapshot_stream(sky.all_slots(made), fe.FeConfig(), 0, SNAPSHOT_USED)
+    energy_of = fft_energy(nibbles)
+    out = []
+    for value in values:
+        for kind in ("present", "absent"):
+            job = reacq_job(truth[kind], acq.doppler_word(truth["centre_hz"]), value)
+            result = acq.search(job, nibbles, snapshot=1, energy_of=energy_of).result
+            hit = detect.correct(result, job, truth) if kind == "present" else result.status == acq.DETECTED
+            out.append((value, kind, hit))
+    return cn0, out
+
+
+def command_reacq_detection(args):
+    values = [int(value, 0) for value in args.coarse.split(",")]
+    points = [float(value) for value in args.points.split(",")]
+    tasks = [(cn0, number, values) for number in range(args.snapshots) for cn0 in points]
+    counts = {}
+    with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        for done, (cn0, out) in enumerate(pool.map(reacq_detection_one, tasks, chunksize=8), 1):
+            for value, kind, hit in out:
+                counts[(cn0, value, kind)] = counts.get((cn0, value, kind), 0) + int(hit)
+            if done % 1000 == 0 or done == len(tasks):
+                print(f"{done} of {len(tasks)} skies", flush=True)
+
+    print(f"\n{args.snapshots} skies per point as in make detection (truth within {detect.TRUTH_SPREAD_HZ:.0f} Hz "
+          f"of the job's centre), seeds {REACQ_SIGNAL_SEEDS}_*, reacquisition job at reset but for COARSE, "
+          f"fixed-point model, detection rate of the present PRN and false alarms on the absent one")
+    print(f"{'C/N0':>6} " + " ".join(f"{'detected ' + hex(value):>15}" for value in values) + " "
+          + " ".join(f"{'false ' + hex(value):>12}" for value in values))
+    for cn0 in points:
+        cells = [f"{100.0 * counts.get((cn0, value, 'present'), 0) / args.snapshots:14.1f}%" for value in values]
+        cells += [f"{100.0 * counts.get((cn0, value, 'absent'), 0) / args.snapshots:11.1f}%" for value in values]
+        print(f"{cn0:6.1f} " + " ".join(cells))
+    return 0
+
+
+# ------------------------------------------------------------------------------
 # Entry
 # ------------------------------------------------------------------------------
 
@@ -399,9 +577,21 @@ def main(argv=None):
     detection.add_argument("--points", default=",".join(f"{value:g}" for value in detect.POINTS_DB_HZ))
     detection.add_argument("--snapshots", type=int, default=200)
     detection.set_defaults(handler=command_detection)
+    reacq = commands.add_parser("reacq", help="COARSE of the reacquisition job, chosen and measured on noise")
+    reacq.add_argument("--select", type=int, default=10000, help="noise snapshots of the selection set")
+    reacq.add_argument("--trials", type=int, default=20000, help="noise snapshots of the measurement set")
+    reacq.add_argument("--own-sums", type=int, default=50, help="every how many trials the model's own sums run")
+    reacq.add_argument("--save-dir", help="folder of the result files, added to and resumed from")
+    reacq.set_defaults(handler=command_reacq)
+    reacq_detection = commands.add_parser("reacq-detection", help="detection rates of the reacquisition job")
+    reacq_detection.add_argument("--coarse", default=f"{reacq_job(1, 0).threshold_coarse:#x}",
+                                 help="COARSE values separated by commas")
+    reacq_detection.add_argument("--points", default=",".join(f"{value:g}" for value in detect.POINTS_DB_HZ))
+    reacq_detection.add_argument("--snapshots", type=int, default=1000)
+    reacq_detection.set_defaults(handler=command_reacq_detection)
     for command in (sweep, check):
         command.add_argument("--bins", type=int, default=BINS)
-    for command in (sweep, check, detection):
+    for command in (sweep, check, detection, reacq, reacq_detection):
         command.add_argument("--jobs", type=int, default=3)
     args = parser.parse_args(argv)
     sky.tune_allocator()
