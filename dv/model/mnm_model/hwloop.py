@@ -1026,6 +1026,7 @@ class ClosedLoopResult:
     nco: list
     unit: object = None
     delay_blocks: int = UPDATE_DELAY_BLOCKS
+    disable_orders: list = dataclasses.field(default_factory=list)
 
     def results_of(self, channel):
         return [result for result in self.results if result.channel == channel]
@@ -1188,25 +1189,93 @@ def dump_order(history, dump):
 
 def commit_accepts(commits):
     """FULL and DISABLE commits as accepted over APB, one block before they
-    take effect, each with the generation that a FULL commit will start."""
+    take effect, each with the generation that a FULL commit will start.
+
+    A DISABLE with a known write time is placed against the dumps by that
+    time (accept_before), and every other commit at the start of processing
+    of the block before it takes effect.
+    """
     accepts = []
     generations = {}
     for commit in sorted(commits, key=lambda item: item.block):
         if commit.kind == trk.FULL:
             generations[commit.channel] = (generations.get(commit.channel, 0) + 1) & 0xFF
             accepts.append((commit.block - 1, commit.kind, commit.channel, generations[commit.channel],
-                            commit.program.g2_init))
+                            commit.program.g2_init, None))
         elif commit.kind == trk.DISABLE:
-            accepts.append((commit.block - 1, commit.kind, commit.channel, None, None))
+            accepts.append((commit.block - 1, commit.kind, commit.channel, None, None, commit.write))
     return accepts
 
 
 def accept_commit(unit, accept):
-    _, kind, channel, generation, g2_init = accept
+    kind, channel, generation, g2_init = accept[1:5]
     if kind == trk.FULL:
         unit.full_commit(channel, generation, g2_init)
     else:
         unit.disable_commit(channel)
+
+
+# ------------------------------------------------------------------------------
+# DISABLE write against the dumps in flight
+# ------------------------------------------------------------------------------
+
+# Cycles from the start of processing of a block. The engine overhead per
+# channel slot is its share of the 1280-cycle block beyond 64 samples.
+BLOCK_CYCLES = 1280
+SLOT_OVERHEAD = 42
+ENGINE_LATENCY = 16
+LOOP_CYCLES = 320
+HOST_RECORD_CYCLES = 96
+STAGE_MARGIN = 64
+
+
+def dump_window(history, dump, queued):
+    """Earliest cycle at which the engines make a dump and latest cycle by
+    which the loop unit has handled it, counted from the start of processing
+    of block 0. queued is the number of dumps that may be ahead of it."""
+    scheduled = scheduled_channels(history, dump["block"])
+    rank = scheduled.index(dump["channel"]) if dump["channel"] in scheduled else 0
+    slot = rank // 2
+    made = dump["block"] * BLOCK_CYCLES + slot * trk.BLOCK + dump["position"]
+    made_latest = made + (slot + 1) * SLOT_OVERHEAD + ENGINE_LATENCY
+    return made, made_latest + (queued + 1) * (LOOP_CYCLES + HOST_RECORD_CYCLES) + STAGE_MARGIN
+
+
+def accept_before(accept, dump, window):
+    """Whether an accepted commit comes before the loop unit handles a dump.
+
+    A DISABLE written before the dump can be made comes first, and one
+    written after the dump has certainly been handled comes after it. In
+    between Section 7.12 gives no order, so such a write is refused for a
+    dump of its own channel.
+    """
+    block, _, channel, _, _, write = accept
+    if write is None:
+        return block <= dump["block"]
+    made, handled = window
+    start = block * BLOCK_CYCLES
+    if start + write[1] < made:
+        return True
+    if channel != dump["channel"] or start + write[0] > handled:
+        return False
+    raise ValueError(f"DISABLE of channel {channel} for block {block + 1} is written between cycles "
+                     f"{start + write[0]} and {start + write[1]}, while its dump of block {dump['block']} "
+                     f"may be in the loop from cycle {made} to {handled}")
+
+
+def take_accepts(unit, accepts, dump, window):
+    """Apply the accepted commits that come before a dump, in order per
+    channel."""
+    held = set()
+    remaining = []
+    for accept in accepts:
+        channel = accept[2]
+        if channel not in held and accept_before(accept, dump, window):
+            accept_commit(unit, accept)
+        else:
+            held.add(channel)
+            remaining.append(accept)
+    accepts[:] = remaining
 
 
 def run_closed_loop(stream, commits, last_block, config=None, unit=None, latches=(), host_loops=None):
@@ -1234,11 +1303,19 @@ def run_closed_loop(stream, commits, last_block, config=None, unit=None, latches
 
     out = ClosedLoopResult(dumps=[], results=[], updates=[], records=[], reports=[], latches=[], commits=[], nco=[],
                            unit=unit, delay_blocks=unit.delay_blocks)
+    made_times = []
     while queue:
         _, channel, dump = heapq.heappop(queue)
         runner = runners[channel]
-        while accepts and accepts[0][0] <= dump["block"]:
-            accept_commit(unit, accepts.pop(0))
+        made = dump_window(history, dump, 0)[0]
+        made_times = [time for time in made_times if time > made - BLOCK_CYCLES]
+        timed = [accept for accept in accepts if accept[2] == channel and accept[5] is not None
+                 and accept[0] == dump["block"]]
+        take_accepts(unit, accepts, dump, dump_window(history, dump, len(made_times)))
+        made_times.append(made)
+        for accept in timed:
+            out.disable_orders.append({"channel": channel, "block": accept[0] + 1, "dump_block": dump["block"],
+                                       "position": dump["position"], "ignored": accept not in accepts})
         result = unit.process_dump(dump)
         out.dumps.append(dump)
         out.results.append(result)

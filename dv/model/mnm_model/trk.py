@@ -105,13 +105,18 @@ class Program:
 
 @dataclasses.dataclass
 class Commit:
-    """A commit as it takes effect at the start of a block."""
+    """A commit as it takes effect at the start of a block.
+
+    write, when known, gives the earliest and latest cycle of the CH_COMMIT
+    write after the start of processing of block - 1.
+    """
     block: int
     channel: int
     kind: int
     program: Program = None
     carr_freq: int = None
     code_rate: int = None
+    write: tuple = None
 
 
 # ------------------------------------------------------------------------------

@@ -613,9 +613,53 @@ def check_loss_on_sky():
            status)
 
 
+# ------------------------------------------------------------------------------
+# DISABLE write against a dump in flight
+# ------------------------------------------------------------------------------
+
+def check_disable_write():
+    history = {3: [(0, True)], 5: [(0, True)]}
+    dump = {"channel": 3, "block": 100, "position": 40}
+    made, handled = hwloop.dump_window(history, dump, 0)
+    expect(made == 100 * 1280 + 40 and handled == made + 42 + 16 + 416 + 64,
+           "a dump of the first slot is made at its position and finished 538 cycles later at the latest")
+    expect(hwloop.dump_window(history, {"channel": 5, "block": 100, "position": 40}, 1)[0] == made,
+           "the second channel of a block is in the first slot of the other engine")
+
+    def disable(write, channel=3):
+        return (100, trk.DISABLE, channel, None, None, write)
+
+    expect(hwloop.accept_before(disable((0, 20)), dump, (made, handled)),
+           "a DISABLE written before the dump is made comes first, so the dump is ignored")
+    expect(not hwloop.accept_before(disable((900, 960)), dump, (made, handled)),
+           "a DISABLE written after the dump is finished comes after it, so the dump is handled")
+    expect(not hwloop.accept_before(disable((30, 60), channel=5), dump, (made, handled)),
+           "a write of another channel in the window waits for a later dump")
+    try:
+        hwloop.accept_before(disable((30, 60)), dump, (made, handled))
+        refused = False
+    except ValueError:
+        refused = True
+    expect(refused, "a write inside the window of a dump of its own channel is refused")
+    expect(hwloop.accept_before((100, trk.DISABLE, 3, None, None, None), dump, (made, handled)),
+           "a DISABLE without a write time comes before every dump of the block before its own")
+
+    # A FULL after a held DISABLE of the same channel waits for it
+    unit = hwloop.LoopUnit()
+    accepts = [disable((900, 960)), (100, trk.FULL, 3, 2, 0x3EC, None)]
+    hwloop.take_accepts(unit, accepts, dump, (made, handled))
+    expect(len(accepts) == 2 and not unit.bit_stage.channel(3).closed,
+           "the DISABLE and the FULL after it are both held for a dump finished before the write")
+    later = {"channel": 3, "block": 180, "position": 0}
+    hwloop.take_accepts(unit, accepts, later, hwloop.dump_window(history, later, 0))
+    state = unit.bit_stage.channel(3)
+    expect(not accepts and state.closed and state.reopened and unit.bit_stage.commits[3] == (2, 0x3EC),
+           "both are applied in order before a dump made after the write")
+
+
 if __name__ == "__main__":
     run([check_registers, check_log_and_cn0, check_first_steps, check_update_application, check_bit_sync_rules, check_loss_rules,
          check_bits_with_loss, check_meas_status, check_pull_in, check_float_agreement, check_cn0_estimate,
          check_loss_of_lock, check_bit_update, check_bits_on_sky, check_accuracy_on_sky, check_expected_records,
-         check_loss_on_sky])
+         check_loss_on_sky, check_disable_write])
     sys.exit(finish())
