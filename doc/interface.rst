@@ -449,8 +449,10 @@ FULL (0)     Sets every channel field from the shadow registers, enables the
              shadow values, without an epoch or a wrap.
 RATE (1)     Sets F and V only. Phases, accumulators, Gold state and
              generation continue, so no dump is cut short.
-DISABLE (2)  Removes the channel from the schedule. A dump already made is
-             still delivered. The bit and lock state of the channel is
+DISABLE (2)  Removes the channel from the schedule, so an epoch at sample
+             64b or later gives no dump. A dump of an earlier block is
+             still delivered, and a loop update aimed at block *b* or
+             later is dropped. The bit and lock state of the channel is
              settled when the commit is accepted (Section 7.12).
 ============ ================================================================
 
@@ -978,7 +980,14 @@ The bit count restarts at 0 with the first bit of the next generation
 (Section 7.9). The dumps of the channel that the stage handles after the
 acceptance are ignored until the first dump of a generation whose FULL
 commit was accepted after the DISABLE. They are the dumps already made
-(Section 6.5) and any dump of an older generation. An ignored dump counts
+(Section 6.5) and any dump of an older generation.
+
+A dump that the engines make after the write is ignored, and a dump
+that the loop unit has finished before the write is handled as usual,
+with its records. A dump made before the write but not yet finished by
+the loop unit may be handled or ignored, and either all of its effects
+below take place or none does. The loop unit finishes a dump within the
+times of Section 7.3.2 after it leaves the engine. An ignored dump counts
 no transition or bad dump, adds no bit, makes no record, offers no job
 and cancels none, and its synchronization flag for MEAS records is 0
 (Section 7.8). LOST_STATUS and a pending reacquisition job are kept until
