@@ -29,6 +29,14 @@ LATCH_SPACING = 6
 DRAIN_BLOCKS = 12
 LATCH_HOLD_BLOCKS = 3
 
+# A commit at slot offset s of its block is seen 5s + 1 cycles after the
+# first slot of the block. The last tracking sample of the block before
+# arrives between 4 cycles before and 3 cycles after that slot, and
+# processing of that block may start up to WRITE_LATENCY cycles later.
+SLOT_CYCLES = 5
+WRITE_LATENCY = 32
+WRITE_MARGIN = 8
+
 # Loop registers by name, with their offsets and reset values
 REGISTERS = {
     "LOOP_CTRL":       (0x400, 0x00060501),
@@ -72,6 +80,13 @@ class HostCommit:
     reacq: bool = False
     carr_freq: int = 0
     code_rate: int = 0
+
+    def write(self):
+        """Earliest and latest cycle of the write after the start of
+        processing of the block before the commit takes effect."""
+        offset = self.slot - self.block * SLOTS_PER_BLOCK
+        return (SLOT_CYCLES * offset - 2 - WRITE_LATENCY - WRITE_MARGIN,
+                SLOT_CYCLES * offset + 5 + WRITE_MARGIN)
 
     def mode(self):
         if self.program is None:
@@ -123,10 +138,34 @@ def case_stream(entries, needed, time_start):
     return made, tracking[:needed]
 
 
-def plan_commits(entries, made, stream, time_start, config, rng):
+RECORD_TYPES = {"loss": 0x06, "bits": 0x07}
+
+
+def record_dump(stream, commits, horizon, config, channel, values):
+    """Block of the dump that makes record number index (from 0) of the
+    type at_record since the channel's last FULL commit, from the commits
+    planned before it, looked for up to within blocks after the last of
+    them."""
+    kind = RECORD_TYPES[str(values["at_record"])]
+    index = int(values.get("index", 0))
+    start = max(commit.block for commit in commits if commit.channel == channel and commit.kind == trk.FULL)
+    last = max(commit.block for commit in commits) + int(values.get("within", 400))
+    found = []
+    for result in closed_loop(stream, commits, min(horizon, last), config).results:
+        if result.channel == channel and result.block >= start and \
+                any(words[0] & 0xFF == kind for _, words in result.records):
+            found.append(result.block)
+    if len(found) <= index:
+        raise ValueError(f"channel {channel} makes {len(found)} records of type {values['at_record']} "
+                         f"after block {start}")
+    return found[index]
+
+
+def plan_commits(entries, made, stream, time_start, config, rng, horizon):
     """Host commits in issue order. A commit placed against a dump
     (at_dump) is put in the block after that dump's epoch, found by running
-    the closed loop over the commits planned before it."""
+    the closed loop over the commits planned before it. at_record places
+    it against the dump that makes a record."""
     commits = []
     for kind, values in entries:
         if kind == "auto":
@@ -154,6 +193,8 @@ def plan_commits(entries, made, stream, time_start, config, rng):
             if not after:
                 raise ValueError(f"channel {channel} has no dump after block {values['at_dump']}")
             block = after[0]["block"] + int(values.get("delta", 1))
+        elif "at_record" in values:
+            block = record_dump(stream, commits, horizon, config, channel, values) + int(values.get("delta", 1))
         else:
             block = int(values["block"])
         if kind == "full":
@@ -165,6 +206,14 @@ def plan_commits(entries, made, stream, time_start, config, rng):
         else:
             commits.append(HostCommit(block=block, channel=channel, kind=trk.DISABLE,
                                       slot=commit_slot(values, block, rng)))
+
+    # The write of a DISABLE is timed only when the commit before it is
+    # done by then
+    for commit in commits:
+        earlier = [other.block for other in commits if other.slot < commit.slot]
+        if commit.kind == trk.DISABLE and earlier and max(earlier) > commit.block - 2:
+            raise ValueError(f"DISABLE of channel {commit.channel} for block {commit.block} follows a commit for "
+                             f"block {max(earlier)}")
     return commits
 
 
@@ -200,7 +249,8 @@ def model_commits(commits):
             program = dataclasses.replace(program)
             program.reacq_enable = commit.reacq
         out.append(trk.Commit(block=commit.block, channel=commit.channel, kind=commit.kind, program=program,
-                              carr_freq=commit.carr_freq, code_rate=commit.code_rate))
+                              carr_freq=commit.carr_freq, code_rate=commit.code_rate,
+                              write=commit.write() if commit.kind == trk.DISABLE else None))
     return out
 
 
@@ -275,7 +325,7 @@ def prepare(case_path, out_dir, overrides=None):
     stream = trk.Stream(tracking, 0)
     registers = register_values(entries)
     config = config_of(registers)
-    commits = plan_commits(entries, made, stream, time_start, config, rng)
+    commits = plan_commits(entries, made, stream, time_start, config, rng, horizon)
     # A first pass finds the update targets, and the second captures the NCO
     # state there. Latches change no result of the loop.
     latches = latch_blocks(closed_loop(stream, commits, horizon, config).updates, horizon)
@@ -311,12 +361,17 @@ def prepare(case_path, out_dir, overrides=None):
         "expected": expected,
         "applied": len(applied),
         "dropped": [[update["channel"], update["target_block"]] for update in dropped],
+        "disable_orders": loop.disable_orders,
     }
     with open(os.path.join(out_dir, "plan.json"), "w") as handle:
         json.dump(plan, handle)
     print(f"trk_path_case: {len(commits)} commits, {len(loop.dumps)} dumps, {len(loop.updates)} updates, "
           f"{sum(len(value) for value in expected['records'].values())} records, {len(expected['jobs'])} jobs "
           f"over {horizon} blocks")
+    for order in loop.disable_orders:
+        print(f"trk_path_case: DISABLE of channel {order['channel']} at block {order['block']} "
+              f"{'before' if order['ignored'] else 'after'} its dump at block {order['dump_block']} "
+              f"position {order['position']}")
     return plan, loop
 
 
@@ -522,6 +577,8 @@ def covers(tally, plan, rtl_dumps, expected):
         "epochs24": any(count >= NUM_CHANNELS for count in blocks.values()),
         "host_and_hw": any(len({row[3] for row in rows}) == 2 for rows in expected["dumps"].values()),
         "sbas": any(row[4] for rows in expected["dumps"].values() for row in rows),
+        "disable_before_dump": any(order["ignored"] for order in plan.get("disable_orders", [])),
+        "disable_after_dump": any(not order["ignored"] for order in plan.get("disable_orders", [])),
     }
     for name in plan["covers"]:
         tally.check(facts.get(name, False), f"cover {name} not reached")
