@@ -1303,17 +1303,18 @@ def run_closed_loop(stream, commits, last_block, config=None, unit=None, latches
 
     out = ClosedLoopResult(dumps=[], results=[], updates=[], records=[], reports=[], latches=[], commits=[], nco=[],
                            unit=unit, delay_blocks=unit.delay_blocks)
+    timed = [accept for accept in accepts if accept[5] is not None]
     made_times = []
     while queue:
         _, channel, dump = heapq.heappop(queue)
         runner = runners[channel]
         made = dump_window(history, dump, 0)[0]
         made_times = [time for time in made_times if time > made - BLOCK_CYCLES]
-        timed = [accept for accept in accepts if accept[2] == channel and accept[5] is not None
-                 and accept[0] == dump["block"]]
         take_accepts(unit, accepts, dump, dump_window(history, dump, len(made_times)))
         made_times.append(made)
         for accept in timed:
+            if accept[2] != channel or accept[0] != dump["block"]:
+                continue
             out.disable_orders.append({"channel": channel, "block": accept[0] + 1, "dump_block": dump["block"],
                                        "position": dump["position"], "ignored": accept not in accepts})
         result = unit.process_dump(dump)
