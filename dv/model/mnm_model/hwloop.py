@@ -1229,16 +1229,27 @@ HOST_RECORD_CYCLES = 96
 STAGE_MARGIN = 64
 
 
-def dump_window(history, dump, queued):
-    """Earliest cycle at which the engines make a dump and latest cycle by
-    which the loop unit has handled it, counted from the start of processing
-    of block 0. queued is the number of dumps that may be ahead of it."""
+def dump_making(history, dump):
+    """Earliest and latest cycle at which the engines make a dump, counted
+    from the start of processing of block 0."""
     scheduled = scheduled_channels(history, dump["block"])
     rank = scheduled.index(dump["channel"]) if dump["channel"] in scheduled else 0
     slot = rank // 2
     made = dump["block"] * BLOCK_CYCLES + slot * trk.BLOCK + dump["position"]
-    made_latest = made + (slot + 1) * SLOT_OVERHEAD + ENGINE_LATENCY
-    return made, made_latest + (queued + 1) * (LOOP_CYCLES + HOST_RECORD_CYCLES) + STAGE_MARGIN
+    return made, made + (slot + 1) * SLOT_OVERHEAD + ENGINE_LATENCY
+
+
+def dump_window(history, dump, queued, ahead=None):
+    """Earliest cycle at which the engines make a dump and latest cycle by
+    which the loop unit has handled it, counted from the start of processing
+    of block 0. queued is the number of dumps that may be ahead of it, and
+    ahead, when given, the latest cycle by which the loop unit has finished
+    the dump taken before it, without the margin."""
+    made, made_latest = dump_making(history, dump)
+    finished = made_latest + (queued + 1) * (LOOP_CYCLES + HOST_RECORD_CYCLES)
+    if ahead is not None:
+        finished = max(finished, ahead + LOOP_CYCLES + HOST_RECORD_CYCLES)
+    return made, finished + STAGE_MARGIN
 
 
 def accept_before(accept, dump, window):
@@ -1305,12 +1316,19 @@ def run_closed_loop(stream, commits, last_block, config=None, unit=None, latches
                            unit=unit, delay_blocks=unit.delay_blocks)
     timed = [accept for accept in accepts if accept[5] is not None]
     made_times = []
+    finished = None
     while queue:
         _, channel, dump = heapq.heappop(queue)
         runner = runners[channel]
-        made = dump_window(history, dump, 0)[0]
+        made, made_latest = dump_making(history, dump)
         made_times = [time for time in made_times if time > made - BLOCK_CYCLES]
-        take_accepts(unit, accepts, dump, dump_window(history, dump, len(made_times)))
+
+        # A dump taken later can still reach the loop first when the engine
+        # overhead delays this one, so it is counted as ahead too.
+        overtaking = sum(1 for item in queue if dump_making(history, item[2])[0] <= made_latest)
+        window = dump_window(history, dump, len(made_times) + overtaking, finished)
+        take_accepts(unit, accepts, dump, window)
+        finished = window[1] - STAGE_MARGIN
         made_times.append(made)
         for accept in timed:
             if accept[2] != channel or accept[0] != dump["block"]:

@@ -625,6 +625,10 @@ def check_disable_write():
            "a dump of the first slot is made at its position and finished 538 cycles later at the latest")
     expect(hwloop.dump_window(history, {"channel": 5, "block": 100, "position": 40}, 1)[0] == made,
            "the second channel of a block is in the first slot of the other engine")
+    expect(hwloop.dump_window(history, dump, 0, made + 2000)[1] == made + 2000 + 416 + 64,
+           "a dump waits for the loop to finish the dump taken before it")
+    expect(hwloop.dump_window(history, dump, 1, made)[1] == handled + 416,
+           "a dump finished early ahead of it leaves the queued bound in force")
 
     def disable(write, channel=3):
         return (100, trk.DISABLE, channel, None, None, write)
