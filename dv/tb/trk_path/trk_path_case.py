@@ -337,7 +337,8 @@ def prepare(case_path, out_dir, overrides=None):
     sink = trk_case.first(entries, "sink") or {}
     lines = [f"R {REGISTERS[name][0]} {value}" for name, value in registers.items()]
     lines.append(f"K {int(sink.get('ready', 100))}")
-    for commit in sorted(commits, key=lambda commit: commit.slot):
+    issued = sorted(commits, key=lambda commit: commit.slot)
+    for commit in issued:
         lines.append(f"C {commit.slot} {commit.channel} {commit.kind} " + " ".join(str(int(v)) for v in commit.row()))
     switch = 0
     for block in latches:
@@ -353,7 +354,7 @@ def prepare(case_path, out_dir, overrides=None):
         "horizon": horizon,
         "time_start": time_start,
         "registers": registers,
-        "commits": [[commit.block, commit.channel, commit.kind] for commit in commits],
+        "commits": [[commit.block, commit.channel, commit.kind] for commit in issued],
         "covers": [values.get("name") for kind, values in entries if kind == "cover"],
         "truth": [dataclasses.asdict(sat) for sat in made.satellites],
         "removed": removal_block(entries),
