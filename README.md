@@ -617,9 +617,11 @@ and generates every input and expected value. The tests compare:
   offer, for pull-in from an FLL start, the FLL-to-PLL handover, a bit
   edge inside the integration, bit sync and bits on GPS and SBAS skies,
   24 epochs in one block, loss of lock with its reacquisition job, a
-  channel reprogrammed with its dump in flight and a move between the loop
-  modes (`trk_path_*`), and every MEAS record with its lock fields on the
-  24-channel sky with twelve hardware-loop channels (`top_trk_meas24`);
+  channel reprogrammed with its dump in flight, a move between the loop
+  modes, and DISABLE commits written before and after the dump that
+  declares loss of lock or completes a BITS record (`trk_path_*`), and
+  every MEAS record with its lock fields on the 24-channel sky with
+  twelve hardware-loop channels (`top_trk_meas24`);
 - the whole block with the hardware loops closed and no host loop, against
   the model's closed-loop run on the same samples and commits bit for bit:
   every dump on the engine-to-loop interface (a testbench monitor logs
@@ -956,6 +958,24 @@ marked `known` in `dv/formal/proofs.list`.
   same logic are `trk_path_*` and `acqjob_*`.
   `tb_acqctl_abort_end` measures a job's end cycle on the design, but only
   to aim its stimulus.
+- The DISABLE tests of the tracking path (`trk_path_disable_hw`,
+  `trk_path_disable_host`) place each write against the dump in flight
+  with figures that the specification does not give: the start of
+  processing after the last sample of a block, the cycle at which a dump
+  leaves the engine (at most 42 cycles per channel slot and 16 more after
+  its epoch sample) and a finish within 416 cycles per dump that may be
+  queued ahead. If the design is slower than this, a dump that the model
+  takes as finished before the write may still be in the loop, and the
+  test then fails where Section 7.12 allows either outcome. A write that
+  falls inside the model's window for a dump of its own channel is refused
+  when the case is prepared, so the open outcome itself is never checked.
+  Outside the tracking-path cases a DISABLE has no write time, and the
+  model applies it before every dump of the block before its own and
+  after every earlier dump. A dump of that block finished before the
+  write is then taken as ignored, where Section 7.12 has it handled, and
+  one of an earlier block still in the loop at the write is taken as
+  handled, where the outcome is open. The top-level tests that issue a
+  DISABLE have not been checked for such a dump.
 - Mutants: the table holds the 30 rows drawn by `dv/mutants/draw.sh` and
   19 rows chosen by hand on the loop filters, the bit and lock stage, the
   two-step search and fold, and the sleep logic. The requirement is that
