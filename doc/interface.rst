@@ -458,9 +458,11 @@ DISABLE (2)  Removes the channel from the schedule, so an epoch at sample
 
 A commit is *pending* from the CH_COMMIT write until it takes effect. For
 an enabled channel it takes effect at the first block whose processing
-starts after the write, which is the block being filled at the time of the
-write, or the one after it if the write falls in the cycle in which
-processing of a block starts. For a disabled channel a FULL commit takes effect at the next
+starts after the write. That is the block being filled at the time of the
+write, except that a write between the last sample of a block and the
+start of its processing takes effect at that block, and a write in the
+cycle in which processing of a block starts takes effect at the block
+after it. For a disabled channel a FULL commit takes effect at the next
 block boundary, a DISABLE commit completes at once, and a RATE commit is
 refused. CH_COMMIT_BLOCK gives the low 32 bits of the block at which the
 last commit took effect. A pending commit completes within 2 x 1280 core
@@ -972,30 +974,33 @@ the bit synchronization, bit and loss-of-lock state of Sections 7.8 to 7.11
 restarts with the first dump of the new generation. A RATE commit never
 changes the mode.
 
-A DISABLE commit settles the bit and lock stage of its channel when the
-CH_COMMIT write is accepted. The histogram, the bit being summed and the
-record being filled are discarded without a record, and the
-synchronization flag is cleared in BSYNC_STATUS and in ``bit_state_t``.
-The bit count restarts at 0 with the first bit of the next generation
-(Section 7.9). The dumps of the channel that the stage handles after the
-acceptance are ignored until the first dump of a generation whose FULL
-commit was accepted after the DISABLE. They are the dumps already made
-(Section 6.5) and any dump of an older generation.
+A DISABLE commit settles the bit and lock stage of its channel at its
+*acceptance*, an instant after the CH_COMMIT write and before the stage
+handles any dump that the engines make after the write. At the acceptance
+the histogram, the bit being summed and the record being filled are
+discarded without a record, and the synchronization flag is cleared in
+BSYNC_STATUS and in ``bit_state_t``. The bit count restarts at 0 with the
+first bit of the next generation (Section 7.9). The dumps of the channel
+that the stage handles after the acceptance are ignored until the first
+dump of a generation whose FULL commit was accepted after the DISABLE.
 
-A dump that the engines make after the write is ignored, and a dump
-that the loop unit has finished before the write is handled as usual,
-with its records. A dump made before the write but not yet finished by
-the loop unit may be handled or ignored, and either all of its effects
-below take place or none does. The loop unit finishes a dump within the
-times of Section 7.3.2 after it leaves the engine. An ignored dump counts
-no transition or bad dump, adds no bit, makes no record, offers no job
-and cancels none, and its synchronization flag for MEAS records is 0
-(Section 7.8). LOST_STATUS and a pending reacquisition job are kept until
+A dump that the loop unit has finished before the write is handled before
+the acceptance, as usual. A dump that the engines make after the write is
+handled after it, so it is ignored, and so is any dump of an older
+generation. A dump made before the write but not yet finished by the loop
+unit may fall on either side of the acceptance, so it is either handled in
+full or ignored in full. The loop unit finishes a dump within the times of
+Section 7.3.2 after it leaves the engine. An ignored dump of a host-loop
+channel still has its DUMP and DISC records (Section 6.4), but it counts no
+transition or bad dump, adds no bit, makes no BITS or EVENT record, offers
+no job and cancels none, and its synchronization flag for MEAS records is
+0 (Section 7.8). LOST_STATUS and a pending reacquisition job are kept until
 the first dump of the next generation clears them (Sections 7.10 and
 7.11). A propagation of the channel at a sleep changes nothing in the
 stage. No BITS record of the channel is therefore made after the
-acceptance, at a dump or at sleep entry (Section 9.8.4). The same holds
-for a DISABLE of a channel that is already disabled.
+acceptance, at a dump or at sleep entry (Section 9.8.4), while a BITS
+record completed by a dump handled before it may reach the ring after the
+write. The same holds for a DISABLE of a channel that is already disabled.
 
 The record being filled is dropped, not written, because software that
 turns a channel off has stopped decoding its satellite, and a record made
@@ -2707,9 +2712,10 @@ loss of lock while a job of the   the job stays pending once, no second
 channel is pending                job is made
 BITS record and loss of lock at   the BITS record is made before the EVENT
 one dump                          record
-DISABLE of a synchronized channel the record being filled is discarded, and
-                                  the dumps still delivered are ignored by
-                                  the bit and lock stage (Section 7.12)
+DISABLE of a synchronized channel the record being filled is discarded at
+                                  the acceptance, and the dumps that the bit
+                                  and lock stage handles after it are
+                                  ignored (Section 7.12)
 bit and lock stage record buffer  record dropped and counted in POST_DROPS,
 full                              the loop never waits
 POST_CLEAR against a count        the clear wins and the count reads 0
