@@ -338,10 +338,13 @@ def bit_checks(tally, plan, made, series, got_bits, slot_of=None):
     tells whether the PLL settled on the signal's phase (bits equal the
     symbols) or half a cycle off it (every bit inverted). slot_of maps
     receiver time to the sky slot, which is time - time_start without a
-    sleep."""
+    sleep. With contiguous=1 in the case's check, each record must also
+    take up the bit numbers and the sky's symbols where the one before it
+    ended, from bit 0 of the generation."""
     time_start = plan["settings"]["time_start"]
     slot_of = slot_of or (lambda time: time - time_start)
     minimum = int(plan["checks"].get("bits", {}).get("records", 1))
+    contiguous = bool(int(plan["checks"].get("bits", {}).get("contiguous", 0)))
     for channel, _, _, sat_index in plan["loop_init"]:
         sat = made.satellites[sat_index]
         period = sat.nav_period
@@ -360,6 +363,7 @@ def bit_checks(tally, plan, made, series, got_bits, slot_of=None):
         inverted = abs(centre) > 0.25
         mismatched = 0
         total = 0
+        following = None
         for entry in mine:
             count = entry["count"]
             tally.check(count == 32 or (1 <= count < 32 and entry["bits"] >> count == 0),
@@ -377,6 +381,14 @@ def bit_checks(tally, plan, made, series, got_bits, slot_of=None):
                         f"channel {channel}: BITS record time {entry['time']} not on a bit edge",
                         f"code epoch {epoch}, symbol offset {sat.symbol_offset}")
             first_symbol = (epoch + sat.symbol_offset) // period
+            if contiguous:
+                number, symbol = following or (0, first_symbol)
+                tally.check(entry["first_bit"] == number and first_symbol == symbol,
+                            f"channel {channel}: BITS record at {entry['time']} starts at bit {entry['first_bit']} "
+                            f"and sky symbol {first_symbol}", f"bit {number} and symbol {symbol} expected")
+                tally.check(count == 32, f"channel {channel}: BITS record at {entry['time']} holds {count} bits",
+                            "32 expected in a run without sleep")
+                following = ((entry["first_bit"] + count) & MASK32, first_symbol + count)
             for index in range(min(count, 32)):
                 want = sat.symbols[first_symbol + index] ^ int(inverted)
                 have = (entry["bits"] >> index) & 1
@@ -385,7 +397,7 @@ def bit_checks(tally, plan, made, series, got_bits, slot_of=None):
         tally.check(mismatched == 0, f"channel {channel}: {mismatched} of {total} bits differ from the sky",
                     f"carrier {'inverted' if inverted else 'upright'}, phase centre {centre:.3f} cycle")
         print(f"figure: channel {channel} {total} {'SBAS symbols' if sat.nav == 'sbas' else 'bits'} in "
-              f"{len(mine)} BITS records equal the sky's navigation data "
+              f"{len(mine)} {'contiguous ' if contiguous else ''}BITS records equal the sky's navigation data "
               f"({'inverted' if inverted else 'upright'}, carrier phase centre {centre:+.3f} cycle)")
 
 
