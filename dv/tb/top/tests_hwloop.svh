@@ -51,12 +51,15 @@ endtask
 // ---------------------------------------------------------------------------
 // Reacquisition refused by a full queue, then retried
 // ---------------------------------------------------------------------------
-// A host capture and nine host jobs fill the queue before the loss of lock:
-// the first runs long, the other eight wait. Once the configured number of
-// offers has been refused, the running job is aborted and the short jobs
-// drain the queue, so the next offer is taken.
+// A host capture with RETAIN is taken early and kept powered. Just before the
+// loss of lock nine host jobs on it fill the queue: the first runs long, the
+// other eight wait. Once the configured number of offers has been refused,
+// the running job is aborted and the short jobs drain the queue, so the next
+// offer is taken. Pushing late keeps the ACQ domain, and with it the array
+// clock, off for most of the run.
 localparam int unsigned HW_JOB_WORDS    = 7;
 localparam int unsigned HW_QUEUE_PLACES = 8;
+localparam logic [31:0] HW_SNAP_RETAIN  = 32'h4;
 
 task automatic hw_push_host_jobs();
   int          fd;
@@ -66,7 +69,14 @@ task automatic hw_push_host_jobs();
   bit          error;
   int unsigned waited;
 
-  reg_write(TRK_SNAP_CTRL, 32'h1);
+  // retained snapshot complete, ACQ domain still off
+  reg_read(ACQ_STATUS, value);
+  check_eq(value[15:0], 16'h0140, "ACQ_STATUS with snapshot 1 retained and no job");
+  reg_read(TRK_PWR_STATUS, value);
+  check_eq(value[5:0], 6'b011100, "PWR_STATUS with the SNAP domain held by RETAIN");
+  reg_read(HW_REACQ_PENDING, value);
+  check(hw_irq_time == 0 && value == 0, "no loss of lock before the host jobs");
+
   fd = $fopen({trk_dir, "/host_jobs.txt"}, "r");
   check(fd != 0, "host_jobs.txt written by the model");
   if (fd == 0) return;
@@ -94,6 +104,11 @@ task automatic hw_push_host_jobs();
   check_eq(value[3:0], HW_QUEUE_PLACES, "QUEUE_LEVEL with the queue full");
   apb_write(TRK_JOB_PUSH, 32'h1, error);
   check(error, "JOB_PUSH refused with eight jobs queued");
+  reg_read(HW_REACQ_PENDING, value);
+  check(hw_irq_time == 0 && value == 0, "no loss of lock before the queue was full");
+
+  // the queued jobs now hold the snapshot
+  reg_write(TRK_SNAP_CTRL, 32'h0);
 endtask
 
 task automatic test_top_reacq_refused();
@@ -101,6 +116,7 @@ task automatic test_top_reacq_refused();
   int unsigned refusals;
   logic [31:0] value;
   logic [31:0] refused;
+  logic [31:0] pushed;
   hw_prepare("top_reacq_refused");
   lost     = int'(trk_settings["loss_channel"]);
   refusals = trk_settings["reacq_refusals"];
@@ -108,6 +124,7 @@ task automatic test_top_reacq_refused();
   hw_setup();
   trk_program_channels(1'b1);
   trk_enable_measurements();
+  reg_write(TRK_SNAP_CTRL, HW_SNAP_RETAIN | 32'h1);
   hw_service(trk_settings["jobs_slot"]);
   hw_push_host_jobs();
 
@@ -127,8 +144,15 @@ task automatic test_top_reacq_refused();
   check_eq(value[3:0], HW_QUEUE_PLACES, "QUEUE_LEVEL at the last refusal");
   check(hw_irq_time != 0, "loss-of-lock interrupt before the refusals");
 
-  // free the queue
+  // free the queue and wait for the reacquisition job to end
   reg_write(ACQ_ABORT, 32'h1);
+  do begin
+    hw_service(trk_time() + 64);
+    reg_read(HW_REACQ_PUSHED, pushed);
+    reg_read(ACQ_STATUS, value);
+  end while (!(pushed == 1 && value[4:0] == 0) && trk_time() < trk_settings["end_slot"]);
+  check(pushed == 1 && value[4:0] == 0, "reacquisition job ended before the end of the run");
+  $display("[%0t] hwloop: reacquisition job ended by receiver time %0d", $time, trk_time());
   hw_service(trk_settings["end_slot"]);
 
   reg_read(ACQ_STATUS, value);

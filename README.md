@@ -148,16 +148,15 @@ in this repository's own runs. None of them comes from a layout.
 | Four satellites acquired by one exhaustive job each (41 bins of 250 Hz, four 1 ms segments), programmed from the ACQ records and tracked from the rings with the loops closed by the firmware model | lock for 300 ms | all four detected, acquired within 0.27 chip and 100 Hz of the truth, carrier phase lock shown over 310 ms, worst code error 0.220 chip, worst frequency error 3.73 Hz, 3,620 DUMP and DISC records and 44 measurement epochs equal to the model | `make test-long` (`top_trk_track4`) |
 | Four satellites with GPS bits (45 to 50 dB-Hz) acquired by one exhaustive job each (21 bins of 250 Hz, four 1 ms segments), programmed from the ACQ records in hardware-loop mode and tracked with no host loop to 1,290 ms | lock, and BITS records equal to the sky's bits | all four detected within 0.171 chip and 150 Hz of the truth, all 4,867 dumps on the loop interface, 4,867 loop updates, 119 measurement epochs and 4 BITS records equal to the model, lock flags set in every MEAS record from 722 ms, worst code error 0.066 chip, frequency error 3.82 Hz, carrier phase residual 0.084 cycle, C/N0 1.4 to 4.5 dB below the sky, 128 bits equal to the sky's navigation bits (one channel inverted) | `make test-long` (`top_trk_hwloop4`) |
 | One of four hardware-loop satellites ends 13 ms into the run, the channels started from the truth | loss of lock reported, the others keep lock | LOSS_LOCK event and interrupt at 50.7 ms, a reacquisition job on a fresh capture ending not detected (E1 / E5 = 1.08), all 219 dumps, 219 loop updates, 135 MEAS_HDR and MEAS records, the event and the ACQ record equal to the model, lock flags of the other three channels set in every MEAS record | `make test TESTS=top_loss_lock` |
-| One of four hardware-loop satellites ends, with nine host jobs holding the job queue full at the loss of lock | offers refused and counted while the queue is full, the job kept pending and taken once the queue drains | loss of lock at 50.7 ms, three offers refused (REACQ_REFUSED 3, REACQ_PENDING set, POST_DROPS 0), the fourth taken after the running host job was aborted, its job on a fresh capture not detected, every offer, the aborted host record and eight host ACQ records (three detected, five not) equal to the model, all 239 dumps, 239 loop updates and 145 MEAS_HDR and MEAS records equal to the model | `make test TESTS=top_reacq_refused` |
-| Two SBAS satellites (44 and 46 dB-Hz) in hardware-loop mode, the channels started from the truth | symbol sync, BITS records equal to the sky's symbols | both channels synchronized, all 175 dumps, 175 loop updates, 21 MEAS_HDR and MEAS records and 2 BITS records equal to the model, 64 symbols equal to the sky's, lock flags set in every MEAS record from 20 ms after the commits | `make test TESTS=top_sbas_bits` |
+| One of four hardware-loop satellites ends, with nine host jobs holding the job queue full at the loss of lock | offers refused and counted while the queue is full, the job kept pending and taken once the queue drains | loss of lock at 50.7 ms, three offers refused (REACQ_REFUSED 3, REACQ_PENDING set, POST_DROPS 0), the fourth taken after the running host job was aborted, its job on a fresh capture not detected, every offer, the aborted host record and eight host ACQ records on a snapshot retained from the start (four detected, four not) equal to the model, all 223 dumps, 223 loop updates and 135 MEAS_HDR and MEAS records equal to the model | `make test TESTS=top_reacq_refused` |
+| Two SBAS satellites (44 and 46 dB-Hz) in hardware-loop mode, the channels started from the truth | symbol sync, two consecutive BITS records per channel equal to the sky's symbols | both channels synchronized, all 295 dumps, 295 loop updates, 39 MEAS_HDR and MEAS records and 4 BITS records equal to the model, 128 symbols equal to the sky's, each second record starting at the bit number and symbol after the first, lock flags set in every MEAS record from 20 ms after the commits | `make test TESTS=top_sbas_bits` |
 | Carrier and code error standard deviation of the RTL against the floating-point loop on the same samples, hardware loops at reset gains, FLL off, 4 runs of 8 channels and 300 ms per point | within 10 % | 30 dB-Hz: carrier 0.977, code 0.977; 40 dB-Hz: carrier 1.005, code 1.001 (ratios) | `make accuracy` |
 | Detection rate of the RTL against the floating-point search on the same snapshots, and false alarms on absent PRNs, at 40, 42, 44 and 47 dB-Hz, exhaustive and two-step | 200 snapshots per point, within 5 points, at most 1 % false alarms | not complete: 246 of 800 snapshots (61 to 62 per point), see below | `make detection` |
 
 The engine clock-enable figures, with and without duty cycling, and
 `top_loss_lock` were measured again on this tree in the final run of
-`.ci/run`. `top_reacq_refused` and `top_sbas_bits` were run once each, on the tree
-before lost AXI records were counted in DROPS, which changed only the
-host unit. The phase-continuity proof, the hardware-loop proof and
+`.ci/run`. `top_reacq_refused` and `top_sbas_bits` were run again on this
+tree after their cases changed. The phase-continuity proof, the hardware-loop proof and
 `trk_path_bits_gps` were run again on this tree beside and after that run
 and passed, the two proofs with the figures of their rows. The cold search
 and the tracking proof were last run on an earlier tree, after the
@@ -257,8 +256,8 @@ alone.
 | Hardware-loop proof, load average about 35 | 105.6 million | 55.1 min | 43.5 min | `top_trk_hwloop4` from `dv/tests/long/long.list` |
 | Hardware-loop proof, this tree, niced beside the final `.ci/run` for its first 17 minutes | 105.6 million | 41.6 min | 30.2 min | `top_trk_hwloop4` from `dv/tests/long/long.list` |
 | Loss of lock and reacquisition, load average about 33 | 4.7 million | 225 s | 112 s | `make test TESTS=top_loss_lock` |
-| Reacquisition refused by a full queue and retried, load average about 32 | 5.1 million | 1,013 s | 314 s | `make test TESTS=top_reacq_refused` |
-| SBAS symbol sync and BITS records, load average about 32 | 7.4 million | 508 s | 146 s | `make test TESTS=top_sbas_bits` |
+| Reacquisition refused by a full queue and retried, niced at a load average of about 8 | 4.7 million | 91 s | 87 s | `make test TESTS=top_reacq_refused` |
+| SBAS symbol sync and two BITS records per channel, niced at a load average of about 10 | 12.3 million | 170 s | 144 s | `make test TESTS=top_sbas_bits` |
 | Four-satellite search | 3.0 million budget | 72.6 s | 61 s | `make test TESTS=top_acq_search` |
 | Detection, 246 snapshots in three runs, load average 30 to 43, later 5 | 149 million | 139 min | 124 min | `make detection` |
 | Build of the top-level bench, two compiler jobs | | 590 s | 612 s | `make test` |
@@ -634,13 +633,15 @@ and generates every input and expected value. The tests compare:
   mid-sky, and its channel declares loss of lock with the interrupt and a
   reacquisition job whose ACQ record on the fresh capture equals the search
   model's, while the others keep lock (`top_loss_lock`). In the same sky
-  with nine host jobs holding the queue full, the first three offers are
-  refused and counted in REACQ_REFUSED while the job stays pending, and
-  after an abort lets the host jobs drain, the fourth offer is taken and
-  its job ends in its ACQ record, every host job's record equalling the
-  search model's (`top_reacq_refused`). Two SBAS channels find the 2 ms
-  symbol edges, and the symbols of their BITS records equal the sky's
-  (`top_sbas_bits`);
+  with nine host jobs on a snapshot retained since the start holding the
+  queue full, the first three offers are refused and counted in
+  REACQ_REFUSED while the job stays pending, and after an abort lets the
+  host jobs drain, the fourth offer is taken and its job ends in its ACQ
+  record, every host job's record equalling the search model's
+  (`top_reacq_refused`). Two SBAS channels find the 2 ms symbol edges, and
+  the symbols of two consecutive BITS records per channel equal the sky's,
+  each record starting at the bit and symbol after the last of the one
+  before (`top_sbas_bits`);
 - every loop update, lock flag and C/N0 value of `mnm_loop` against an
   independent implementation of the loop equations in the bench, with the
   reset coefficients and with random ones, bit-period intervals of GPS and
