@@ -66,6 +66,7 @@ module mnm_host_regs
   localparam ring_ptr_t MIN_RING_SIZE = ring_ptr_t'(2);
   localparam logic [CHIP_W-1:0] LAST_CHIP = CHIP_W'(CHIPS_PER_CODE - 1);
   localparam logic [2:0] MAX_PPS_OFFSET = 3'd4;
+  localparam logic [4:0] MAX_CAL_WINDOW_LOG2 = 5'd20;
 
   logic                                              pready_q;
   logic                                              access;
@@ -358,7 +359,10 @@ module mnm_host_regs
     end else if (ring_page) begin
       unique case (reg_addr[4:2])
         RING_BASE: reg_refused = ring_cfg[ring_index].enable;
-        RING_SIZE: reg_refused = ring_cfg[ring_index].enable || pwdata[15:0] < MIN_RING_SIZE;
+        RING_SIZE: begin
+          reg_refused = ring_cfg[ring_index].enable || pwdata[15:0] < MIN_RING_SIZE ||
+              pwdata[15:0] <= ring_cfg[ring_index].rptr;
+        end
         RING_RPTR: reg_refused = pwdata[15:0] >= ring_cfg[ring_index].size;
         default:   reg_refused = 1'b0;
       endcase
@@ -368,6 +372,7 @@ module mnm_host_regs
           reg_refused = (pwdata[0] && host_tbase_cfg.meas_enable) || pwdata[31:16] == '0;
         end
         REG_PPS_CTRL: reg_refused = pwdata[6:4] > MAX_PPS_OFFSET;
+        REG_PWR_CTRL: reg_refused = 5'(pwdata[15:12]) + 5'(pwdata[18:16]) > MAX_CAL_WINDOW_LOG2;
         REG_JOB_PUSH: reg_refused = acq_host_full || pwr_host_status.acq_stop;
         REG_SNAP_CTRL: begin
           reg_refused = pwdata[0] && (acq_host_capture_refuse || pwr_host_status.acq_stop);
