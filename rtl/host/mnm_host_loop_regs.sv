@@ -70,7 +70,18 @@ module mnm_host_loop_regs
   endfunction
 
   assign host_loop_cfg = loop_q;
-  assign reg_refused   = reg_addr == REG_LOOP_CTRL && pwdata[19:16] > MAX_CN0_LOG;
+
+  // ---------------------------------------------------------------------------
+  // Write checks
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    unique case (reg_addr)
+      REG_LOOP_CTRL: reg_refused = pwdata[19:16] > MAX_CN0_LOG;
+      REG_PLOCK_THR: reg_refused = pwdata[23:16] > pwdata[7:0];
+      REG_CLOCK_THR: reg_refused = pwdata[27:16] > pwdata[11:0];
+      default:       reg_refused = 1'b0;
+    endcase
+  end
 
   // ---------------------------------------------------------------------------
   // Bit and lock stage
@@ -210,8 +221,5 @@ module mnm_host_loop_regs
   // The loss pulse goes to the interrupt logic instead
   logic unused_status;
   assign unused_status = post_host_status.loss_event;
-
-
-
 
 endmodule
