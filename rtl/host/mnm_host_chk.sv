@@ -49,6 +49,16 @@ module mnm_host_chk
     input logic                          pwr_host_drain,
     input logic                          host_pwr_drained,
 
+    // Unit configuration
+    input tbase_cfg_t  host_tbase_cfg,
+    input pwr_cfg_t    host_pwr_cfg,
+    input logic        host_acq_push,
+    input logic        host_acq_capture,
+    input snap_cfg_t   host_snap_cfg,
+    input logic        snap_capture,
+    input commit_req_t host_trk_commit,
+    input loop_cfg_t   host_loop_cfg,
+
     // Internal state
     input ring_cfg_t [ NUM_RINGS-1:0]                  ring_cfg,
     input logic      [ NUM_RINGS-1:0]                  ring_restart,
@@ -148,6 +158,193 @@ module mnm_host_chk
       {prdata, pslverr}
   ))
   else $error("%m: unknown read response");
+
+  // ---------------------------------------------------------------------------
+  // Register refusals
+  // ---------------------------------------------------------------------------
+  localparam int unsigned MAX_CAL_WINDOW_LOG2 = 20;
+
+  logic                 apb_write;
+  logic                 access_refused;
+  logic [         11:0] apb_reg;
+  logic [CHANNEL_W+1:0] commit_fields;
+  logic [         16:0] meas_ctrl_fields;
+  logic [         27:0] pps_ctrl_fields;
+  logic [         10:0] loop_ctrl_fields;
+  logic [         39:0] lock_threshold_fields;
+  logic [          9:0] pwr_ctrl_fields;
+  logic [         39:0] sleep_length_fields;
+  logic [NUM_RINGS-1:0] ring_refused;
+
+  assign apb_write = psel && penable && pready && pwrite;
+  assign access_refused = apb_write && pslverr;
+  assign apb_reg = {paddr[11:2], 2'b00};
+
+  // Fields behind each register that can refuse a write
+  assign commit_fields = {host_trk_commit.channel, host_trk_commit.kind};
+  assign meas_ctrl_fields = {host_tbase_cfg.meas_enable, host_tbase_cfg.meas_period_ms};
+  assign pps_ctrl_fields = {
+    host_tbase_cfg.pps_enable, host_tbase_cfg.pps_offset, host_tbase_cfg.pps_width
+  };
+  assign loop_ctrl_fields = {
+    host_loop_cfg.fll_enable,
+    host_loop_cfg.dll_order2,
+    host_loop_cfg.bit_update,
+    host_loop_cfg.lock_shift,
+    host_loop_cfg.cn0_log
+  };
+  assign lock_threshold_fields = {
+    host_loop_cfg.phase_lock_on,
+    host_loop_cfg.phase_lock_off,
+    host_loop_cfg.code_lock_on,
+    host_loop_cfg.code_lock_off
+  };
+  assign pwr_ctrl_fields = {
+    host_pwr_cfg.gate_enable,
+    host_pwr_cfg.acq_keep,
+    host_pwr_cfg.cal_enable,
+    host_pwr_cfg.cal_k,
+    host_pwr_cfg.cal_avg_log2
+  };
+  assign sleep_length_fields = {host_pwr_cfg.sleep_ticks, host_pwr_cfg.wake_ms};
+
+  // Field conditions
+  a_lock_threshold_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_write && ((apb_reg == REG_PLOCK_THR && pwdata[23:16] > pwdata[7:0]) ||
+                    (apb_reg == REG_CLOCK_THR && pwdata[27:16] > pwdata[11:0])) |-> pslverr)
+  else $error("%m: lock threshold 0x%08h with OFF above ON accepted", pwdata);
+
+  a_cal_window_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_write && apb_reg == REG_PWR_CTRL &&
+      int'(pwdata[15:12]) + int'(pwdata[18:16]) > MAX_CAL_WINDOW_LOG2 |-> pslverr)
+  else $error("%m: PWR_CTRL 0x%08h with CAL_K + CAL_AVG above 20 accepted", pwdata);
+
+  // Stored values that no accepted write can leave
+  a_lock_threshold_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_loop_cfg.phase_lock_off <= host_loop_cfg.phase_lock_on &&
+      host_loop_cfg.code_lock_off <= host_loop_cfg.code_lock_on)
+  else $error("%m: lock threshold OFF above ON");
+
+  a_cal_window_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(host_pwr_cfg.cal_k) + int'(host_pwr_cfg.cal_avg_log2) <= MAX_CAL_WINDOW_LOG2)
+  else $error("%m: CAL_K %0d with CAL_AVG %0d", host_pwr_cfg.cal_k, host_pwr_cfg.cal_avg_log2);
+
+  // A refused write leaves every field it would have written. APB puts a
+  // setup phase between two accesses, so no accepted write can fall in the
+  // cycle that is compared.
+  a_shadow_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_refused && apb_reg inside {REG_CH_PRN, REG_CH_CODE_CHIP, REG_CH_CODE_FRAC,
+      REG_CH_CODE_RATE, REG_CH_CARR_PHASE, REG_CH_CARR_FREQ, REG_CH_SPACING, REG_CH_MODE}
+      |=> $stable(
+      host_trk_commit.shadow
+  ))
+  else $error("%m: shadow register changed by a refused write");
+
+  a_commit_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_refused && apb_reg == REG_CH_COMMIT
+      |=> !host_trk_commit.valid && $stable(
+      commit_fields
+  ))
+  else $error("%m: commit made by a refused CH_COMMIT");
+
+  a_job_push_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_refused && apb_reg == REG_JOB_PUSH |=> !host_acq_push)
+  else $error("%m: job pushed by a refused JOB_PUSH");
+
+  a_capture_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_refused && apb_reg == REG_SNAP_CTRL
+      |=> !host_acq_capture && $stable(
+      snap_capture
+  ) && $stable(
+      host_snap_cfg
+  ))
+  else $error("%m: SNAP_CTRL changed by a refused write");
+
+  a_meas_ctrl_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_refused && apb_reg == REG_MEAS_CTRL |=> $stable(
+      meas_ctrl_fields
+  ))
+  else $error("%m: MEAS_CTRL changed by a refused write");
+
+  a_pps_ctrl_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_refused && apb_reg == REG_PPS_CTRL |=> $stable(
+      pps_ctrl_fields
+  ))
+  else $error("%m: PPS_CTRL changed by a refused write");
+
+  a_loop_ctrl_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_refused && apb_reg == REG_LOOP_CTRL |=> $stable(
+      loop_ctrl_fields
+  ))
+  else $error("%m: LOOP_CTRL changed by a refused write");
+
+  a_lock_threshold_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_refused && apb_reg inside {REG_PLOCK_THR, REG_CLOCK_THR}
+      |=> $stable(
+      lock_threshold_fields
+  ))
+  else $error("%m: lock threshold changed by a refused write");
+
+  a_pwr_ctrl_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_refused && apb_reg == REG_PWR_CTRL |=> $stable(
+      pwr_ctrl_fields
+  ))
+  else $error("%m: PWR_CTRL changed by a refused write");
+
+  a_sleep_request_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_refused && apb_reg == REG_SLEEP_REQ |=> !host_pwr_cfg.sleep_request)
+  else $error("%m: sleep requested by a refused SLEEP_REQ");
+
+  a_sleep_length_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_refused && apb_reg inside {REG_SLEEP_TICKS, REG_WAKE_MS}
+      |=> $stable(
+      sleep_length_fields
+  ))
+  else $error("%m: SLEEP_TICKS or WAKE_MS changed by a refused write");
+
+  // Rings, where SIZE 0 with RPTR 0 is the reset state
+  for (genvar ring = 0; ring < NUM_RINGS; ring++) begin : g_ring_refusal
+    localparam logic [11:0] BASE_ADDR = {RING_PAGE, 1'(ring), RING_BASE, 2'b00};
+    localparam logic [11:0] SIZE_ADDR = {RING_PAGE, 1'(ring), RING_SIZE, 2'b00};
+    localparam logic [11:0] RPTR_ADDR = {RING_PAGE, 1'(ring), RING_RPTR, 2'b00};
+
+    assign ring_refused[ring] = access_refused && apb_reg inside {BASE_ADDR, SIZE_ADDR, RPTR_ADDR};
+
+    a_ring_size_refused :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        apb_write && apb_reg == SIZE_ADDR && pwdata[15:0] <= ring_cfg[ring].rptr |-> pslverr)
+    else $error("%m: ring %0d SIZE %0d at or below RPTR accepted", ring, pwdata[15:0]);
+
+    a_ring_rptr_below_size :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ring_cfg[ring].rptr < ring_cfg[ring].size ||
+        (ring_cfg[ring].size == '0 && ring_cfg[ring].rptr == '0))
+    else
+      $error(
+          "%m: ring %0d RPTR %0d not below SIZE %0d", ring, ring_cfg[ring].rptr, ring_cfg[ring].size
+      );
+
+    a_ring_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_refused[ring] |=> $stable(
+        ring_cfg[ring]
+    ) && !ring_restart[ring])
+    else $error("%m: ring %0d configuration changed by a refused write", ring);
+  end
 
   // ---------------------------------------------------------------------------
   // AXI
@@ -666,10 +863,7 @@ module mnm_host_chk
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
-  logic       access_refused;
   logic [2:0] records_offered;
-
-  assign access_refused = psel && penable && pready && pwrite && pslverr;
 
   always_comb begin
     records_offered = '0;
@@ -742,6 +936,14 @@ bind mnm_host mnm_host_chk u_host_chk (
     .source_ready    (source_ready),
     .pwr_host_drain  (pwr_host_drain),
     .host_pwr_drained(host_pwr_drained),
+    .host_tbase_cfg  (host_tbase_cfg),
+    .host_pwr_cfg    (host_pwr_cfg),
+    .host_acq_push   (host_acq_push),
+    .host_acq_capture(host_acq_capture),
+    .host_snap_cfg   (host_snap_cfg),
+    .snap_capture    (u_regs.snap_capture),
+    .host_trk_commit (host_trk_commit),
+    .host_loop_cfg   (host_loop_cfg),
     .ring_cfg        (ring_cfg),
     .ring_restart    (ring_restart),
     .ring_wptr       (ring_wptr),
