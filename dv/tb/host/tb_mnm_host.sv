@@ -22,6 +22,7 @@ module tb_mnm_host;
   localparam logic [11:0] PPS_CTRL = 12'h09C;
   localparam logic [11:0] TMARK_LO = 12'h0A0;
   localparam logic [11:0] TMARK_HI = 12'h0A4;
+  localparam logic [11:0] PWR_CTRL = 12'h0C0;
   localparam logic [11:0] PWR_STATUS = 12'h0C4;
   localparam logic [11:0] COUNT_CLEAR = 12'h0DC;
   localparam logic [11:0] SLEEP_CTRL = 12'h0E0;
@@ -46,6 +47,8 @@ module tb_mnm_host;
   localparam logic [11:0] CH_COMMIT = 12'h220;
   localparam logic [11:0] CH_STATUS = 12'h224;
   localparam logic [11:0] CH_ENABLED = 12'h228;
+  localparam logic [11:0] PLOCK_THR = 12'h424;
+  localparam logic [11:0] CLOCK_THR = 12'h428;
 
   // Ring registers, measurement ring at 0x300 and bit ring at 0x320
   localparam logic [11:0] RING_BASE = 12'h300;
@@ -712,11 +715,16 @@ module tb_mnm_host;
     end
   endtask
 
-  // Ring setup from a disabled state
+  // Ring setup from a disabled state. RPTR goes to 0 first, because a SIZE
+  // at or below the old RPTR is refused, and a ring that was never sized
+  // refuses every RPTR.
   task automatic ring_setup(input int ring, input logic [31:0] base, input int size,
                             input int rptr = 0);
+    logic [31:0] old_size;
     reg_write(ring_reg(ring, RING_CTRL), 0);
     reg_write(ring_reg(ring, RING_BASE), base);
+    reg_read(ring_reg(ring, RING_SIZE), old_size);
+    if (old_size != 0) reg_write(ring_reg(ring, RING_RPTR), 0);
     reg_write(ring_reg(ring, RING_SIZE), size);
     reg_write(ring_reg(ring, RING_RPTR), rptr);
     reg_write(ring_reg(ring, RING_STATUS), 32'h1E);
@@ -759,17 +767,29 @@ module tb_mnm_host;
     expect_eq("unmapped read data", data, 0);
   endtask
 
+  // Field refusals of the plain read-write registers
+  function automatic bit write_refused(input logic [11:0] offset, input logic [31:0] value);
+    unique case (offset)
+      PWR_CTRL:  return int'(value[15:12]) + int'(value[18:16]) > 20;
+      PLOCK_THR: return value[23:16] > value[7:0];
+      CLOCK_THR: return value[27:16] > value[11:0];
+      default:   return 1'b0;
+    endcase
+  endfunction
+
   task automatic test_read_write();
     logic [31:0] value;
+    logic [31:0] stored;
+    bit          refused;
     test_name = "read and write";
     foreach (rw_masks[index]) begin
-      repeat (2) begin
-        value = $urandom();
-        reg_write(rw_masks[index].offset, value);
-        reg_check(rw_masks[index].offset, value & rw_masks[index].value);
+      for (int pass = 0; pass < 3; pass++) begin
+        value   = pass < 2 ? $urandom() : '1;
+        refused = write_refused(rw_masks[index].offset, value);
+        reg_read(rw_masks[index].offset, stored);
+        reg_write(rw_masks[index].offset, value, refused);
+        reg_check(rw_masks[index].offset, refused ? stored : value & rw_masks[index].value);
       end
-      reg_write(rw_masks[index].offset, '1);
-      reg_check(rw_masks[index].offset, rw_masks[index].value);
     end
     reg_write(MEAS_CTRL, 32'h1234_0000);
     reg_check(MEAS_CTRL, 32'h1234_0000);
@@ -929,8 +949,46 @@ module tb_mnm_host;
     reg_check(PPS_CTRL, 32'hABCD_EF41);
     reg_write(CH_CODE_CHIP, 32'h3FF, 1'b1);
     reg_check(CH_CODE_CHIP, 32'h3FE);
+
+    // Lock thresholds with OFF equal to ON and one above
+    reg_write(PLOCK_THR, 32'h0040_0040);
+    reg_check(PLOCK_THR, 32'h0040_0040);
+    reg_write(PLOCK_THR, 32'h0041_0040, 1'b1);
+    reg_write(PLOCK_THR, 32'hFF01_FF00, 1'b1);
+    reg_check(PLOCK_THR, 32'h0040_0040);
+    expect_eq("PLOCK_THR.ON after refusal", 32'(host_loop_cfg.phase_lock_on), 32'h40);
+    expect_eq("PLOCK_THR.OFF after refusal", 32'(host_loop_cfg.phase_lock_off), 32'h40);
+    reg_write(CLOCK_THR, 32'h0FFF_0FFF);
+    reg_write(CLOCK_THR, 32'h0234_0234);
+    reg_check(CLOCK_THR, 32'h0234_0234);
+    reg_write(CLOCK_THR, 32'h0235_0234, 1'b1);
+    reg_write(CLOCK_THR, 32'hF001_F000, 1'b1);
+    reg_check(CLOCK_THR, 32'h0234_0234);
+    expect_eq("CLOCK_THR.ON after refusal", 32'(host_loop_cfg.code_lock_on), 32'h234);
+    expect_eq("CLOCK_THR.OFF after refusal", 32'(host_loop_cfg.code_lock_off), 32'h234);
+    reg_write(PLOCK_THR, 32'h004D_0080);
+    reg_write(CLOCK_THR, 32'h019A_0300);
+
+    // Calibration windows of 2^20 and 2^21 ticks, with and without CAL_EN
+    reg_write(PWR_CTRL, 32'h0005_F101);
+    reg_check(PWR_CTRL, 32'h0005_F101);
+    reg_write(PWR_CTRL, 32'h0007_E101, 1'b1);
+    reg_write(PWR_CTRL, 32'h0006_F000, 1'b1);
+    reg_check(PWR_CTRL, 32'h0005_F101);
+    expect_eq("CAL_K after refusal", 32'(host_pwr_cfg.cal_k), 15);
+    expect_eq("CAL_AVG after refusal", 32'(host_pwr_cfg.cal_avg_log2), 5);
+    reg_write(PWR_CTRL, 32'h0007_D001);
+    reg_check(PWR_CTRL, 32'h0007_D001);
+    reg_write(PWR_CTRL, 32'h0000_B001);
+
+    // RPTR is 0x122 from the read and write test
     for (int ring = 0; ring < 2; ring++) begin
       reg_write(ring_reg(ring, RING_SIZE), 1, 1'b1);
+      reg_write(ring_reg(ring, RING_SIZE), 32'h122, 1'b1);
+      reg_write(ring_reg(ring, RING_SIZE), 32'hFFFF_0121, 1'b1);
+      reg_check(ring_reg(ring, RING_SIZE), 32'h123);
+      reg_write(ring_reg(ring, RING_RPTR), 7);
+      reg_write(ring_reg(ring, RING_SIZE), 7, 1'b1);
       reg_write(ring_reg(ring, RING_SIZE), 8);
       reg_write(ring_reg(ring, RING_RPTR), 8, 1'b1);
       reg_write(ring_reg(ring, RING_RPTR), 7);
@@ -1119,6 +1177,32 @@ module tb_mnm_host;
     wait_idle();
     expect_record("record after BASE write", base + 32'h0001_0000, stamp(
                   accepted[first].record, seq[MEAS]));
+    seq[MEAS]++;
+
+    // A refused SIZE keeps SIZE and WPTR. With SIZE = RPTR + 1 the ring
+    // fills when the next burst would reach RPTR.
+    reg_write(ring_reg(MEAS, RING_CTRL), 0);
+    reg_write(ring_reg(MEAS, RING_RPTR), 5);
+    reg_write(ring_reg(MEAS, RING_SIZE), 5, 1'b1);
+    reg_write(ring_reg(MEAS, RING_SIZE), 3, 1'b1);
+    reg_check(ring_reg(MEAS, RING_SIZE), 64);
+    reg_check(ring_reg(MEAS, RING_WPTR), 1);
+    reg_write(ring_reg(MEAS, RING_SIZE), 6);
+    reg_check(ring_reg(MEAS, RING_WPTR), 0);
+    reg_write(ring_reg(MEAS, RING_CTRL), 1);
+    first = accepted.size();
+    for (int index = 0; index < 6; index++) begin
+      send(index % SOURCES, MEAS);
+    end
+    wait_idle();
+    reg_check(ring_reg(MEAS, RING_WPTR), 4);
+    reg_check(ring_reg(MEAS, RING_DROPS), 2);
+    reg_check(ring_reg(MEAS, RING_STATUS), 32'h5);
+    for (int index = 0; index < 4; index++) begin
+      expect_record($sformatf("record %0d of the resized ring", index),
+                    base + 32'h0001_0000 + 32'(32 * index), stamp(
+                    accepted[first+index].record, seq[MEAS] + index));
+    end
   endtask
 
   // Software consumes batches of at most SIZE - 1 records, so the ring wraps
@@ -1660,6 +1744,81 @@ module tb_mnm_host;
     end
   endtask
 
+  // Each write is the first access after a reset, its setup phase placed in
+  // reset so that the access phase ends at the first edge with pready high.
+  // The refused values are the first past each limit from the reset state,
+  // and the taken ones are the limits themselves.
+  typedef struct {
+    logic [11:0] offset;
+    logic [31:0] value;
+    logic        refused;
+    logic [31:0] stored;
+  } first_write_t;
+
+  first_write_t first_writes[] = '{
+      '{PLOCK_THR, 32'h0081_0080, 1'b1, 32'h004D_0080},
+      '{PLOCK_THR, 32'h0080_0080, 1'b0, 32'h0080_0080},
+      '{CLOCK_THR, 32'h0301_0300, 1'b1, 32'h019A_0300},
+      '{CLOCK_THR, 32'h0300_0300, 1'b0, 32'h0300_0300},
+      '{PWR_CTRL, 32'h0006_F101, 1'b1, 32'h0000_B001},
+      '{PWR_CTRL, 32'h0005_F101, 1'b0, 32'h0005_F101},
+      '{RING_SIZE, 32'h0000_0001, 1'b1, 32'h0000_0000},
+      '{RING_SIZE, 32'h0000_0002, 1'b0, 32'h0000_0002},
+      '{RING_SIZE + 12'h020, 32'h0000_0000, 1'b1, 32'h0000_0000},
+      '{RING_RPTR, 32'h0000_0000, 1'b1, 32'h0000_0000},
+      '{RING_RPTR + 12'h020, 32'h0001_0000, 1'b1, 32'h0000_0000},
+      '{12'h400, 32'h0009_0501, 1'b1, 32'h0006_0501},
+      '{12'h400, 32'h0008_0501, 1'b0, 32'h0008_0501},
+      '{MEAS_CTRL, 32'h0000_0000, 1'b1, 32'h0001_0000},
+      '{PPS_CTRL, 32'h003F_F050, 1'b1, 32'h003F_F000},
+      '{PPS_CTRL, 32'h003F_F040, 1'b0, 32'h003F_F040},
+      '{CH_CODE_CHIP, 32'h0000_03FF, 1'b1, 32'h0000_0000},
+      '{CH_CODE_CHIP, 32'h0000_03FE, 1'b0, 32'h0000_03FE},
+      '{SLEEP_TICKS, 32'hFF00_0000, 1'b1, 32'h0000_8000},
+      '{WAKE_MS, 32'hFFFF_0000, 1'b1, 32'h0000_0064}
+  };
+
+  task automatic test_refusals_after_reset();
+    int commits;
+    test_name = "refusals after reset";
+    foreach (first_writes[index]) begin
+      @(posedge clk);
+      rst_n <= 1'b0;
+      repeat (2) @(posedge clk);
+      fork
+        reg_write(first_writes[index].offset, first_writes[index].value,
+                  first_writes[index].refused);
+        begin
+          @(posedge penable);
+          @(posedge clk);
+          rst_n <= 1'b1;
+        end
+      join
+      reg_check(first_writes[index].offset, first_writes[index].stored);
+    end
+
+    // A commit to channel 24 makes no commit
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    commits = commit_count;
+    fork
+      reg_write(CH_COMMIT, 32'd24, 1'b1);
+      begin
+        @(posedge penable);
+        @(posedge clk);
+        rst_n <= 1'b1;
+      end
+    join
+    settle();
+    expect_eq("commits after a refused first write", 32'(commit_count - commits), 0);
+    reg_check(CH_STATUS, 0);
+    accepted.delete();
+    memory.delete();
+    error_bursts.delete();
+    burst_count = 0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -1695,6 +1854,7 @@ module tb_mnm_host;
     test_sleep_registers();
     test_sleep_drain();
     test_reset_in_traffic();
+    test_refusals_after_reset();
 
     $display("%s: %0d checks, %0d failures in %0d cycles", run_name, checks, failures, cycle);
     if (failures != 0) begin
