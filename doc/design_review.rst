@@ -12,7 +12,10 @@ A second reading of the plan against the requirements added six cases
 (R1 to R6). Each finding below was shown by a failing case, and the plan
 and the specification were changed to remove it. DR14 was found later,
 in a result of ``acqjob_two_step`` against the truth of its sky, and the
-specification and the RTL were changed to remove it.
+specification and the RTL were changed to remove it. DR15 to DR17 were
+found later, in a reading of the register map against the lock, ring and
+calibration rules, and the specification and the RTL were changed to
+refuse the writes that cause them.
 
 2 Findings
 ==========
@@ -169,6 +172,45 @@ and the test or run that covers it.
        across the coarse bins against the model), ``tb_acqctl_steps``
        (extensions of one to three bins and up to the last bin against the
        bench's reference, extension passes back to back)
+   * - DR15
+     - PLOCK_THR is written with ON = 0x40 and OFF = 0x60. A channel whose
+       filtered estimate stays between the two sets PHASE_LOCK at one dump
+       and clears it at the next, so the flag toggles at every dump. The
+       same holds for CLOCK_THR and CODE_LOCK.
+     - medium
+     - A PLOCK_THR or CLOCK_THR write with OFF above ON is refused with
+       ``pslverr`` and has no effect.
+     - ``tb_host`` (OFF = ON taken and OFF = ON + 1 refused for both
+       registers, also as the first access after a reset, the loop
+       configuration unchanged after a refusal), and the host checker's
+       ``a_lock_threshold_refused``, ``a_lock_threshold_order`` and
+       ``a_lock_threshold_kept``
+   * - DR16
+     - The measurement ring of 64 records is read up to RPTR = 40,
+       disabled, and resized to 32 records with RPTR left at 40. I + 1
+       never equals 40 modulo 32, so the ring never counts as full, and
+       new records overwrite records that software has not read.
+     - high
+     - An xRING_SIZE write at or below that ring's RPTR is refused, so
+       software that shrinks a ring writes RPTR first.
+     - ``tb_host`` (SIZE = RPTR refused and SIZE = RPTR + 1 taken on both
+       rings, SIZE 1 refused and SIZE 2 taken as the first access after a
+       reset, a refused SIZE keeps WPTR, and the ring of SIZE = RPTR + 1
+       fills when the next burst would reach RPTR), and the host checker's
+       ``a_ring_size_refused``, ``a_ring_rptr_below_size`` and
+       ``a_ring_kept``
+   * - DR17
+     - PWR_CTRL is written with CAL_K = 15 and CAL_AVG = 7. The window of
+       2^22 ticks holds about 1.05 x 10^10 core cycles, CAL_VALUE
+       saturates at 2^32 - 1, and the elapsed time after a sleep comes out
+       about 2.4 times too short.
+     - medium
+     - A PWR_CTRL write with CAL_K + CAL_AVG above 20 is refused, whatever
+       CAL_EN.
+     - ``tb_host`` (CAL_K + CAL_AVG = 20 taken and 21 refused, with CAL_EN
+       at 0 and 1, also as the first access after a reset), and the host
+       checker's ``a_cal_window_refused``, ``a_cal_window_range`` and
+       ``a_pwr_ctrl_kept``
    * - R1
      - The ACQ domain is powered up with no reset. Pass tags, valid bits
        and segment flags hold random values, so the first search after
