@@ -175,6 +175,7 @@ module mnm_host_chk
   logic [          9:0] pwr_ctrl_fields;
   logic [         39:0] sleep_length_fields;
   logic [NUM_RINGS-1:0] ring_refused;
+  logic                 unused_fields;
 
   assign apb_write = psel && penable && pready && pwrite;
   assign access_refused = apb_write && pslverr;
@@ -207,6 +208,9 @@ module mnm_host_chk
     host_pwr_cfg.cal_avg_log2
   };
   assign sleep_length_fields = {host_pwr_cfg.sleep_ticks, host_pwr_cfg.wake_ms};
+
+  // Only the fields of registers that refuse writes are checked
+  assign unused_fields = ^{host_tbase_cfg, host_pwr_cfg, host_loop_cfg};
 
   // Field conditions
   a_lock_threshold_refused :
