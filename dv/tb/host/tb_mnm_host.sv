@@ -1778,38 +1778,33 @@ module tb_mnm_host;
       '{WAKE_MS, 32'hFFFF_0000, 1'b1, 32'h0000_0064}
   };
 
-  task automatic test_refusals_after_reset();
-    int commits;
-    test_name = "refusals after reset";
-    foreach (first_writes[index]) begin
-      @(posedge clk);
-      rst_n <= 1'b0;
-      repeat (2) @(posedge clk);
-      fork
-        reg_write(first_writes[index].offset, first_writes[index].value,
-                  first_writes[index].refused);
-        begin
-          @(posedge penable);
-          @(posedge clk);
-          rst_n <= 1'b1;
-        end
-      join
-      reg_check(first_writes[index].offset, first_writes[index].stored);
-    end
-
-    // A commit to channel 24 makes no commit
+  task automatic write_after_reset(input logic [11:0] addr, input logic [31:0] data,
+                                   input logic expect_error);
     @(posedge clk);
     rst_n <= 1'b0;
     repeat (2) @(posedge clk);
-    commits = commit_count;
     fork
-      reg_write(CH_COMMIT, 32'd24, 1'b1);
+      reg_write(addr, data, expect_error);
       begin
         @(posedge penable);
         @(posedge clk);
         rst_n <= 1'b1;
       end
     join
+  endtask
+
+  task automatic test_refusals_after_reset();
+    int commits;
+    test_name = "refusals after reset";
+    foreach (first_writes[index]) begin
+      write_after_reset(first_writes[index].offset, first_writes[index].value,
+                        first_writes[index].refused);
+      reg_check(first_writes[index].offset, first_writes[index].stored);
+    end
+
+    // A commit to channel 24 makes no commit
+    commits = commit_count;
+    write_after_reset(CH_COMMIT, 32'd24, 1'b1);
     settle();
     expect_eq("commits after a refused first write", 32'(commit_count - commits), 0);
     reg_check(CH_STATUS, 0);
