@@ -1310,7 +1310,10 @@ step at factor 2 never passed and 2 if its fine step failed.
 An abort (ACQ_ABORT) ends the running job, with the status aborted, within
 64 cycles, unless the job ends first. Its in-flight lanes are flushed by
 pass tag, and the next job starts in the following cycle. With FLUSH,
-every queued job also ends aborted, in queue order. The record of an
+every queued job also ends aborted, in queue order, and no job overtakes
+another while they are being ended. A job pushed after the ACQ_ABORT
+write is kept and runs normally, even while flushed jobs are still being
+ended. The record of an
 aborted job gives the step and factor that were running and the list of
 that step as it stood when the abort took effect. Its phase, bin, energies
 and SEGMENTS depend on the cycle of the abort and are not predicted by

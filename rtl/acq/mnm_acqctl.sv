@@ -48,6 +48,7 @@ module mnm_acqctl
   logic                              abort_exec;
   logic                              abort_clear;
   logic                              flush_strobe_q;
+  logic                              queue_flushing;
   logic                              stop_abort;
   logic                              stop_flush;
   logic                              host_capture_q;
@@ -188,6 +189,7 @@ module mnm_acqctl
       .host_acq_capture  (host_acq_capture),
       .host_capture_q    (host_capture_q),
       .flush_strobe_q    (flush_strobe_q),
+      .flush_active      (queue_flushing),
       .snap_at_time      (host_snap_cfg.capture_at_time),
       .snap_time         (host_snap_cfg.capture_time),
       .snap_capturing    (snap_acqctl_status.capturing),
@@ -225,7 +227,8 @@ module mnm_acqctl
   assign run_ending = test_busy;
   assign record_free = record_level == '0 && !test_decide;
   assign next_cancel = next_valid_q && (next_cancel_q || flush_strobe_q);
-  assign queue_blocked = flush_strobe_q || flush_remaining_q != '0 || next_cancel;
+  assign queue_flushing = flush_strobe_q || flush_remaining_q != '0;
+  assign queue_blocked = queue_flushing || next_cancel;
 
   assign abort_exec = abort_pending_q && run_valid_q && !run_ending && record_free;
   assign abort_clear = abort_pending_q && (!run_valid_q || run_ending || abort_exec);

@@ -18,6 +18,7 @@ module mnm_acqctl_intake
     input  logic                             host_acq_capture,
     input  logic                             host_capture_q,
     input  logic                             flush_strobe_q,
+    input  logic                             flush_active,
     input  logic                             snap_at_time,
     input  rxtime_t                          snap_time,
     input  logic                             snap_capturing,
@@ -61,6 +62,8 @@ module mnm_acqctl_intake
 
   // Snapshots
   snapshot_id_t                       newest_id_q;
+  snapshot_id_t                       newest_base;
+  snapshot_id_t                       host_base;
   snapshot_id_t                       current_id_q;
   logic                               current_exists_q;
   logic                               capture_sent_q;
@@ -101,7 +104,11 @@ module mnm_acqctl_intake
   // Snapshot numbers
   // ---------------------------------------------------------------------------
   // A job is tagged at push with the snapshot it searches. A flush drops every
-  // queued job, so captures asked for by queued jobs are forgotten.
+  // queued job, so captures asked for by queued jobs are forgotten. A job
+  // pushed as the flush acts is kept, so it is tagged as if after the flush.
+  assign newest_base = flush_strobe_q ? current_id_q : newest_id_q;
+  assign host_base   = flush_strobe_q ? current_id_q : host_newest_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       newest_id_q      <= '0;
@@ -110,10 +117,8 @@ module mnm_acqctl_intake
     end else begin
       if (host_capture_q) begin
         newest_id_q <= newest_id_q + 1'b1;
-      end else if (flush_strobe_q) begin
-        newest_id_q <= current_id_q;
       end else begin
-        newest_id_q <= newest_id_q + snapshot_id_t'(queue_push && host_acq_job.fresh_capture)
+        newest_id_q <= newest_base + snapshot_id_t'(queue_push && host_acq_job.fresh_capture)
             + snapshot_id_t'(reacq_push);
       end
 
@@ -135,10 +140,10 @@ module mnm_acqctl_intake
       host_newest_q <= '0;
     end else if (host_capture_q) begin
       host_newest_q <= newest_id_q + 1'b1;
+    end else if (queue_push && host_acq_job.fresh_capture) begin
+      host_newest_q <= newest_base + 1'b1;
     end else if (flush_strobe_q) begin
       host_newest_q <= current_id_q;
-    end else if (queue_push && host_acq_job.fresh_capture) begin
-      host_newest_q <= newest_id_q + 1'b1;
     end else if (job_capture && select_q && host_newest_q == current_id_q) begin
       host_newest_q <= queue_head.snapshot_id;
     end
@@ -183,7 +188,7 @@ module mnm_acqctl_intake
   assign queue_push = host_acq_push;
   assign queue_in = '{
           job: host_acq_job,
-          snapshot_id: host_acq_job.fresh_capture ? newest_id_q + 1'b1 : host_newest_q
+          snapshot_id: host_acq_job.fresh_capture ? newest_base + 1'b1 : host_base
       };
   assign host_in = '{stamp: stamp_q, entry: queue_in};
 
@@ -198,7 +203,7 @@ module mnm_acqctl_intake
           entry: '{
               job: post_acq_job.job,
               snapshot_id:
-              newest_id_q
+              newest_base
               + 1'b1 +
               snapshot_id_t
               '(
@@ -247,9 +252,11 @@ module mnm_acqctl_intake
 
   // A reacquisition job is overtaken by host jobs of the current snapshot,
   // and otherwise the older job goes first. The choice holds once a capture
-  // has started for the head.
+  // has started for the head. While a flush drops jobs no job overtakes,
+  // because a host job pushed after the flush would be dropped in the place
+  // of a flushed one.
   assign host_uses_current = !host_head.entry.job.fresh_capture && current_exists_q
-      && host_head.entry.snapshot_id == current_id_q;
+      && host_head.entry.snapshot_id == current_id_q && !flush_active;
   assign host_older = reacq_head.stamp - host_head.stamp < STAMP_W'(1 << (STAMP_W - 1));
   assign select_next = head_captured_q ? select_q :
       reacq_valid && !(host_valid && (host_uses_current || host_older));
