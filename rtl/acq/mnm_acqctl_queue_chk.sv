@@ -26,8 +26,11 @@ module mnm_acqctl_queue_chk
     input logic                        run_end,
     input logic                        cancel_exec,
     input logic                        pop_end,
+    input logic                        flush_strobe,
+    input logic                        drop_exec,
     input logic                        record_push,
     input logic        [JOB_TAG_W-1:0] record_tag,
+    input acq_status_e                 record_status,
     input logic                        record_empty,
     input record_req_t                 acq_host_record,
     input logic                        host_acq_record_ready,
@@ -41,26 +44,31 @@ module mnm_acqctl_queue_chk
 
   // A queued job as the scoreboard sees it. fresh_seen counts the host jobs
   // with FRESH = 1 pushed up to this one, which tells whether a later host
-  // job names the current snapshot or a newer one.
+  // job names the current snapshot or a newer one. flushed marks a job that
+  // was queued when a flush acted.
   typedef struct packed {
     acq_job_t    job;
     logic        reacq;
     logic        captured;
+    logic        flushed;
     logic [31:0] fresh_seen;
   } entry_t;
 
-  entry_t                   queued_q     [$];
-  logic     [JOB_TAG_W-1:0] records_q    [$];
+  entry_t                   queued_q       [$];
+  logic     [JOB_TAG_W-1:0] records_q      [$];
   acq_job_t                 run_job_q;
   acq_job_t                 next_job_q;
   logic                     run_full_q;
   logic                     next_full_q;
+  logic                     run_flushed_q;
+  logic                     next_flushed_q;
   logic     [         31:0] fresh_seen_q;
   logic     [         31:0] head_wait_q;
   logic                     head_found;
   int                       head_index;
   logic                     end_expected;
   logic     [JOB_TAG_W-1:0] end_tag;
+  logic                     end_flushed;
   logic                     record_take;
 
   // A later host job of the current snapshot may pass a reacquisition job
@@ -91,18 +99,24 @@ module mnm_acqctl_queue_chk
     end
   end
 
+  // A job still waiting or taken for the next search counts as flushed
+  // already in the cycle in which the flush acts
   always_comb begin
     end_expected = 1'b0;
     end_tag      = '0;
+    end_flushed  = 1'b0;
     if (run_end) begin
       end_expected = run_full_q;
       end_tag      = run_job_q.tag;
+      end_flushed  = run_flushed_q;
     end else if (cancel_exec) begin
       end_expected = next_full_q;
       end_tag      = next_job_q.tag;
+      end_flushed  = next_flushed_q || flush_strobe;
     end else if (pop_end) begin
       end_expected = head_found;
       end_tag      = queue_head.job.tag;
+      end_flushed  = head_found && (queued_q[head_index].flushed || flush_strobe);
     end
   end
 
@@ -117,16 +131,28 @@ module mnm_acqctl_queue_chk
     if (!rst_n) begin
       queued_q.delete();
       records_q.delete();
-      run_full_q   = 1'b0;
-      next_full_q  = 1'b0;
-      fresh_seen_q = '0;
+      run_full_q     = 1'b0;
+      next_full_q    = 1'b0;
+      run_flushed_q  = 1'b0;
+      next_flushed_q = 1'b0;
+      fresh_seen_q   = '0;
     end else begin
+      // Jobs pushed in the cycle of a flush are kept
+      if (flush_strobe) begin
+        foreach (queued_q[index]) begin
+          queued_q[index].flushed = 1'b1;
+        end
+        next_flushed_q = next_full_q;
+      end
+
       if (queue_pop && head_found) begin
         if (dispatch_accept) begin
-          run_job_q = queued_q[head_index].job;
+          run_job_q     = queued_q[head_index].job;
+          run_flushed_q = queued_q[head_index].flushed;
         end
         if (prefetch) begin
-          next_job_q = queued_q[head_index].job;
+          next_job_q     = queued_q[head_index].job;
+          next_flushed_q = queued_q[head_index].flushed;
         end
         queued_q.delete(head_index);
       end else if (job_capture && head_found) begin
@@ -136,7 +162,8 @@ module mnm_acqctl_queue_chk
       if (dispatch_accept) begin
         run_full_q = 1'b1;
       end else if (promote) begin
-        run_job_q = next_job_q;
+        run_job_q     = next_job_q;
+        run_flushed_q = next_flushed_q;
       end else if (run_end) begin
         run_full_q = 1'b0;
       end
@@ -150,11 +177,11 @@ module mnm_acqctl_queue_chk
       // The host job of a cycle with both is the older
       if (host_acq_push) begin
         fresh_seen_q = fresh_seen_q + 32'(host_acq_job.fresh_capture);
-        queued_q.push_back('{job: host_acq_job, reacq: 1'b0, captured: 1'b0,
+        queued_q.push_back('{job: host_acq_job, reacq: 1'b0, captured: 1'b0, flushed: 1'b0,
                            fresh_seen: fresh_seen_q});
       end
       if (reacq_push) begin
-        queued_q.push_back('{job: reacq_job, reacq: 1'b1, captured: 1'b0,
+        queued_q.push_back('{job: reacq_job, reacq: 1'b1, captured: 1'b0, flushed: 1'b0,
                            fresh_seen: fresh_seen_q});
       end
 
@@ -199,6 +226,16 @@ module mnm_acqctl_queue_chk
       record_take |-> records_q.size() != 0 && acq_host_record.record[23:16] == records_q[0])
   else $error("%m: ACQ record of tag 0x%02h out of end order", acq_host_record.record[23:16]);
 
+  a_flush_aborts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_push && end_expected && end_flushed |-> record_status == ACQ_ABORTED)
+  else
+    $error("%m: job tag 0x%02h queued at a flush ends with status %0d", record_tag, record_status);
+
+  a_flush_keeps :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_exec || cancel_exec |-> end_flushed)
+  else $error("%m: job tag 0x%02h pushed after a flush is dropped by it", end_tag);
+
   a_stop_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       pwr_acq_stop && acqctl_pwr_idle |-> queued_q.size() == 0 && !run_full_q && !next_full_q
@@ -241,8 +278,11 @@ bind mnm_acqctl mnm_acqctl_queue_chk u_acqctl_queue_chk (
     .run_end              (run_end),
     .cancel_exec          (cancel_exec),
     .pop_end              (drop_exec || dispatch_reject),
+    .flush_strobe         (flush_strobe_q),
+    .drop_exec            (drop_exec),
     .record_push          (record_push),
     .record_tag           (push_result.tag),
+    .record_status        (push_result.status),
     .record_empty         (record_level == '0),
     .acq_host_record      (acq_host_record),
     .host_acq_record_ready(host_acq_record_ready),

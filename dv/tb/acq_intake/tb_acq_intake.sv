@@ -231,6 +231,25 @@ module tb_acq_intake;
     current = requested;
   endfunction
 
+  // A flush ends every queued job but the running one, and forgets the
+  // captures they asked for
+  function automatic void model_flush(int running_tag);
+    foreach (queued[index]) begin
+      if (queued[index].tag != running_tag) begin
+        queued[index].aborted = 1'b1;
+        expected.push_back(queued[index]);
+      end
+    end
+    foreach (queued[index]) begin
+      if (queued[index].tag == running_tag) begin
+        expected.push_back(queued[index]);
+      end
+    end
+    queued.delete();
+    requested   = current;
+    host_newest = current;
+  endfunction
+
   // Order the queue as the dispatcher must, once every push of a step is in
   function automatic void model_dispatch_all(int skip_running);
     while (queued.size() != 0) begin
@@ -444,23 +463,53 @@ module tb_acq_intake;
     mnm_tb_pkg::check(!post_ready, "offer taken during a flush");
     @(negedge clk);
     post_job = '0;
-    foreach (queued[index]) begin
-      if (queued[index].tag != 8'h50) begin
-        queued[index].aborted = 1'b1;
-        expected.push_back(queued[index]);
-      end
-    end
-    foreach (queued[index]) begin
-      if (queued[index].tag == 8'h50) begin
-        expected.push_back(queued[index]);
-      end
-    end
-    queued.delete();
-    requested   = current;
-    host_newest = current;
+    model_flush(8'h50);
     wait_records();
 
-    mnm_tb_pkg::check(records_seen == 30, $sformatf("%0d records, want 30", records_seen));
+    // A host job pushed while the flushed reacquisition jobs are being
+    // dropped names the current snapshot. It is kept and must not take the
+    // place of the second flushed job.
+    host_capture_now();
+    host_push_job(8'h60, 1'b0);
+    repeat (200) @(negedge clk);
+    offer(8'hC0, 1'b1);
+    offer(8'hC1, 1'b1);
+    @(negedge clk);
+    host_flush = 1'b1;
+    @(negedge clk);
+    host_flush = 1'b0;
+    model_flush(8'h60);
+    @(negedge clk);
+    mnm_tb_pkg::check(int'(u_dut.flush_remaining_q) == 2, $sformatf(
+                      "%0d flushed jobs left at the host push, want 2", u_dut.flush_remaining_q));
+    host_job  = make_job(8'h61, 1'b0);
+    host_push = 1'b1;
+    model_push(8'h61, 1'b0, 1'b0);
+    @(negedge clk);
+    host_push = 1'b0;
+    model_dispatch_all(0);
+    wait_records();
+
+    // A host job pushed in the cycle in which the flush acts is kept, and its
+    // fresh capture takes the first snapshot number after the flush
+    host_capture_now();
+    host_push_job(8'h62, 1'b0);
+    repeat (200) @(negedge clk);
+    offer(8'hC2, 1'b1);
+    @(negedge clk);
+    host_flush = 1'b1;
+    @(negedge clk);
+    host_flush = 1'b0;
+    model_flush(8'h62);
+    host_job  = make_job(8'h63, 1'b1);
+    host_push = 1'b1;
+    model_push(8'h63, 1'b1, 1'b0);
+    @(negedge clk);
+    host_push = 1'b0;
+    model_dispatch_all(0);
+    wait_records();
+
+    mnm_tb_pkg::check(records_seen == 37, $sformatf("%0d records, want 37", records_seen));
     $display("tb_acq_intake: %0d records, %0d captures", records_seen, captures_seen);
     mnm_tb_pkg::finish();
   end
