@@ -17,7 +17,9 @@ module mnm_acqctl_queue_chk
     input logic                        reacq_push,
     input acq_job_t                    reacq_job,
     input logic                        queue_pop,
+    /* verilator lint_off UNUSEDSIGNAL */
     input queued_job_t                 queue_head,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                        head_reacq,
     input logic                        job_capture,
     input logic                        dispatch_accept,
@@ -32,7 +34,9 @@ module mnm_acqctl_queue_chk
     input logic        [JOB_TAG_W-1:0] record_tag,
     input acq_status_e                 record_status,
     input logic                        record_empty,
+    /* verilator lint_off UNUSEDSIGNAL */
     input record_req_t                 acq_host_record,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                        host_acq_record_ready,
     input logic                        run_valid,
     input logic                        test_busy,
@@ -56,8 +60,11 @@ module mnm_acqctl_queue_chk
 
   entry_t                   queued_q       [$];
   logic     [JOB_TAG_W-1:0] records_q      [$];
+  // The scoreboard compares whole jobs but reads only a few fields
+  /* verilator lint_off UNUSEDSIGNAL */
   acq_job_t                 run_job_q;
   acq_job_t                 next_job_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                     run_full_q;
   logic                     next_full_q;
   logic                     run_flushed_q;
@@ -73,10 +80,12 @@ module mnm_acqctl_queue_chk
 
   // A later host job of the current snapshot may pass a reacquisition job
   // whose capture has not started
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic may_pass(input entry_t later, input entry_t earlier);
     return earlier.reacq && !earlier.captured && !later.reacq && !later.job.fresh_capture
         && later.fresh_seen == earlier.fresh_seen;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Expected head and end
@@ -127,6 +136,7 @@ module mnm_acqctl_queue_chk
   // ---------------------------------------------------------------------------
   // The model moves with blocking assignments, so jobs leave before the
   // pushes of the same cycle join
+  /* verilator lint_off BLKSEQ */
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queued_q.delete();
@@ -193,6 +203,7 @@ module mnm_acqctl_queue_chk
       end
     end
   end
+  /* verilator lint_on BLKSEQ */
 
   // A waiting job leaves within HEAD_WAIT cycles once no job is searched and
   // the record queue is empty
