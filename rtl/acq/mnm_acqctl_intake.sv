@@ -52,9 +52,12 @@ module mnm_acqctl_intake
   // reacquisition jobs
   localparam int unsigned REACQ_DEPTH = QUEUE_DEPTH < 5 ? QUEUE_DEPTH - 1 : 4;
   localparam int unsigned REACQ_LEVEL_W = $clog2(REACQ_DEPTH + 1);
-  localparam int unsigned STAMP_W = $clog2(QUEUE_DEPTH + 1) + 1;
+  localparam int unsigned STAMP_W = REACQ_LEVEL_W + 1;
 
-  // Queue entry with its push order, to keep fresh captures in push order
+  // Queue entry with the count of reacquisition jobs pushed before it, to
+  // keep fresh captures in push order. A push count would wrap while host
+  // jobs overtake a waiting reacquisition job, but this count differs by at
+  // most REACQ_DEPTH between the two heads.
   typedef struct packed {
     logic [STAMP_W-1:0] stamp;
     queued_job_t        entry;
@@ -199,7 +202,7 @@ module mnm_acqctl_intake
       && jobs_waiting + QUEUE_LEVEL_W'(host_acq_push) <= QUEUE_LEVEL_W'(QUEUE_DEPTH - 2);
   assign reacq_push = post_acq_job.valid && acq_post_job_ready;
   assign reacq_in = '{
-          stamp: stamp_q + STAMP_W'(queue_push),
+          stamp: stamp_q,
           entry: '{
               job: post_acq_job.job,
               snapshot_id:
@@ -215,8 +218,8 @@ module mnm_acqctl_intake
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stamp_q <= '0;
-    end else begin
-      stamp_q <= stamp_q + STAMP_W'(queue_push) + STAMP_W'(reacq_push);
+    end else if (reacq_push) begin
+      stamp_q <= stamp_q + 1'b1;
     end
   end
 
