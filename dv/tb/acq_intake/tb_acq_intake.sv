@@ -509,7 +509,25 @@ module tb_acq_intake;
     model_dispatch_all(0);
     wait_records();
 
-    mnm_tb_pkg::check(records_seen == 37, $sformatf("%0d records, want 37", records_seen));
+    // A reacquisition job keeps its place ahead of a later fresh capture
+    // after more host jobs have passed it than twice the queue depth
+    host_capture_now();
+    host_push_job(8'h70, 1'b0);
+    offer(8'hD0, 1'b1);
+    for (int index = 0; index < 20; index++) begin
+      while (host_full) begin
+        @(negedge clk);
+      end
+      host_push_job(8'h64 + index, 1'b0);
+    end
+    while (host_full) begin
+      @(negedge clk);
+    end
+    host_push_job(8'h78, 1'b1);
+    model_dispatch_all(0);
+    wait_records();
+
+    mnm_tb_pkg::check(records_seen == 60, $sformatf("%0d records, want 60", records_seen));
     $display("tb_acq_intake: %0d records, %0d captures", records_seen, captures_seen);
     mnm_tb_pkg::finish();
   end
