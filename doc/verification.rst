@@ -103,8 +103,8 @@ Proof                 Mode              Property
                                         snapshot
 ``acq_queue_bound``   BMC, depth 30     a job leaves the queue at least every
                                         18 cycles while one waits
-``acq_queue_flush``   BMC, depth 20     a job queued at a flush ends aborted
-                                        (known failure)
+``acq_queue_flush``   BMC, depth 20     a job queued at a flush ends aborted,
+                                        and a later job is kept (undecided)
 ===================== ================= ==========================================
 
 2 Test Lists

@@ -484,11 +484,21 @@ module mnm_acq_queue_fv
 `endif
 
 `ifdef FV_FLUSH
-  // A job queued or taken for the next search when a flush acts ends aborted
+  // A job queued or taken for the next search when a flush acts ends aborted,
+  // and a job pushed later is never dropped or cancelled by it
+  logic [1:0] flushed_now;
+
   for (genvar k = 0; k < 2; k++) begin : g_flush
+    assign flushed_now[k] = flushed_q[k]
+        || (u_acqctl.flush_strobe_q && (stage_q[k] == WATCH_QUEUED || watch_next[k]));
+
     a_flush_aborts :
     assert property (@(posedge clk) !rst_n || !end_watch[k] || !flushed_q[k]
                      || push_result.status == ACQ_ABORTED);
+
+    a_flush_keeps :
+    assert property (@(posedge clk) !rst_n || !end_watch[k] || flushed_now[k]
+                     || !(u_acqctl.drop_exec || u_acqctl.cancel_exec));
   end
 `endif
 

@@ -595,7 +595,9 @@ declares loss of lock, a DISABLE of a lost, synchronized channel with dumps
 still in flight and a new FULL commit after it, reacquisition offers,
 counts and the record buffer under a stalled host), and the two job sources of the acquisition
 queue in `acq_intake` (overtaking, snapshot numbers, free places,
-refusals during a host capture and a flush, flushed jobs of both sources),
+refusals during a host capture and a flush, flushed jobs of both sources,
+a host push while flushed jobs are dropped and one as the flush acts, a
+reacquisition job passed by twenty host jobs),
 and the acquisition stop of sleep entry in `tb_acqctl_stop` (a running job
 with jobs queued, a capture running, and the stop swept across the end of
 a job, with the idle level checked in every cycle). Receiver time, epochs, PPS and timemarks across sleep are
@@ -633,7 +635,7 @@ property is also written as concurrent SVA in `mnm_host_chk` or
 | `acq_queue_order` | jobs of both sources leave the queue in push order, the host job first in a cycle with both, except that a host job with FRESH = 0 passes a reacquisition job whose capture has not started | as above | BMC, depth 15 |
 | `acq_queue_current` | a host job that passes a waiting reacquisition job names the current snapshot | as above | BMC, depth 15 |
 | `acq_queue_bound` | while a job waits, another leaves the queue at least every 18 cycles, with searches of 4 to 6 cycles and records taken within 1 cycle | as above, without watched jobs | BMC, depth 30 |
-| `acq_queue_flush` | a job queued or taken for the next search when a flush acts ends aborted (known failure) | as above | BMC, depth 20 |
+| `acq_queue_flush` | a job queued or taken for the next search when a flush acts ends aborted, and a job pushed later is never dropped or cancelled by it (undecided) | as above | BMC, depth 20 |
 
 Cover runs show that these depths reach four bursts outstanding, a WPTR
 wrap, a FULL_DROP, a burst after an error and a resume, and the second
@@ -663,10 +665,9 @@ record hand-over. `acq_queue_cover` reaches a host and a reacquisition push
 of both watched jobs in one cycle, the sleep stop with both queued, a full
 queue, an overtaking and flushed records in queue order within the depth of
 15, and `acq_queue_cover_bound` reaches a wait of 16 cycles within 30.
-The order, record and stop properties also run in every simulation that
-binds `mnm_acqctl_queue_chk`, a scoreboard that holds a waiting job to 8
-cycles while no search runs and the record queue is empty. The flush
-property of `acq_queue_flush` has no simulation assertion yet.
+The order, record, flush and stop properties also run in every simulation
+that binds `mnm_acqctl_queue_chk`, a scoreboard that holds a waiting job to
+8 cycles while no search runs and the record queue is empty.
 
 `make coverage` gave the figures below, per unit, over the 121 tests of
 `make test` in the final run of `.ci/run` on this tree. Exclusions remove
@@ -843,13 +844,15 @@ point is listed as a known miss.
   task gives the trace. `acq_queue_cover_bound` needs smtbmc to step 29
   and took 16 minutes on a loaded machine, past the 5 minutes aimed at
   for one proof.
-- `acq_queue_flush` fails at step 15: a job queued when ACQ_ABORT with
-  FLUSH acts can end other than aborted, against Section 8.10. In the
-  trace two reacquisition jobs are queued when the flush acts, and a host
-  job with FRESH = 0 is pushed while the first is dropped. It names the
-  current snapshot, so it overtakes the second reacquisition job and is
-  dropped in its place. The flushed reacquisition job then leaves the
-  queue normally, and the host job pushed after the flush ends aborted.
+- `acq_queue_flush` is undecided. On the fixed queue its BMC found no
+  failure to step 16 and was not run to depth 20, because each step
+  doubles the run time (step 16 ended after 20 minutes on a loaded
+  machine). Before the fix it failed at step 15, where a host job with
+  FRESH = 0 pushed during a flush overtook a flushed reacquisition job and
+  was dropped in its place, and at step 18 on the kept-job property, where
+  the push-order stamps wrapped after host jobs had passed a waiting
+  reacquisition job. The planted fault of a promote that ignores the
+  cancel of the next job fails it at step 11.
 - After an AXI error response the failed record, the bursts already in
   flight and one burst issued in the cycle of the error are written past
   WPTR, are never rewritten and are not counted in DROPS. Section 10.3
