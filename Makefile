@@ -22,7 +22,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl/
 SLANG_LINT     = slang --quiet --top $(TOP) -Wunassigned-variable -Wundriven-port -Werror \
                  -f rtl/lint/slang.f
 
-.PHONY: all lint elab model test test-long accuracy coverage ci mutants formal synth pnr gl clean
+.PHONY: all lint elab model test test-long accuracy thresholds coverage ci mutants formal synth pnr gl clean
 
 all: ci
 
@@ -71,6 +71,14 @@ model:
 # RTL tracking error against the floating-point loop, outside CI
 accuracy:
 	$(PYTHON) dv/tb/trk_path/accuracy.py $(if $(JOBS),--jobs $(JOBS))
+
+# False alarms of the reset thresholds on noise, and the model's detection
+# rates at the thresholds before and after, outside CI
+thresholds:
+	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.thresholds check --bins 41 --trials 500 $(if $(JOBS),--jobs $(JOBS))
+	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.thresholds check --bins 5 --trials 1500 $(if $(JOBS),--jobs $(JOBS))
+	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.thresholds detection --snapshots 50 --pairs 0x200,0x200:0x220,0x280 \
+	  $(if $(JOBS),--jobs $(JOBS))
 
 # Lint, elaboration and the model checks run beside the test builds, which
 # leave cores idle while the largest bench compiles. The tests run once, on
@@ -155,13 +163,14 @@ DETECT_DIR       ?= $(BUILD)/detection
 DETECT_POINTS    ?= 40,42,44,47
 DETECT_SNAPSHOTS ?= 200
 DETECT_RUNS      ?= 3
+DETECT_SPACE     ?= narrow
 DETECT_BENCH      = $(DETECT_DIR)/bench/Vtb_acq_job
 
 # The model results are computed on one core while the simulations run
 .PHONY: detection
 detection:
 	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.detect prepare --out $(DETECT_DIR) --points $(DETECT_POINTS) \
-	  --snapshots $(DETECT_SNAPSHOTS) --jobs $(DETECT_RUNS)
+	  --snapshots $(DETECT_SNAPSHOTS) --jobs $(DETECT_RUNS) --space $(DETECT_SPACE)
 	verilator --binary --timing --assert -j 2 -O3 --x-assign fast --timescale 1ns/1ps -MAKEFLAGS OPT_FAST=-O2 \
 	  -Wno-WIDTHEXPAND --top-module tb_acq_job --Mdir $(DETECT_DIR)/bench -o Vtb_acq_job \
 	  -F dv/tb/acqctl/tb_acq_job.f > $(DETECT_DIR)/build.log

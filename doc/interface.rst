@@ -1214,11 +1214,17 @@ the newest bin. Extension cells are not tested, and the test that passed
 stands.
 
 The coarse step ends when the first peak lies in a bin other than n or n
-is N_F - 1. The fine step is offered its first pass in the cycle after
-the test when no bin is extended, and otherwise in the cycle after the
-last cell of the last extension pass has entered. An extension therefore
-costs eight passes of q + 1 segments for each bin it runs, and a signal
-two bins above b extends two bins.
+is N_F - 1. Each extension bin is *checked* for this after its last cell
+has entered, with the latency of a test. The fine step is offered its
+first pass in the cycle after the test when no bin is extended, and
+otherwise in the cycle after the check of the last extension bin. The
+passes of bin n + 2 can be issued while the cells of bin n + 1 are still
+entering, so that extension passes follow one another with no idle
+cycle. When the coarse step ends, those in flight are flushed by pass
+tag, and none of their cells enters any list. An extension therefore
+costs eight passes of q + 1 segments for each bin it runs. A signal two
+bins above b extends three bins, because the first peak is seen to stay
+in bin b + 2 only after bin b + 3 has run, unless b + 2 is N_F - 1.
 
 The fine step takes the phase P and coarse bin c of the first peak at the
 end of the coarse step. It runs fine bins j = 0 to F + 2 in order, one
@@ -1236,7 +1242,8 @@ the last cell of the last fine pass the fine list is tested. The job is
 Otherwise the coarse step at factor F - 2 follows, starting again from its
 first bin with an empty list, or the job ends not detected if F is 2.
 
-The reset values of COARSE and FINE (0x200) set both ratios to 2.
+The reset values of COARSE (0x220) and FINE (0x280) set the ratios to
+2.125 and 2.5 (Section 8.12).
 
 8.8 Fold search
 ---------------
@@ -1317,9 +1324,10 @@ ended. The record of an
 aborted job gives the step and factor that were running and the list of
 that step as it stood when the abort took effect. Its phase, bin, energies
 and SEGMENTS depend on the cycle of the abort and are not predicted by
-the model. An abort that arrives while a list is being tested waits for
-the test, at most three cycles, so that a test that starts another step
-takes effect first and the record gives the step that it started.
+the model. An abort that arrives while a list is being tested or an
+extension bin checked waits for the test, at most three cycles, so that
+a test that starts another step takes effect first and the record gives
+the step that it started.
 
 8.11 Budget
 -----------
@@ -1328,6 +1336,51 @@ An exhaustive cold search of 32 PRNs, 41 bins and one segment of 2046
 samples, started with a host capture *now* and jobs with FRESH = 0 pushed
 as the queue allows, must take at most 24,000,000 core cycles from the
 SNAP_CTRL write to the last ACQ record written to memory.
+
+8.12 Reset thresholds
+---------------------
+
+The reset values of JOB_THRESHOLD hold the false alarms on an absent PRN
+to at most 1 % in every mode. A false alarm is a job that ends detected on
+a snapshot of receiver noise alone. A two-step job counts every coarse and
+fine test of all four factors, because a failed fine test hands the job to
+the next factor. An exhaustive job has one test, and a fold job the group
+test and, if that passes, the resolution test.
+
+Most two-step false alarms start at the first checkpoints of a coarse
+step, where the list holds the cells of one or two passes over a dwell of
+a few hundred samples and E5 is still low. The fine step then searches
+the window of a noise peak, and only its ratio can stop the job, so FINE
+is set above COARSE. COARSE alone decides an exhaustive job and the group
+test of a fold job, and it is kept close to 2 because it sets their
+detection rate.
+
+The values were chosen on noise snapshots of one seed set (3,016 with 5
+bins and 748 with 41 bins) and measured on snapshots of another by the
+fixed-point model (``make thresholds``), with one segment of 2046 samples,
+CHECKPOINT 2, bins of 500 Hz and a fold ratio of 4. The 5 bins of the
+detection runs are measured beside the 41 bins of the default search
+space, because lists of fewer cells pass their tests more easily. The
+results are listed below, with the one-sided 95 % Clopper-Pearson upper
+bound of each rate.
+
+==== ========== ============= ====== ============ ====== ==========
+Bins Mode       Tests per job Trials False alarms Rate   95 % bound
+==== ========== ============= ====== ============ ====== ==========
+5    exhaustive 1             1500   4            0.27 % 0.61 %
+5    two-step   243.9         1500   2            0.13 % 0.42 %
+5    fold       1             1500   0            0 %    0.20 %
+41   exhaustive 1             500    0            0 %    0.60 %
+41   two-step   796.0         500    1            0.20 % 0.95 %
+41   fold       1             500    0            0 %    0.60 %
+==== ========== ============= ====== ============ ====== ==========
+
+Tests per job is the mean number of list tests. A two-step job on noise
+runs nearly every coarse checkpoint of the four factors. The 41-bin rows
+rest on fewer trials, so their bounds are wide. On the selection set the
+same values gave no false alarm in 748 jobs of each mode with 41 bins, and
+3 exhaustive, 2 two-step and no fold false alarms in 3,016 jobs with 5
+bins.
 
 9 Power
 =======
@@ -1872,7 +1925,8 @@ the front end was enabled again are present.
 A slot whose receiver time is not one more than that of the slot before is
 a *jump*, forwards or backwards, and only the ``set`` makes one. From the jump the core side pops
 and discards one entry per core cycle until it finds the FIFO empty, and
-then refills as in Section 4.1. The jump slot and every slot until popping
+then refills as in Section 4.1. A jump during a discard continues it, so
+its slot also discards an entry if one is present. The jump slot and every slot until popping
 resumes are gaps, counted in FE_GAPS. FE_START then holds the receiver time
 of the first slot that pops, and input entry *k*, counted from the first
 entry written after the FIFO was found empty, is the sample of slot
@@ -2264,7 +2318,7 @@ Offset  Name              Type Reset       Fields
 0x114   JOB_CONTROL       RW   0x00000000  [1:0] MODE [2] FRESH
                                            [11:8] ENERGY_SHIFT
                                            [23:16] CHECKPOINT
-0x118   JOB_THRESHOLD     RW   0x02000200  [15:0] COARSE [31:16] FINE
+0x118   JOB_THRESHOLD     RW   0x02800220  [15:0] COARSE [31:16] FINE
 0x11C   JOB_PUSH          WO   -           any write pushes the job
 0x120   ACQ_STATUS        RO   0x00000000  [3:0] QUEUE_LEVEL [4] BUSY
                                            [5] CAPTURING [6] SNAP_VALID

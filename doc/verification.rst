@@ -52,7 +52,10 @@ behavioural models of the front end, the SoC power controller and an AXI
 memory with random backpressure and error responses, and a host-firmware
 task layer. Its tests compare the ring records in memory with the model's
 expected files, and they cover each clock domain's reset alone in
-mid-traffic, with an access in the first cycle after it.
+mid-traffic, with an access in the first cycle after it. The memory model
+can also hold its write responses and release them one at a time, so that
+a test chooses which of four outstanding bursts gets an error and reads
+the ring registers after each response.
 
 1.4 Common rules
 ----------------
@@ -80,14 +83,25 @@ Make target           Contents
 ``make accuracy``     carrier and code error of the RTL loop against the
                       floating-point loop
 ``make detection``    detection rate and false alarms of the acquisition units
+``make thresholds``   false alarms of the reset thresholds on noise and the
+                      model's detection rates before and after, in the model
 ===================== ==========================================================
 
 ``make mutants`` applies each row of ``dv/mutants/table.tsv`` (one-line
 faults drawn by ``dv/mutants/draw.sh`` and rows added by hand) to a copy of
-the tree and runs the test named in the row, which must fail.
+the tree and runs the test named in the row, which must fail. A row marked
+equivalent instead runs its SymbiYosys miter in ``dv/mutants/equiv/``,
+which starts the original and the mutated module in reset on the same
+inputs and must prove their outputs equal.
 
-``make formal`` runs the SymbiYosys proofs of ``dv/formal/proofs.list``. The
-proofs of the acquisition job queue are listed below. Each runs
+``make formal`` runs the SymbiYosys proofs of ``dv/formal/proofs.list``.
+The sample FIFO proofs (``sample_fifo.sby``) model ``fe_clk`` and
+``core_clk`` as free clocks and prove by k-induction that a watched entry
+leaves the FIFO once, in its place and unchanged, and that every slot of
+``mnm_fe`` delivers the next entry unchanged or is counted in FE_GAPS. The
+same properties are bound as SVA in ``mnm_fe_chk`` and ``mnm_chk_fifo``.
+
+The proofs of the acquisition job queue are listed below. Each runs
 ``mnm_acqctl`` with a queue of 3 places and the search cut out, and each
 property is also an assertion of ``mnm_acqctl_queue_chk``.
 
@@ -107,6 +121,54 @@ Proof                 Mode              Property
                                         and a later job is kept (undecided)
 ===================== ================= ==========================================
 
+The proof of the tracking engine's context ownership runs on ``mnm_trkeng``
+at four channels and is listed below. Its properties are also written as concurrent SVA in
+``mnm_trkeng_own_chk``, which every test that builds ``mnm_trkeng`` binds.
+
+================ ============================================= ===============
+Proof            Property                                      Mode
+================ ============================================= ===============
+``trkeng_prove`` One engine holds a context at a time, and a   k-induction,
+                 fetch starts only on a context that is        12 steps
+                 written back. A commit is taken once, within
+                 its block. Propagation never meets an
+                 engine's hold. Both engines are assumed idle
+                 at every processed block boundary.
+================ ============================================= ===============
+
+1.6 Two-step sweeps
+-------------------
+
+The ``acqjob_sweep_*`` tests step one satellite per job across the coarse
+grid of a two-step search over 41 bins of 500 Hz with a 2046-sample dwell.
+Several skies share a test, and each is loaded into the snapshot by
+backdoor once the jobs of the sky before it have ended. Every descriptor,
+drain entry and ACQ record is compared with the model, and the first peak
+of every job must also lie within one bin of JOB_STEP and two half chips of
+its satellite in the sky. Each step is a quarter of a coarse bin at the
+factor named. At 50 dB-Hz some jobs near a factor-8 border first pass at a
+lower factor. The C/N0 of the weak satellites was chosen with the model on
+the named seeds, and the job command fails when the first passing coarse
+test of a job is not at the factor that its case names. The tests are
+listed below.
+
+========================== ===========================================================
+Test                       Satellites
+========================== ===========================================================
+``acqjob_sweep_56_up``     56 dB-Hz, 0 to 10 kHz in steps of 1 kHz, a quarter of a
+                           factor-8 bin, so every centre and border of that grid
+``acqjob_sweep_56_down``   56 dB-Hz, -1 to -10 kHz in steps of 1 kHz
+``acqjob_sweep_50_up``     50 dB-Hz, 0 to 10 kHz in steps of 1 kHz
+``acqjob_sweep_50_down``   50 dB-Hz, -1 to -10 kHz in steps of 1 kHz
+``acqjob_sweep_f6``        first passing at factor 6, -750 Hz to 3 kHz in steps of
+                           750 Hz
+``acqjob_sweep_f4``        first passing at factor 4, -1 to 1.5 kHz in steps of
+                           500 Hz
+``acqjob_sweep_f2_lower``  first passing at factor 2, -1 kHz to -250 Hz in steps of
+                           250 Hz
+``acqjob_sweep_f2_upper``  first passing at factor 2, 0 to 500 Hz in steps of 250 Hz
+========================== ===========================================================
+
 2 Test Lists
 ============
 
@@ -124,9 +186,11 @@ List                  Contents
                       top-level searches
 ``trk.list``          engines and code generators, top-level tracking
 ``trk_path.list``     tracking path with the hardware loops closed
-``hwloop.list``       loss of lock and reacquisition at the top level
-``host.list``         registers, refusals, rings, AXI errors and stalls,
-                      interrupts and resets at the top level
+``hwloop.list``       loss of lock, reacquisition offers refused by a full
+                      queue and retried, and SBAS symbol sync at the top level
+``host.list``         registers, refusals, rings, AXI errors on each of four
+                      outstanding bursts and stalls, interrupts and resets at
+                      the top level
 ``sleep.list``        sleep and wake at the top level
 ===================== ==========================================================
 
@@ -222,6 +286,8 @@ Cover point                               Checker                Observes       
 ``c_abort_first_step``                    ``mnm_acqctl_chk``     an abort in a coarse or group step             ``acqjob_abort``
 ``c_abort_second_step``                   ``mnm_acqctl_chk``     an abort in a fine or resolution step          ``acqjob_abort``
 ``c_coarse_pass_flush``                   ``mnm_acqctl_chk``     a coarse test passing with passes in flight    ``acqjob_borders``
+``c_coarse_extension``                    ``mnm_acqctl_chk``     a passing coarse test extended upwards         ``acqjob_two_step``
+``c_extension_second_bin``                ``mnm_acqctl_chk``     an extension bin followed by another           ``tb_acqctl_steps``
 ``c_replay_behind_capture``               ``mnm_snap_chk``       a replay read while the capture runs           ``top_acq_queue``
 ``c_full_commit_disabled``                ``mnm_trkeng_chk``     a FULL commit to a disabled channel            ``trkeng_commits``
 ``c_disable_commit_disabled``             ``mnm_trkeng_chk``     a DISABLE commit to a disabled channel         ``trkeng_commits``

@@ -79,6 +79,7 @@ make gl        # the synthesized netlist in Icarus from X (after make synth)
 make pnr       # layout unit by unit (outside CI)
 make accuracy  # RTL tracking error against the floating-point loop
 make detection # detection and false-alarm rates of the acquisition units
+make thresholds # false alarms of the reset thresholds on noise, in the model
 make test TESTS=top_regs,tb_fe
 ```
 
@@ -108,7 +109,10 @@ bench keeps its bus, ring and check tasks and the ring poll in class
 methods, because Verilator inlines every module task at each call and the
 tests then compiled into one coroutine that took the C++ compiler most of
 half an hour. `make mutants` applies each row to its own copy of the
-tree, one row per core or `JOBS` rows at a time. The copies share the
+tree, one row per core or `JOBS` rows at a time. A row marked equivalent
+runs its SymbiYosys comparison of the original and the mutated module
+instead of a test, and a failed or undecided comparison counts as a
+survivor. The copies share the
 compiler cache of the main build, so a row recompiles only the generated
 files that its changed line touches. `make ci` runs lint, elaboration,
 the model checks and the proofs beside the coverage builds and tests, and
@@ -144,12 +148,16 @@ in this repository's own runs. None of them comes from a layout.
 | Four satellites acquired by one exhaustive job each (41 bins of 250 Hz, four 1 ms segments), programmed from the ACQ records and tracked from the rings with the loops closed by the firmware model | lock for 300 ms | all four detected, acquired within 0.27 chip and 100 Hz of the truth, carrier phase lock shown over 310 ms, worst code error 0.220 chip, worst frequency error 3.73 Hz, 3,620 DUMP and DISC records and 44 measurement epochs equal to the model | `make test-long` (`top_trk_track4`) |
 | Four satellites with GPS bits (45 to 50 dB-Hz) acquired by one exhaustive job each (21 bins of 250 Hz, four 1 ms segments), programmed from the ACQ records in hardware-loop mode and tracked with no host loop to 1,290 ms | lock, and BITS records equal to the sky's bits | all four detected within 0.171 chip and 150 Hz of the truth, all 4,867 dumps on the loop interface, 4,867 loop updates, 119 measurement epochs and 4 BITS records equal to the model, lock flags set in every MEAS record from 722 ms, worst code error 0.066 chip, frequency error 3.82 Hz, carrier phase residual 0.084 cycle, C/N0 1.4 to 4.5 dB below the sky, 128 bits equal to the sky's navigation bits (one channel inverted) | `make test-long` (`top_trk_hwloop4`) |
 | One of four hardware-loop satellites ends 13 ms into the run, the channels started from the truth | loss of lock reported, the others keep lock | LOSS_LOCK event and interrupt at 50.7 ms, a reacquisition job on a fresh capture ending not detected (E1 / E5 = 1.08), all 219 dumps, 219 loop updates, 135 MEAS_HDR and MEAS records, the event and the ACQ record equal to the model, lock flags of the other three channels set in every MEAS record | `make test TESTS=top_loss_lock` |
+| One of four hardware-loop satellites ends, with nine host jobs holding the job queue full at the loss of lock | offers refused and counted while the queue is full, the job kept pending and taken once the queue drains | loss of lock at 50.7 ms, three offers refused (REACQ_REFUSED 3, REACQ_PENDING set, POST_DROPS 0), the fourth taken after the running host job was aborted, its job on a fresh capture not detected, every offer, the aborted host record and eight host ACQ records (three detected, five not) equal to the model, all 239 dumps, 239 loop updates and 145 MEAS_HDR and MEAS records equal to the model | `make test TESTS=top_reacq_refused` |
+| Two SBAS satellites (44 and 46 dB-Hz) in hardware-loop mode, the channels started from the truth | symbol sync, BITS records equal to the sky's symbols | both channels synchronized, all 175 dumps, 175 loop updates, 21 MEAS_HDR and MEAS records and 2 BITS records equal to the model, 64 symbols equal to the sky's, lock flags set in every MEAS record from 20 ms after the commits | `make test TESTS=top_sbas_bits` |
 | Carrier and code error standard deviation of the RTL against the floating-point loop on the same samples, hardware loops at reset gains, FLL off, 4 runs of 8 channels and 300 ms per point | within 10 % | 30 dB-Hz: carrier 0.977, code 0.977; 40 dB-Hz: carrier 1.005, code 1.001 (ratios) | `make accuracy` |
 | Detection rate of the RTL against the floating-point search on the same snapshots, and false alarms on absent PRNs, at 40, 42, 44 and 47 dB-Hz, exhaustive and two-step | 200 snapshots per point, within 5 points, at most 1 % false alarms | not complete: 246 of 800 snapshots (61 to 62 per point), see below | `make detection` |
 
 The engine clock-enable figures, with and without duty cycling, and
 `top_loss_lock` were measured again on this tree in the final run of
-`.ci/run`. The phase-continuity proof, the hardware-loop proof and
+`.ci/run`. `top_reacq_refused` and `top_sbas_bits` were run once each, on the tree
+before lost AXI records were counted in DROPS, which changed only the
+host unit. The phase-continuity proof, the hardware-loop proof and
 `trk_path_bits_gps` were run again on this tree beside and after that run
 and passed, the two proofs with the figures of their rows. The cold search
 and the tracking proof were last run on an earlier tree, after the
@@ -167,7 +175,11 @@ segments and the default thresholds. A detection is the true cell within 2
 half chips and one bin. The points 40, 42, 44 and 47 dB-Hz take exhaustive
 search from 1.6 % to 100 % detection. The snapshots of the four
 points are interleaved and split over three simulations, so a run stopped
-early still covers every point alike.
+early still covers every point alike. With `DETECT_SPACE=default` the
+satellite of each snapshot lies anywhere in the 20 kHz range, every job
+searches 41 bins of 500 Hz around 0 Hz, and the score adds the cycles of
+each mode from the ACQ records, as mean and range for the present and the
+absent PRNs.
 
 The run of 200 snapshots per point did not finish. The machine was shared
 with other builds at a load average of 30 to 43 for most of the run, and
@@ -195,8 +207,29 @@ On the same skies the two-step search used 225.2 % of the cycles of the
 exhaustive search and the fold search 40.2 % (figures, not targets). The
 absent PRNs run every factor to its end and take 252.3 % in two steps,
 against 198.1 % for the present PRNs, of which the weak ones also run
-every factor. A detected two-step job of the 41-bin job tests took 78,359
-cycles, against 671,088 for an exhaustive job (`acqjob_two_step`).
+every factor. With the coarse extension, the two detected two-step jobs
+of `acqjob_two_step` took 86,822 and 75,550 cycles, against 671,088 for an
+exhaustive job (`make test TESTS=acqjob_two_step`).
+
+That run used the earlier reset thresholds, 0x200 for both COARSE and
+FINE. The reset values are now 0x220 and 0x280, derived on noise in the
+model (Section 8.12 of the specification), and `make detection` has not
+been run with them. On skies made as for `make detection` from seeds of
+their own (50 per point, so one sky moves a rate by 2 points), the
+model's detection rates at the earlier and the present thresholds are
+given below, fixed point against floating point (`make thresholds`).
+
+| C/N0 | Exhaustive, 0x200 / 0x200 | Exhaustive, 0x220 / 0x280 | Two-step, 0x200 / 0x200 | Two-step, 0x220 / 0x280 | Fold, 0x200 / 0x200 | Fold, 0x220 / 0x280 |
+|---|---|---|---|---|---|---|
+| 40 dB-Hz | 0 / 0 % | 0 / 0 % | 0 / 2 % | 0 / 0 % | 0 / 0 % | 0 / 0 % |
+| 42 dB-Hz | 10 / 10 % | 10 / 10 % | 8 / 6 % | 4 / 2 % | 0 / 0 % | 0 / 0 % |
+| 44 dB-Hz | 38 / 44 % | 30 / 38 % | 28 / 32 % | 26 / 28 % | 2 / 2 % | 2 / 2 % |
+| 47 dB-Hz | 90 / 94 % | 86 / 90 % | 92 / 92 % | 82 / 86 % | 14 / 18 % | 12 / 14 % |
+
+On the absent PRNs of these skies the only false alarm was one two-step
+job at 40 dB-Hz, fixed and floating point alike, which the present
+thresholds do not remove. With one satellite present, that is 1 of 200
+two-step jobs and 0 of 200 in the other modes.
 
 A snapshot takes about 650,000 cycles, with no idle cycle between its six
 jobs. Measured on one snapshot, three builds side by side, the bench built with
@@ -224,6 +257,8 @@ alone.
 | Hardware-loop proof, load average about 35 | 105.6 million | 55.1 min | 43.5 min | `top_trk_hwloop4` from `dv/tests/long/long.list` |
 | Hardware-loop proof, this tree, niced beside the final `.ci/run` for its first 17 minutes | 105.6 million | 41.6 min | 30.2 min | `top_trk_hwloop4` from `dv/tests/long/long.list` |
 | Loss of lock and reacquisition, load average about 33 | 4.7 million | 225 s | 112 s | `make test TESTS=top_loss_lock` |
+| Reacquisition refused by a full queue and retried, load average about 32 | 5.1 million | 1,013 s | 314 s | `make test TESTS=top_reacq_refused` |
+| SBAS symbol sync and BITS records, load average about 32 | 7.4 million | 508 s | 146 s | `make test TESTS=top_sbas_bits` |
 | Four-satellite search | 3.0 million budget | 72.6 s | 61 s | `make test TESTS=top_acq_search` |
 | Detection, 246 snapshots in three runs, load average 30 to 43, later 5 | 149 million | 139 min | 124 min | `make detection` |
 | Build of the top-level bench, two compiler jobs | | 590 s | 612 s | `make test` |
@@ -295,11 +330,14 @@ of wall time (39 s of simulator CPU time) against 16 s (14 s) on one
 thread, and the first 700,000 cycles of `top_acq_search` took 445 s
 (335 s) against 100 s (72 s). Every bench therefore runs on one thread.
 
-`.ci/run` on a fresh clone of this tree, before its README commit, with
-an empty home folder and an empty compiler cache, passed in 16 min 37 s of
-wall time (102 min of CPU time) on the machine with two niced long runs
-beside it: lint, elab, 469 model checks, the proofs (60 s), 121 tests on
-the coverage builds with the coverage report (671 s) and 49 mutant rows.
+`.ci/run` on a fresh clone of this tree, before its README commits, with
+an empty home folder and an empty compiler cache, passed in 38 min 21 s of
+wall time (227 min of CPU time) with five layout runs and a synthesis
+beside it at the lowest priority: lint, elab, 493 model checks, the
+proofs (821 s), 134 tests on the coverage builds with the coverage report
+and 49 mutant rows (45 killed, 2 proved equivalent, 2 waived). An earlier
+run on a tree without the top-level tests of this tree passed the same
+stages in 16 min 37 s on a machine with two niced long runs beside it.
 The top-level bench built in 271 s, against 1,680 s before its tasks moved
 into class methods. An earlier `make ci JOBS=4` under a load average of 30
 to 40 spent 943 s of simulator CPU time in all, led by `top_pwr_job`
@@ -482,13 +520,54 @@ RAM outputs over its capacitance limit. The macro halo is 40 um, because
 with 20 um global routing of `mnm_snap` could not clear the channel between
 two banks whose pin edges face each other.
 
-| Unit | Cells placed | Std-cell area, utilization | Routed, DRC | Setup slow / fast (ns) | Hold slow / fast (ns) | Run time | Make target |
-|---|---|---|---|---|---|---|---|
-| `mnm_codegen` | 3,072 | 40,813 um2, 48.0 % | yes, 0 | 1.735 / 5.712 | 0.334 / 0.112 | 7,552 s | `make pnr PNR_UNITS=mnm_codegen` |
+A port of a unit meets a flop of a neighbouring unit on the same clock
+tree, so the SDC takes every port delay from a virtual copy of the port's
+clock that carries an insertion delay of 0.30 ns, the tree latency of the
+smaller units at the fast corner. Maximum delays are 30 % of the period.
+Minimum delays are a neighbour's clock-to-Q at the fast corner (0.10 ns)
+on inputs and its hold time, which the library gives as negative and is
+taken as zero, on outputs. The earlier rule took minimum delays from the
+ideal edge. It put 337 hold buffers into `mnm_codegen` at its outputs,
+and the present rule 252, on input paths that reach a flop with no logic,
+which come from the 0.2 ns hold margin of the repair rather than from the
+port delays.
 
-`mnm_pwr` and `mnm_snap` reached detailed routing, with positive setup and
-hold slack at both corners after global routing, and were stopped there.
-No other unit has been laid out.
+The earlier layout of `mnm_codegen` took 7,552 s. Run again alone on an
+idle machine with 8 threads, synthesis took 11 s, the floorplan 7 s,
+placement 26 s, clock-tree synthesis 14 s and global routing 95 s, and
+detailed routing left 1,699 violations after its first pass (2.5 min)
+and 5 after its fifth, where it stayed up to its 27th iteration, 31
+minutes in all, when it was stopped. Other builds loaded the machine
+from the third pass on. All 5 were Metal3 spacing violations between pins
+placed at the die edge and the via stacks of the platform's core ring, which with the
+platform's core margin of 17.5 um reaches to 1 um of the edge. The router
+cannot move a pin or the ring, so it ran towards its 64 iterations. The
+core margin is now 25 um (`syn/config.mk`), and the same unit then routed
+with no violation after 4 iterations. Two other settings were needed for
+the units with SRAM macros. The flow's own makefile misses an order
+between stages under a jobserver, so `make pnr` runs each unit's stages
+one after another and `make -jN pnr` still runs N units side by side. The
+macros block Metal2 to Metal4, so no vertical route could cross one, and
+global routing of `mnm_tbase` overflowed 2,924 times around the ends of
+its 700 um wide count table macro. TopMetal1, which is vertical, is now a
+routing layer, and the overflow fell to 232, still a failure.
+
+The table below gives each unit that `make pnr` has finished or failed on
+with these settings (`make pnr PNR_UNITS=<unit>`), with the tree it ran on.
+
+| Unit | Tree | Cells placed | Std-cell area, utilization | Routed, DRC | Setup slow / fast (ns) | Hold slow / fast (ns) | Run time | Result |
+|---|---|---|---|---|---|---|---|---|
+| `mnm_codegen` | `5611719`, routing to Metal5 | 3,000 | 39,656 um2, 46.7 % | yes, 0 | 3.908 / 6.663 | 0.470 / 0.192 | 3,471 s, 2 threads, load average about 30 | pass |
+| `mnm_tbase` | `5611719` and `5d0b3ba` | | | global routing overflow 2,924, then 232 with TopMetal1 | | | 20 and 16 min of global routing | fail, two attempts |
+
+`mnm_loop` and the 16-lane `mnm_acqcorr` (tree `5d0b3ba`), and
+`mnm_snap` and `mnm_fe` (tree `394d715`), had passed global routing with
+TopMetal1 and were in detailed routing, and `mnm_pwr` (tree `394d715`)
+was in global routing, when this tree was submitted, so they have no
+result. They ran
+beside each other and beside the other work of this tree at load averages
+of 15 to 40. `mnm_acqctl`, `mnm_trkeng`, `mnm_host` and `mnm_loop_post`
+have not been laid out with these settings.
 
 The whole correlator is about 200,000 cells, far past the 40,000 that one
 layout may hold, so `make pnr` lays `mnm_acqcorr` out at 16 of its 256
@@ -498,8 +577,9 @@ and `make synth-sta` keep all 256 lanes in the whole block. `make synth
 TOP=mnm_acqcorr` runs the same synthesis alone and gave the row below.
 Each lane is 677 cells, and the code store, the drain with its
 noncoherent memory in flip-flops and the pass control are the other
-26,733. The same run at 32 lanes gave 50,351 cells. The reduced
-correlator has not been laid out yet.
+26,733. The same run at 32 lanes gave 50,351 cells. The layout of the
+reduced correlator had not finished when this tree was submitted (see
+above).
 
 | Unit | Lanes | Cells | Flow time of synthesis | Make target |
 |---|---|---|---|---|
@@ -553,7 +633,14 @@ and generates every input and expected value. The tests compare:
   navigation bits (`top_trk_hwloop4`). One of four satellites ends in
   mid-sky, and its channel declares loss of lock with the interrupt and a
   reacquisition job whose ACQ record on the fresh capture equals the search
-  model's, while the others keep lock (`top_loss_lock`);
+  model's, while the others keep lock (`top_loss_lock`). In the same sky
+  with nine host jobs holding the queue full, the first three offers are
+  refused and counted in REACQ_REFUSED while the job stays pending, and
+  after an abort lets the host jobs drain, the fourth offer is taken and
+  its job ends in its ACQ record, every host job's record equalling the
+  search model's (`top_reacq_refused`). Two SBAS channels find the 2 ms
+  symbol edges, and the symbols of their BITS records equal the sky's
+  (`top_sbas_bits`);
 - every loop update, lock flag and C/N0 value of `mnm_loop` against an
   independent implementation of the loop equations in the bench, with the
   reset coefficients and with random ones, bit-period intervals of GPS and
@@ -562,7 +649,11 @@ and generates every input and expected value. The tests compare:
 - registers, every refusal, ring wrap, full and error handling, AXI stalls,
   interrupt coalescing and each reset alone in mid-traffic (`top_ring_*`,
   `top_axi_*`, `top_irq_*`, `top_reset_*`), all with and without random AXI
-  backpressure;
+  backpressure, and an error response on each of four outstanding bursts
+  in turn and a BASE or SIZE write with four bursts outstanding, with the
+  responses released one at a time, WPTR, DROPS, SEQ and the records
+  written from WPTR after the resume checked at each step
+  (`top_axi_error_lost`);
 - PPS, timemark, power handshakes under random acknowledge delays and
   calibration (`top_pps`, `top_timemark`, `top_pwr_*`);
 - sleep and wake against the model's run through the same sleeps
@@ -613,17 +704,28 @@ Thirty were drawn by `dv/mutants/draw.sh`, three per unit, and 19 were
 chosen by hand on lines of the loop filters, the bit and lock stage, the
 two-step search and fold, and the sleep and wake logic. In the last run of
 `make mutants` (inside the final `.ci/run` on this tree), 45 rows were
-killed, two survived as waived equivalents and two as known survivors. The model's own checks (`make model`)
+killed, two were proved equivalent and two survived as waived
+equivalents. The two proved equivalent (`mnm_fe_agc.sv:48` and
+`mnm_pwr_cal.sv:67`) each change a reset value, and the miters
+`dv/mutants/equiv/fe_agc_reset.sby` and `pwr_cal_reset.sby` run
+both modules from reset on the same free inputs, with resets free
+afterwards, and prove the outputs equal by PDR. Run alone (`make mutants`
+on a table of those two rows, niced, two rows at a time, load average
+about 35), both were proved equivalent, in 227 s and 128 s. The model's
+own checks (`make model`)
 compare it with physics: loop pull-in, fixed against floating point, C/N0
 within 1 dB at 35 and 45 dB-Hz, bits equal to the sky's, loss of lock when
 the signal is removed, and every search surface against an FFT
 correlation.
 
-`make formal` proves properties of the host record path and the loop's
-dump capture with SymbiYosys on the shipped modules at reduced sizes,
-against an environment limited by `assume` to the interface rules. Each
-property is also written as concurrent SVA in `mnm_host_chk` or
-`mnm_loop_chk`, so every simulation that binds the checkers runs it.
+`make formal` proves properties of the host record path, the loop's dump
+capture, the acquisition job queue, the front end's sample FIFO and the
+tracking engine's context ownership with SymbiYosys on the shipped
+modules at reduced sizes, against an environment limited by `assume` to
+the interface rules. Each property is also written as concurrent SVA in
+`mnm_host_chk`, `mnm_loop_chk`, `mnm_acqctl_queue_chk`, `mnm_fe_chk`, the
+common FIFO checker `mnm_chk_fifo` or `mnm_trkeng_own_chk`, so every
+simulation that binds the checkers runs it.
 
 | Proof | Property | Size | Mode |
 |---|---|---|---|
@@ -636,12 +738,15 @@ property is also written as concurrent SVA in `mnm_host_chk` or
 | `acq_queue_current` | a host job that passes a waiting reacquisition job names the current snapshot | as above | BMC, depth 15 |
 | `acq_queue_bound` | while a job waits, another leaves the queue at least every 18 cycles, with searches of 4 to 6 cycles and records taken within 1 cycle | as above, without watched jobs | BMC, depth 30 |
 | `acq_queue_flush` | a job queued or taken for the next search when a flush acts ends aborted, and a job pushed later is never dropped or cancelled by it (undecided) | as above | BMC, depth 20 |
+| `sample_fifo_fifo4`, `sample_fifo_fifo8` | a watched entry leaves once, in its place and unchanged, nothing is popped that was not written, no push into a full FIFO, the read level never above the entries held | `mnm_async_fifo` of 4 entries of 2 bits and of the shipped 8 entries of 5 bits, both clocks and both resets free | unbounded (k-induction, depth 24) |
+| `sample_fifo_slots` | entries leave only at slots or in a discard after a jump, each slot delivers the popped entry unchanged or is counted once in FE_GAPS, popping starts with four entries held, a running slot that pops nothing starts a refill, and the FIFO order above | `mnm_fe` with the shipped FIFO, both clocks and both resets free, a slot every five core cycles, any slot a jump | unbounded (k-induction, depth 36) |
+| `trkeng_prove` | a context is held by one engine at a time, from the read of its word 0 to the write of its last word, every access lies inside the hold, a fetch starts only on a context that is written back, none is held at a block start, write-back gives every word back in order, a FULL or RATE commit is taken once by the fetch of its channel within the block it was armed for, PENDING and DONE follow the commit, and a propagation read or write never meets an engine's hold | `mnm_trkeng` at 4 channels, code NCO outputs, context words, block numbers and RAM contents free, both engines idle at every processed block boundary (assumed, see below) | unbounded (k-induction, 12 steps) |
 
 Cover runs show that these depths reach four bursts outstanding, a WPTR
 wrap, a FULL_DROP, a burst after an error and a resume, and the second
-record of a ring on W. `make formal` took 60 s in the final run of
-`.ci/run`. The
-tracking engine's context ownership and the sample FIFO have no proof yet.
+record of a ring on W. `make formal` took 821 s of wall time in the final
+run of `.ci/run` on this tree, four proofs at a time, 660 s of it in
+`acq_queue_cover_bound`.
 
 The queue proofs drive `mnm_acqctl` (`QUEUE_DEPTH` of 3, against 8 in
 `mnm_top`) from a host that writes its registers under the APB timing and
@@ -669,34 +774,93 @@ The order, record, flush and stop properties also run in every simulation
 that binds `mnm_acqctl_queue_chk`, a scoreboard that holds a waiting job to
 8 cycles while no search runs and the record queue is empty.
 
-`make coverage` gave the figures below, per unit, over the 121 tests of
-`make test` in the final run of `.ci/run` on this tree. Exclusions remove
-the checker modules, the protocol checkers, the SRAM macro models, the
-simulation-only backdoor tasks of the RAM wrapper, the scan bypass of the
-reset synchronizer and the default arms of nine state machines, each with
-its reason in `dv/coverage/exclusions.txt`.
+The sample FIFO proofs run in SymbiYosys's multiclock mode, in which each
+clock may rise at any step of the global clock, so they hold for any rate
+and phase of `fe_clk` against `core_clk`, the ratio of 5 included. Their
+one assumption is that both resets are asserted at the start. After that
+the resets, the sample inputs, `pwr_fe_disable` and the configuration are
+free, and the wrapper makes a slot every five core cycles. Each proof
+takes one watched entry, chosen by a free input at its push, and the
+k-induction closes with invariants on the pointers, their synchronized
+copies, the reset synchronizers and the watched FIFO word. The cover runs
+(`sample_fifo_cover4`, `sample_fifo_cover`) reach the watched entry leaving
+a full FIFO, the watched entry delivered as the first entry after reset and
+behind the first four, a discard with entries left, a running slot that
+finds the FIFO empty and a full FIFO, at step 15 in the FIFO alone and by
+step 34 in the unit, inside the base cases of depths 24 and 36. The five
+tasks took 81 s one at a time under a load average of about 35
+(`dv/formal/run.sh` on their rows, `sample_fifo_slots` 60 s).
+
+On copies of `rtl/` with a planted fault, the proofs failed with a
+counterexample. A read valid flag computed from the read pointer before the
+pop (a pop at empty) failed the level invariant at step 15, and
+`a_pop_written` at step 15 once the invariants were removed. A read pointer
+crossed in binary instead of Gray code failed the pointer invariant at
+step 17, and `a_push_room` at step 24 without the invariants. A popped
+entry with its valid bit low that was not counted as a gap failed
+`a_gap_counted` and `a_slot_sample` at step 23. The proofs do not model a
+synchronizer sampling a word while it changes, so a crossing that is not
+Gray coded but decodes correctly would be caught only by the pointer
+invariant. The same properties as SVA in `mnm_fe_chk` and `mnm_chk_fifo`
+held in `tb_fe`, `tb_fe_sleep`, 17 other tests of `units.list` and 17 of
+the 18 tests of `sample.list` (`make test`, two at a time, niced, load
+average about 30). `top_pwr_job` reached the 1,200 s wall-clock limit
+without an error, and `tb_loop`, `trk_smoke`, `acqcorr_smoke`, `tb_host`
+and `acq_intake` were not run. The three FIFO wrapper tests of `tests.list`
+passed before the checks were held off until the first reset, which only
+removes checks.
+
+`trkeng_prove` takes as given that both engines are idle at every block
+boundary that starts processing. That is the block timing of the engines,
+not an interface rule, and no proof of it from the sample spacing closed.
+`abc pdr` on the same wrapper, with block ends at least 256 cycles apart in
+place of the assumption, ran for about 9 minutes at four channels and 3 at
+two channels, at a load average of about 30, without a result.
+`a_own_idle_at_boundary` in `mnm_trkeng_own_chk` checks it in every
+simulation instead. Thirty-three auxiliary invariants in `mnm_trkeng_fv.sv`
+tie the reference ownership to the engine, propagation and commit state, so
+that the properties are inductive in 12 steps. No cover run goes with the
+proof, because every case of interest (two contexts on one engine, a
+channel moving between engines, a propagation of an enabled channel) needs
+a processed block of about 100 cycles first, beyond what a cover run
+reaches in minutes. Each of four faults planted on a copy of `rtl/` gave a
+counterexample from reset under the same environment, listed below. The
+proof took 54 s in `dv/formal/run.sh` (the script of `make formal`) run on
+it alone, at a load average of about 30.
+
+| Fault on a copy of `rtl/` | First failed assertion |
+|---|---|
+| a fetched channel stays in `remaining_q` of `mnm_trkeng_ctl`, so it is fetched again before its write-back | the auxiliary `a_remaining_above_fetch` at step 6 (without the auxiliary invariants a BMC run was stopped at step 27, before the second fetch) |
+| engine 1 of `mnm_trkeng_sched` gets every scheduled channel | `a_fetch_returned` at step 7 |
+| a taken commit stays pending in `mnm_trkeng_sched`, so it would be merged again | `a_pending` at step 7 |
+| `held` of `mnm_trkeng_prop` rises without waiting for idle engines, so propagation starts during the last block | the auxiliary `a_held_idle` at step 6, and `a_prop_read_free` at step 8 without the auxiliary invariants |
+
+`make coverage` gave the figures below, per unit, over the 134 tests of
+`make test` in the final run of `.ci/run` on this tree, before its README
+commits. Exclusions remove the checker modules, the protocol checkers,
+the SRAM macro models, the simulation-only backdoor tasks of the RAM
+wrapper, the scan bypass of the reset synchronizer and the default arms
+of nine state machines, each with its reason in
+`dv/coverage/exclusions.txt`.
 
 | Unit | Lines | Branches |
 |---|---|---|
 | Common wrappers | 27/27, 100 % | 40/40, 100 % |
 | `mnm_acqcorr` | 45/45, 100 % | 124/124, 100 % |
-| `mnm_acqctl` | 106/108, 98.1 % | 160/162, 98.8 % |
+| `mnm_acqctl` | 110/112, 98.2 % | 168/170, 98.8 % |
 | `mnm_codegen` | 16/16, 100 % | 18/18, 100 % |
 | `mnm_fe` | 76/76, 100 % | 73/76, 96.1 % |
 | `mnm_host` | 246/246, 100 % | 202/204, 99.0 % |
 | `mnm_loop` | 450/457, 98.5 % | 214/214, 100 % |
-| `mnm_loop_post` | 64/66, 97.0 % | 137/140, 97.9 % |
+| `mnm_loop_post` | 66/66, 100 % | 149/152, 98.0 % |
 | `mnm_pwr` | 74/74, 100 % | 119/122, 97.5 % |
 | `mnm_snap` | 53/55, 96.4 % | 62/62, 100 % |
 | `mnm_tbase` | 134/137, 97.8 % | 170/174, 97.7 % |
 | `mnm_trkeng` | 95/102, 93.1 % | 218/220, 99.1 % |
-| Total | 1386/1409, 98.4 % | 1537/1556, 98.8 % |
+| Total | 1392/1413, 98.5 % | 1557/1576, 98.8 % |
 
-Of the 38 cover points of `doc/verification.rst` at the time of that run,
-37 were hit. The miss, `c_bits_with_loss`, and the two points added since
-for a DISABLE (`c_disable_filling`, `c_disable_dump_ignored`) were then hit
-by `loop_post` alone on a coverage build. The table above was not rerun
-with them.
+Every one of the 42 cover points of `doc/verification.rst` was hit in that
+run, and none is listed as a known miss.
 
 `make gl` simulates the netlist of `make synth` in Icarus Verilog with the
 PDK's cell models and the SRAM models of `rtl/common/sim`, from X. After
@@ -713,8 +877,9 @@ periods.
 ## Known issues
 
 The items below are open. Tests marked `known` in the lists run in CI and
-are reported without failing it. No test is marked `known`, and no cover
-point is listed as a known miss.
+are reported without failing it. No test is marked `known`, no cover
+point is listed as a known miss, and one proof (`acq_queue_flush`) is
+marked `known` in `dv/formal/proofs.list`.
 
 - Duty cycling needs settled loops. With the reset PLL gains (damping
   0.215) the filter frequency is still about 2 Hz off after 500 ms of
@@ -760,15 +925,18 @@ point is listed as a known miss.
   5-point margin, but one false alarm in about 61 absent-PRN jobs (1.6 %)
   appeared in two-step at 40 and 44 dB-Hz and in exhaustive at 47 dB-Hz,
   so the 1 % false-alarm limit is undecided, and the floating-point search
-  also gave false alarms at those thresholds.
-- The two-step search scans the coarse bins in order and ends the coarse
-  step at the first passing checkpoint. For a strong signal a neighbouring
-  coarse bin can pass on its skirt first, and the fine window, one fine bin
-  wider than that coarse bin on each side, then misses the truth
-  (`acqjob_two_step`: a 56 dB-Hz satellite at -2250 Hz is reported at
-  -4000 Hz). This follows the method as specified. On the detection skies
+  also gave false alarms at those thresholds. Both runs also drew every
+  snapshot's truth from one seed (centre 4,500 Hz, Doppler 4,595.3 Hz,
+  code phase 112.01 chips), because `detect.py` read only the first eight
+  characters of the snapshot name, so their snapshots differed in PRN
+  and noise alone. The seed now comes from a hash of the whole name. The
+  reset thresholds have since been raised (COARSE 0x220, FINE 0x280),
+  and `make detection` has not been run with them or with the new seeds.
+- On the detection skies of an earlier tree, before the coarse extension,
   the two-step search used 225 % of the cycles of exhaustive search,
-  driven by absent and weak PRNs that run every factor to its end.
+  driven by absent and weak PRNs that run every factor to its end. The
+  comparison over the default space (`make detection DETECT_SPACE=default`)
+  has not been run beyond a trial.
 - The specified third-order PLL has a damping of about 0.21 and rings for
   about a second after pull-in. With a PLL bandwidth well below the FLL's
   the phase stays 40 to 60 degrees off, phase lock is never declared and
@@ -784,10 +952,6 @@ point is listed as a known miss.
   and the RTL alike, and no accuracy of the estimate is specified. The
   top-level tests accept 5 dB below (6 dB for windows of eight dumps) to
   2 dB above.
-- `top_loss_lock` and the tracking-path bench take every reacquisition
-  offer, so refusal, retry and the REACQ_REFUSED and POST_DROPS counters
-  are checked only in `loop_post` and `acq_intake`. Bit sync at the top
-  level is checked on GPS only.
 - `tb_loop` and the two-step references in `tb_acqctl` were written with
   the RTL, so they are not independent. The independent checks of the
   same logic are `trk_path_*` and `acqjob_*`.
@@ -799,35 +963,44 @@ point is listed as a known miss.
   rows are drawn by the script, so the hand-chosen rows are additional to
   the drawn set and several use faults outside its operator list. Two
   drawn rows are waived as equivalent with their reasons. Two more
-  (`mnm_fe_agc.sv:48`, `mnm_pwr_cal.sv:67`) survive and are listed known:
-  each changes a reset value that cannot alter an output before it is
-  replaced, and a SymbiYosys comparison outside the repository agreed,
-  but no eqy proof is committed and the two waivers allowed are used.
-- `make pnr` has passed for `mnm_codegen` only. `mnm_pwr` and `mnm_snap`
-  reached detailed routing, the other units have not been run, and a unit
-  above about 5,000 cells needs several hours on this machine, most of it
-  in the router's pin access. `mnm_acqcorr` is laid out at 16 lanes only,
-  so the paths that grow with the lane count (the OR of the lane sums into
-  the drain and the broadcast shift enable and code chips) are timed at
-  256 lanes by `make sta` and `make synth-sta` alone. Neither has timed
-  the correlator since `LANES` became a parameter: `make sta
-  STA_UNITS=mnm_acqcorr` was stopped after 20 minutes, still in mapping
-  on a loaded machine. Units laid out alone
-  do not cover the paths between units. The port minimum delays are taken from an ideal clock edge, which put
-  528 hold buffers into `mnm_pwr`.
+  (`mnm_fe_agc.sv:48`, `mnm_pwr_cal.sv:67`) are proved equivalent by
+  SymbiYosys miters in `dv/mutants/equiv/`, not by eqy or mcy as the
+  requirements name. eqy was not tried, because each equivalence holds
+  only from reset. The two waivers allowed are used.
+- `make pnr` has passed for `mnm_codegen` only, on a tree before
+  TopMetal1 became a routing layer. `mnm_tbase` failed global routing
+  twice (overflow 2,924 when routing to Metal5, 232 with TopMetal1). Its
+  700 um wide count table macro sits along one edge of the die and routes
+  crowd around its ends. A macro placement away from the pin edges, or
+  letting detailed routing take the last overflow, has not been tried.
+  `mnm_loop`, the 16-lane `mnm_acqcorr`, `mnm_pwr`, `mnm_snap` and
+  `mnm_fe` were started and had not finished when this tree was
+  submitted, and `mnm_acqctl`, `mnm_trkeng`, `mnm_host` and
+  `mnm_loop_post` have not been run with the present settings. A layout
+  run beside other work takes several times as long as on an idle
+  machine. `mnm_acqcorr` is laid out at 16 lanes only, so the paths that
+  grow with the lane count (the OR of the lane sums into the drain and the
+  broadcast shift enable and code chips) are timed at 256 lanes by `make
+  sta` and `make synth-sta` alone. Neither has timed the correlator since
+  `LANES` became a parameter: `make sta STA_UNITS=mnm_acqcorr` was stopped
+  after 20 minutes, still in mapping on a loaded machine. Units laid out
+  alone do not cover the paths between units. The hold buffers that
+  remain at unit inputs come from the 0.2 ns hold margin of the repair.
 - The context RAM outputs of `mnm_trkeng` are buffered before repair and
   are within their capacitance limit in `make sta`, but have not been
   checked after a layout.
-- `make gl` ran on the netlist of the previous tree, with zero delays and
-  an `aon_clk` of 32 core periods, not on a routed netlist or on this
-  tree's netlist.
-- The formal proofs cover the host record path and the loop's dump
-  capture only. The three host proofs are bounded (depths 10 to 23), with
-  a reduced environment (2 of 5 sources, rings of up to 4 records, 2-slot
-  FIFOs, a slave that may answer before the last W beat in the WPTR proof,
-  RPTR moving only forward), because PDR did not close them in 15
-  minutes. The context ownership of the engines and the sample FIFO have
-  no proof.
+- `make gl` and `make synth-sta` ran on the netlist of an earlier tree,
+  `make gl` with zero delays and an `aon_clk` of 32 core periods, not on a
+  routed netlist or on this tree's netlist. `make synth` of this tree was
+  started and had not finished when the tree was submitted.
+- The host record proofs are bounded (depths 10 to 23), with a reduced
+  environment (2 of 5 sources, rings of up to 4 records, 2-slot FIFOs, a
+  slave that may answer before the last W beat in the WPTR proof, RPTR
+  moving only forward), because PDR did not close them in 15 minutes.
+  The sample FIFO proofs observe the unit's slot stage and FIFO ports
+  inside `mnm_fe`, leave FE_OVERFLOWS, FE_START and the stages after the
+  slot stage unproved, and take receiver time as an 8-bit count, so a
+  jump comes from a set or the wrap at 256.
 - The acquisition queue proofs cut the search out and run at a queue of 3
   places. Only `acq_queue_records` is unbounded. The order, snapshot and
   bound proofs are bounded (depths 15, 15 and 30), because PDR had not
@@ -853,10 +1026,11 @@ point is listed as a known miss.
   the push-order stamps wrapped after host jobs had passed a waiting
   reacquisition job. The planted fault of a promote that ignores the
   cancel of the next job fails it at step 11.
-- After an AXI error response the failed record, the bursts already in
-  flight and one burst issued in the cycle of the error are written past
-  WPTR, are never rewritten and are not counted in DROPS. Section 10.3
-  implies this but does not say it.
+- `trkeng_prove` assumes that both engines are idle at every block
+  boundary that starts processing, which holds only because a block's
+  channels fit in the time between block ends. No formal proof of that
+  timing closed, so it rests on `a_own_idle_at_boundary`, which every
+  simulation checks.
 - The count table of `mnm_tbase` has no reset and is cleared by a 24-cycle
   sweep after reset, so a propagation report in those cycles would be
   lost. A checker asserts that none comes.
