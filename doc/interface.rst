@@ -948,10 +948,11 @@ Software should give its own jobs tags below 0x80.
 The queue takes a reacquisition job under the rules of Section 8.2, with
 more limits. It is accepted only while at least two places remain free
 after any host push of the same cycle and fewer than four reacquisition
-jobs are queued, and it is refused while an ACQ_ABORT with FLUSH is being
-carried out and in the two cycles after an accepted SNAP_CTRL write with
-CAPTURE = 1. The free places let a JOB_PUSH that was checked against the
-queue level one cycle earlier still find room. A refused offer is counted in
+jobs are queued. It is refused from the cycle after an accepted ACQ_ABORT
+write with FLUSH = 1 until the jobs it flushes have ended, and in the two
+cycles after an accepted SNAP_CTRL write with CAPTURE = 1. The free places
+let a JOB_PUSH that was checked against the queue level one cycle earlier
+still find room. A refused offer is counted in
 REACQ_REFUSED, and the job stays pending. A job taken is counted in
 REACQ_PUSHED and is no longer pending. A pending job is dropped, and
 counted in REACQ_CANCELLED, at the first dump of a new generation of its
@@ -1015,8 +1016,9 @@ Replay reads samples from the snapshot at one per cycle. A pass may start
 before the capture has written its samples and then waits for them. The
 snapshot is *valid* once its capture has started and until its SNAP power
 is released. Power is released when no queued or running job uses the
-snapshot, no capture is running and SNAP_CTRL.RETAIN is 0, so a capture
-that no job needs any more still runs to its end.
+snapshot, no capture is running, no flush is being carried out (Section
+8.10) and SNAP_CTRL.RETAIN is 0, so a capture that no job needs any more
+still runs to its end.
 
 8.2 Jobs
 --------
@@ -1036,7 +1038,9 @@ job counts as the newest only once its capture starts, so host jobs pushed
 while it waits keep using the current snapshot.
 
 Jobs run in push order, except that a job waiting for a fresh capture is
-overtaken by every queued job that uses the current snapshot. A capture
+overtaken by every queued job that uses the current snapshot, however many
+there are. No job overtakes another while a flush is being carried out
+(Section 8.10). A capture
 starts only when no running or queued job uses the current snapshot, so a
 job never searches samples other than those of the snapshot it names.
 Captures start in the order in which their jobs were pushed. When a host
@@ -1316,11 +1320,7 @@ step at factor 2 never passed and 2 if its fine step failed.
 
 An abort (ACQ_ABORT) ends the running job, with the status aborted, within
 64 cycles, unless the job ends first. Its in-flight lanes are flushed by
-pass tag, and the next job starts in the following cycle. With FLUSH,
-every queued job also ends aborted, in queue order, and no job overtakes
-another while they are being ended. A job pushed after the ACQ_ABORT
-write is kept and runs normally, even while flushed jobs are still being
-ended. The record of an
+pass tag, and the next job starts in the following cycle. The record of an
 aborted job gives the step and factor that were running and the list of
 that step as it stood when the abort took effect. Its phase, bin, energies
 and SEGMENTS depend on the cycle of the abort and are not predicted by
@@ -1328,6 +1328,21 @@ the model. An abort that arrives while a list is being tested or an
 extension bin checked waits for the test, at most three cycles, so that
 a test that starts another step takes effect first and the record gives
 the step that it started.
+
+FLUSH acts in the second cycle after the ACQ_ABORT write is accepted.
+Every job then queued or taken for the next search ends aborted, in queue
+order: the job taken for the next search first, then the queued jobs in
+push order, because no job overtakes another until they have all ended.
+With ABORT their records follow that of the running job. Without ABORT
+the running job goes on to its own end, and the queued jobs end without
+waiting for it unless a job was taken for the next search, which ends
+only after it. Reacquisition jobs are refused from the cycle after the
+write until the flushed jobs have ended (Section 7.11), so every job
+pushed after the write is kept. It names its snapshot as if the flushed
+jobs had never been pushed, and it runs normally even if it is pushed
+while flushed jobs are still being ended. The record of a flushed job
+gives the status, tag and snapshot number, with every other field 0,
+except that a job taken for the next search also gives its cycles.
 
 8.11 Budget
 -----------
@@ -2674,6 +2689,9 @@ abort against the end of a job    the job that ends first wins, and the
 in the same cycle                 abort then applies to nothing and is
                                   ignored, so every job has one record
 abort with no job running         ignored (FLUSH still empties the queue)
+JOB_PUSH or reacquisition job     a job pushed after the ACQ_ABORT write is
+against ACQ_ABORT with FLUSH      kept, and reacquisition jobs are refused
+                                  until the flushed jobs have ended
 abort during a coarse, fine,      the job ends aborted within 64 cycles
 group or resolution step          with the step and factor running
 abort during a test that starts   the test takes effect first, and the

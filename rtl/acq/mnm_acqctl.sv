@@ -73,6 +73,7 @@ module mnm_acqctl
   logic                              head_static_ok;
   logic                              head_captured;
   logic                              head_snapshot_ok;
+  logic                              queue_uses_current;
   context_t                          head_context;
 
   // Running and next job
@@ -190,6 +191,7 @@ module mnm_acqctl
       .post_acq_job      (post_acq_job),
       .acq_post_job_ready(acq_post_job_ready),
       .host_acq_capture  (host_acq_capture),
+      .host_acq_flush    (host_acq_flush),
       .host_capture_q    (host_capture_q),
       .flush_strobe_q    (flush_strobe_q),
       .flush_active      (queue_flushing),
@@ -218,6 +220,7 @@ module mnm_acqctl
       .head_static_ok    (head_static_ok),
       .head_captured     (head_captured),
       .head_snapshot_ok  (head_snapshot_ok),
+      .queue_uses_current(queue_uses_current),
       .head_context      (head_context)
   );
 
@@ -512,21 +515,14 @@ module mnm_acqctl
   // ---------------------------------------------------------------------------
   // Status, snapshot hold and power
   // ---------------------------------------------------------------------------
-  // Job snapshot numbers never decrease in queue order, so the oldest job
-  // tells whether any job still uses the current snapshot.
+  // A flush leaves kept jobs of the current snapshot behind flushed jobs of
+  // newer ones, so the snapshot is held until the flushed jobs have ended.
   always_comb begin
-    logic         oldest_valid;
-    snapshot_id_t oldest_id;
-    oldest_valid = run_valid_q || next_valid_q || queue_valid;
-    if (run_valid_q) begin
-      oldest_id = context_q[run_slot_q].entry.snapshot_id;
-    end else if (next_valid_q) begin
-      oldest_id = next_context.entry.snapshot_id;
-    end else begin
-      oldest_id = queue_head.snapshot_id;
-    end
-    acqctl_snap_hold = (oldest_valid && current_exists && oldest_id == current_id) || pass_live != '0
-        || pass_pending;
+    logic taken_current;
+    taken_current = current_exists
+        && ((run_valid_q && context_q[run_slot_q].entry.snapshot_id == current_id)
+            || (next_valid_q && next_context.entry.snapshot_id == current_id));
+    acqctl_snap_hold = taken_current || queue_uses_current || queue_flushing || pass_live != '0 || pass_pending;
   end
 
   assign acqctl_pwr_acq_want = run_valid_q || next_valid_q || host_valid || reacq_valid || pass_live != '0

@@ -16,6 +16,7 @@ module mnm_acqctl_intake
     input  acq_job_req_t                     post_acq_job,
     output logic                             acq_post_job_ready,
     input  logic                             host_acq_capture,
+    input  logic                             host_acq_flush,
     input  logic                             host_capture_q,
     input  logic                             flush_strobe_q,
     input  logic                             flush_active,
@@ -44,6 +45,7 @@ module mnm_acqctl_intake
     output logic                             head_static_ok,
     output logic                             head_captured,
     output logic                             head_snapshot_ok,
+    output logic                             queue_uses_current,
     output context_t                         head_context
 );
 
@@ -196,9 +198,12 @@ module mnm_acqctl_intake
   assign host_in = '{stamp: stamp_q, entry: queue_in};
 
   // A reacquisition job leaves two places free, so a host push checked
-  // against the old level still finds room. It waits out a flush and a host
-  // capture, whose snapshot numbers it would otherwise take.
-  assign acq_post_job_ready = reacq_ready && !queue_blocked && !host_acq_capture && !host_capture_q && !pwr_acq_stop
+  // against the old level still finds room. It waits out a host capture,
+  // whose snapshot number it would otherwise take, and a flush from the
+  // cycle of its strobe, so that every job taken after the ACQ_ABORT write
+  // is kept.
+  assign acq_post_job_ready = reacq_ready && !queue_blocked && !host_acq_flush && !host_acq_capture && !host_capture_q
+      && !pwr_acq_stop
       && jobs_waiting + QUEUE_LEVEL_W'(host_acq_push) <= QUEUE_LEVEL_W'(QUEUE_DEPTH - 2);
   assign reacq_push = post_acq_job.valid && acq_post_job_ready;
   assign reacq_in = '{
@@ -337,6 +342,13 @@ module mnm_acqctl_intake
   // requested, being captured, or captured and not yet released.
   assign head_snapshot_ok = current_exists_q && queue_head.snapshot_id == current_id_q
       && (capture_sent_q || snap_capturing || snap_valid);
+
+  // Snapshot numbers never decrease along either FIFO outside a flush, so a
+  // queued job uses the current snapshot only if one of the two heads does.
+  // Both heads are read because the selected one lags a pop by a cycle.
+  assign queue_uses_current = current_exists_q
+      && ((host_valid && host_head.entry.snapshot_id == current_id_q)
+          || (reacq_valid && reacq_head.entry.snapshot_id == current_id_q));
 
   assign head_context = '{
           entry: queue_head,
