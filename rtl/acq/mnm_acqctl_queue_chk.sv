@@ -79,11 +79,13 @@ module mnm_acqctl_queue_chk
   logic                     record_take;
 
   // A later host job of the current snapshot may pass a reacquisition job
-  // whose capture has not started
+  // whose capture has not started, but no job passes another while flushed
+  // jobs are being ended
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic may_pass(input entry_t later, input entry_t earlier);
+  function automatic logic may_pass(input entry_t later, input entry_t earlier,
+                                    input logic flushing);
     return earlier.reacq && !earlier.captured && !later.reacq && !later.job.fresh_capture
-        && later.fresh_seen == earlier.fresh_seen;
+        && later.fresh_seen == earlier.fresh_seen && !flushing;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -92,12 +94,17 @@ module mnm_acqctl_queue_chk
   // ---------------------------------------------------------------------------
   always_comb begin
     logic allowed;
+    logic flushing;
+    flushing = flush_strobe;
+    foreach (queued_q[index]) begin
+      flushing |= queued_q[index].flushed;
+    end
     head_found = 1'b0;
     head_index = 0;
     for (int i = 0; i < queued_q.size(); i++) begin
       allowed = 1'b1;
       for (int j = 0; j < i; j++) begin
-        if (!may_pass(queued_q[i], queued_q[j])) begin
+        if (!may_pass(queued_q[i], queued_q[j], flushing)) begin
           allowed = 1'b0;
         end
       end
