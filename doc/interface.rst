@@ -1322,9 +1322,10 @@ An abort (ACQ_ABORT) ends the running job, with the status aborted, within
 64 cycles, unless the job ends first. Its in-flight lanes are flushed by
 pass tag, and the next job starts in the following cycle. The record of an
 aborted job gives the step and factor that were running and the list of
-that step as it stood when the abort took effect. Its phase, bin, energies
-and SEGMENTS depend on the cycle of the abort and are not predicted by
-the model. An abort that arrives while a list is being tested or an
+that step as it stood when the abort took effect. Its phase, bin,
+energies and SEGMENTS depend on the cycle of the abort and are not
+predicted by the model, except that SEGMENTS is 0 for an exhaustive job.
+An abort that arrives while a list is being tested or an
 extension bin checked waits for the test, at most three cycles, so that
 a test that starts another step takes effect first and the record gives
 the step that it started.
