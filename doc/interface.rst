@@ -1073,6 +1073,16 @@ lanes is masked. Every pass replays snapshot samples 0 to S x N - 1.
 Passes follow one another with no idle cycle within a step, and from
 one exhaustive job to the next.
 
+To keep passes going from one exhaustive job to the next, the head of the
+queue is *taken for the next search* while the running job still drains.
+This happens once the running job has offered its last pass to the
+correlator, if the running job and the head are both exhaustive, the head
+has FRESH = 0, names the snapshot of the running job and passes the checks
+of Section 8.2, and no abort is waiting. The job taken starts its passes
+at once and counts its cycles from that cycle. It becomes the running job
+when the running job ends, and until then it still counts in the queue
+level. No job is taken next to a two-step or fold job.
+
 An exhaustive job (mode 0) searches bins i = 0 to B - 1, where B is
 JOB_BINS, with Doppler word D_i = JOB_DOPPLER + (i - floor(B / 2)) x
 JOB_STEP (modulo 2^32). For each bin it runs the eight block passes
@@ -1318,32 +1328,51 @@ step at factor 2 never passed and 2 if its fine step failed.
 8.10 Abort
 ----------
 
-An abort (ACQ_ABORT) ends the running job, with the status aborted, within
-64 cycles, unless the job ends first. Its in-flight lanes are flushed by
-pass tag, and the next job starts in the following cycle. The record of an
-aborted job gives the step and factor that were running and the list of
-that step as it stood when the abort took effect. Its phase, bin,
-energies and SEGMENTS depend on the cycle of the abort and are not
-predicted by the model, except that SEGMENTS is 0 for an exhaustive job.
-An abort that arrives while a list is being tested or an
-extension bin checked waits for the test, at most three cycles, so that
-a test that starts another step takes effect first and the record gives
-the step that it started.
+An abort (ACQ_ABORT with ABORT = 1) ends the running job, with the status
+aborted, within 64 cycles, unless the job ends first. Its in-flight lanes
+are flushed by pass tag, and the next job starts in the following cycle.
+The record of an aborted job gives the step and factor that were running
+and the list of that step as it stood when the abort took effect. Its
+phase, bin and energies depend on the cycle of the abort and are not
+predicted by the model. SEGMENTS is 0 for an exhaustive job and depends on
+the cycle of the abort in the other modes. An abort that arrives while a
+list is being tested or an extension bin checked waits for the test, at
+most three cycles, so that a test that starts another step takes effect
+first and the record gives the step that it started.
 
-FLUSH acts in the second cycle after the ACQ_ABORT write is accepted.
-Every job then queued or taken for the next search ends aborted, in queue
-order: the job taken for the next search first, then the queued jobs in
-push order, because no job overtakes another until they have all ended.
-With ABORT their records follow that of the running job. Without ABORT
-the running job goes on to its own end, and the queued jobs end without
-waiting for it unless a job was taken for the next search, which ends
-only after it. Reacquisition jobs are refused from the cycle after the
-write until the flushed jobs have ended (Section 7.11), so every job
-pushed after the write is kept. It names its snapshot as if the flushed
-jobs had never been pushed, and it runs normally even if it is pushed
-while flushed jobs are still being ended. The record of a flushed job
-gives the status, tag and snapshot number, with every other field 0,
-except that a job taken for the next search also gives its cycles.
+A flush (FLUSH = 1) acts in the second cycle after the ACQ_ABORT write is
+accepted. Every job that is queued or taken for the next search in that
+cycle ends aborted. The job taken for the next search ends first and the
+queued jobs follow in push order, because no job overtakes another until
+all of them have ended. With ABORT = 1 their records follow that of the
+running job. With ABORT = 0 the running job goes on to its own end, and
+the queued jobs end without waiting for it. If a job was taken for the
+next search, that job ends only after the running job, and the queued
+jobs after it.
+
+A flushed job ends, and frees its place in the queue, in the cycle in
+which its ACQ record is made. A JOB_PUSH against a queue that is still
+full of flushed jobs is therefore refused (Section 11). Reacquisition jobs
+are refused from the cycle after the ACQ_ABORT write until every flushed
+job has ended (Section 7.11). A host job pushed after the write is kept,
+and it runs normally even if it is pushed while flushed jobs are still
+being ended. The snapshot numbers that flushed jobs asked for are given
+again if their captures have not started. Kept jobs name their snapshots
+by the rules of Section 8.2 with the current snapshot as the newest, so
+the first kept job with FRESH = 1 asks for the number after that of the
+current snapshot. The current snapshot is held until the flushed jobs have
+ended (Section 8.1).
+
+The record of a flushed job gives the fields below. Every other field is 0.
+
+=============== ============================= =============================
+Field           Job taken for the next search Queued job
+=============== ============================= =============================
+status          aborted                       aborted
+TAG             tag of the job                tag of the job
+snapshot number snapshot the job names        snapshot the job names
+cycles used     cycles since it was taken     0
+=============== ============================= =============================
 
 8.11 Budget
 -----------
