@@ -12,7 +12,9 @@ A second reading of the plan against the requirements added six cases
 (R1 to R6). Each finding below was shown by a failing case, and the plan
 and the specification were changed to remove it. DR14 was found later,
 in a result of ``acqjob_two_step`` against the truth of its sky, and the
-specification and the RTL were changed to remove it.
+specification and the RTL were changed to remove it. DR15 was found by the
+flush proof of the job queue, and DR16 and DR17 by reading the queue
+against Sections 8.1, 8.2 and 8.10 of the specification.
 
 2 Findings
 ==========
@@ -169,6 +171,40 @@ and the test or run that covers it.
        across the coarse bins against the model), ``tb_acqctl_steps``
        (extensions of one to three bins and up to the last bin against the
        bench's reference, extension passes back to back)
+   * - DR15
+     - Two reacquisition jobs wait when ACQ_ABORT with FLUSH acts, and a
+       host job with FRESH = 0 is pushed while the first is dropped. It
+       names the current snapshot, so it overtakes the second and is
+       dropped in its place, and the flushed job then runs.
+     - high
+     - No job overtakes another while flushed jobs are ended, and a job
+       pushed as the flush acts is named as if after it.
+     - ``acq_queue_flush``, ``acq_intake`` (host push and reacquisition
+       offer in every cycle of a flush)
+   * - DR16
+     - A reacquisition job waits while 16 host jobs of the current
+       snapshot pass it. The 5-bit push stamps that order the two job
+       FIFOs wrap, so a later host job with FRESH = 1 compares as older
+       and its capture starts first.
+     - high
+     - The FIFOs are ordered by a count of reacquisition pushes. At most
+       four lie between the two heads, so a 4-bit count cannot wrap into
+       a wrong order (``a_stamp_window``).
+     - ``acq_intake`` (15, 16, 17, 32 and 33 host jobs passing),
+       ``acq_queue_records``
+   * - DR17
+     - ACQ_ABORT with FLUSH ends the running job while a reacquisition
+       job of a newer snapshot heads the queue, and a host job with
+       FRESH = 0 is pushed behind it. The snapshot hold followed the
+       selected head only, so the current snapshot was released and the
+       kept job was rejected. A reacquisition job taken in the cycle after
+       the write was flushed.
+     - medium
+     - The snapshot is held while a flush is carried out and while either
+       FIFO head names it. Reacquisition jobs are refused from the cycle
+       after the write.
+     - ``acq_intake`` (host push with FRESH = 0 in every cycle of a
+       flush), ``a_flush_refuses``
    * - R1
      - The ACQ domain is powered up with no reset. Pass tags, valid bits
        and segment flags hold random values, so the first search after

@@ -46,6 +46,8 @@ module mnm_acq_queue_fv
   localparam int unsigned AGE_W = 5;
   localparam int unsigned RECORD_LEVEL_W = $clog2(RECORD_DEPTH + 1);
   localparam logic [7:0] REACQ_TAG = 8'h80;
+  localparam int unsigned REACQ_DEPTH = QUEUE_DEPTH < 5 ? QUEUE_DEPTH - 1 : 4;
+  localparam int unsigned STAMP_W = $clog2(REACQ_DEPTH + 1) + 1;
 
   // Stages of a watched job
   typedef enum logic [2:0] {
@@ -481,6 +483,16 @@ module mnm_acq_queue_fv
   a_stop_empty :
   assert property (@(posedge clk) !rst_n || !env_stop || !acqctl_pwr_idle
                    || (jobs_q == '0 && records_q == '0));
+
+  // The two heads' order stamps never differ by more than the reacquisition
+  // places, so their comparison cannot wrap
+  logic [STAMP_W-1:0] stamp_gap;
+
+  assign stamp_gap = u_acqctl.u_intake.host_head.stamp - u_acqctl.u_intake.reacq_head.stamp;
+
+  a_stamp_window :
+  assert property (@(posedge clk) !rst_n || !u_acqctl.u_intake.host_valid || !u_acqctl.u_intake.reacq_valid
+                   || stamp_gap <= STAMP_W'(REACQ_DEPTH));
 `endif
 
 `ifdef FV_FLUSH
@@ -500,6 +512,10 @@ module mnm_acq_queue_fv
     assert property (@(posedge clk) !rst_n || !end_watch[k] || flushed_now[k]
                      || !(u_acqctl.drop_exec || u_acqctl.cancel_exec));
   end
+
+  // No job leaves the queue ahead of an earlier flushed job
+  a_flush_order :
+  assert property (@(posedge clk) !rst_n || !pop_watch[1] || stage_q[0] != WATCH_QUEUED || !flushed_now[0]);
 `endif
 
 `ifdef FV_ORDER

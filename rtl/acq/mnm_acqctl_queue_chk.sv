@@ -17,6 +17,7 @@ module mnm_acqctl_queue_chk
     input logic                        reacq_push,
     input acq_job_t                    reacq_job,
     input logic                        queue_pop,
+    // Only the job of the head and the tag of the record are read
     /* verilator lint_off UNUSEDSIGNAL */
     input queued_job_t                 queue_head,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -80,7 +81,7 @@ module mnm_acqctl_queue_chk
 
   // A later host job of the current snapshot may pass a reacquisition job
   // whose capture has not started, but no job passes another while flushed
-  // jobs are being ended
+  // jobs are being ended. Entries are passed whole, so some fields go unread.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic may_pass(input entry_t later, input entry_t earlier,
                                     input logic flushing);

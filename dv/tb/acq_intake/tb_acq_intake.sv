@@ -11,6 +11,7 @@ module tb_acq_intake;
   localparam int unsigned CAPTURE_CYCLES = 400;
   localparam int unsigned SEGMENT = 256;
   localparam int unsigned REACQ_LIMIT = 4;
+  localparam int PASSING_COUNTS[5] = '{15, 16, 17, 32, 33};
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -134,6 +135,8 @@ module tb_acq_intake;
     end
   end
 
+  logic abort_expected = 1'b0;
+
   typedef struct {
     longint     due;
     logic [3:0] tag;
@@ -155,7 +158,7 @@ module tb_acq_intake;
       run_end    = 0;
       drain_next = 0;
     end else begin
-      if (abort) begin
+      if (abort && !abort_expected) begin
         $display("TEST FAILED %s: unexpected abort", mnm_tb_pkg::test_name());
         $fatal(1, "abort");
       end
@@ -172,6 +175,16 @@ module tb_acq_intake;
           drains.push_back('{due: drain_next, tag: pass.pass_tag, lane: 8'(lane)});
           drain_next++;
         end
+      end
+      // An abort drops the lanes of every pass its mask names
+      if (abort) begin
+        drain_entry_t kept[$];
+        foreach (drains[index]) begin
+          if (!abort_mask[drains[index].tag]) begin
+            kept.push_back(drains[index]);
+          end
+        end
+        drains = kept;
       end
       pass_ready <= drains.size() < 600;
       drain <= '0;
@@ -202,17 +215,20 @@ module tb_acq_intake;
   } model_job_t;
 
   model_job_t       queued           [$];
+  int               jobs_pushed = 0;
   model_job_t       expected         [$];
   logic       [7:0] requested = 0;
   logic       [7:0] host_newest = 0;
   logic       [7:0] current = 0;
   int               records_seen = 0;
+  int               flush_cycles;
 
   function automatic void model_push(int tag, bit fresh, bit from_loop);
     model_job_t job;
     job.tag     = tag;
     job.fresh   = fresh;
     job.aborted = 1'b0;
+    jobs_pushed++;
     if (fresh) begin
       requested++;
       job.snapshot = requested;
@@ -250,27 +266,53 @@ module tb_acq_intake;
     host_newest = current;
   endfunction
 
-  // Order the queue as the dispatcher must, once every push of a step is in
-  function automatic void model_dispatch_all(int skip_running);
+  // An abort with flush ends the running job first and then every queued job
+  // in push order
+  function automatic void model_abort_flush(int running_tag);
+    foreach (queued[index]) begin
+      if (queued[index].tag == running_tag) begin
+        queued[index].aborted = 1'b1;
+        expected.push_back(queued[index]);
+      end
+    end
+    foreach (queued[index]) begin
+      if (queued[index].tag != running_tag) begin
+        queued[index].aborted = 1'b1;
+        expected.push_back(queued[index]);
+      end
+    end
+    queued.delete();
+    requested   = current;
+    host_newest = current;
+  endfunction
+
+  // Take the next job as the dispatcher must. A step that pushes while jobs
+  // run only relies on this where no capture can start before its last push.
+  function automatic void model_dispatch_one();
+    int pick;
+    pick = -1;
+    foreach (queued[index]) begin
+      if (pick < 0 && !queued[index].fresh && queued[index].snapshot == current) begin
+        pick = index;
+      end
+    end
+    if (pick < 0) begin
+      pick = 0;
+    end
+    if (queued[pick].fresh) begin
+      if (host_newest == current) begin
+        host_newest = queued[pick].snapshot;
+      end
+      current = queued[pick].snapshot;
+    end
+    expected.push_back(queued[pick]);
+    queued.delete(pick);
+  endfunction
+
+  // Order the queue once every push of a step is in
+  function automatic void model_dispatch_all();
     while (queued.size() != 0) begin
-      int pick;
-      pick = -1;
-      foreach (queued[index]) begin
-        if (pick < 0 && !queued[index].fresh && queued[index].snapshot == current) begin
-          pick = index;
-        end
-      end
-      if (pick < 0) begin
-        pick = 0;
-      end
-      if (queued[pick].fresh) begin
-        if (host_newest == current) begin
-          host_newest = queued[pick].snapshot;
-        end
-        current = queued[pick].snapshot;
-      end
-      expected.push_back(queued[pick]);
-      queued.delete(pick);
+      model_dispatch_one();
     end
   endfunction
 
@@ -281,6 +323,9 @@ module tb_acq_intake;
       tag = record.record[23:16];
       snapshot = record.record[71:64];
       records_seen++;
+      if (expected.size() == 0 && queued.size() != 0) begin
+        model_dispatch_one();
+      end
       if (expected.size() == 0) begin
         mnm_tb_pkg::error($sformatf("record of job %0h, none expected", tag));
       end else begin
@@ -362,6 +407,132 @@ module tb_acq_intake;
     host_capture = 1'b0;
   endtask
 
+  // A reacquisition job waits while count host jobs of the current snapshot
+  // pass it, and a host job with a fresh capture follows them. No capture
+  // may start before that push, or the case would not hold the wait.
+  task automatic pass_reacq(int count);
+    int unsigned captures_before;
+    host_capture_now();
+    host_push_job(8'h10, 1'b0);
+    offer(8'hD0, 1'b1);
+    captures_before = captures_seen;
+    for (int index = 1; index <= count; index++) begin
+      while (host_full) begin
+        @(negedge clk);
+      end
+      host_push_job(8'h10 + index, 1'b0);
+    end
+    while (host_full) begin
+      @(negedge clk);
+    end
+    mnm_tb_pkg::check(captures_seen == captures_before, $sformatf(
+                      "capture started while %0d host jobs passed", count));
+    host_push_job(8'h7E, 1'b1);
+    model_dispatch_all();
+    wait_records();
+  endtask
+
+  // A running job of the current snapshot and four queued jobs of newer
+  // snapshots, so that none is taken for the next search. The capture has
+  // ended by then, so only the jobs hold its snapshot.
+  task automatic queue_for_flush();
+    host_capture_now();
+    host_push_job(8'h40, 1'b0);
+    repeat (CAPTURE_CYCLES + 100) @(negedge clk);
+    offer(8'hC0, 1'b1);
+    host_push_job(8'h41, 1'b1);
+    offer(8'hC1, 1'b1);
+    host_push_job(8'h42, 1'b0);
+    @(negedge clk);
+  endtask
+
+  task automatic abort_flush_strobe();
+    abort_expected = 1'b1;
+    host_abort     = 1'b1;
+    host_flush     = 1'b1;
+  endtask
+
+  task automatic abort_flush_end();
+    host_abort = 1'b0;
+    host_flush = 1'b0;
+    host_push  = 1'b0;
+    model_abort_flush(8'h40);
+  endtask
+
+  // Cycles from the ACQ_ABORT strobe to the first cycle after its flush.
+  // The count only sets the range of the sweeps.
+  task automatic measure_flush(output int cycles);
+    queue_for_flush();
+    abort_flush_strobe();
+    @(negedge clk);
+    abort_flush_end();
+    cycles = 1;
+    while (u_dut.queue_flushing) begin
+      @(negedge clk);
+      cycles++;
+    end
+    wait_records();
+    abort_expected = 1'b0;
+    $display("tb_acq_intake: flush of four queued jobs ends %0d cycles after the strobe", cycles);
+  endtask
+
+  // A host push at offset 0 shares the cycle of the strobe and is flushed.
+  // Every later one is kept, and its job runs on the snapshot it names.
+  task automatic flush_with_push(int offset, bit fresh);
+    queue_for_flush();
+    abort_flush_strobe();
+    if (offset == 0) begin
+      host_job  = make_job(8'h43, fresh);
+      host_push = 1'b1;
+      model_push(8'h43, fresh, 1'b0);
+    end
+    @(negedge clk);
+    abort_flush_end();
+    if (offset > 0) begin
+      repeat (offset - 1) @(negedge clk);
+      mnm_tb_pkg::check(!host_full, $sformatf("queue full at offset %0d of a flush", offset));
+      host_job  = make_job(8'h43, fresh);
+      host_push = 1'b1;
+      model_push(8'h43, fresh, 1'b0);
+      @(negedge clk);
+      host_push = 1'b0;
+    end
+    model_dispatch_all();
+    wait_records();
+    abort_expected = 1'b0;
+  endtask
+
+  // A reacquisition offer from the given offset on is refused until the
+  // flush has ended, then taken and kept
+  task automatic flush_with_offer(int offset);
+    bit taken;
+    queue_for_flush();
+    abort_flush_strobe();
+    for (int step = 0;; step++) begin
+      if (step == offset) begin
+        post_job.valid = 1'b1;
+        post_job.job   = make_job(8'hC4, 1'b1);
+      end
+      #1;
+      if (step == 0) begin
+        mnm_tb_pkg::check(!post_ready, "offer taken in the cycle of the ACQ_ABORT strobe");
+      end
+      taken = post_job.valid && post_ready;
+      @(negedge clk);
+      if (step == 0) begin
+        abort_flush_end();
+      end
+      if (taken) begin
+        model_push(8'hC4, 1'b1, 1'b1);
+        post_job = '0;
+        break;
+      end
+    end
+    model_dispatch_all();
+    wait_records();
+    abort_expected = 1'b0;
+  endtask
+
   task automatic wait_records();
     int guard;
     guard = 0;
@@ -391,7 +562,7 @@ module tb_acq_intake;
     host_push_job(8'h04, 1'b1);
     host_push_job(8'h05, 1'b0);
     offer(8'h86, 1'b1);
-    model_dispatch_all(0);
+    model_dispatch_all();
     wait_records();
 
     // A host push and an offer in one cycle: the host job goes first
@@ -399,7 +570,7 @@ module tb_acq_intake;
     host_push_job(8'h11, 1'b0);
     offer(8'h87, 1'b1, 8'h12, 1'b1);
     offer(8'h88, 1'b1, 8'h13, 1'b0);
-    model_dispatch_all(0);
+    model_dispatch_all();
     wait_records();
 
     // Places: an offer needs two free places after any host push
@@ -415,7 +586,7 @@ module tb_acq_intake;
     offer(8'h8B, 1'b0, 8'h26, 1'b0);
     mnm_tb_pkg::check(host_full && int'(status.queue_level) == 8, $sformatf(
                       "queue level %0d with eight jobs", status.queue_level));
-    model_dispatch_all(0);
+    model_dispatch_all();
     wait_records();
 
     // At most four reacquisition jobs wait at a time
@@ -425,7 +596,7 @@ module tb_acq_intake;
       offer(8'h90 + index, 1'b1);
     end
     offer(8'h9F, 1'b0);
-    model_dispatch_all(0);
+    model_dispatch_all();
     wait_records();
 
     // No offer is taken in the two cycles after a host capture write
@@ -443,7 +614,7 @@ module tb_acq_intake;
     @(negedge clk);
     post_job = '0;
     host_push_job(8'h40, 1'b0);
-    model_dispatch_all(0);
+    model_dispatch_all();
     wait_records();
 
     // A flush ends the queued jobs of both sources in queue order while the
@@ -487,7 +658,7 @@ module tb_acq_intake;
     model_push(8'h61, 1'b0, 1'b0);
     @(negedge clk);
     host_push = 1'b0;
-    model_dispatch_all(0);
+    model_dispatch_all();
     wait_records();
 
     // A host job pushed in the cycle in which the flush acts is kept, and its
@@ -506,28 +677,30 @@ module tb_acq_intake;
     model_push(8'h63, 1'b1, 1'b0);
     @(negedge clk);
     host_push = 1'b0;
-    model_dispatch_all(0);
+    model_dispatch_all();
     wait_records();
 
     // A reacquisition job keeps its place ahead of a later fresh capture
-    // after more host jobs have passed it than twice the queue depth
-    host_capture_now();
-    host_push_job(8'h70, 1'b0);
-    offer(8'hD0, 1'b1);
-    for (int index = 0; index < 20; index++) begin
-      while (host_full) begin
-        @(negedge clk);
-      end
-      host_push_job(8'h64 + index, 1'b0);
+    // however many host jobs of the current snapshot have passed it
+    foreach (PASSING_COUNTS[index]) begin
+      pass_reacq(PASSING_COUNTS[index]);
     end
-    while (host_full) begin
-      @(negedge clk);
-    end
-    host_push_job(8'h78, 1'b1);
-    model_dispatch_all(0);
-    wait_records();
 
-    mnm_tb_pkg::check(records_seen == 60, $sformatf("%0d records, want 60", records_seen));
+    // ABORT with FLUSH against a host push and a reacquisition offer in
+    // each cycle from the strobe to the end of the flush. A host job of the
+    // current snapshot pushed after the flush may find it released, so its
+    // sweep stops at the last cycle of the flush.
+    measure_flush(flush_cycles);
+    for (int offset = 0; offset < flush_cycles; offset++) begin
+      flush_with_push(offset, 1'b0);
+    end
+    for (int offset = 0; offset <= flush_cycles; offset++) begin
+      flush_with_push(offset, 1'b1);
+      flush_with_offer(offset);
+    end
+
+    mnm_tb_pkg::check(records_seen == jobs_pushed, $sformatf(
+                      "%0d records for %0d jobs", records_seen, jobs_pushed));
     $display("tb_acq_intake: %0d records, %0d captures", records_seen, captures_seen);
     mnm_tb_pkg::finish();
   end

@@ -687,8 +687,8 @@ still in flight and a new FULL commit after it, reacquisition offers,
 counts and the record buffer under a stalled host), and the two job sources of the acquisition
 queue in `acq_intake` (overtaking, snapshot numbers, free places,
 refusals during a host capture and a flush, flushed jobs of both sources,
-a host push while flushed jobs are dropped and one as the flush acts, a
-reacquisition job passed by twenty host jobs),
+a host push and a reacquisition offer in every cycle of an ACQ_ABORT with
+FLUSH, and a reacquisition job passed by 15 to 33 host jobs),
 and the acquisition stop of sleep entry in `tb_acqctl_stop` (a running job
 with jobs queued, a capture running, and the stop swept across the end of
 a job, with the idle level checked in every cycle). Receiver time, epochs, PPS and timemarks across sleep are
@@ -723,7 +723,8 @@ capture, the acquisition job queue, the front end's sample FIFO and the
 tracking engine's context ownership with SymbiYosys on the shipped
 modules at reduced sizes, against an environment limited by `assume` to
 the interface rules. Each property is also written as concurrent SVA in
-`mnm_host_chk`, `mnm_loop_chk`, `mnm_acqctl_queue_chk`, `mnm_fe_chk`, the
+`mnm_host_chk`, `mnm_loop_chk`, `mnm_acqctl_queue_chk`,
+`mnm_acqctl_intake_chk`, `mnm_fe_chk`, the
 common FIFO checker `mnm_chk_fifo` or `mnm_trkeng_own_chk`, so every
 simulation that binds the checkers runs it.
 
@@ -733,7 +734,7 @@ simulation that binds the checkers runs it.
 | `host_rec_wptr` | WPTR moves only on a live OKAY, in issue order, bursts go to the next free record, never up to RPTR, and never from a stopped or disabled ring | as above, with responses allowed once AW is taken | BMC, depth 10 |
 | `host_rec_data` | every record reaches its FIFO as its source gave it, with SEQ, and leaves on W once, in order and unchanged | arbiter, two 2-slot FIFOs and the AXI master, 2 of 5 sources | BMC, depth 23 |
 | `loop_capture_prove` | no dump is lost, and dumps are queued once, in arrival order, within 24 cycles, after their slot is written | `mnm_loop_capture`, dumps at least 24 cycles apart | unbounded (PDR) |
-| `acq_queue_records` | every job pushed is waiting, running or ended, a job leaves the queue once and ends in one ACQ record, which the host takes in end order, no record is made into a full record queue, and ACQ_STOP ends with no job or record left | `mnm_acqctl` with a queue of 3 places, search cut out | unbounded (PDR) |
+| `acq_queue_records` | every job pushed is waiting, running or ended, a job leaves the queue once and ends in one ACQ record, which the host takes in end order, no record is made into a full record queue, ACQ_STOP ends with no job or record left, and the order stamps of the two queue heads never lie more than the reacquisition places apart | `mnm_acqctl` with a queue of 3 places, search cut out | unbounded (PDR) |
 | `acq_queue_order` | jobs of both sources leave the queue in push order, the host job first in a cycle with both, except that a host job with FRESH = 0 passes a reacquisition job whose capture has not started | as above | BMC, depth 15 |
 | `acq_queue_current` | a host job that passes a waiting reacquisition job names the current snapshot | as above | BMC, depth 15 |
 | `acq_queue_bound` | while a job waits, another leaves the queue at least every 18 cycles, with searches of 4 to 6 cycles and records taken within 1 cycle | as above, without watched jobs | BMC, depth 30 |
@@ -772,7 +773,9 @@ queue, an overtaking and flushed records in queue order within the depth of
 15, and `acq_queue_cover_bound` reaches a wait of 16 cycles within 30.
 The order, record, flush and stop properties also run in every simulation
 that binds `mnm_acqctl_queue_chk`, a scoreboard that holds a waiting job to
-8 cycles while no search runs and the record queue is empty.
+8 cycles while no search runs and the record queue is empty. The stamp
+window and the refusal of reacquisition jobs during a flush run in
+`mnm_acqctl_intake_chk`.
 
 The sample FIFO proofs run in SymbiYosys's multiclock mode, in which each
 clock may rise at any step of the global clock, so they hold for any rate
