@@ -103,7 +103,8 @@ same properties are bound as SVA in ``mnm_fe_chk`` and ``mnm_chk_fifo``.
 
 The proofs of the acquisition job queue are listed below. Each runs
 ``mnm_acqctl`` with a queue of 3 places and the search cut out, and each
-property is also an assertion of ``mnm_acqctl_queue_chk``.
+property is also an assertion of ``mnm_acqctl_queue_chk`` or
+``mnm_acqctl_intake_chk``.
 
 ===================== ================= ==========================================
 Proof                 Mode              Property
@@ -117,8 +118,8 @@ Proof                 Mode              Property
                                         snapshot
 ``acq_queue_bound``   BMC, depth 30     a job leaves the queue at least every
                                         18 cycles while one waits
-``acq_queue_flush``   BMC, depth 20     a job queued at a flush ends aborted,
-                                        and a later job is kept (undecided)
+``acq_queue_flush``   unbounded (PDR)   a job queued at a flush ends aborted,
+                                        in push order, and a later job is kept
 ===================== ================= ==========================================
 
 The proof of the tracking engine's context ownership runs on ``mnm_trkeng``

@@ -9,8 +9,7 @@ cover_bound fv_cover_bound
 
 [options]
 records: mode prove
-flush: mode bmc
-flush: depth 20
+flush: mode prove
 order: mode bmc
 order: depth 15
 current: mode bmc
@@ -24,7 +23,7 @@ cover_bound: depth 30
 
 [engines]
 records: abc pdr
-flush: abc bmc3
+flush: abc pdr
 order: abc bmc3
 current: abc bmc3
 bound: abc bmc3

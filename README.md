@@ -738,7 +738,7 @@ simulation that binds the checkers runs it.
 | `acq_queue_order` | jobs of both sources leave the queue in push order, the host job first in a cycle with both, except that a host job with FRESH = 0 passes a reacquisition job whose capture has not started | as above | BMC, depth 15 |
 | `acq_queue_current` | a host job that passes a waiting reacquisition job names the current snapshot | as above | BMC, depth 15 |
 | `acq_queue_bound` | while a job waits, another leaves the queue at least every 18 cycles, with searches of 4 to 6 cycles and records taken within 1 cycle | as above, without watched jobs | BMC, depth 30 |
-| `acq_queue_flush` | a job queued or taken for the next search when a flush acts ends aborted, and a job pushed later is never dropped or cancelled by it (undecided) | as above | BMC, depth 20 |
+| `acq_queue_flush` | a job queued or taken for the next search when a flush acts ends aborted, no job leaves the queue ahead of an earlier flushed job, and a job pushed later is never dropped or cancelled by the flush | as above | unbounded (PDR) |
 | `sample_fifo_fifo4`, `sample_fifo_fifo8` | a watched entry leaves once, in its place and unchanged, nothing is popped that was not written, no push into a full FIFO, the read level never above the entries held | `mnm_async_fifo` of 4 entries of 2 bits and of the shipped 8 entries of 5 bits, both clocks and both resets free | unbounded (k-induction, depth 24) |
 | `sample_fifo_slots` | entries leave only at slots or in a discard after a jump, each slot delivers the popped entry unchanged or is counted once in FE_GAPS, popping starts with four entries held, a running slot that pops nothing starts a refill, and the FIFO order above | `mnm_fe` with the shipped FIFO, both clocks and both resets free, a slot every five core cycles, any slot a jump | unbounded (k-induction, depth 36) |
 | `trkeng_prove` | a context is held by one engine at a time, from the read of its word 0 to the write of its last word, every access lies inside the hold, a fetch starts only on a context that is written back, none is held at a block start, write-back gives every word back in order, a FULL or RATE commit is taken once by the fetch of its channel within the block it was armed for, PENDING and DONE follow the commit, and a propagation read or write never meets an engine's hold | `mnm_trkeng` at 4 channels, code NCO outputs, context words, block numbers and RAM contents free, both engines idle at every processed block boundary (assumed, see below) | unbounded (k-induction, 12 steps) |
@@ -881,8 +881,8 @@ periods.
 
 The items below are open. Tests marked `known` in the lists run in CI and
 are reported without failing it. No test is marked `known`, no cover
-point is listed as a known miss, and one proof (`acq_queue_flush`) is
-marked `known` in `dv/formal/proofs.list`.
+point is listed as a known miss, and no proof is marked `known` in
+`dv/formal/proofs.list`.
 
 - Duty cycling needs settled loops. With the reset PLL gains (damping
   0.215) the filter frequency is still about 2 Hz off after 500 ms of
@@ -1005,30 +1005,23 @@ marked `known` in `dv/formal/proofs.list`.
   slot stage unproved, and take receiver time as an 8-bit count, so a
   jump comes from a set or the wrap at 256.
 - The acquisition queue proofs cut the search out and run at a queue of 3
-  places. Only `acq_queue_records` is unbounded. The order, snapshot and
-  bound proofs are bounded (depths 15, 15 and 30), because PDR had not
-  closed them after 10 to 25 minutes, so they cover every trace of that
-  length from reset but not every state of the queue. The bound holds for
-  searches of 4 to 6 cycles and a host that takes each ACQ record within
-  one cycle. The environment leaves out resets after the first cycle, the
-  snapshot unit's timing (its status bits are free), ACQ power and every
-  job field but the mode, FRESH and two tag bits. The rule that a host job
-  with FRESH = 0 names the newest host or started snapshot is checked by
-  the tests, not proved. A failing queue proof ends in ERROR, not FAIL,
-  because `yosys-witness` cannot convert ABC's trace of this wrapper. The
-  log gives the failing output and frame, and an smtbmc run of the same
-  task gives the trace. `acq_queue_cover_bound` needs smtbmc to step 29
-  and took 16 minutes on a loaded machine, past the 5 minutes aimed at
-  for one proof.
-- `acq_queue_flush` is undecided. On the fixed queue its BMC found no
-  failure to step 16 and was not run to depth 20, because each step
-  doubles the run time (step 16 ended after 20 minutes on a loaded
-  machine). Before the fix it failed at step 15, where a host job with
-  FRESH = 0 pushed during a flush overtook a flushed reacquisition job and
-  was dropped in its place, and at step 18 on the kept-job property, where
-  the push-order stamps wrapped after host jobs had passed a waiting
-  reacquisition job. The planted fault of a promote that ignores the
-  cancel of the next job fails it at step 11.
+  places. Only `acq_queue_records` and `acq_queue_flush` are unbounded.
+  PDR closed `acq_queue_flush` in 138 s of CPU time (68 minutes of wall
+  time on a loaded machine). The order, snapshot and bound proofs are
+  bounded (depths 15, 15 and 30), because PDR had not closed them after 10
+  to 25 minutes, so they cover every trace of that length from reset but
+  not every state of the queue. The bound holds for searches of 4 to 6
+  cycles and a host that takes each ACQ record within one cycle. The
+  environment leaves out resets after the first cycle, the snapshot unit's
+  timing (its status bits are free), ACQ power and every job field but the
+  mode, FRESH and two tag bits. The rule that a host job with FRESH = 0
+  names the newest host or started snapshot is checked by the tests, not
+  proved. A failing queue proof ends in ERROR, not FAIL, because
+  `yosys-witness` cannot convert ABC's trace of this wrapper. The log
+  gives the failing output and frame, and an smtbmc run of the same task
+  gives the trace. `acq_queue_cover_bound` needs smtbmc to step 29 and
+  took 16 minutes on a loaded machine, past the 5 minutes aimed at for one
+  proof.
 - `trkeng_prove` assumes that both engines are idle at every block
   boundary that starts processing, which holds only because a block's
   channels fit in the time between block ends. No formal proof of that
