@@ -1006,22 +1006,22 @@ point is listed as a known miss, and no proof is marked `known` in
   jump comes from a set or the wrap at 256.
 - The acquisition queue proofs cut the search out and run at a queue of 3
   places. Only `acq_queue_records` and `acq_queue_flush` are unbounded.
-  PDR closed `acq_queue_flush` in 138 s of CPU time (68 minutes of wall
-  time on a loaded machine). The order, snapshot and bound proofs are
-  bounded (depths 15, 15 and 30), because PDR had not closed them after 10
-  to 25 minutes, so they cover every trace of that length from reset but
-  not every state of the queue. The bound holds for searches of 4 to 6
-  cycles and a host that takes each ACQ record within one cycle. The
-  environment leaves out resets after the first cycle, the snapshot unit's
-  timing (its status bits are free), ACQ power and every job field but the
-  mode, FRESH and two tag bits. The rule that a host job with FRESH = 0
-  names the newest host or started snapshot is checked by the tests, not
-  proved. A failing queue proof ends in ERROR, not FAIL, because
-  `yosys-witness` cannot convert ABC's trace of this wrapper. The log
-  gives the failing output and frame, and an smtbmc run of the same task
-  gives the trace. `acq_queue_cover_bound` needs smtbmc to step 29 and
-  took 16 minutes on a loaded machine, past the 5 minutes aimed at for one
-  proof.
+  PDR closed `acq_queue_flush` in 126 s (`dv/formal/run.sh` of `make
+  formal`, queue proofs one at a time). The order, snapshot and bound
+  proofs are bounded (depths 15, 15 and 30), because PDR had not closed
+  them after 10 to 25 minutes, so they cover every trace of that length
+  from reset but not every state of the queue. The bound holds for
+  searches of 4 to 6 cycles and a host that takes each ACQ record within
+  one cycle. The environment leaves out resets after the first cycle, the
+  snapshot unit's timing (its status bits are free), ACQ power and every
+  job field but the mode, FRESH and two tag bits. The rule that a host job
+  with FRESH = 0 names the newest host or started snapshot is checked by
+  the tests, not proved. A failing queue proof ends in ERROR, not FAIL,
+  because `yosys-witness` cannot convert ABC's trace of this wrapper. The
+  log gives the failing output and frame, and an smtbmc run of the same
+  task gives the trace. `acq_queue_cover_bound` needs smtbmc to step 29.
+  It took 229 s in the same run and 16 minutes on a loaded machine, past
+  the 5 minutes aimed at for one proof.
 - `trkeng_prove` assumes that both engines are idle at every block
   boundary that starts processing, which holds only because a block's
   channels fit in the time between block ends. No formal proof of that
