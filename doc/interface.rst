@@ -969,10 +969,11 @@ Software should give its own jobs tags below 0x80.
 The queue takes a reacquisition job under the rules of Section 8.2, with
 more limits. It is accepted only while at least two places remain free
 after any host push of the same cycle and fewer than four reacquisition
-jobs are queued, and it is refused while an ACQ_ABORT with FLUSH is being
-carried out and in the two cycles after an accepted SNAP_CTRL write with
-CAPTURE = 1. The free places let a JOB_PUSH that was checked against the
-queue level one cycle earlier still find room. A refused offer is counted in
+jobs are queued. It is refused from the cycle after an accepted ACQ_ABORT
+write with FLUSH = 1 until the jobs it flushes have ended, and in the two
+cycles after an accepted SNAP_CTRL write with CAPTURE = 1. The free places
+let a JOB_PUSH that was checked against the queue level one cycle earlier
+still find room. A refused offer is counted in
 REACQ_REFUSED, and the job stays pending. A job taken is counted in
 REACQ_PUSHED and is no longer pending. A pending job is dropped, and
 counted in REACQ_CANCELLED, at the first dump of a new generation of its
@@ -1046,8 +1047,9 @@ Replay reads samples from the snapshot at one per cycle. A pass may start
 before the capture has written its samples and then waits for them. The
 snapshot is *valid* once its capture has started and until its SNAP power
 is released. Power is released when no queued or running job uses the
-snapshot, no capture is running and SNAP_CTRL.RETAIN is 0, so a capture
-that no job needs any more still runs to its end.
+snapshot, no capture is running, no flush is being carried out (Section
+8.10) and SNAP_CTRL.RETAIN is 0, so a capture that no job needs any more
+still runs to its end.
 
 8.2 Jobs
 --------
@@ -1067,7 +1069,9 @@ job counts as the newest only once its capture starts, so host jobs pushed
 while it waits keep using the current snapshot.
 
 Jobs run in push order, except that a job waiting for a fresh capture is
-overtaken by every queued job that uses the current snapshot. A capture
+overtaken by every queued job that uses the current snapshot, however many
+there are. No job overtakes another while a flush is being carried out
+(Section 8.10). A capture
 starts only when no running or queued job uses the current snapshot, so a
 job never searches samples other than those of the snapshot it names.
 Captures start in the order in which their jobs were pushed. When a host
@@ -1101,6 +1105,16 @@ Passes follow one another with no idle cycle within a step, and from
 one exhaustive job to the next. Each pass in flight carries its own *pass
 tag*. A pass that is *flushed by pass tag* is dropped wherever it is in
 the correlator, and none of its cells enters a list.
+
+To keep passes going from one exhaustive job to the next, the head of the
+queue is *taken for the next search* while the running job still drains.
+This happens once the running job has offered its last pass to the
+correlator, if the running job and the head are both exhaustive, the head
+has FRESH = 0, names the snapshot of the running job and passes the checks
+of Section 8.2, and no abort is waiting. The job taken starts its passes
+at once and counts its cycles from that cycle. It becomes the running job
+when the running job ends, and until then it still counts in the queue
+level. No job is taken next to a two-step or fold job.
 
 An exhaustive job (mode 0) searches bins i = 0 to B - 1, where B is
 JOB_BINS, with Doppler word D_i = JOB_DOPPLER + (i - floor(B / 2)) x
@@ -1348,17 +1362,51 @@ step at factor 2 never passed and 2 if its fine step failed.
 8.10 Abort
 ----------
 
-An abort (ACQ_ABORT) ends the running job, with the status aborted, within
-64 cycles, unless the job ends first. Its in-flight lanes are flushed by
-pass tag, and the next job starts in the following cycle. With FLUSH,
-every queued job also ends aborted, in queue order. The record of an
-aborted job gives the step and factor that were running and the list of
-that step as it stood when the abort took effect. Its phase, bin, energies
-and SEGMENTS depend on the cycle of the abort and are not predicted by
-the model. An abort that arrives while a list is being tested or an
-extension bin checked waits for the test, at most three cycles, so that
-a test that starts another step takes effect first and the record gives
-the step that it started.
+An abort (ACQ_ABORT with ABORT = 1) ends the running job, with the status
+aborted, within 64 cycles, unless the job ends first. Its in-flight lanes
+are flushed by pass tag, and the next job starts in the following cycle.
+The record of an aborted job gives the step and factor that were running
+and the list of that step as it stood when the abort took effect. Its
+phase, bin and energies depend on the cycle of the abort and are not
+predicted by the model. SEGMENTS is 0 for an exhaustive job and depends on
+the cycle of the abort in the other modes. An abort that arrives while a
+list is being tested or an extension bin checked waits for the test, at
+most three cycles, so that a test that starts another step takes effect
+first and the record gives the step that it started.
+
+A flush (FLUSH = 1) acts in the second cycle after the ACQ_ABORT write is
+accepted. Every job that is queued or taken for the next search in that
+cycle ends aborted. The job taken for the next search ends first and the
+queued jobs follow in push order, because no job overtakes another until
+all of them have ended. With ABORT = 1 their records follow that of the
+running job. With ABORT = 0 the running job goes on to its own end, and
+the queued jobs end without waiting for it. If a job was taken for the
+next search, that job ends only after the running job, and the queued
+jobs after it.
+
+A flushed job ends, and frees its place in the queue, in the cycle in
+which its ACQ record is made. A JOB_PUSH against a queue that is still
+full of flushed jobs is therefore refused (Section 11). Reacquisition jobs
+are refused from the cycle after the ACQ_ABORT write until every flushed
+job has ended (Section 7.11). A host job pushed after the write is kept,
+and it runs normally even if it is pushed while flushed jobs are still
+being ended. The snapshot numbers that flushed jobs asked for are given
+again if their captures have not started. Kept jobs name their snapshots
+by the rules of Section 8.2 with the current snapshot as the newest, so
+the first kept job with FRESH = 1 asks for the number after that of the
+current snapshot. The current snapshot is held until the flushed jobs have
+ended (Section 8.1).
+
+The record of a flushed job gives the fields below. Every other field is 0.
+
+=============== ============================= =============================
+Field           Job taken for the next search Queued job
+=============== ============================= =============================
+status          aborted                       aborted
+TAG             tag of the job                tag of the job
+snapshot number snapshot the job names        snapshot the job names
+cycles used     cycles since it was taken     0
+=============== ============================= =============================
 
 8.11 Budget
 -----------
@@ -2799,6 +2847,9 @@ abort against the end of a job    the job that ends first wins, and the
 in the same cycle                 abort then applies to nothing and is
                                   ignored, so every job has one record
 abort with no job running         ignored (FLUSH still empties the queue)
+JOB_PUSH or reacquisition job     a job pushed after the ACQ_ABORT write is
+against ACQ_ABORT with FLUSH      kept, and reacquisition jobs are refused
+                                  until the flushed jobs have ended
 abort during a coarse, fine,      the job ends aborted within 64 cycles
 group or resolution step          with the step and factor running
 abort during a test that starts   the test takes effect first, and the

@@ -16,8 +16,10 @@ module mnm_acqctl_intake
     input  acq_job_req_t                     post_acq_job,
     output logic                             acq_post_job_ready,
     input  logic                             host_acq_capture,
+    input  logic                             host_acq_flush,
     input  logic                             host_capture_q,
     input  logic                             flush_strobe_q,
+    input  logic                             flush_active,
     input  logic                             snap_at_time,
     input  rxtime_t                          snap_time,
     input  logic                             snap_capturing,
@@ -43,6 +45,7 @@ module mnm_acqctl_intake
     output logic                             head_static_ok,
     output logic                             head_captured,
     output logic                             head_snapshot_ok,
+    output logic                             queue_uses_current,
     output context_t                         head_context
 );
 
@@ -51,9 +54,12 @@ module mnm_acqctl_intake
   // reacquisition jobs
   localparam int unsigned REACQ_DEPTH = QUEUE_DEPTH < 5 ? QUEUE_DEPTH - 1 : 4;
   localparam int unsigned REACQ_LEVEL_W = $clog2(REACQ_DEPTH + 1);
-  localparam int unsigned STAMP_W = $clog2(QUEUE_DEPTH + 1) + 1;
+  localparam int unsigned STAMP_W = REACQ_LEVEL_W + 1;
 
-  // Queue entry with its push order, to keep fresh captures in push order
+  // Queue entry with the count of reacquisition jobs pushed before it, to
+  // keep fresh captures in push order. A push count would wrap while host
+  // jobs overtake a waiting reacquisition job, but this count differs by at
+  // most REACQ_DEPTH between the two heads.
   typedef struct packed {
     logic [STAMP_W-1:0] stamp;
     queued_job_t        entry;
@@ -61,6 +67,8 @@ module mnm_acqctl_intake
 
   // Snapshots
   snapshot_id_t                       newest_id_q;
+  snapshot_id_t                       newest_base;
+  snapshot_id_t                       host_base;
   snapshot_id_t                       current_id_q;
   logic                               current_exists_q;
   logic                               capture_sent_q;
@@ -101,7 +109,11 @@ module mnm_acqctl_intake
   // Snapshot numbers
   // ---------------------------------------------------------------------------
   // A job is tagged at push with the snapshot it searches. A flush drops every
-  // queued job, so captures asked for by queued jobs are forgotten.
+  // queued job, so captures asked for by queued jobs are forgotten. A job
+  // pushed as the flush acts is kept, so it is tagged as if after the flush.
+  assign newest_base = flush_strobe_q ? current_id_q : newest_id_q;
+  assign host_base   = flush_strobe_q ? current_id_q : host_newest_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       newest_id_q      <= '0;
@@ -110,10 +122,8 @@ module mnm_acqctl_intake
     end else begin
       if (host_capture_q) begin
         newest_id_q <= newest_id_q + 1'b1;
-      end else if (flush_strobe_q) begin
-        newest_id_q <= current_id_q;
       end else begin
-        newest_id_q <= newest_id_q + snapshot_id_t'(queue_push && host_acq_job.fresh_capture)
+        newest_id_q <= newest_base + snapshot_id_t'(queue_push && host_acq_job.fresh_capture)
             + snapshot_id_t'(reacq_push);
       end
 
@@ -135,10 +145,10 @@ module mnm_acqctl_intake
       host_newest_q <= '0;
     end else if (host_capture_q) begin
       host_newest_q <= newest_id_q + 1'b1;
+    end else if (queue_push && host_acq_job.fresh_capture) begin
+      host_newest_q <= newest_base + 1'b1;
     end else if (flush_strobe_q) begin
       host_newest_q <= current_id_q;
-    end else if (queue_push && host_acq_job.fresh_capture) begin
-      host_newest_q <= newest_id_q + 1'b1;
     end else if (job_capture && select_q && host_newest_q == current_id_q) begin
       host_newest_q <= queue_head.snapshot_id;
     end
@@ -183,22 +193,25 @@ module mnm_acqctl_intake
   assign queue_push = host_acq_push;
   assign queue_in = '{
           job: host_acq_job,
-          snapshot_id: host_acq_job.fresh_capture ? newest_id_q + 1'b1 : host_newest_q
+          snapshot_id: host_acq_job.fresh_capture ? newest_base + 1'b1 : host_base
       };
   assign host_in = '{stamp: stamp_q, entry: queue_in};
 
   // A reacquisition job leaves two places free, so a host push checked
-  // against the old level still finds room. It waits out a flush and a host
-  // capture, whose snapshot numbers it would otherwise take.
-  assign acq_post_job_ready = reacq_ready && !queue_blocked && !host_acq_capture && !host_capture_q && !pwr_acq_stop
+  // against the old level still finds room. It waits out a host capture,
+  // whose snapshot number it would otherwise take, and a flush from the
+  // cycle of its strobe, so that every job taken after the ACQ_ABORT write
+  // is kept.
+  assign acq_post_job_ready = reacq_ready && !queue_blocked && !host_acq_flush && !host_acq_capture && !host_capture_q
+      && !pwr_acq_stop
       && jobs_waiting + QUEUE_LEVEL_W'(host_acq_push) <= QUEUE_LEVEL_W'(QUEUE_DEPTH - 2);
   assign reacq_push = post_acq_job.valid && acq_post_job_ready;
   assign reacq_in = '{
-          stamp: stamp_q + STAMP_W'(queue_push),
+          stamp: stamp_q,
           entry: '{
               job: post_acq_job.job,
               snapshot_id:
-              newest_id_q
+              newest_base
               + 1'b1 +
               snapshot_id_t
               '(
@@ -210,8 +223,8 @@ module mnm_acqctl_intake
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stamp_q <= '0;
-    end else begin
-      stamp_q <= stamp_q + STAMP_W'(queue_push) + STAMP_W'(reacq_push);
+    end else if (reacq_push) begin
+      stamp_q <= stamp_q + 1'b1;
     end
   end
 
@@ -247,9 +260,11 @@ module mnm_acqctl_intake
 
   // A reacquisition job is overtaken by host jobs of the current snapshot,
   // and otherwise the older job goes first. The choice holds once a capture
-  // has started for the head.
+  // has started for the head. While a flush drops jobs no job overtakes,
+  // because a host job pushed after the flush would be dropped in the place
+  // of a flushed one.
   assign host_uses_current = !host_head.entry.job.fresh_capture && current_exists_q
-      && host_head.entry.snapshot_id == current_id_q;
+      && host_head.entry.snapshot_id == current_id_q && !flush_active;
   assign host_older = reacq_head.stamp - host_head.stamp < STAMP_W'(1 << (STAMP_W - 1));
   assign select_next = head_captured_q ? select_q :
       reacq_valid && !(host_valid && (host_uses_current || host_older));
@@ -327,6 +342,13 @@ module mnm_acqctl_intake
   // requested, being captured, or captured and not yet released.
   assign head_snapshot_ok = current_exists_q && queue_head.snapshot_id == current_id_q
       && (capture_sent_q || snap_capturing || snap_valid);
+
+  // Snapshot numbers never decrease along either FIFO outside a flush, so a
+  // queued job uses the current snapshot only if one of the two heads does.
+  // Both heads are read because the selected one lags a pop by a cycle.
+  assign queue_uses_current = current_exists_q
+      && ((host_valid && host_head.entry.snapshot_id == current_id_q)
+          || (reacq_valid && reacq_head.entry.snapshot_id == current_id_q));
 
   assign head_context = '{
           entry: queue_head,

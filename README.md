@@ -755,7 +755,9 @@ declares loss of lock, a DISABLE of a lost, synchronized channel with dumps
 still in flight and a new FULL commit after it, reacquisition offers,
 counts and the record buffer under a stalled host), and the two job sources of the acquisition
 queue in `acq_intake` (overtaking, snapshot numbers, free places,
-refusals during a host capture and a flush, flushed jobs of both sources),
+refusals during a host capture and a flush, flushed jobs of both sources,
+a host push and a reacquisition offer in every cycle of an ACQ_ABORT with
+FLUSH, and a reacquisition job passed by 15 to 33 host jobs),
 and the acquisition stop of sleep entry in `tb_acqctl_stop` (a running job
 with jobs queued, a capture running, and the stop swept across the end of
 a job, with the idle level checked in every cycle). Receiver time, epochs, PPS and timemarks across sleep are
@@ -790,7 +792,8 @@ capture, the acquisition job queue, the front end's sample FIFO and the
 tracking engine's context ownership with SymbiYosys on the shipped
 modules at reduced sizes, against an environment limited by `assume` to
 the interface rules. Each property is also written as concurrent SVA in
-`mnm_host_chk`, `mnm_loop_chk`, `mnm_acqctl_queue_chk`, `mnm_fe_chk`, the
+`mnm_host_chk`, `mnm_loop_chk`, `mnm_acqctl_queue_chk`,
+`mnm_acqctl_intake_chk`, `mnm_fe_chk`, the
 common FIFO checker `mnm_chk_fifo` or `mnm_trkeng_own_chk`, so every
 simulation that binds the checkers runs it.
 
@@ -800,11 +803,11 @@ simulation that binds the checkers runs it.
 | `host_rec_wptr` | WPTR moves only on a live OKAY, in issue order, bursts go to the next free record, never up to RPTR, and never from a stopped or disabled ring | as above, with responses allowed once AW is taken | BMC, depth 10 |
 | `host_rec_data` | every record reaches its FIFO as its source gave it, with SEQ, and leaves on W once, in order and unchanged | arbiter, two 2-slot FIFOs and the AXI master, 2 of 5 sources | BMC, depth 23 |
 | `loop_capture_prove` | no dump is lost, and dumps are queued once, in arrival order, within 24 cycles, after their slot is written | `mnm_loop_capture`, dumps at least 24 cycles apart | unbounded (PDR) |
-| `acq_queue_records` | every job pushed is waiting, running or ended, a job leaves the queue once and ends in one ACQ record, which the host takes in end order, no record is made into a full record queue, and ACQ_STOP ends with no job or record left | `mnm_acqctl` with a queue of 3 places, search cut out | unbounded (PDR) |
+| `acq_queue_records` | every job pushed is waiting, running or ended, a job leaves the queue once and ends in one ACQ record, which the host takes in end order, no record is made into a full record queue, ACQ_STOP ends with no job or record left, and the order stamps of the two queue heads never lie more than the reacquisition places apart | `mnm_acqctl` with a queue of 3 places, search cut out | unbounded (PDR) |
 | `acq_queue_order` | jobs of both sources leave the queue in push order, the host job first in a cycle with both, except that a host job with FRESH = 0 passes a reacquisition job whose capture has not started | as above | BMC, depth 15 |
 | `acq_queue_current` | a host job that passes a waiting reacquisition job names the current snapshot | as above | BMC, depth 15 |
 | `acq_queue_bound` | while a job waits, another leaves the queue at least every 18 cycles, with searches of 4 to 6 cycles and records taken within 1 cycle | as above, without watched jobs | BMC, depth 30 |
-| `acq_queue_flush` | a job queued or taken for the next search when a flush acts ends aborted (known failure) | as above | BMC, depth 20 |
+| `acq_queue_flush` | a job queued or taken for the next search when a flush acts ends aborted, no job leaves the queue ahead of an earlier flushed job, and a job pushed later is never dropped or cancelled by the flush | as above | unbounded (PDR) |
 | `sample_fifo_fifo4`, `sample_fifo_fifo8` | a watched entry leaves once, in its place and unchanged, nothing is popped that was not written, no push into a full FIFO, the read level never above the entries held | `mnm_async_fifo` of 4 entries of 2 bits and of the shipped 8 entries of 5 bits, both clocks and both resets free | unbounded (k-induction, depth 24) |
 | `sample_fifo_slots` | entries leave only at slots or in a discard after a jump, each slot delivers the popped entry unchanged or is counted once in FE_GAPS, popping starts with four entries held, a running slot that pops nothing starts a refill, and the FIFO order above | `mnm_fe` with the shipped FIFO, both clocks and both resets free, a slot every five core cycles, any slot a jump | unbounded (k-induction, depth 36) |
 | `trkeng_prove` | a context is held by one engine at a time, from the read of its word 0 to the write of its last word, every access lies inside the hold, a fetch starts only on a context that is written back, none is held at a block start, write-back gives every word back in order, a FULL or RATE commit is taken once by the fetch of its channel within the block it was armed for, PENDING and DONE follow the commit, and a propagation read or write never meets an engine's hold | `mnm_trkeng` at 4 channels, code NCO outputs, context words, block numbers and RAM contents free, both engines idle at every processed block boundary (assumed, see below) | unbounded (k-induction, 12 steps) |
@@ -837,10 +840,11 @@ record hand-over. `acq_queue_cover` reaches a host and a reacquisition push
 of both watched jobs in one cycle, the sleep stop with both queued, a full
 queue, an overtaking and flushed records in queue order within the depth of
 15, and `acq_queue_cover_bound` reaches a wait of 16 cycles within 30.
-The order, record and stop properties also run in every simulation that
-binds `mnm_acqctl_queue_chk`, a scoreboard that holds a waiting job to 8
-cycles while no search runs and the record queue is empty. The flush
-property of `acq_queue_flush` has no simulation assertion yet.
+The order, record, flush and stop properties also run in every simulation
+that binds `mnm_acqctl_queue_chk`, a scoreboard that holds a waiting job to
+8 cycles while no search runs and the record queue is empty. The stamp
+window and the refusal of reacquisition jobs during a flush run in
+`mnm_acqctl_intake_chk`.
 
 The sample FIFO proofs run in SymbiYosys's multiclock mode, in which each
 clock may rise at any step of the global clock, so they hold for any rate
@@ -946,8 +950,8 @@ periods.
 
 The items below are open. Tests marked `known` in the lists run in CI and
 are reported without failing it. No test is marked `known`, no cover
-point is listed as a known miss, and one proof (`acq_queue_flush`) is
-marked `known` in `dv/formal/proofs.list`.
+point is listed as a known miss, and no proof is marked `known` in
+`dv/formal/proofs.list`.
 
 - Duty cycling needs settled loops. With the reset PLL gains (damping
   0.215) the filter frequency is still about 2 Hz off after 500 ms of
@@ -1080,10 +1084,12 @@ marked `known` in `dv/formal/proofs.list`.
   slot stage unproved, and take receiver time as an 8-bit count, so a
   jump comes from a set or the wrap at 256.
 - The acquisition queue proofs cut the search out and run at a queue of 3
-  places. Only `acq_queue_records` is unbounded. The order, snapshot and
-  bound proofs are bounded (depths 15, 15 and 30), because PDR had not
-  closed them after 10 to 25 minutes, so they cover every trace of that
-  length from reset but not every state of the queue. The bound holds for
+  places. Only `acq_queue_records` and `acq_queue_flush` are unbounded.
+  PDR closed `acq_queue_flush` in 126 s (`dv/formal/run.sh` of `make
+  formal`, queue proofs one at a time). The order, snapshot and bound
+  proofs are bounded (depths 15, 15 and 30), because PDR had not closed
+  them after 10 to 25 minutes, so they cover every trace of that length
+  from reset but not every state of the queue. The bound holds for
   searches of 4 to 6 cycles and a host that takes each ACQ record within
   one cycle. The environment leaves out resets after the first cycle, the
   snapshot unit's timing (its status bits are free), ACQ power and every
@@ -1092,23 +1098,9 @@ marked `known` in `dv/formal/proofs.list`.
   the tests, not proved. A failing queue proof ends in ERROR, not FAIL,
   because `yosys-witness` cannot convert ABC's trace of this wrapper. The
   log gives the failing output and frame, and an smtbmc run of the same
-  task gives the trace. `acq_queue_cover_bound` needs smtbmc to step 29
-  and took 16 minutes on a loaded machine, past the 5 minutes aimed at
-  for one proof.
-- `acq_queue_flush` fails at step 15: a job queued when ACQ_ABORT with
-  FLUSH acts can end other than aborted, against Section 8.10. In the
-  trace two reacquisition jobs are queued when the flush acts, and a host
-  job with FRESH = 0 is pushed while the first is dropped. It names the
-  current snapshot, so it overtakes the second reacquisition job and is
-  dropped in its place. The flushed reacquisition job then leaves the
-  queue normally, and the host job pushed after the flush ends aborted.
-  A fix (no overtaking while flushed jobs are ended) was written but not
-  verified in time and is not in this tree. Reading the same logic also
-  showed that the intake orders its two queues by a push stamp that
-  wraps after 16 pushes, so once 16 host jobs have passed a waiting
-  reacquisition job a later fresh host job can look older than it and
-  start its capture first, against Section 8.2. No test or proof reaches
-  that case yet.
+  task gives the trace. `acq_queue_cover_bound` needs smtbmc to step 29.
+  It took 229 s in the same run and 16 minutes on a loaded machine, past
+  the 5 minutes aimed at for one proof.
 - `trkeng_prove` assumes that both engines are idle at every block
   boundary that starts processing, which holds only because a block's
   channels fit in the time between block ends. No formal proof of that
