@@ -1128,6 +1128,218 @@ def command_job(args):
 
 
 # ------------------------------------------------------------------------------
+# Job order testbench files
+# ------------------------------------------------------------------------------
+
+ORDER_KINDS = ("capture", "host", "reacq", "timed", "flush", "abort", "started", "idle")
+
+
+def reacq_job(fields, tag):
+    """A reacquisition job as the loop unit forms it: exhaustive, FRESH = 1."""
+    job = job_from(fields, tag)
+    job.mode = MODE_EXHAUSTIVE
+    job.fresh = True
+    job.fold_ratio = 0
+    return job
+
+
+def load_order_case(path):
+    """Skies, one per snapshot number in turn, and rounds of queue steps.
+
+    A round line starts a round, which begins from reset. With offsets=a,b
+    its steps up to the end line are repeated once for each offset, which
+    places the push of the timed line that many cycles after the flush
+    before it (before the flush when negative).
+    """
+    sky_lines = []
+    rounds = []
+    body = None
+    offsets = None
+    for kind, fields, where in read_case(path):
+        if kind == "sky":
+            sky_lines.append((fields, []))
+        elif kind == "sat":
+            if not sky_lines:
+                raise ValueError(f"{where}: satellite before the first sky line")
+            sky_lines[-1][1].append(satellite_from(fields))
+        elif kind == "round":
+            if body is not None:
+                raise ValueError(f"{where}: round inside a round")
+            body = []
+            offsets = [int(value) for value in fields["offsets"].split(",")] if "offsets" in fields else [0]
+        elif kind == "end":
+            if body is None:
+                raise ValueError(f"{where}: end without a round")
+            for offset in offsets:
+                rounds.append((offset, body))
+            body = None
+        elif kind in ORDER_KINDS:
+            if body is None:
+                raise ValueError(f"{where}: {kind} outside a round")
+            body.append((kind, fields, where))
+        else:
+            raise ValueError(f"{where}: unknown line kind {kind}")
+    if body is not None:
+        raise ValueError(f"{path}: round without an end line")
+    if not sky_lines or not rounds:
+        raise ValueError(f"{path}: no sky or no round")
+    return [sky_from(fields, satellites) for fields, satellites in sky_lines], rounds
+
+
+def command_order(args):
+    from . import fft
+    from . import jobqueue
+
+    skies, rounds = load_order_case(args.case)
+    os.makedirs(args.out, exist_ok=True)
+    config = fe.FeConfig.from_registers(0x000A0601)
+    streams = [snapshot_stream(sky.all_slots(made), config, 0, SNAPSHOT_SAMPLES) for made in skies]
+
+    script = []
+    job_lines = []
+    expected_lines = []
+    searched = {}
+    bounds = []
+    records_before = 0
+    highest = 0
+    status = 0
+
+    def ended_lines(queue, first):
+        nonlocal status
+        lines = []
+        for ended in queue.ended[first:]:
+            entry = ended.entry
+            job = entry.job
+            if ended.how == jobqueue.ENDED_ABORTED:
+                kind = EXPECT_ABORTED if ended.running else EXPECT_STATUS
+                result = Result(ABORTED, job.tag, entry.snapshot)
+            else:
+                key = (tuple(job.registers()), (entry.snapshot - 1) % len(streams))
+                if key not in searched:
+                    nibbles = streams[key[1]]
+                    found = search(job, nibbles, snapshot=entry.snapshot)
+                    compared, mismatched, worst = fft.check_search(found, nibbles)
+                    if mismatched or worst > 1e-3:
+                        print(f"job {entry.index}: FFT check found {mismatched} of {compared} sums differing")
+                        status = 1
+                    searched[key] = found.result
+                result = dataclasses.replace(searched[key], snapshot=entry.snapshot)
+                kind = EXPECT_FULL
+            aborted[global_index[id(entry)]] = ended.how == jobqueue.ENDED_ABORTED
+            lines.append([global_index[id(entry)], kind] + [f"{word:08x}" for word in result.record().words])
+            print(f"record {len(expected_lines) + len(lines) - 1}: job {global_index[id(entry)]} tag "
+                  f"{job.tag:#04x} {'host' if entry.source == jobqueue.HOST else 'loop'} fresh {int(entry.fresh)} "
+                  f"snapshot {entry.snapshot} {'aborted' if ended.how == jobqueue.ENDED_ABORTED else 'searched'}"
+                  f"{' (running)' if ended.how == jobqueue.ENDED_ABORTED and ended.running else ''}")
+        return lines
+
+    global_index = {}
+    aborted = {}
+    for number, (offset, body) in enumerate(rounds):
+        print(f"round {number}, offset {offset}")
+        queue = jobqueue.JobQueue()
+        script.append(["reset", records_before])
+        seen = 0
+        step = 0
+
+        def push(kind, fields, where):
+            nonlocal highest
+            tag = len(job_lines) + 1
+            if kind == "reacq":
+                job = reacq_job(fields, tag)
+                source = jobqueue.LOOP
+            else:
+                job = job_from(fields, tag)
+                source = jobqueue.HOST
+            bound = None
+            if source == jobqueue.HOST and not job.fresh and queue.host_newest == queue.current \
+                    and queue.fresh_waiting():
+                held = queue.holding()
+                if not held:
+                    raise ValueError(f"{where}: the snapshot this job names depends on timing")
+                bound = held
+            entry = queue.push(job, source)
+            highest = max(highest, entry.snapshot)
+            global_index[id(entry)] = len(job_lines)
+            job_lines.append([f"{word:08x}" for word in job.registers()] + [-1, 0, 0, 0])
+            script.append(["host" if source == jobqueue.HOST else "reacq"]
+                          + [f"{word:08x}" for word in job.registers()] + [global_index[id(entry)], -1])
+            if bound is not None:
+                bounds.append((len(script) - 1, bound))
+
+        while step < len(body):
+            kind, fields, where = body[step]
+            step += 1
+            if kind == "capture":
+                queue.capture()
+                highest = max(highest, queue.current)
+                script.append(["capture", records_before + len(queue.ended)])
+            elif kind in ("host", "reacq"):
+                for copy in range(int(fields.get("copies", 1))):
+                    copied = dict(fields)
+                    if "tag" in fields:
+                        copied["tag"] = str(parse_number(fields["tag"]) + copy)
+                    push(kind, copied, where)
+            elif kind in ("flush", "abort"):
+                strobe_flush = int(kind == "flush")
+                if queue.running is not None and queue.running.job.mode != MODE_EXHAUSTIVE:
+                    raise ValueError(f"{where}: only an exhaustive job's aborted record is predicted here")
+                timed = step < len(body) and body[step][0] == "timed"
+                if not timed:
+                    script.append(["abort", strobe_flush, int(queue.running is not None),
+                                   records_before + len(queue.ended)])
+                    queue.abort(strobe_flush)
+                    expected_lines.extend(ended_lines(queue, seen))
+                    seen = len(queue.ended)
+                    continue
+                timed_kind, timed_fields, timed_where = body[step]
+                step += 1
+                shift = int(timed_fields.get("offset", offset))
+                if shift == 0 or abs(shift) == 1:
+                    raise ValueError(f"{timed_where}: a push and an ACQ_ABORT write are at least two cycles apart")
+                script.append(["timed", shift, strobe_flush, int(queue.running is not None),
+                               records_before + len(queue.ended)])
+                if shift < 0:
+                    push("host", timed_fields, timed_where)
+                    queue.abort(strobe_flush)
+                else:
+                    queue.abort(strobe_flush)
+                    push("host", timed_fields, timed_where)
+            elif kind == "timed":
+                raise ValueError(f"{where}: a timed push must follow a flush or abort line")
+            elif kind == "started":
+                snapshot = int(fields["snapshot"])
+                queue.run_until_started(snapshot)
+                script.append(["started", snapshot, records_before + len(queue.ended)])
+            elif kind == "idle":
+                queue.run_all()
+                script.append(["idle", records_before + len(queue.ended)])
+            expected_lines.extend(ended_lines(queue, seen))
+            seen = len(queue.ended)
+        if queue.running is not None or queue.waiting:
+            raise ValueError(f"{args.case}: round {number} does not end idle")
+        records_before += len(queue.ended)
+
+    # A push that names the current snapshot while a fresh job waits must
+    # come before the last job of that snapshot has made its record. A job
+    # that a later step aborts cannot end before it.
+    position = {line[0]: index for index, line in enumerate(expected_lines)}
+    for line, held in bounds:
+        if any(aborted[global_index[id(entry)]] for entry in held):
+            continue
+        script[line][-1] = max(position[global_index[id(entry)]] for entry in held) + 1
+
+    for number in range(1, highest + 1):
+        write_hex_nibbles(os.path.join(args.out, f"snapshot_{number}.hex"), streams[(number - 1) % len(streams)])
+    write_lines(os.path.join(args.out, "order.txt"), script)
+    write_lines(os.path.join(args.out, "jobs.txt"), job_lines)
+    write_lines(os.path.join(args.out, "expected.txt"), expected_lines)
+    print(f"{args.case}: {len(rounds)} rounds, {len(job_lines)} jobs, {len(expected_lines)} records, "
+          f"snapshots 1 to {highest}")
+    return status
+
+
+# ------------------------------------------------------------------------------
 # Top-level files
 # ------------------------------------------------------------------------------
 
@@ -1253,6 +1465,11 @@ def build_parser():
     job.add_argument("--case", required=True, help="case file")
     job.add_argument("--out", required=True, help="output folder")
     job.set_defaults(handler=command_job)
+
+    order = commands.add_parser("order", help="queue steps, snapshots and records for the job order tests")
+    order.add_argument("--case", required=True, help="case file")
+    order.add_argument("--out", required=True, help="output folder")
+    order.set_defaults(handler=command_order)
 
     expect = commands.add_parser("expect", help="ACQ records for the snapshots a top-level test captured")
     expect.add_argument("--case", required=True, help="case file")

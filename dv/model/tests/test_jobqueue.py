@@ -1,0 +1,102 @@
+# ------------------------------------------------------------------------------
+# test_jobqueue.py  Self-checks of the job order model
+# ------------------------------------------------------------------------------
+
+from check import expect, finish, run
+
+from mnm_model import acq, jobqueue
+
+HOST = jobqueue.HOST
+LOOP = jobqueue.LOOP
+
+
+def job(tag, fresh=False):
+    return acq.Job(g2_init=0x3A5, tag=tag, bins=1, segment_length=512, fresh=fresh)
+
+
+def ended(queue):
+    return [(item.entry.job.tag, item.entry.snapshot, item.how) for item in queue.ended]
+
+
+# ------------------------------------------------------------------------------
+# Checks
+# ------------------------------------------------------------------------------
+
+def check_overtaking():
+    queue = jobqueue.JobQueue()
+    queue.capture()
+    queue.push(job(1), HOST)
+    queue.push(job(0x85), LOOP)
+    queue.push(job(2), HOST)
+    queue.push(job(3, fresh=True), HOST)
+    queue.push(job(4), HOST)
+    queue.push(job(0x86), LOOP)
+    queue.run_all()
+    full = jobqueue.ENDED_FULL
+    want = [(1, 1, full), (2, 1, full), (0x85, 2, full), (3, 3, full), (4, 3, full), (0x86, 4, full)]
+    expect(ended(queue) == want, "jobs of the current snapshot pass a waiting capture", f"{ended(queue)}")
+
+
+def check_many_passing():
+    queue = jobqueue.JobQueue()
+    queue.capture()
+    queue.push(job(1), HOST)
+    queue.push(job(0x85), LOOP)
+    for tag in range(0x20, 0x20 + 20):
+        queue.push(job(tag), HOST)
+    queue.push(job(0x40, fresh=True), HOST)
+    queue.run_all()
+    tags = [tag for tag, _, _ in ended(queue)]
+    want = [1] + list(range(0x20, 0x20 + 20)) + [0x85, 0x40]
+    expect(tags == want, "twenty host jobs pass, captures keep push order", f"{tags}")
+    expect([snapshot for _, snapshot, _ in ended(queue)][-2:] == [2, 3], "snapshots 2 and 3 in push order")
+
+
+def check_flush():
+    queue = jobqueue.JobQueue()
+    queue.capture()
+    queue.push(job(1), HOST)
+    queue.push(job(2), HOST)
+    queue.push(job(0x85), LOOP)
+    queue.push(job(0x86), LOOP)
+    queue.push(job(3, fresh=True), HOST)
+    queue.abort(flush=True)
+    aborted = jobqueue.ENDED_ABORTED
+    want = [(1, 1, aborted), (2, 1, aborted), (0x85, 2, aborted), (0x86, 3, aborted), (3, 4, aborted)]
+    expect(ended(queue) == want, "a flush ends the running and every queued job in queue order",
+           f"{ended(queue)}")
+    expect([item.running for item in queue.ended] == [True, False, False, False, False], "only the first was running")
+    later = queue.push(job(4), HOST)
+    fresh = queue.push(job(5, fresh=True), HOST)
+    expect(later.snapshot == 1 and fresh.snapshot == 2, "flushed requests are withdrawn",
+           f"{later.snapshot} {fresh.snapshot}")
+
+
+def check_abort_idle():
+    queue = jobqueue.JobQueue()
+    queue.capture()
+    queue.abort(flush=True)
+    queue.push(job(1), HOST)
+    queue.run_all()
+    expect(ended(queue) == [(1, 1, jobqueue.ENDED_FULL)], "an abort with no job running is ignored")
+
+
+def check_started_capture():
+    queue = jobqueue.JobQueue()
+    queue.capture()
+    queue.push(job(1), HOST)
+    queue.push(job(0x85), LOOP)
+    before = queue.push(job(2), HOST)
+    queue.push(job(0x86), LOOP)
+    queue.run_until_started(2)
+    after = queue.push(job(3), HOST)
+    queue.run_all()
+    tags = [tag for tag, _, _ in ended(queue)]
+    expect(before.snapshot == 1 and after.snapshot == 2, "a started capture is the newest snapshot",
+           f"{before.snapshot} {after.snapshot}")
+    expect(tags == [1, 2, 0x85, 3, 0x86], "the job of the started snapshot passes the next capture", f"{tags}")
+
+
+if __name__ == "__main__":
+    run([check_overtaking, check_many_passing, check_flush, check_abort_idle, check_started_capture])
+    finish()
