@@ -169,6 +169,44 @@ Test                       Satellites
 ``acqjob_sweep_f2_upper``  first passing at factor 2, 0 to 500 Hz in steps of 250 Hz
 ========================== ===========================================================
 
+1.7 Job order, abort and flush
+------------------------------
+
+The ``acqorder_*`` tests run ``tb_acq_job`` with ``+order``. The bench
+drives both job sources of ``mnm_acqctl``: host pushes, and reacquisition
+jobs as one-cycle offers on the loop unit's port, repeated every eight
+cycles until the queue takes one. The model's ``order`` command orders the
+jobs of a case by Sections 8.2 and 8.10 and gives the record of every job
+on the snapshot that it names. The bench loads the samples of each snapshot
+number when that capture starts, so a job that searches another
+snapshot's samples gives other energies. Every round of a case starts from
+a core reset. A completed record is compared bit for bit except for its
+cycle count, an aborted running job in status, tag, snapshot, step and
+factor, and a flushed job in status, tag and snapshot. A push that the
+model can order only while a job of the current snapshot is unfinished
+fails the test if that job has already ended. The host push around a
+flush is placed at least two cycles from the ACQ_ABORT strobe, because two
+APB writes are at least two cycles apart. The tests are listed below.
+
+========================== ===========================================================
+Test                       Steps
+========================== ===========================================================
+``acqorder_flush_stale``   ACQ_ABORT with FLUSH while an exhaustive host job runs, a
+                           host job is taken for the next search and two
+                           reacquisition jobs wait, with a host job of FRESH = 0
+                           pushed 6, 4, 3 or 2 cycles before the flush or 2, 3, 4,
+                           5, 6, 8 or 12 cycles after it, then host jobs of both
+                           kinds and a reacquisition job
+``acqorder_flush_fresh``   the same with a host job of FRESH = 1 at each offset
+``acqorder_stamp_wrap``    a reacquisition job passed by 15, 16, 17 and 24 host jobs
+                           of the current snapshot, then a second reacquisition job,
+                           a fresh host job and a host job of FRESH = 0 naming it
+``acqorder_capture_start`` a host job pushed once a reacquisition capture has
+                           started, an abort during that capture, ACQ_ABORT with
+                           FLUSH while no job runs, and a flush of a fresh host job
+                           whose capture has started
+========================== ===========================================================
+
 2 Test Lists
 ============
 

@@ -45,6 +45,8 @@ module tb_acq_job;
   // ---------------------------------------------------------------------------
   acq_job_t              host_job;
   logic                  host_push;
+  acq_job_req_t          post_job;
+  logic                  post_ready;
   logic                  host_full;
   logic                  host_abort;
   logic                  host_flush;
@@ -101,8 +103,8 @@ module tb_acq_job;
       .host_acq_job             (host_job),
       .host_acq_push            (host_push),
       .acq_host_full            (host_full),
-      .post_acq_job             ('0),
-      .acq_post_job_ready       (),
+      .post_acq_job             (post_job),
+      .acq_post_job_ready       (post_ready),
       .host_acq_abort           (host_abort),
       .host_acq_flush           (host_flush),
       .host_acq_capture         (host_capture),
@@ -157,8 +159,11 @@ module tb_acq_job;
   // ---------------------------------------------------------------------------
   // Snapshot, loaded by backdoor, replayed at one sample per cycle
   // ---------------------------------------------------------------------------
-  logic        [3:0] snapshot       [SNAP_SAMPLES];
-  replay_req_t       requests       [           $];
+  logic        [3:0] snapshot          [SNAP_SAMPLES];
+  bit                order_mode = 1'b0;
+  string             snapshot_folder;
+  int unsigned       captures_started  [           $];
+  replay_req_t       requests          [           $];
   bit                stream_active;
   int                stream_index;
   int                stream_end;
@@ -200,7 +205,14 @@ module tb_acq_job;
       '{valid: 1'b1, sample : sample_t'(snapshot[stream_index])}
       : '0;
 
-      // The capture is complete once it is valid
+      // The capture is complete once it is valid. The order tests load the
+      // samples of each snapshot number when its capture starts.
+      if (capture_req.valid && order_mode) begin
+        $readmemh({snapshot_folder, $sformatf("/snapshot_%0d.hex", capture_req.snapshot_id)},
+                    snapshot);
+        captures_started.push_back(capture_req.snapshot_id);
+        snap_status.written <= '0;
+      end
       if (capture_req.valid) begin
         snap_status.capturing   <= 1'b1;
         snap_status.valid       <= 1'b0;
@@ -814,7 +826,11 @@ module tb_acq_job;
     host_push <= 1'b0;
   endtask
 
-  // Aborts at the cycle that the pass monitor set
+  // Aborts at the cycle that the pass monitor or an order step set
+  longint unsigned flush_at = 0;
+  bit              flush_queue;
+  bit              abort_idle = 1'b0;
+
   always @(posedge clk) begin
     host_abort <= 1'b0;
     host_flush <= 1'b0;
@@ -827,6 +843,11 @@ module tb_acq_job;
       abort_cycle[abort_job] = cycle + 1;
       $display("[%0d] abort of job %0d%s", cycle + 1, abort_job, abort_flush ? " with flush" : "");
       abort_job = -1;
+    end
+    if (flush_at != 0 && cycle == flush_at) begin
+      host_abort <= 1'b1;
+      host_flush <= flush_queue;
+      flush_at = 0;
     end
   end
 
@@ -941,7 +962,7 @@ module tb_acq_job;
   bit              abort_waiting = 1'b0;
 
   always @(posedge clk) begin
-    if (rst_n && host_abort) begin
+    if (rst_n && host_abort && !abort_idle) begin
       abort_since   <= cycle;
       abort_waiting <= 1'b1;
     end else if (abort_waiting && record.valid) begin
@@ -951,6 +972,360 @@ module tb_acq_job;
       abort_waiting <= 1'b0;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Order test: queue steps of both sources against the model's end order
+  // ---------------------------------------------------------------------------
+  localparam int unsigned OFFER_RETRY = 8;
+  localparam int unsigned OFFER_LIMIT = 4000;
+  localparam int unsigned WAIT_LIMIT = 2000000;
+  localparam int unsigned FLUSH_LEAD = 3;
+
+  acq_job_t        order_jobs         [$];
+  expect_t         order_expected     [$];
+  int              order_index        [$];
+  int              round_number = -1;
+  int              round_seen = 0;
+  int              round_expected = 0;
+  int              rounds_failed = 0;
+  longint unsigned push_seen = 0;
+  longint unsigned flush_seen = 0;
+
+  always @(posedge clk) begin
+    if (host_push) push_seen <= cycle;
+    if (host_abort || host_flush) flush_seen <= cycle;
+  end
+
+  // Records of this round, counted as the model counts them from the start
+  function automatic int order_seen();
+    return round_expected + records_seen.size() - round_seen;
+  endfunction
+
+  task automatic read_order_files();
+    int fd;
+    int fields;
+    fd = $fopen({work_dir, "/jobs.txt"}, "r");
+    if (fd == 0) mnm_tb_pkg::fail({"no jobs.txt in ", work_dir});
+    while (!$feof(
+        fd
+    )) begin
+      logic [31:0] words[8];
+      int unused[4];
+      fields = $fscanf(
+          fd,
+          "%h %h %h %h %h %h %h %h %d %d %d %d\n",
+          words[0],
+          words[1],
+          words[2],
+          words[3],
+          words[4],
+          words[5],
+          words[6],
+          words[7],
+          unused[0],
+          unused[1],
+          unused[2],
+          unused[3]
+      );
+      if (fields != 12) break;
+      order_jobs.push_back(job_from(words));
+    end
+    $fclose(fd);
+
+    fd = $fopen({work_dir, "/expected.txt"}, "r");
+    if (fd == 0) mnm_tb_pkg::fail({"no expected.txt in ", work_dir});
+    while (!$feof(
+        fd
+    )) begin
+      expect_t        want;
+      int             index;
+      logic    [31:0] words [8];
+      fields = $fscanf(
+          fd,
+          "%d %d %h %h %h %h %h %h %h %h\n",
+          index,
+          want.kind,
+          words[0],
+          words[1],
+          words[2],
+          words[3],
+          words[4],
+          words[5],
+          words[6],
+          words[7]
+      );
+      if (fields != 10) break;
+      for (int word = 0; word < 8; word++) want.record[32*word+:32] = words[word];
+      if (index < 0 || index >= order_jobs.size()) mnm_tb_pkg::fail("expected.txt names no job");
+      order_expected.push_back(want);
+      order_index.push_back(index);
+    end
+    $fclose(fd);
+    if (order_expected.size() != order_jobs.size())
+      mnm_tb_pkg::fail("expected.txt does not hold one record per job");
+  endtask
+
+  // Records of the round against the model's, in end order. Each round
+  // counts one error at most, so that every round of a sweep is reported.
+  function automatic void order_compare(input int last);
+    int count;
+    int wrong;
+    count = records_seen.size() - round_seen;
+    wrong = 0;
+    for (int k = 0; k < count && round_expected + k < last; k++) begin
+      record_t mask;
+      record_t got;
+      expect_t want;
+      int      index;
+      got         = records_seen[round_seen+k];
+      want        = order_expected[round_expected+k];
+      index       = order_index[round_expected+k];
+      mask        = '1;
+      mask[95:72] = '0;
+      if (want.kind == KIND_ABORTED) begin
+        mask        = '0;
+        mask[23:0]  = '1;
+        mask[71:64] = '1;
+        mask[63:59] = '1;
+      end else if (want.kind != KIND_FULL) begin
+        mask        = '0;
+        mask[23:0]  = '1;
+        mask[71:64] = '1;
+      end
+      $display("round %0d record %0d: tag %02h status %0d snapshot %0d phase %0d bin %0d%s",
+               round_number, k, got[23:16], got[15:13], got[71:64], got[42:32], got[50:43],
+               (got & mask) == (want.record & mask) ? "" : $sformatf
+               (", expected job %0d (tag %02h)\n   got  %h\n   want %h\n   mask %h", index,
+                order_jobs[index].tag, got, want.record, mask));
+      if ((got & mask) != (want.record & mask)) wrong++;
+    end
+    check(wrong == 0 && count == last - round_expected, $sformatf(
+          "round %0d: %0d records, expected %0d, %0d of them differ",
+          round_number,
+          count,
+          last - round_expected,
+          wrong
+          ));
+    if (wrong != 0 || count != last - round_expected) rounds_failed++;
+  endfunction
+
+  task automatic order_reset();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    captures_started.delete();
+    repeat (20) @(posedge clk);
+  endtask
+
+  // A host push. A limit of 0 or more is the model's count of records
+  // that must not yet be seen, or the push could change the order.
+  task automatic order_push(input acq_job_t job, input int index, input int limit);
+    @(posedge clk);
+    while (host_full) @(posedge clk);
+    if (limit >= 0) begin
+      check(order_seen() < limit, $sformatf(
+            "job %0d pushed after %0d records, so the case cannot decide its order",
+            index,
+            order_seen()
+            ));
+    end
+    host_job  <= job;
+    host_push <= 1'b1;
+    @(posedge clk);
+    host_push <= 1'b0;
+  endtask
+
+  // One-cycle reacquisition offers, repeated until the queue takes one
+  task automatic order_offer(input acq_job_t job, input int index);
+    int refused;
+    bit taken;
+    refused = 0;
+    taken   = 1'b0;
+    while (!taken && refused < OFFER_LIMIT) begin
+      @(negedge clk);
+      post_job.valid = 1'b1;
+      post_job.job   = job;
+      #1;
+      taken = post_ready;
+      @(negedge clk);
+      post_job = '0;
+      if (!taken) begin
+        refused++;
+        repeat (OFFER_RETRY - 1) @(negedge clk);
+      end
+    end
+    check(taken, $sformatf("reacquisition job %0d refused %0d times", index, refused));
+    if (refused != 0)
+      $display("[%0d] reacquisition job %0d taken after %0d refusals", cycle, index, refused);
+  endtask
+
+  // ACQ_ABORT, with a host push the given number of cycles after it
+  task automatic order_abort(input bit flush, input bit running, input int records, input bit timed,
+                             input int shift, input acq_job_t job, input int index);
+    longint unsigned base;
+    check(order_seen() == records, $sformatf(
+          "%0d records before the abort, expected %0d", order_seen(), records));
+    if (running) check(status.busy, "no job running at the abort");
+    abort_idle  = !running;
+    base        = cycle + FLUSH_LEAD + longint'(shift < 0 ? -shift : 0);
+    flush_queue = flush;
+    flush_at    = base;
+    $display("[%0d] ACQ_ABORT%s%s", base + 1, flush ? " with FLUSH" : "",
+             timed ? $sformatf(", host push %0d cycles after it", shift) : "");
+    if (timed) begin
+      while (cycle != base + longint'(shift)) @(posedge clk);
+      check(!host_full, $sformatf("queue full at the push of job %0d", index));
+      host_job  <= job;
+      host_push <= 1'b1;
+      @(posedge clk);
+      host_push <= 1'b0;
+    end
+    while (cycle <= base + 2) @(posedge clk);
+    repeat (2) @(posedge clk);
+    if (timed) begin
+      check(longint'(push_seen) - longint'(flush_seen) == longint'(shift), $sformatf(
+            "push %0d cycles after the abort, expected %0d",
+            longint'(push_seen) - longint'(flush_seen),
+            shift
+            ));
+    end
+  endtask
+
+  task automatic order_wait_idle(input int records);
+    int waited;
+    waited = 0;
+    while (order_seen() < records && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    while (!(status.queue_level == 0 && !status.busy && corr_idle) && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (20) @(posedge clk);
+    check(order_seen() == records && waited < WAIT_LIMIT, $sformatf(
+          "round %0d: %0d records at idle, expected %0d", round_number, order_seen(), records));
+  endtask
+
+  task automatic order_wait_capture(input int number, input int records);
+    int waited;
+    bit found;
+    waited = 0;
+    found  = 1'b0;
+    while (!found && waited < WAIT_LIMIT) begin
+      foreach (captures_started[k]) if (captures_started[k] == number) found = 1'b1;
+      if (!found) begin
+        @(posedge clk);
+        waited++;
+      end
+    end
+    check(found, $sformatf("round %0d: no capture of snapshot %0d", round_number, number));
+    while (order_seen() < records && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(order_seen() == records, $sformatf(
+          "round %0d: %0d records when snapshot %0d started, expected %0d",
+          round_number,
+          order_seen(),
+          number,
+          records
+          ));
+  endtask
+
+  task automatic run_order();
+    int    fd;
+    string line;
+    string word;
+    model("order", $sformatf("--case dv/tests/cases/%s.txt --out %s", case_name, work_dir));
+    snapshot_folder = work_dir;
+    order_mode      = 1'b1;
+    read_order_files();
+    $display("%s: %0d jobs", case_name, order_jobs.size());
+
+    fd = $fopen({work_dir, "/order.txt"}, "r");
+    if (fd == 0) mnm_tb_pkg::fail("no order.txt");
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      logic [31:0] words  [8];
+      int          values [4];
+      int          fields;
+      fields = $sscanf(line, "%s", word);
+      if (fields != 1) continue;
+      if (word == "reset") begin
+        fields = $sscanf(line, "%s %d", word, values[0]);
+        if (round_number >= 0) order_compare(values[0]);
+        round_number++;
+        order_reset();
+        round_seen     = records_seen.size();
+        round_expected = values[0];
+      end else if (word == "capture") begin
+        fields = $sscanf(line, "%s %d", word, values[0]);
+        check(order_seen() == values[0], "records before a host capture");
+        strobe_capture();
+      end else if (word == "host" || word == "reacq") begin
+        fields = $sscanf(
+            line,
+            "%s %h %h %h %h %h %h %h %h %d %d",
+            word,
+            words[0],
+            words[1],
+            words[2],
+            words[3],
+            words[4],
+            words[5],
+            words[6],
+            words[7],
+            values[0],
+            values[1]
+        );
+        if (fields != 11) mnm_tb_pkg::fail({"bad order line: ", line});
+        if (word == "host") order_push(job_from(words), values[0], values[1]);
+        else order_offer(job_from(words), values[0]);
+      end else if (word == "abort") begin
+        fields = $sscanf(line, "%s %d %d %d", word, values[0], values[1], values[2]);
+        order_abort(values[0] != 0, values[1] != 0, values[2], 1'b0, 0, '0, -1);
+      end else if (word == "timed") begin
+        string push_line;
+        string push_word;
+        int    index;
+        fields = $sscanf(line, "%s %d %d %d %d", word, values[0], values[1], values[2], values[3]);
+        if ($fgets(push_line, fd) == 0) mnm_tb_pkg::fail("timed step without its push");
+        fields = $sscanf(
+            push_line,
+            "%s %h %h %h %h %h %h %h %h %d",
+            push_word,
+            words[0],
+            words[1],
+            words[2],
+            words[3],
+            words[4],
+            words[5],
+            words[6],
+            words[7],
+            index
+        );
+        if (fields != 10 || push_word != "host") mnm_tb_pkg::fail({"bad timed push: ", push_line});
+        order_abort(values[1] != 0, values[2] != 0, values[3], 1'b1, values[0], job_from(words),
+                    index);
+      end else if (word == "started") begin
+        fields = $sscanf(line, "%s %d %d", word, values[0], values[1]);
+        order_wait_capture(values[0], values[1]);
+      end else if (word == "idle") begin
+        fields = $sscanf(line, "%s %d", word, values[0]);
+        order_wait_idle(values[0]);
+      end else begin
+        mnm_tb_pkg::fail({"unknown order step: ", line});
+      end
+    end
+    $fclose(fd);
+    order_compare(order_expected.size());
+    $display("%0d rounds, %0d of them with a mismatch, %0d records", round_number + 1,
+             rounds_failed, records_seen.size());
+    check(round_number >= 0 && records_seen.size() != 0, "order steps run");
+  endtask
 
   // ---------------------------------------------------------------------------
   // Detection runs: snapshots swapped by backdoor, records written out
@@ -995,6 +1370,7 @@ module tb_acq_job;
     host_abort   = 1'b0;
     host_flush   = 1'b0;
     host_capture = 1'b0;
+    post_job     = '0;
     snap_cfg     = '0;
     check_passes = 1'b0;
     foreach (abort_cycle[job]) abort_cycle[job] = 0;
@@ -1012,6 +1388,8 @@ module tb_acq_job;
       if (!$value$plusargs("first=%d", detect_first)) detect_first = 0;
       if (!$value$plusargs("count=%d", detect_count)) detect_count = 1;
       run_detection(detect_dir, detect_first, detect_count);
+    end else if ($test$plusargs("order")) begin
+      run_order();
     end else begin
       run_case();
     end
