@@ -4,6 +4,8 @@
 
 import dataclasses
 
+MODE_EXHAUSTIVE = 0
+
 HOST = 0
 LOOP = 1
 
@@ -28,6 +30,7 @@ class Ended:
     entry: Entry
     how: int
     running: bool
+    taken: bool = False
 
 
 class JobQueue:
@@ -48,6 +51,7 @@ class JobQueue:
         self.running = None
         self.ended = []
         self.pushed = 0
+        self.deferred = []
 
     # Snapshot numbers
     def capture(self):
@@ -95,6 +99,8 @@ class JobQueue:
     def end_running(self, how):
         self.ended.append(Ended(self.running, how, True))
         self.running = None
+        self.ended.extend(self.deferred)
+        self.deferred = []
         self.start_next()
 
     def run_until_started(self, snapshot):
@@ -118,16 +124,46 @@ class JobQueue:
     def fresh_waiting(self):
         return any(entry.fresh and entry.snapshot > self.current for entry in self.waiting)
 
+    # Job taken for the next search
+    def taken_position(self, abort):
+        """Place in the waiting list of the job taken for the next search.
+
+        A job of the current snapshot is taken while an exhaustive job runs,
+        because passes follow one another from one exhaustive job to the
+        next. Any other candidate may or may not have been taken, which only
+        matters where it would change the order of the records.
+        """
+        if self.running is None or not self.waiting:
+            return None, False
+        position = self.pick()
+        certain = self.running.job.mode == MODE_EXHAUSTIVE and self.waiting[position].snapshot == self.current
+        if not certain and (position != 0 or not abort):
+            raise ValueError(f"the order of the flushed records depends on whether job "
+                             f"{self.waiting[position].index} has been taken for the next search")
+        return position, certain
+
     # Abort and flush of Section 8.10. Requests of flushed fresh jobs are
     # withdrawn, so the next capture takes the number after the current one.
-    def abort(self, flush):
-        if self.running is not None:
-            self.ended.append(Ended(self.running, ENDED_ABORTED, True))
-            self.running = None
+    # Without ABORT the flushed jobs end after the running job if one of
+    # them has been taken for the next search, and at once otherwise.
+    def abort(self, flush, abort=True):
+        flushed = []
+        taken = None
         if flush:
-            for entry in self.waiting:
-                self.ended.append(Ended(entry, ENDED_ABORTED, False))
+            taken, _ = self.taken_position(abort)
+            order = list(self.waiting)
+            if taken is not None:
+                order.insert(0, order.pop(taken))
+            flushed = [Ended(entry, ENDED_ABORTED, False, taken is not None and place == 0)
+                       for place, entry in enumerate(order)]
             self.waiting = []
             self.requested = self.current
             self.host_newest = self.current
+        if abort and self.running is not None:
+            self.ended.append(Ended(self.running, ENDED_ABORTED, True))
+            self.running = None
+        if self.running is not None and taken is not None:
+            self.deferred = flushed
+        else:
+            self.ended.extend(flushed)
         self.start_next()

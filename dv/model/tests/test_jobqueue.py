@@ -10,12 +10,20 @@ HOST = jobqueue.HOST
 LOOP = jobqueue.LOOP
 
 
-def job(tag, fresh=False):
-    return acq.Job(g2_init=0x3A5, tag=tag, bins=1, segment_length=512, fresh=fresh)
+def job(tag, fresh=False, mode=acq.MODE_EXHAUSTIVE):
+    return acq.Job(g2_init=0x3A5, tag=tag, bins=1, segment_length=512, fresh=fresh, mode=mode)
 
 
 def ended(queue):
     return [(item.entry.job.tag, item.entry.snapshot, item.how) for item in queue.ended]
+
+
+def refused(action):
+    try:
+        action()
+    except ValueError:
+        return True
+    return False
 
 
 # ------------------------------------------------------------------------------
@@ -72,6 +80,63 @@ def check_flush():
            f"{later.snapshot} {fresh.snapshot}")
 
 
+def check_flush_taken():
+    queue = jobqueue.JobQueue()
+    queue.capture()
+    queue.push(job(1), HOST)
+    queue.push(job(0x85), LOOP)
+    queue.push(job(2), HOST)
+    queue.push(job(3), HOST)
+    queue.abort(flush=True)
+    aborted = jobqueue.ENDED_ABORTED
+    want = [(1, 1, aborted), (2, 1, aborted), (0x85, 2, aborted), (3, 1, aborted)]
+    expect(ended(queue) == want, "the job taken for the next search ends first, then push order",
+           f"{ended(queue)}")
+    expect([item.taken for item in queue.ended] == [False, True, False, False], "one job taken")
+
+
+def check_flush_without_abort():
+    queue = jobqueue.JobQueue()
+    queue.capture()
+    queue.push(job(1), HOST)
+    queue.push(job(0x85), LOOP)
+    queue.push(job(2), HOST)
+    queue.abort(flush=True, abort=False)
+    expect(ended(queue) == [], "the flushed jobs wait for the running job")
+    later = queue.push(job(3), HOST)
+    fresh = queue.push(job(4, fresh=True), HOST)
+    queue.run_all()
+    full = jobqueue.ENDED_FULL
+    aborted = jobqueue.ENDED_ABORTED
+    want = [(1, 1, full), (2, 1, aborted), (0x85, 2, aborted), (3, 1, full), (4, 2, full)]
+    expect(ended(queue) == want, "running job, flushed jobs, then the jobs pushed after the write",
+           f"{ended(queue)}")
+    expect(later.snapshot == 1 and fresh.snapshot == 2, "snapshots named as if the flushed jobs were never pushed")
+
+
+def check_flush_undecided():
+    queue = jobqueue.JobQueue()
+    queue.capture()
+    queue.push(job(1, mode=acq.MODE_TWO_STEP), HOST)
+    queue.push(job(0x85), LOOP)
+    queue.push(job(2), HOST)
+    expect(refused(lambda: queue.abort(flush=True)), "an overtaking job next to a two-step job is not ordered")
+
+    queue = jobqueue.JobQueue()
+    queue.capture()
+    queue.push(job(1, mode=acq.MODE_TWO_STEP), HOST)
+    queue.push(job(2), HOST)
+    expect(refused(lambda: queue.abort(flush=True, abort=False)), "a flush without ABORT next to a two-step job")
+
+    queue = jobqueue.JobQueue()
+    queue.capture()
+    queue.push(job(1, mode=acq.MODE_TWO_STEP), HOST)
+    queue.push(job(2), HOST)
+    queue.push(job(0x85), LOOP)
+    queue.abort(flush=True)
+    expect([item.taken for item in queue.ended] == [False, True, False], "the head may have been taken")
+
+
 def check_abort_idle():
     queue = jobqueue.JobQueue()
     queue.capture()
@@ -98,5 +163,6 @@ def check_started_capture():
 
 
 if __name__ == "__main__":
-    run([check_overtaking, check_many_passing, check_flush, check_abort_idle, check_started_capture])
+    run([check_overtaking, check_many_passing, check_flush, check_flush_taken, check_flush_without_abort,
+         check_flush_undecided, check_abort_idle, check_started_capture])
     finish()
