@@ -996,6 +996,8 @@ def required_entries(search_pass, entries):
 EXPECT_FULL = 0
 EXPECT_ABORTED = 1
 EXPECT_STATUS = 2
+EXPECT_FLUSHED = 3
+EXPECT_TAKEN = 4
 
 
 def sky_truth(made, job):
@@ -1131,6 +1133,7 @@ def command_job(args):
 # Job order testbench files
 # ------------------------------------------------------------------------------
 
+QUEUE_PLACES = 8
 ORDER_KINDS = ("capture", "host", "reacq", "timed", "flush", "abort", "started", "idle")
 
 
@@ -1211,7 +1214,10 @@ def command_order(args):
             entry = ended.entry
             job = entry.job
             if ended.how == jobqueue.ENDED_ABORTED:
-                kind = EXPECT_ABORTED if ended.running else EXPECT_STATUS
+                if ended.running:
+                    kind = EXPECT_ABORTED
+                else:
+                    kind = EXPECT_TAKEN if ended.taken else EXPECT_FLUSHED
                 result = Result(ABORTED, job.tag, entry.snapshot)
             else:
                 key = (tuple(job.registers()), (entry.snapshot - 1) % len(streams))
@@ -1230,7 +1236,8 @@ def command_order(args):
             print(f"record {len(expected_lines) + len(lines) - 1}: job {global_index[id(entry)]} tag "
                   f"{job.tag:#04x} {'host' if entry.source == jobqueue.HOST else 'loop'} fresh {int(entry.fresh)} "
                   f"snapshot {entry.snapshot} {'aborted' if ended.how == jobqueue.ENDED_ABORTED else 'searched'}"
-                  f"{' (running)' if ended.how == jobqueue.ENDED_ABORTED and ended.running else ''}")
+                  f"{' (running)' if ended.how == jobqueue.ENDED_ABORTED and ended.running else ''}"
+                  f"{' (taken for the next search)' if ended.taken else ''}")
         return lines
 
     global_index = {}
@@ -1282,29 +1289,41 @@ def command_order(args):
                     push(kind, copied, where)
             elif kind in ("flush", "abort"):
                 strobe_flush = int(kind == "flush")
-                if queue.running is not None and queue.running.job.mode != MODE_EXHAUSTIVE:
+                strobe_abort = int(fields.get("abort", 1)) if kind == "flush" else 1
+                if strobe_abort and queue.running is not None and queue.running.job.mode != MODE_EXHAUSTIVE:
                     raise ValueError(f"{where}: only an exhaustive job's aborted record is predicted here")
+                running = int(queue.running is not None)
+                records = records_before + len(queue.ended)
+                queued = len(queue.waiting)
                 timed = step < len(body) and body[step][0] == "timed"
                 if not timed:
-                    script.append(["abort", strobe_flush, int(queue.running is not None),
-                                   records_before + len(queue.ended)])
-                    queue.abort(strobe_flush)
+                    script.append(["abort", strobe_flush, strobe_abort, running, records, queued])
+                    queue.abort(strobe_flush, strobe_abort)
                     expected_lines.extend(ended_lines(queue, seen))
                     seen = len(queue.ended)
                     continue
                 timed_kind, timed_fields, timed_where = body[step]
                 step += 1
                 shift = int(timed_fields.get("offset", offset))
-                if shift == 0 or abs(shift) == 1:
+                source = timed_fields.get("source", "host")
+                if source not in ("host", "reacq"):
+                    raise ValueError(f"{timed_where}: unknown source {source}")
+                if source == "host" and abs(shift) < 2:
                     raise ValueError(f"{timed_where}: a push and an ACQ_ABORT write are at least two cycles apart")
-                script.append(["timed", shift, strobe_flush, int(queue.running is not None),
-                               records_before + len(queue.ended)])
+                if source == "reacq" and shift == 0:
+                    raise ValueError(f"{timed_where}: an offer in the cycle of the ACQ_ABORT strobe is not predicted")
+                flushed = len(queue.waiting) if strobe_flush else 0
+                refused = int(source == "reacq" and 1 <= shift <= 2 and flushed != 0)
+                script.append(["timed", shift, strobe_flush, strobe_abort, running, records, refused, queued])
                 if shift < 0:
-                    push("host", timed_fields, timed_where)
-                    queue.abort(strobe_flush)
+                    loop_jobs = sum(entry.source == jobqueue.LOOP for entry in queue.waiting)
+                    if source == "reacq" and (len(queue.waiting) > QUEUE_PLACES - 2 or loop_jobs >= 4):
+                        raise ValueError(f"{timed_where}: the queue refuses this offer before the flush")
+                    push(source, timed_fields, timed_where)
+                    queue.abort(strobe_flush, strobe_abort)
                 else:
-                    queue.abort(strobe_flush)
-                    push("host", timed_fields, timed_where)
+                    queue.abort(strobe_flush, strobe_abort)
+                    push(source, timed_fields, timed_where)
             elif kind == "timed":
                 raise ValueError(f"{where}: a timed push must follow a flush or abort line")
             elif kind == "started":

@@ -19,6 +19,8 @@ module tb_acq_job;
   localparam int unsigned TRUTH_PHASES = 2;
   localparam int unsigned KIND_FULL = 0;
   localparam int unsigned KIND_ABORTED = 1;
+  localparam int unsigned KIND_FLUSHED = 3;
+  localparam int unsigned KIND_TAKEN = 4;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and budget
@@ -829,6 +831,7 @@ module tb_acq_job;
   // Aborts at the cycle that the pass monitor or an order step set
   longint unsigned flush_at = 0;
   bit              flush_queue;
+  bit              flush_abort;
   bit              abort_idle = 1'b0;
 
   always @(posedge clk) begin
@@ -845,7 +848,7 @@ module tb_acq_job;
       abort_job = -1;
     end
     if (flush_at != 0 && cycle == flush_at) begin
-      host_abort <= 1'b1;
+      host_abort <= flush_abort;
       host_flush <= flush_queue;
       flush_at = 0;
     end
@@ -989,10 +992,12 @@ module tb_acq_job;
   int              round_expected = 0;
   int              rounds_failed = 0;
   longint unsigned push_seen = 0;
+  longint unsigned offer_seen = 0;
   longint unsigned flush_seen = 0;
 
   always @(posedge clk) begin
     if (host_push) push_seen <= cycle;
+    if (post_job.valid) offer_seen <= cycle;
     if (host_abort || host_flush) flush_seen <= cycle;
   end
 
@@ -1086,8 +1091,10 @@ module tb_acq_job;
         mask        = '0;
         mask[23:0]  = '1;
         mask[71:64] = '1;
-        mask[63:59] = '1;
-      end else if (want.kind != KIND_FULL) begin
+        mask[63:51] = '1;
+      end else if (want.kind == KIND_FLUSHED) begin
+        mask = '1;
+      end else if (want.kind != KIND_FULL && want.kind != KIND_TAKEN) begin
         mask        = '0;
         mask[23:0]  = '1;
         mask[71:64] = '1;
@@ -1160,36 +1167,55 @@ module tb_acq_job;
       $display("[%0d] reacquisition job %0d taken after %0d refusals", cycle, index, refused);
   endtask
 
-  // ACQ_ABORT, with a host push the given number of cycles after it
-  task automatic order_abort(input bit flush, input bit running, input int records, input bit timed,
-                             input int shift, input acq_job_t job, input int index);
+  // ACQ_ABORT, with a host push or a reacquisition offer the given number
+  // of cycles after it
+  task automatic order_abort(input bit flush, input bit abort_running, input bit running,
+                             input int records, input int queued, input bit timed,
+                             input int shift, input bit reacq, input bit refused,
+                             input acq_job_t job, input int index);
     longint unsigned base;
+    longint unsigned seen;
+    bit              taken;
     check(order_seen() == records, $sformatf(
           "%0d records before the abort, expected %0d", order_seen(), records));
     if (running) check(status.busy, "no job running at the abort");
-    abort_idle  = !running;
+    if (queued == int'(ACQ_QUEUE_DEPTH)) check(host_full, "queue not full at the abort");
+    abort_idle  = !running || !abort_running;
     base        = cycle + FLUSH_LEAD + longint'(shift < 0 ? -shift : 0);
     flush_queue = flush;
+    flush_abort = abort_running;
     flush_at    = base;
-    $display("[%0d] ACQ_ABORT%s%s", base + 1, flush ? " with FLUSH" : "",
-             timed ? $sformatf(", host push %0d cycles after it", shift) : "");
-    if (timed) begin
+    $display("[%0d] ACQ_ABORT%s%s%s", base + 1, abort_running ? " with ABORT" : "",
+             flush ? " with FLUSH" : "", timed ? $sformatf(
+             ", %s %0d cycles after it", reacq ? "reacquisition offer" : "host push", shift) : "");
+    taken = 1'b0;
+    if (timed && !reacq) begin
       while (cycle != base + longint'(shift)) @(posedge clk);
       check(!host_full, $sformatf("queue full at the push of job %0d", index));
       host_job  <= job;
       host_push <= 1'b1;
       @(posedge clk);
       host_push <= 1'b0;
+    end else if (timed) begin
+      while (cycle != base + longint'(shift) + 1) @(negedge clk);
+      post_job.valid = 1'b1;
+      post_job.job   = job;
+      #1;
+      taken = post_ready;
+      @(negedge clk);
+      post_job = '0;
+      if (shift < 0) check(taken, $sformatf("reacquisition job %0d refused before the flush", index));
+      if (refused) check(!taken, $sformatf("reacquisition job %0d taken during the flush", index));
     end
     while (cycle <= base + 2) @(posedge clk);
     repeat (2) @(posedge clk);
     if (timed) begin
-      check(longint'(push_seen) - longint'(flush_seen) == longint'(shift), $sformatf(
-            "push %0d cycles after the abort, expected %0d",
-            longint'(push_seen) - longint'(flush_seen),
-            shift
-            ));
+      seen = reacq ? offer_seen : push_seen;
+      check(longint'(seen) - longint'(flush_seen) == longint'(shift), $sformatf(
+            "%s %0d cycles after the abort, expected %0d", reacq ? "offer" : "push",
+            longint'(seen) - longint'(flush_seen), shift));
     end
+    if (timed && reacq && !taken) order_offer(job, index);
   endtask
 
   task automatic order_wait_idle(input int records);
@@ -1250,7 +1276,7 @@ module tb_acq_job;
         line, fd
     ) != 0) begin
       logic [31:0] words  [8];
-      int          values [4];
+      int          values [7];
       int          fields;
       fields = $sscanf(line, "%s", word);
       if (fields != 1) continue;
@@ -1285,13 +1311,18 @@ module tb_acq_job;
         if (word == "host") order_push(job_from(words), values[0], values[1]);
         else order_offer(job_from(words), values[0]);
       end else if (word == "abort") begin
-        fields = $sscanf(line, "%s %d %d %d", word, values[0], values[1], values[2]);
-        order_abort(values[0] != 0, values[1] != 0, values[2], 1'b0, 0, '0, -1);
+        fields = $sscanf(line, "%s %d %d %d %d %d", word, values[0], values[1], values[2], values[3],
+                         values[4]);
+        if (fields != 6) mnm_tb_pkg::fail({"bad abort line: ", line});
+        order_abort(values[0] != 0, values[1] != 0, values[2] != 0, values[3], values[4], 1'b0, 0,
+                    1'b0, 1'b0, '0, -1);
       end else if (word == "timed") begin
         string push_line;
         string push_word;
         int    index;
-        fields = $sscanf(line, "%s %d %d %d %d", word, values[0], values[1], values[2], values[3]);
+        fields = $sscanf(line, "%s %d %d %d %d %d %d %d", word, values[0], values[1], values[2],
+                         values[3], values[4], values[5], values[6]);
+        if (fields != 8) mnm_tb_pkg::fail({"bad timed line: ", line});
         if ($fgets(push_line, fd) == 0) mnm_tb_pkg::fail("timed step without its push");
         fields = $sscanf(
             push_line,
@@ -1307,9 +1338,10 @@ module tb_acq_job;
             words[7],
             index
         );
-        if (fields != 10 || push_word != "host") mnm_tb_pkg::fail({"bad timed push: ", push_line});
-        order_abort(values[1] != 0, values[2] != 0, values[3], 1'b1, values[0], job_from(words),
-                    index);
+        if (fields != 10 || (push_word != "host" && push_word != "reacq"))
+          mnm_tb_pkg::fail({"bad timed push: ", push_line});
+        order_abort(values[1] != 0, values[2] != 0, values[3] != 0, values[4], values[6], 1'b1,
+                    values[0], push_word == "reacq", values[5] != 0, job_from(words), index);
       end else if (word == "started") begin
         fields = $sscanf(line, "%s %d %d", word, values[0], values[1]);
         order_wait_capture(values[0], values[1]);
