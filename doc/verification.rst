@@ -180,13 +180,35 @@ jobs of a case by Sections 8.2 and 8.10 and gives the record of every job
 on the snapshot that it names. The bench loads the samples of each snapshot
 number when that capture starts, so a job that searches another
 snapshot's samples gives other energies. Every round of a case starts from
-a core reset. A completed record is compared bit for bit except for its
-cycle count, an aborted running job in status, tag, snapshot, step and
-factor, and a flushed job in status, tag and snapshot. A push that the
+a core reset, and its captures set SNAP_CTRL.RETAIN, so a snapshot stays
+valid between jobs.
+
+The records are compared in the order in which they leave the unit. The
+fields compared depend on how the job ended:
+
+==================================== ==========================================
+Job                                  Fields compared
+==================================== ==========================================
+searched                             every field but the cycle count
+aborted while running (exhaustive)   status, tag, snapshot, STEP, FACTOR and
+                                     SEGMENTS
+flushed from the queue               every field, with the cycle count 0
+flushed after it was taken for the   every field but the cycle count
+next search
+==================================== ==========================================
+
+The model takes a job of the current snapshot for the next search while an
+exhaustive job runs, because passes run from one exhaustive job to the next
+without an idle cycle. It refuses a case in which the order of the flushed
+records depends on whether another job has been taken. A push that the
 model can order only while a job of the current snapshot is unfinished
-fails the test if that job has already ended. The host push around a
-flush is placed at least two cycles from the ACQ_ABORT strobe, because two
-APB writes are at least two cycles apart. The tests are listed below.
+fails the test if that job has already ended. The host push around a flush
+is placed at least two cycles from the ACQ_ABORT strobe, because two APB
+writes are at least two cycles apart. A reacquisition offer one or two
+cycles after the strobe of a flush that ends jobs must be refused, and an
+offer before the strobe must be taken. An offer in the cycle of the strobe
+is not tested. Where the model has eight jobs queued at a flush, the bench
+checks that the queue reports itself full. The tests are listed below.
 
 ========================== ===========================================================
 Test                       Steps
@@ -198,6 +220,18 @@ Test                       Steps
                            5, 6, 8 or 12 cycles after it, then host jobs of both
                            kinds and a reacquisition job
 ``acqorder_flush_fresh``   the same with a host job of FRESH = 1 at each offset
+``acqorder_flush_taken``   a flush of a host job taken for the next search ahead of
+                           a waiting reacquisition job, a flush without ABORT with a
+                           reacquisition offer one cycle after the strobe, and a
+                           flush without ABORT with a host push 3 cycles before it
+                           or 2, 3 or 8 cycles after it
+``acqorder_flush_full``    ACQ_ABORT with FLUSH, with and without ABORT, while a job
+                           runs and eight jobs of both sources are queued, then host
+                           pushes that wait for room and, with ABORT, a
+                           reacquisition offer two cycles after the strobe
+``acqorder_flush_offer``   a reacquisition offer 3 or 1 cycles before ACQ_ABORT with
+                           FLUSH or 1, 2 or 5 cycles after it, then jobs of both
+                           sources
 ``acqorder_stamp_wrap``    a reacquisition job passed by 15, 16, 17 and 24 host jobs
                            of the current snapshot, then a second reacquisition job,
                            a fresh host job and a host job of FRESH = 0 naming it
@@ -205,6 +239,9 @@ Test                       Steps
                            started, an abort during that capture, ACQ_ABORT with
                            FLUSH while no job runs, and a flush of a fresh host job
                            whose capture has started
+``acqorder_interleave``    three host captures between jobs of both sources, fresh
+                           host jobs and host jobs of FRESH = 0 naming the newest
+                           snapshot
 ========================== ===========================================================
 
 2 Test Lists
