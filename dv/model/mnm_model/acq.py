@@ -1189,6 +1189,19 @@ def load_order_case(path):
     return [sky_from(fields, satellites) for fields, satellites in sky_lines], rounds
 
 
+def last_pass(queue, where):
+    """Passes of the round up to the running job's last, all exhaustive."""
+    from . import jobqueue
+
+    jobs = [item.entry.job for item in queue.ended]
+    if queue.running is None or any(item.how != jobqueue.ENDED_FULL for item in queue.ended):
+        raise ValueError(f"{where}: a late flush needs a running job and no aborted job before it")
+    jobs.append(queue.running.job)
+    if any(job.mode != MODE_EXHAUSTIVE for job in jobs):
+        raise ValueError(f"{where}: a late flush counts the passes of exhaustive jobs only")
+    return sum(job.bins * BLOCKS for job in jobs)
+
+
 def command_order(args):
     from . import fft
     from . import jobqueue
@@ -1295,10 +1308,12 @@ def command_order(args):
                 running = int(queue.running is not None)
                 records = records_before + len(queue.ended)
                 queued = len(queue.waiting)
+                late = bool(int(fields.get("late", 0)))
+                passes = last_pass(queue, where) if late else -1
                 timed = step < len(body) and body[step][0] == "timed"
                 if not timed:
-                    script.append(["abort", strobe_flush, strobe_abort, running, records, queued])
-                    queue.abort(strobe_flush, strobe_abort)
+                    script.append(["abort", strobe_flush, strobe_abort, running, records, queued, passes])
+                    queue.abort(strobe_flush, strobe_abort, late)
                     expected_lines.extend(ended_lines(queue, seen))
                     seen = len(queue.ended)
                     continue
@@ -1310,19 +1325,18 @@ def command_order(args):
                     raise ValueError(f"{timed_where}: unknown source {source}")
                 if source == "host" and abs(shift) < 2:
                     raise ValueError(f"{timed_where}: a push and an ACQ_ABORT write are at least two cycles apart")
-                if source == "reacq" and shift == 0:
-                    raise ValueError(f"{timed_where}: an offer in the cycle of the ACQ_ABORT strobe is not predicted")
                 flushed = len(queue.waiting) if strobe_flush else 0
-                refused = int(source == "reacq" and 1 <= shift <= 2 and flushed != 0)
-                script.append(["timed", shift, strobe_flush, strobe_abort, running, records, refused, queued])
+                refused = int(source == "reacq" and strobe_flush and (0 <= shift <= 1 or (shift == 2 and flushed >= 2)))
+                script.append(["timed", shift, strobe_flush, strobe_abort, running, records, refused, queued,
+                               passes])
                 if shift < 0:
                     loop_jobs = sum(entry.source == jobqueue.LOOP for entry in queue.waiting)
                     if source == "reacq" and (len(queue.waiting) > QUEUE_PLACES - 2 or loop_jobs >= 4):
                         raise ValueError(f"{timed_where}: the queue refuses this offer before the flush")
                     push(source, timed_fields, timed_where)
-                    queue.abort(strobe_flush, strobe_abort)
+                    queue.abort(strobe_flush, strobe_abort, late)
                 else:
-                    queue.abort(strobe_flush, strobe_abort)
+                    queue.abort(strobe_flush, strobe_abort, late)
                     push(source, timed_fields, timed_where)
             elif kind == "timed":
                 raise ValueError(f"{where}: a timed push must follow a flush or abort line")

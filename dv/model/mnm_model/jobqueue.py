@@ -124,33 +124,30 @@ class JobQueue:
     def fresh_waiting(self):
         return any(entry.fresh and entry.snapshot > self.current for entry in self.waiting)
 
-    # Job taken for the next search
-    def taken_position(self, abort):
-        """Place in the waiting list of the job taken for the next search.
-
-        A job of the current snapshot is taken while an exhaustive job runs,
-        because passes follow one another from one exhaustive job to the
-        next. Any other candidate may or may not have been taken, which only
-        matters where it would change the order of the records.
-        """
+    # Job taken for the next search once the running job has offered its
+    # last pass. Only a host job of FRESH = 0 on the running job's snapshot
+    # is taken, and only between exhaustive jobs.
+    def taken_position(self):
         if self.running is None or not self.waiting:
-            return None, False
+            return None
         position = self.pick()
-        certain = self.running.job.mode == MODE_EXHAUSTIVE and self.waiting[position].snapshot == self.current
-        if not certain and (position != 0 or not abort):
-            raise ValueError(f"the order of the flushed records depends on whether job "
-                             f"{self.waiting[position].index} has been taken for the next search")
-        return position, certain
+        head = self.waiting[position]
+        if self.running.job.mode != MODE_EXHAUSTIVE or head.job.mode != MODE_EXHAUSTIVE:
+            return None
+        if head.source != HOST or head.job.fresh or head.snapshot != self.running.snapshot:
+            return None
+        return position
 
     # Abort and flush of Section 8.10. Requests of flushed fresh jobs are
     # withdrawn, so the next capture takes the number after the current one.
-    # Without ABORT the flushed jobs end after the running job if one of
-    # them has been taken for the next search, and at once otherwise.
-    def abort(self, flush, abort=True):
+    # A late flush comes after the running job has offered its last pass.
+    # Without ABORT the flushed jobs then end after the running job if one
+    # of them has been taken, and otherwise at once.
+    def abort(self, flush, abort=True, late=False):
         flushed = []
         taken = None
         if flush:
-            taken, _ = self.taken_position(abort)
+            taken = self.taken_position() if late else None
             order = list(self.waiting)
             if taken is not None:
                 order.insert(0, order.pop(taken))

@@ -18,14 +18,6 @@ def ended(queue):
     return [(item.entry.job.tag, item.entry.snapshot, item.how) for item in queue.ended]
 
 
-def refused(action):
-    try:
-        action()
-    except ValueError:
-        return True
-    return False
-
-
 # ------------------------------------------------------------------------------
 # Checks
 # ------------------------------------------------------------------------------
@@ -80,7 +72,7 @@ def check_flush():
            f"{later.snapshot} {fresh.snapshot}")
 
 
-def check_flush_taken():
+def check_flush_order():
     queue = jobqueue.JobQueue()
     queue.capture()
     queue.push(job(1), HOST)
@@ -88,6 +80,20 @@ def check_flush_taken():
     queue.push(job(2), HOST)
     queue.push(job(3), HOST)
     queue.abort(flush=True)
+    aborted = jobqueue.ENDED_ABORTED
+    want = [(1, 1, aborted), (0x85, 2, aborted), (2, 1, aborted), (3, 1, aborted)]
+    expect(ended(queue) == want, "an early flush ends the queued jobs in push order", f"{ended(queue)}")
+    expect(not any(item.taken for item in queue.ended), "no job taken before the last pass")
+
+
+def check_flush_taken():
+    queue = jobqueue.JobQueue()
+    queue.capture()
+    queue.push(job(1), HOST)
+    queue.push(job(0x85), LOOP)
+    queue.push(job(2), HOST)
+    queue.push(job(3), HOST)
+    queue.abort(flush=True, late=True)
     aborted = jobqueue.ENDED_ABORTED
     want = [(1, 1, aborted), (2, 1, aborted), (0x85, 2, aborted), (3, 1, aborted)]
     expect(ended(queue) == want, "the job taken for the next search ends first, then push order",
@@ -101,7 +107,7 @@ def check_flush_without_abort():
     queue.push(job(1), HOST)
     queue.push(job(0x85), LOOP)
     queue.push(job(2), HOST)
-    queue.abort(flush=True, abort=False)
+    queue.abort(flush=True, abort=False, late=True)
     expect(ended(queue) == [], "the flushed jobs wait for the running job")
     later = queue.push(job(3), HOST)
     fresh = queue.push(job(4, fresh=True), HOST)
@@ -113,28 +119,32 @@ def check_flush_without_abort():
            f"{ended(queue)}")
     expect(later.snapshot == 1 and fresh.snapshot == 2, "snapshots named as if the flushed jobs were never pushed")
 
-
-def check_flush_undecided():
     queue = jobqueue.JobQueue()
     queue.capture()
-    queue.push(job(1, mode=acq.MODE_TWO_STEP), HOST)
-    queue.push(job(0x85), LOOP)
+    queue.push(job(1), HOST)
     queue.push(job(2), HOST)
-    expect(refused(lambda: queue.abort(flush=True)), "an overtaking job next to a two-step job is not ordered")
+    queue.abort(flush=True, abort=False)
+    queue.run_all()
+    expect(ended(queue) == [(2, 1, aborted), (1, 1, full)], "an early flush ends the queued job at once",
+           f"{ended(queue)}")
+
+
+def check_not_taken():
+    for first, second in ((acq.MODE_TWO_STEP, acq.MODE_EXHAUSTIVE), (acq.MODE_EXHAUSTIVE, acq.MODE_FOLD)):
+        queue = jobqueue.JobQueue()
+        queue.capture()
+        queue.push(job(1, mode=first), HOST)
+        queue.push(job(2, mode=second), HOST)
+        queue.abort(flush=True, abort=False, late=True)
+        expect([tag for tag, _, _ in ended(queue)] == [2], "no job taken next to a two-step or fold job")
 
     queue = jobqueue.JobQueue()
     queue.capture()
-    queue.push(job(1, mode=acq.MODE_TWO_STEP), HOST)
-    queue.push(job(2), HOST)
-    expect(refused(lambda: queue.abort(flush=True, abort=False)), "a flush without ABORT next to a two-step job")
-
-    queue = jobqueue.JobQueue()
-    queue.capture()
-    queue.push(job(1, mode=acq.MODE_TWO_STEP), HOST)
-    queue.push(job(2), HOST)
-    queue.push(job(0x85), LOOP)
-    queue.abort(flush=True)
-    expect([item.taken for item in queue.ended] == [False, True, False], "the head may have been taken")
+    queue.push(job(1), HOST)
+    queue.push(job(2, fresh=True), HOST)
+    queue.push(job(3), HOST)
+    queue.abort(flush=True, abort=False, late=True)
+    expect([tag for tag, _, _ in ended(queue)] == [2, 3], "a fresh head is not taken")
 
 
 def check_abort_idle():
@@ -163,6 +173,6 @@ def check_started_capture():
 
 
 if __name__ == "__main__":
-    run([check_overtaking, check_many_passing, check_flush, check_flush_taken, check_flush_without_abort,
-         check_flush_undecided, check_abort_idle, check_started_capture])
+    run([check_overtaking, check_many_passing, check_flush, check_flush_order, check_flush_taken,
+         check_flush_without_abort, check_not_taken, check_abort_idle, check_started_capture])
     finish()

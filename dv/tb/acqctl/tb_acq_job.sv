@@ -995,10 +995,14 @@ module tb_acq_job;
   longint unsigned offer_seen = 0;
   longint unsigned flush_seen = 0;
 
+  int unsigned     order_passes = 0;
+
   always @(posedge clk) begin
     if (host_push) push_seen <= cycle;
     if (post_job.valid) offer_seen <= cycle;
     if (host_abort || host_flush) flush_seen <= cycle;
+    if (!rst_n) order_passes <= 0;
+    else if (pass.valid && pass_ready) order_passes <= order_passes + 1;
   end
 
   // Records of this round, counted as the model counts them from the start
@@ -1169,13 +1173,19 @@ module tb_acq_job;
 
   // ACQ_ABORT, with a host push or a reacquisition offer the given number
   // of cycles after it
+  // A late flush waits until the running job has offered its last pass.
   task automatic order_abort(input bit flush, input bit abort_running, input bit running,
-                             input int records, input int queued, input bit timed,
-                             input int shift, input bit reacq, input bit refused,
-                             input acq_job_t job, input int index);
+                             input int records, input int queued, input int passes,
+                             input bit timed, input int shift, input bit reacq,
+                             input bit refused, input acq_job_t job, input int index);
     longint unsigned base;
     longint unsigned seen;
     bit              taken;
+    if (passes >= 0) begin
+      while (order_passes < passes) @(posedge clk);
+      check(order_passes == passes, $sformatf(
+            "%0d passes offered at the late flush, expected %0d", order_passes, passes));
+    end
     check(order_seen() == records, $sformatf(
           "%0d records before the abort, expected %0d", order_seen(), records));
     if (running) check(status.busy, "no job running at the abort");
@@ -1276,7 +1286,7 @@ module tb_acq_job;
         line, fd
     ) != 0) begin
       logic [31:0] words  [8];
-      int          values [7];
+      int          values [9];
       int          fields;
       fields = $sscanf(line, "%s", word);
       if (fields != 1) continue;
@@ -1311,18 +1321,18 @@ module tb_acq_job;
         if (word == "host") order_push(job_from(words), values[0], values[1]);
         else order_offer(job_from(words), values[0]);
       end else if (word == "abort") begin
-        fields = $sscanf(line, "%s %d %d %d %d %d", word, values[0], values[1], values[2], values[3],
-                         values[4]);
-        if (fields != 6) mnm_tb_pkg::fail({"bad abort line: ", line});
-        order_abort(values[0] != 0, values[1] != 0, values[2] != 0, values[3], values[4], 1'b0, 0,
-                    1'b0, 1'b0, '0, -1);
+        fields = $sscanf(line, "%s %d %d %d %d %d %d", word, values[0], values[1], values[2],
+                         values[3], values[4], values[5]);
+        if (fields != 7) mnm_tb_pkg::fail({"bad abort line: ", line});
+        order_abort(values[0] != 0, values[1] != 0, values[2] != 0, values[3], values[4], values[5],
+                    1'b0, 0, 1'b0, 1'b0, '0, -1);
       end else if (word == "timed") begin
         string push_line;
         string push_word;
         int    index;
-        fields = $sscanf(line, "%s %d %d %d %d %d %d %d", word, values[0], values[1], values[2],
-                         values[3], values[4], values[5], values[6]);
-        if (fields != 8) mnm_tb_pkg::fail({"bad timed line: ", line});
+        fields = $sscanf(line, "%s %d %d %d %d %d %d %d %d", word, values[0], values[1], values[2],
+                         values[3], values[4], values[5], values[6], values[7]);
+        if (fields != 9) mnm_tb_pkg::fail({"bad timed line: ", line});
         if ($fgets(push_line, fd) == 0) mnm_tb_pkg::fail("timed step without its push");
         fields = $sscanf(
             push_line,
@@ -1340,8 +1350,8 @@ module tb_acq_job;
         );
         if (fields != 10 || (push_word != "host" && push_word != "reacq"))
           mnm_tb_pkg::fail({"bad timed push: ", push_line});
-        order_abort(values[1] != 0, values[2] != 0, values[3] != 0, values[4], values[6], 1'b1,
-                    values[0], push_word == "reacq", values[5] != 0, job_from(words), index);
+        order_abort(values[1] != 0, values[2] != 0, values[3] != 0, values[4], values[6], values[7],
+                    1'b1, values[0], push_word == "reacq", values[5] != 0, job_from(words), index);
       end else if (word == "started") begin
         fields = $sscanf(line, "%s %d %d", word, values[0], values[1]);
         order_wait_capture(values[0], values[1]);
