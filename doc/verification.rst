@@ -197,41 +197,49 @@ flushed after it was taken for the   every field but the cycle count
 next search
 ==================================== ==========================================
 
-The model takes a job of the current snapshot for the next search while an
-exhaustive job runs, because passes run from one exhaustive job to the next
-without an idle cycle. It refuses a case in which the order of the flushed
-records depends on whether another job has been taken. A push that the
-model can order only while a job of the current snapshot is unfinished
-fails the test if that job has already ended. The host push around a flush
-is placed at least two cycles from the ACQ_ABORT strobe, because two APB
-writes are at least two cycles apart. A reacquisition offer one or two
-cycles after the strobe of a flush that ends jobs must be refused, and an
-offer before the strobe must be taken. An offer in the cycle of the strobe
-is not tested. Where the model has eight jobs queued at a flush, the bench
-checks that the queue reports itself full. The tests are listed below.
+A flush acts before the running job has offered its last pass, so no job
+has been taken for the next search. A late flush is the exception. The
+bench then waits until every pass of the round up to the last pass of the
+running job has been offered, and the model takes the job that Section 8.3
+names. A push that the model can order only while a job of the current
+snapshot is unfinished fails the test if that job has already ended.
+
+The unit strobes of ACQ_ABORT are high in the cycle after the register
+write, so FLUSH acts in the cycle after the strobe. A host push around a
+flush is placed at least two cycles from the strobe, because two APB
+writes are at least two cycles apart. A reacquisition offer in the strobe
+cycle or the cycle after it must be refused, and so must an offer two
+cycles after the strobe when at least two jobs are flushed. An offer
+before the strobe must be taken. Where the model has eight jobs queued at
+a flush, the bench checks that the queue reports itself full. The tests
+are listed below.
 
 ========================== ===========================================================
 Test                       Steps
 ========================== ===========================================================
 ``acqorder_flush_stale``   ACQ_ABORT with FLUSH while an exhaustive host job runs, a
-                           host job is taken for the next search and two
+                           host job of the current snapshot and two
                            reacquisition jobs wait, with a host job of FRESH = 0
                            pushed 6, 4, 3 or 2 cycles before the flush or 2, 3, 4,
                            5, 6, 8 or 12 cycles after it, then host jobs of both
                            kinds and a reacquisition job
 ``acqorder_flush_fresh``   the same with a host job of FRESH = 1 at each offset
-``acqorder_flush_taken``   a flush of a host job taken for the next search ahead of
-                           a waiting reacquisition job, a flush without ABORT with a
+``acqorder_flush_order``   a flush of a host job that has passed a waiting
+                           reacquisition job, a flush without ABORT with a
                            reacquisition offer one cycle after the strobe, and a
                            flush without ABORT with a host push 3 cycles before it
                            or 2, 3 or 8 cycles after it
+``acqorder_flush_taken``   late flushes with and without ABORT of a host job taken
+                           for the next search, also one that has passed a
+                           reacquisition job, and a late flush without ABORT of a
+                           head with FRESH = 1, which is not taken
 ``acqorder_flush_full``    ACQ_ABORT with FLUSH, with and without ABORT, while a job
                            runs and eight jobs of both sources are queued, then host
                            pushes that wait for room and, with ABORT, a
                            reacquisition offer two cycles after the strobe
 ``acqorder_flush_offer``   a reacquisition offer 3 or 1 cycles before ACQ_ABORT with
-                           FLUSH or 1, 2 or 5 cycles after it, then jobs of both
-                           sources
+                           FLUSH, in its strobe cycle or 1, 2 or 5 cycles after it,
+                           then jobs of both sources
 ``acqorder_stamp_wrap``    a reacquisition job passed by 15, 16, 17 and 24 host jobs
                            of the current snapshot, then a second reacquisition job,
                            a fresh host job and a host job of FRESH = 0 naming it
