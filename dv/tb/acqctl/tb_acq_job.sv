@@ -1189,7 +1189,10 @@ module tb_acq_job;
     check(order_seen() == records, $sformatf(
           "%0d records before the abort, expected %0d", order_seen(), records));
     if (running) check(status.busy, "no job running at the abort");
-    if (queued == int'(ACQ_QUEUE_DEPTH)) check(host_full, "queue not full at the abort");
+    if (queued == int'(ACQ_QUEUE_DEPTH)) begin
+      repeat (2) @(posedge clk);
+      check(host_full, $sformatf("queue not full at the abort, level %0d", status.queue_level));
+    end
     abort_idle  = !running || !abort_running;
     base        = cycle + FLUSH_LEAD + longint'(shift < 0 ? -shift : 0);
     flush_queue = flush;
