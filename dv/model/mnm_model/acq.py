@@ -1202,6 +1202,14 @@ def last_pass(queue, where):
     return sum(job.bins * BLOCKS for job in jobs)
 
 
+def flush_end(queue, before, records_before):
+    """Records made once every job of the last flush has ended, or -1."""
+    flushed = sum(not item.running for item in queue.ended[before:]) + len(queue.deferred)
+    if not flushed:
+        return -1
+    return records_before + len(queue.ended) + (1 + len(queue.deferred) if queue.deferred else 0)
+
+
 def command_order(args):
     from . import fft
     from . import jobqueue
@@ -1313,7 +1321,9 @@ def command_order(args):
                 timed = step < len(body) and body[step][0] == "timed"
                 if not timed:
                     script.append(["abort", strobe_flush, strobe_abort, running, records, queued, passes])
+                    before = len(queue.ended)
                     queue.abort(strobe_flush, strobe_abort, late)
+                    script[-1].append(flush_end(queue, before, records_before))
                     expected_lines.extend(ended_lines(queue, seen))
                     seen = len(queue.ended)
                     continue
@@ -1329,14 +1339,19 @@ def command_order(args):
                 refused = int(source == "reacq" and strobe_flush and (0 <= shift <= 1 or (shift == 2 and flushed >= 2)))
                 script.append(["timed", shift, strobe_flush, strobe_abort, running, records, refused, queued,
                                passes])
+                timed_line = script[-1]
                 if shift < 0:
                     loop_jobs = sum(entry.source == jobqueue.LOOP for entry in queue.waiting)
                     if source == "reacq" and (len(queue.waiting) > QUEUE_PLACES - 2 or loop_jobs >= 4):
                         raise ValueError(f"{timed_where}: the queue refuses this offer before the flush")
                     push(source, timed_fields, timed_where)
+                    before = len(queue.ended)
                     queue.abort(strobe_flush, strobe_abort, late)
+                    timed_line.append(flush_end(queue, before, records_before))
                 else:
+                    before = len(queue.ended)
                     queue.abort(strobe_flush, strobe_abort, late)
+                    timed_line.append(flush_end(queue, before, records_before))
                     push(source, timed_fields, timed_where)
             elif kind == "timed":
                 raise ValueError(f"{where}: a timed push must follow a flush or abort line")

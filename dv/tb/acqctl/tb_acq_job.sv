@@ -996,6 +996,7 @@ module tb_acq_job;
   longint unsigned flush_seen = 0;
 
   int unsigned     order_passes = 0;
+  int              flush_end = -1;
 
   always @(posedge clk) begin
     if (host_push) push_seen <= cycle;
@@ -1147,6 +1148,16 @@ module tb_acq_job;
     host_push <= 1'b0;
   endtask
 
+  // An offer taken while flushed jobs remain. The last flushed record is
+  // valid at the port from the first cycle in which an offer may be taken.
+  function automatic void offer_after_flush(input int index);
+    int shown;
+    shown = order_seen() + int'(record.valid);
+    check(flush_end < 0 || shown >= flush_end, $sformatf(
+          "reacquisition job %0d taken with %0d records shown, the flush ends at %0d", index,
+          shown, flush_end));
+  endfunction
+
   // One-cycle reacquisition offers, repeated until the queue takes one
   task automatic order_offer(input acq_job_t job, input int index);
     int refused;
@@ -1167,6 +1178,7 @@ module tb_acq_job;
       end
     end
     check(taken, $sformatf("reacquisition job %0d refused %0d times", index, refused));
+    offer_after_flush(index);
     if (refused != 0)
       $display("[%0d] reacquisition job %0d taken after %0d refusals", cycle, index, refused);
   endtask
@@ -1176,8 +1188,9 @@ module tb_acq_job;
   // A late flush waits until the running job has offered its last pass.
   task automatic order_abort(input bit flush, input bit abort_running, input bit running,
                              input int records, input int queued, input int passes,
-                             input bit timed, input int shift, input bit reacq,
-                             input bit refused, input acq_job_t job, input int index);
+                             input int ended, input bit timed, input int shift,
+                             input bit reacq, input bit refused, input acq_job_t job,
+                             input int index);
     longint unsigned base;
     longint unsigned seen;
     bit              taken;
@@ -1220,6 +1233,8 @@ module tb_acq_job;
       if (shift < 0) check(taken, $sformatf("reacquisition job %0d refused before the flush", index));
       if (refused) check(!taken, $sformatf("reacquisition job %0d taken during the flush", index));
     end
+    flush_end = ended;
+    if (timed && reacq && taken && shift >= 0) offer_after_flush(index);
     while (cycle <= base + 2) @(posedge clk);
     repeat (2) @(posedge clk);
     if (timed) begin
@@ -1289,7 +1304,7 @@ module tb_acq_job;
         line, fd
     ) != 0) begin
       logic [31:0] words  [8];
-      int          values [9];
+      int          values [10];
       int          fields;
       fields = $sscanf(line, "%s", word);
       if (fields != 1) continue;
@@ -1300,6 +1315,7 @@ module tb_acq_job;
         order_reset();
         round_seen     = records_seen.size();
         round_expected = values[0];
+        flush_end      = -1;
       end else if (word == "capture") begin
         fields = $sscanf(line, "%s %d", word, values[0]);
         check(order_seen() == values[0], "records before a host capture");
@@ -1324,18 +1340,18 @@ module tb_acq_job;
         if (word == "host") order_push(job_from(words), values[0], values[1]);
         else order_offer(job_from(words), values[0]);
       end else if (word == "abort") begin
-        fields = $sscanf(line, "%s %d %d %d %d %d %d", word, values[0], values[1], values[2],
-                         values[3], values[4], values[5]);
-        if (fields != 7) mnm_tb_pkg::fail({"bad abort line: ", line});
+        fields = $sscanf(line, "%s %d %d %d %d %d %d %d", word, values[0], values[1], values[2],
+                         values[3], values[4], values[5], values[6]);
+        if (fields != 8) mnm_tb_pkg::fail({"bad abort line: ", line});
         order_abort(values[0] != 0, values[1] != 0, values[2] != 0, values[3], values[4], values[5],
-                    1'b0, 0, 1'b0, 1'b0, '0, -1);
+                    values[6], 1'b0, 0, 1'b0, 1'b0, '0, -1);
       end else if (word == "timed") begin
         string push_line;
         string push_word;
         int    index;
-        fields = $sscanf(line, "%s %d %d %d %d %d %d %d %d", word, values[0], values[1], values[2],
-                         values[3], values[4], values[5], values[6], values[7]);
-        if (fields != 9) mnm_tb_pkg::fail({"bad timed line: ", line});
+        fields = $sscanf(line, "%s %d %d %d %d %d %d %d %d %d", word, values[0], values[1],
+                         values[2], values[3], values[4], values[5], values[6], values[7], values[8]);
+        if (fields != 10) mnm_tb_pkg::fail({"bad timed line: ", line});
         if ($fgets(push_line, fd) == 0) mnm_tb_pkg::fail("timed step without its push");
         fields = $sscanf(
             push_line,
@@ -1354,7 +1370,8 @@ module tb_acq_job;
         if (fields != 10 || (push_word != "host" && push_word != "reacq"))
           mnm_tb_pkg::fail({"bad timed push: ", push_line});
         order_abort(values[1] != 0, values[2] != 0, values[3] != 0, values[4], values[6], values[7],
-                    1'b1, values[0], push_word == "reacq", values[5] != 0, job_from(words), index);
+                    values[8], 1'b1, values[0], push_word == "reacq", values[5] != 0,
+                    job_from(words), index);
       end else if (word == "started") begin
         fields = $sscanf(line, "%s %d %d", word, values[0], values[1]);
         order_wait_capture(values[0], values[1]);
