@@ -209,8 +209,9 @@ write, so FLUSH acts in the cycle after the strobe. A host push around a
 flush is placed at least two cycles from the strobe, because two APB
 writes are at least two cycles apart. A reacquisition offer in the strobe
 cycle or the cycle after it must be refused, and so must an offer two
-cycles after the strobe when at least two jobs are flushed. An offer
-before the strobe must be taken. Where the model has eight jobs queued at
+cycles after the strobe when at least two jobs are flushed. A later offer
+may be taken only once the record of the last flushed job is valid at the
+record port. An offer before the strobe must be taken. Where the model has eight jobs queued at
 a flush, the bench checks that the queue reports itself full. The tests
 are listed below.
 
