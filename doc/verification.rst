@@ -173,6 +173,90 @@ Test                       Satellites
 ``acqjob_sweep_f2_upper``  first passing at factor 2, 0 to 500 Hz in steps of 250 Hz
 ========================== ===========================================================
 
+1.7 Job order, abort and flush
+------------------------------
+
+The ``acqorder_*`` tests run ``tb_acq_job`` with ``+order``. The bench
+drives both job sources of ``mnm_acqctl``: host pushes, and reacquisition
+jobs as one-cycle offers on the loop unit's port, repeated every eight
+cycles until the queue takes one. The model's ``order`` command orders the
+jobs of a case by Sections 8.2 and 8.10 and gives the record of every job
+on the snapshot that it names. The bench loads the samples of each snapshot
+number when that capture starts, so a job that searches another
+snapshot's samples gives other energies. Every round of a case starts from
+a core reset, and its captures set SNAP_CTRL.RETAIN, so a snapshot stays
+valid between jobs.
+
+The records are compared in the order in which they leave the unit. The
+fields compared depend on how the job ended:
+
+==================================== ==========================================
+Job                                  Fields compared
+==================================== ==========================================
+searched                             every field but the cycle count
+aborted while running (exhaustive)   status, tag, snapshot, STEP, FACTOR and
+                                     SEGMENTS
+flushed from the queue               every field, with the cycle count 0
+flushed after it was taken for the   every field but the cycle count
+next search
+==================================== ==========================================
+
+A flush acts before the running job has offered its last pass, so no job
+has been taken for the next search. A late flush is the exception. The
+bench then waits until every pass of the round up to the last pass of the
+running job has been offered, and the model takes the job that Section 8.3
+names. A push that the model can order only while a job of the current
+snapshot is unfinished fails the test if that job has already ended.
+
+The unit strobes of ACQ_ABORT are high in the cycle after the register
+write, so FLUSH acts in the cycle after the strobe. A host push around a
+flush is placed at least two cycles from the strobe, because two APB
+writes are at least two cycles apart. A reacquisition offer in the strobe
+cycle or the cycle after it must be refused, and so must an offer two
+cycles after the strobe when at least two jobs are flushed. A later offer
+may be taken only once the record of the last flushed job is valid at the
+record port. An offer before the strobe must be taken. Where the model has eight jobs queued at
+a flush, the bench checks that the queue reports itself full. The tests
+are listed below.
+
+========================== ===========================================================
+Test                       Steps
+========================== ===========================================================
+``acqorder_flush_stale``   ACQ_ABORT with FLUSH while an exhaustive host job runs, a
+                           host job of the current snapshot and two
+                           reacquisition jobs wait, with a host job of FRESH = 0
+                           pushed 6, 4, 3 or 2 cycles before the flush or 2, 3, 4,
+                           5, 6, 8 or 12 cycles after it, then host jobs of both
+                           kinds and a reacquisition job
+``acqorder_flush_fresh``   the same with a host job of FRESH = 1 at each offset
+``acqorder_flush_order``   a flush of a host job that has passed a waiting
+                           reacquisition job, a flush without ABORT with a
+                           reacquisition offer one cycle after the strobe, and a
+                           flush without ABORT with a host push 3 cycles before it
+                           or 2, 3 or 8 cycles after it
+``acqorder_flush_taken``   late flushes with and without ABORT of a host job taken
+                           for the next search, also one that has passed a
+                           reacquisition job, and a late flush without ABORT of a
+                           head with FRESH = 1, which is not taken
+``acqorder_flush_full``    ACQ_ABORT with FLUSH, with and without ABORT, while a job
+                           runs and eight jobs of both sources are queued, then host
+                           pushes that wait for room and, with ABORT, a
+                           reacquisition offer two cycles after the strobe
+``acqorder_flush_offer``   a reacquisition offer 3 or 1 cycles before ACQ_ABORT with
+                           FLUSH, in its strobe cycle or 1, 2 or 5 cycles after it,
+                           then jobs of both sources
+``acqorder_stamp_wrap``    a reacquisition job passed by 15, 16, 17 and 24 host jobs
+                           of the current snapshot, then a second reacquisition job,
+                           a fresh host job and a host job of FRESH = 0 naming it
+``acqorder_capture_start`` a host job pushed once a reacquisition capture has
+                           started, an abort during that capture, ACQ_ABORT with
+                           FLUSH while no job runs, and a flush of a fresh host job
+                           whose capture has started
+``acqorder_interleave``    three host captures between jobs of both sources, fresh
+                           host jobs and host jobs of FRESH = 0 naming the newest
+                           snapshot
+========================== ===========================================================
+
 2 Test Lists
 ============
 
