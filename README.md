@@ -139,6 +139,14 @@ undecided proof or a missing tool.
 Each figure below names the make target that measured it and was obtained
 in this repository's own runs. None of them comes from a layout.
 
+A figure said to come from the previous tree was measured before the
+flush and push-order changes of the acquisition job queue (Sections 8.2,
+8.3 and 8.10 of the specification) and the register refusals of Sections
+9.3 and 10.2. Those changes touch the job intake of `mnm_acqctl` and the
+host registers only, so no search, tracking or loop logic differs from
+that tree. The tests of `make test` ran again on this tree in its final
+`.ci/run`.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Exhaustive cold search, 32 PRNs, 41 bins, one 2046-sample segment, SNAP_CTRL write to last ACQ record in memory | at most 24,000,000 cycles | 21,555,033 cycles | `make test-long` (`top_acq_budget`) |
@@ -157,10 +165,10 @@ in this repository's own runs. None of them comes from a layout.
 | Default search space (41 bins of 500 Hz), 10 skies per point at 40, 42, 44 and 47 dB-Hz, six jobs each, RTL records against the fixed-point model, and the cycles of each mode | records equal to the model | all 240 records equal; two-step 117.1 % and fold 26.8 % of the exhaustive cycles on average, see below | `make detection DETECT_SPACE=default` |
 
 The engine clock-enable figures, with and without duty cycling, and
-`top_loss_lock` were measured again on this tree in the final run of
+`top_loss_lock` were measured again on the previous tree in the final run of
 `.ci/run`. `top_reacq_refused` and `top_sbas_bits` were run again on this
 tree after their cases changed. The phase-continuity proof, the hardware-loop proof and
-`trk_path_bits_gps` were run again on this tree beside and after that run
+`trk_path_bits_gps` were run again on the previous tree beside and after that run
 and passed, the two proofs with the figures of their rows. The cold search
 and the tracking proof were last run on an earlier tree, after the
 simulation-speed changes (the cold search gave the same cycle count as on
@@ -206,7 +214,7 @@ checks that the default-space run of `make detection` in `DETECT_RTL_DIR`
 equal the model's.
 
 The run of 200 snapshots per point (`make detection DETECT_RUNS=8` on
-the RTL and acquisition model of this tree) met both targets. Every one of the 4,800 RTL
+the RTL and acquisition model of the previous tree) met both targets. Every one of the 4,800 RTL
 records equalled the fixed-point model bit for bit, so the gaps between
 RTL and floating point below are fixed-point effects, not RTL faults. The
 largest gap is 1.5 points, and no row has more than one false alarm in
@@ -312,12 +320,12 @@ alone.
 | Run | Core cycles | Wall time | CPU time | Make target |
 |---|---|---|---|---|
 | Cold-search budget | 21.6 million | 45.6 min | 19.6 min | `make test-long` (`top_acq_budget`) |
-| Cold-search budget, this tree, load average about 40 | 21.6 million | 32.6 min | 30.0 min | `top_acq_budget` from `dv/tests/long/long.list` |
+| Cold-search budget, the previous tree, load average about 40 | 21.6 million | 32.6 min | 30.0 min | `top_acq_budget` from `dv/tests/long/long.list` |
 | Acquisition into tracking | 48.3 million | 40.3 min | 23.7 min | `make test-long` (`top_trk_track4`) |
 | Acquisition into tracking, before the changes below, load average about 10 | 48.3 million | 37.0 min | 32.7 min | `top_trk_track4` from `dv/tests/long/long.list` |
-| Acquisition into tracking, this tree, load average about 40 | 48.3 million | 26.4 min | 24.2 min | `top_trk_track4` from `dv/tests/long/long.list` |
+| Acquisition into tracking, the previous tree, load average about 40 | 48.3 million | 26.4 min | 24.2 min | `top_trk_track4` from `dv/tests/long/long.list` |
 | Hardware-loop proof, load average about 35 | 105.6 million | 55.1 min | 43.5 min | `top_trk_hwloop4` from `dv/tests/long/long.list` |
-| Hardware-loop proof, this tree, niced beside the final `.ci/run` for its first 17 minutes | 105.6 million | 41.6 min | 30.2 min | `top_trk_hwloop4` from `dv/tests/long/long.list` |
+| Hardware-loop proof, the previous tree, niced beside the final `.ci/run` for its first 17 minutes | 105.6 million | 41.6 min | 30.2 min | `top_trk_hwloop4` from `dv/tests/long/long.list` |
 | Loss of lock and reacquisition, load average about 33 | 4.7 million | 225 s | 112 s | `make test TESTS=top_loss_lock` |
 | Reacquisition refused by a full queue and retried, niced at a load average of about 8 | 4.7 million | 91 s | 87 s | `make test TESTS=top_reacq_refused` |
 | SBAS symbol sync and two BITS records per channel, niced at a load average of about 10 | 12.3 million | 170 s | 144 s | `make test TESTS=top_sbas_bits` |
@@ -329,7 +337,7 @@ alone.
 | Build of the top-level bench, two compiler jobs | | 590 s | 612 s | `make test` |
 | Phase continuity through three sleeps with 50 ms wake periods, earlier tree, load average about 35 | 26.6 million | 10.8 min | 10.5 min | `top_sleep_proof` from `dv/tests/long/long.list` |
 | Phase continuity through three sleeps with 150 ms wake periods, on its branch, load average about 28 | about 67 million | 22.2 min | about 21 min | `top_sleep_proof` from `dv/tests/long/long.list` |
-| Phase continuity through three sleeps with 150 ms wake periods, this tree, niced beside the final `.ci/run` for its first 15 minutes | 74 million budget, 1,720 ms of receiver time | 26.5 min | 14.8 min | `top_sleep_proof` from `dv/tests/long/long.list` |
+| Phase continuity through three sleeps with 150 ms wake periods, the previous tree, niced beside the final `.ci/run` for its first 15 minutes | 74 million budget, 1,720 ms of receiver time | 26.5 min | 14.8 min | `top_sleep_proof` from `dv/tests/long/long.list` |
 | Sleep tests of `dv/tests/sleep.list`, two at a time, load average about 35 | 1.5 to 6.5 million budget | 18 s (`top_sleep_reset`) to 180 s (`top_sleep_acq`), 44 to 55 s for the others | | `make test TEST_LISTS=dv/tests/sleep.list` |
 
 A hardware-loop channel is propagated across a sleep with the filter
@@ -360,7 +368,7 @@ bit-by-bit evaluation of their ripple-carry accumulators. The property
 changes and the lane change leave the assertion control at 11 % and the
 sampling at 16 % of the tracking run, and the lanes below 1 %. Run side
 by side at a load average of about 38, the bench of the tree before these
-changes and that of this tree used 9.5 s and 7.3 s of simulator CPU time
+changes and that of the previous tree used 9.5 s and 7.3 s of simulator CPU time
 for `top_trk_enable8`, and 93.9 s and 88.5 s for `top_acq_search`. The
 search gains little because its time goes to the lane accumulators, whose
 ripple-carry form saves area in every lane.
@@ -395,13 +403,13 @@ of wall time (39 s of simulator CPU time) against 16 s (14 s) on one
 thread, and the first 700,000 cycles of `top_acq_search` took 445 s
 (335 s) against 100 s (72 s). Every bench therefore runs on one thread.
 
-`.ci/run` on a fresh clone of this tree, before its README commits, with
+`.ci/run` on a fresh clone of the previous tree, before its README commits, with
 an empty home folder and an empty compiler cache, passed in 38 min 21 s of
 wall time (227 min of CPU time) with five layout runs and a synthesis
 beside it at the lowest priority: lint, elab, 493 model checks, the
 proofs (821 s), 134 tests on the coverage builds with the coverage report
 and 49 mutant rows (45 killed, 2 proved equivalent, 2 waived). An earlier
-run on a tree without the top-level tests of this tree passed the same
+run on a tree without the top-level tests of the previous tree passed the same
 stages in 16 min 37 s on a machine with two niced long runs beside it.
 The top-level bench built in 271 s, against 1,680 s before its tasks moved
 into class methods. An earlier `make ci JOBS=4` under a load average of 30
@@ -418,7 +426,7 @@ the netlist as synthesized, and again after its buffers are removed and
 does before placement. The second figure is the one that must be met. The
 netlist timed was that of `make synth` on the previous tree, before the
 propagation rates, the partial BITS records and the count table and bit
-ring changes of this tree, which were timed as units only (below). Synthesis
+ring changes of the previous tree, which were timed as units only (below). Synthesis
 took 25 minutes and the timing 14, at a load average of about 30.
 
 | Path class | Worst setup slack (ns) | Path |
@@ -628,9 +636,9 @@ with these settings (`make pnr PNR_UNITS=<unit>`), with the tree it ran on.
 `mnm_loop` and the 16-lane `mnm_acqcorr` (tree `5d0b3ba`), and
 `mnm_snap` and `mnm_fe` (tree `394d715`), had passed global routing with
 TopMetal1 and were in detailed routing, and `mnm_pwr` (tree `394d715`)
-was in global routing, when this tree was submitted, so they have no
+was in global routing, when the previous tree was submitted, so they have no
 result. They ran
-beside each other and beside the other work of this tree at load averages
+beside each other and beside the other work of the previous tree at load averages
 of 15 to 40. `mnm_acqctl`, `mnm_trkeng`, `mnm_host` and `mnm_loop_post`
 have not been laid out with these settings.
 
@@ -643,7 +651,7 @@ TOP=mnm_acqcorr` runs the same synthesis alone and gave the row below.
 Each lane is 677 cells, and the code store, the drain with its
 noncoherent memory in flip-flops and the pass control are the other
 26,733. The same run at 32 lanes gave 50,351 cells. The layout of the
-reduced correlator had not finished when this tree was submitted (see
+reduced correlator had not finished when the previous tree was submitted (see
 above).
 
 | Unit | Lanes | Cells | Flow time of synthesis | Make target |
@@ -772,7 +780,7 @@ deliberate one-line faults, each run against its test by `make mutants`.
 Thirty were drawn by `dv/mutants/draw.sh`, three per unit, and 19 were
 chosen by hand on lines of the loop filters, the bit and lock stage, the
 two-step search and fold, and the sleep and wake logic. In the last run of
-`make mutants` (inside the final `.ci/run` on this tree), 45 rows were
+`make mutants` (inside the final `.ci/run` on the previous tree), 45 rows were
 killed, two were proved equivalent and two survived as waived
 equivalents. The two proved equivalent (`mnm_fe_agc.sv:48` and
 `mnm_pwr_cal.sv:67`) each change a reset value, and the miters
@@ -815,7 +823,7 @@ simulation that binds the checkers runs it.
 Cover runs show that these depths reach four bursts outstanding, a WPTR
 wrap, a FULL_DROP, a burst after an error and a resume, and the second
 record of a ring on W. `make formal` took 821 s of wall time in the final
-run of `.ci/run` on this tree, four proofs at a time, 660 s of it in
+run of `.ci/run` on the previous tree, four proofs at a time, 660 s of it in
 `acq_queue_cover_bound`.
 
 The queue proofs drive `mnm_acqctl` (`QUEUE_DEPTH` of 3, against 8 in
@@ -908,7 +916,7 @@ it alone, at a load average of about 30.
 | `held` of `mnm_trkeng_prop` rises without waiting for idle engines, so propagation starts during the last block | the auxiliary `a_held_idle` at step 6, and `a_prop_read_free` at step 8 without the auxiliary invariants |
 
 `make coverage` gave the figures below, per unit, over the 134 tests of
-`make test` in the final run of `.ci/run` on this tree, before its README
+`make test` in the final run of `.ci/run` on the previous tree, before its README
 commits. Exclusions remove the checker modules, the protocol checkers,
 the SRAM macro models, the simulation-only backdoor tasks of the RAM
 wrapper, the scan bypass of the reset synchronizer and the default arms
@@ -942,7 +950,7 @@ reset values, writes and reads back five, checks four refusals, and sends
 a timemark as an EVENT record to the measurement ring, whose burst, eight
 words, write pointer and interrupt are checked against the specification.
 It passed on the netlist of `make synth` of the tree before the sleep
-changes of this tree (503 core cycles, about 2 minutes to compile and
+changes of the previous tree (503 core cycles, about 2 minutes to compile and
 145 s to simulate). It runs with zero delays and an `aon_clk` of 32 core
 periods.
 
@@ -981,7 +989,7 @@ point is listed as a known miss, and no proof is marked `known` in
   limit. The hardware-loop proof took 55.1 minutes at a load average of
   about 35 on its first attempt, and after the second (checker changes
   that cut its tracking CPU time by about 4 %) 41.6 minutes of wall time
-  and 30.2 minutes of simulator CPU time on this tree, niced beside the
+  and 30.2 minutes of simulator CPU time on the previous tree, niced beside the
   final `.ci/run` for its first 17 minutes.
   The cold search spends most of its time in the bit-by-bit evaluation of
   the lanes' ripple-carry accumulators, and the hardware-loop proof needs
@@ -1056,7 +1064,7 @@ point is listed as a known miss, and no proof is marked `known` in
   crowd around its ends. A macro placement away from the pin edges, or
   letting detailed routing take the last overflow, has not been tried.
   `mnm_loop`, the 16-lane `mnm_acqcorr`, `mnm_pwr`, `mnm_snap` and
-  `mnm_fe` were started and had not finished when this tree was
+  `mnm_fe` were started and had not finished when the previous tree was
   submitted, and `mnm_acqctl`, `mnm_trkeng`, `mnm_host` and
   `mnm_loop_post` have not been run with the present settings. A layout
   run beside other work takes several times as long as on an idle
@@ -1073,7 +1081,7 @@ point is listed as a known miss, and no proof is marked `known` in
   checked after a layout.
 - `make gl` and `make synth-sta` ran on the netlist of an earlier tree,
   `make gl` with zero delays and an `aon_clk` of 32 core periods, not on a
-  routed netlist or on this tree's netlist. `make synth` of this tree was
+  routed netlist or on the previous tree's netlist. `make synth` of the previous tree was
   started and had not finished when the tree was submitted.
 - The host record proofs are bounded (depths 10 to 23), with a reduced
   environment (2 of 5 sources, rings of up to 4 records, 2-slot FIFOs, a
