@@ -57,6 +57,8 @@ localparam logic [11:0] HOST_CH_COMMIT       = 12'h220;
 localparam logic [11:0] HOST_CH_STATUS       = 12'h224;
 localparam logic [11:0] HOST_CH_ENABLED      = 12'h228;
 localparam logic [11:0] HOST_CH_COMMIT_BLOCK = 12'h22C;
+localparam logic [11:0] HOST_PLOCK_THR       = 12'h424;
+localparam logic [11:0] HOST_CLOCK_THR       = 12'h428;
 
 // Ring registers, relative to RING_MEAS or RING_BITS
 localparam logic [11:0] HOST_RING_BASE   = 12'h00;
@@ -611,9 +613,13 @@ class host_tests;
   // -------------------------------------------------------------------------
   // Rings
   // -------------------------------------------------------------------------
+  // RPTR is cleared before the SIZE write, which is refused at or below it.
   task host_ring_setup(input int ring, input logic [31:0] base, input int unsigned size);
+    logic [31:0] size_now;
     host_write(host_ring_reg(ring, HOST_RING_CTRL), 32'h0);
     host_write(host_ring_reg(ring, HOST_RING_BASE), base);
+    host_read(host_ring_reg(ring, HOST_RING_SIZE), size_now);
+    if (size_now != 0) host_write(host_ring_reg(ring, HOST_RING_RPTR), 32'h0);
     host_write(host_ring_reg(ring, HOST_RING_SIZE), size);
     host_write(host_ring_reg(ring, HOST_RING_RPTR), 32'h0);
     host_ring_base_addr[ring] = base;
@@ -952,15 +958,22 @@ class host_tests;
       HOST_AGC_WINDOW: if (value != 0) value[23] = 1'b1;
       HOST_PWR_CTRL: begin
         if (value[8]) value[15:12] = 4'hF;
+        if (value[15:12] + value[18:16] > 20) value[18:16] = 3'(20 - value[15:12]);
         if (quiet) begin
           value[1] = 1'b0;
           value[8] = 1'b0;
         end
       end
+      HOST_PLOCK_THR: if (value[23:16] > value[7:0]) {value[23:16], value[7:0]} = {value[7:0], value[23:16]};
+      HOST_CLOCK_THR: if (value[27:16] > value[11:0]) {value[27:16], value[11:0]} = {value[11:0], value[27:16]};
       default: ;
     endcase
     for (int ring = 0; ring < 2; ring++) begin
-      if (offset == host_ring_reg(ring, HOST_RING_SIZE) && value[15:0] < 2) value[1] = 1'b1;
+      if (offset == host_ring_reg(ring, HOST_RING_SIZE)) begin
+        if (value[15:0] < 2) value[1] = 1'b1;
+        if (value[15:0] <= host_value[int'(host_ring_reg(ring, HOST_RING_RPTR))][15:0])
+          value[15:0] = host_value[int'(host_ring_reg(ring, HOST_RING_RPTR))][15:0] + 16'd1;
+      end
       if (offset == host_ring_reg(ring, HOST_RING_RPTR))
         value[15:0] = value[15:0] % host_value[int'(host_ring_reg(ring, HOST_RING_SIZE))][15:0];
       if (offset == host_ring_reg(ring, HOST_RING_CTRL)) value[0] = 1'b0;
@@ -1215,8 +1228,8 @@ class host_tests;
     host_expect(RING_MEAS + HOST_RING_WPTR, 32'h2, "WPTR before a BASE write");
     host_write(RING_MEAS + HOST_RING_BASE, HOST_MEAS_BASE);
     host_expect(RING_MEAS + HOST_RING_WPTR, 32'h0, "WPTR cleared by a BASE write");
-    host_write(RING_MEAS + HOST_RING_SIZE, 32'd2);
     host_write(RING_MEAS + HOST_RING_RPTR, 32'd0);
+    host_write(RING_MEAS + HOST_RING_SIZE, 32'd2);
     host_ring_size[0] = 2;
     host_ring_rptr[0] = 0;
     host_write(RING_MEAS + HOST_RING_CTRL, 32'h1);
@@ -1280,9 +1293,9 @@ class host_tests;
     host_write(RING_MEAS + HOST_RING_CTRL, 32'h0);
     host_poll(RING_MEAS + HOST_RING_STATUS, 32'h1, 32'h0, 500, "measurement ring stopped");
     host_expect(RING_MEAS + HOST_RING_WPTR, 32'h3, "WPTR before a SIZE write");
+    host_write(RING_MEAS + HOST_RING_RPTR, 32'd0);
     host_write(RING_MEAS + HOST_RING_SIZE, 32'd2);
     host_expect(RING_MEAS + HOST_RING_WPTR, 32'h0, "WPTR cleared by a SIZE write");
-    host_write(RING_MEAS + HOST_RING_RPTR, 32'd0);
     host_ring_size[0] = 2;
     host_ring_rptr[0] = 0;
     host_write(RING_MEAS + HOST_RING_CTRL, 32'h1);
@@ -1890,6 +1903,7 @@ class host_tests;
 
     host_write(RING_MEAS + HOST_RING_CTRL, 32'h0);
     if (size_write) begin
+      host_write(RING_MEAS + HOST_RING_RPTR, 32'h0);
       host_write(RING_MEAS + HOST_RING_SIZE, 32'd12);
       host_ring_size[0] = 12;
     end else begin
