@@ -462,10 +462,8 @@ class Result:
     factor: int = 0
 
     def record(self, cycles=0):
-        made = records.acq_record(self.status, self.tag, self.phase, self.bin_index & 0xFF, self.segments,
-                                  self.step, self.snapshot, cycles, self.energies)
-        made.words[1] |= (self.factor & 0x7) << 29
-        return made
+        return records.acq_record(self.status, self.tag, self.phase, self.bin_index & 0xFF, self.segments,
+                                  self.step, self.snapshot, cycles, self.energies, factor=self.factor)
 
 
 # ------------------------------------------------------------------------------

@@ -22,6 +22,7 @@ EVENT_TIMEMARK = 1
 EVENT_CAPTURE = 2
 EVENT_SKIPPED = 3
 EVENT_LOSS_LOCK = 4
+LOST_CODES = (EVENT_TIMEMARK, EVENT_SKIPPED)
 
 # MEAS word 0 flags
 MEAS_PHASE_LOCK = 1
@@ -256,11 +257,12 @@ def decode_meas_hdr(record):
 # Acquisition and event records
 # ------------------------------------------------------------------------------
 
-def acq_record(status, tag, code_phase, bin_index, segments, step, snapshot, cycles, energies, seq=0):
+def acq_record(status, tag, code_phase, bin_index, segments, step, snapshot, cycles, energies, seq=0, factor=0):
     energies = list(energies) + [0] * (5 - len(energies))
     return Record([
         header(ACQ, 0, tag, flags=status, seq=seq),
-        (code_phase & 0x7FF) | ((bin_index & 0xFF) << 11) | ((segments & 0xFF) << 19) | ((step & 0x3) << 27),
+        (code_phase & 0x7FF) | ((bin_index & 0xFF) << 11) | ((segments & 0xFF) << 19) | ((step & 0x3) << 27)
+        | ((factor & 0x7) << 29),
         (snapshot & 0xFF) | (min(cycles, (1 << 24) - 1) << 8),
     ] + [energy & MASK32 for energy in energies[:5]])
 
@@ -274,16 +276,21 @@ def decode_acq(record):
         "bin": (word >> 11) & 0xFF,
         "segments": (word >> 19) & 0xFF,
         "step": (word >> 27) & 0x3,
+        "factor": (word >> 29) & 0x7,
         "snapshot": record.words[2] & 0xFF,
         "cycles": record.words[2] >> 8,
         "energies": list(record.words[3:8]),
     }
 
 
-def event_record(code, time, phase=0, value=0, seq=0):
+def event_record(code, time, phase=0, value=0, seq=0, lost_count=0):
+    """EVENT record other than LOSS_LOCK. Only TIMEMARK and SKIPPED carry
+    lost_count, the timemarks lost since the unit's previous EVENT record."""
+    if lost_count and code not in LOST_CODES:
+        raise ValueError(f"event code {code} carries no lost timemarks")
     return Record([
         header(EVENT, seq=seq),
-        code & 0xFF,
+        (code & 0xFF) | (int(lost_count > 0) << 8) | (min(lost_count, 255) << 16),
         time & MASK32,
         ((time >> 32) & 0xFFFF) | ((phase & 0x7) << 16),
         value & 0xFF,
@@ -313,6 +320,8 @@ def decode_event(record):
         "phase": (record.words[3] >> 16) & 0x7,
         "value": record.words[4] & 0xFF,
     }
+    if out["code"] in LOST_CODES:
+        out.update(lost=bool(record.words[1] >> 8 & 1), lost_count=(record.words[1] >> 16) & 0xFF)
     if out["code"] == EVENT_LOSS_LOCK:
         out.update(channel=record.channel, generation=record.generation, cn0=record.words[4] & 0xFFFF,
                    cn0_valid=bool(record.words[4] >> 16 & 1), phase_lock=bool(record.words[4] >> 17 & 1),

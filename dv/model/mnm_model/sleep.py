@@ -192,9 +192,7 @@ def moved_pulses(pulses, sleeps):
 
 def skipped_record(sleep, epochs, pulses, lost_count=0):
     """EVENT SKIPPED of one wake: t1, the epochs and pulses skipped and t0."""
-    lost = min(lost_count, 255)
-    words = records.event_record(records.EVENT_SKIPPED, sleep.t1).words
-    words[1] |= (int(lost_count > 0) << 8) | (lost << 16)
+    words = records.event_record(records.EVENT_SKIPPED, sleep.t1, lost_count=lost_count).words
     words[4] = min(epochs, 0xFFFF) | (min(pulses, 0xFFFF) << 16)
     words[5] = sleep.t0 & MASK32
     words[6] = (sleep.t0 >> 32) & 0xFFFF

@@ -119,9 +119,23 @@ def check_records():
     acq = records.acq_record(records.ACQ_NOT_DETECTED, 0xAB, 2045, 40, 20, 0, 7, 1 << 30, [5, 4, 3, 2, 1])
     decoded = records.decode_acq(acq)
     expect(decoded["status"] == 1 and decoded["tag"] == 0xAB and decoded["code_phase"] == 2045 and decoded["bin"] == 40
-           and decoded["cycles"] == (1 << 24) - 1 and decoded["energies"] == [5, 4, 3, 2, 1], "ACQ fields, cycles saturate")
+           and decoded["cycles"] == (1 << 24) - 1 and decoded["energies"] == [5, 4, 3, 2, 1]
+           and decoded["factor"] == 0, "ACQ fields, cycles saturate")
+    acq = records.acq_record(records.ACQ_DETECTED, 1, 0x7FF, 0xFF, 0xFF, 2, 0, 0, [], factor=4)
+    expect(acq.words[1] == 0x97FFFFFF and records.decode_acq(acq)["factor"] == 4
+           and records.decode_acq(acq)["step"] == 2, "ACQ word 1 with FACTOR in bits 31:29", hex(acq.words[1]))
     event = records.event_record(records.EVENT_TIMEMARK, 0xABCD00000001, phase=4)
-    expect(records.decode_event(event) == {"code": 1, "time": 0xABCD00000001, "phase": 4, "value": 0}, "EVENT fields")
+    expect(records.decode_event(event) == {"code": 1, "time": 0xABCD00000001, "phase": 4, "value": 0, "lost": False,
+                                           "lost_count": 0}, "EVENT fields")
+    event = records.event_record(records.EVENT_TIMEMARK, 5, lost_count=3)
+    expect(event.words[1] == 0x00030101 and records.decode_event(event)["lost"]
+           and records.decode_event(event)["lost_count"] == 3, "TIMEMARK word 1 with LOST and LOST_COUNT",
+           hex(event.words[1]))
+    event = records.event_record(records.EVENT_SKIPPED, 5, lost_count=300)
+    expect(event.words[1] == 0x00FF0103 and records.decode_event(event)["lost_count"] == 255,
+           "SKIPPED LOST_COUNT saturates at 255", hex(event.words[1]))
+    capture = records.decode_event(records.event_record(records.EVENT_CAPTURE, 5, value=9))
+    expect("lost" not in capture and capture["value"] == 9, "CAPTURE has no LOST field", capture)
 
 
 def check_time_base():
