@@ -55,7 +55,15 @@ expected files, and they cover each clock domain's reset alone in
 mid-traffic, with an access in the first cycle after it. The memory model
 can also hold its write responses and release them one at a time, so that
 a test chooses which of four outstanding bursts gets an error and reads
-the ring registers after each response.
+the ring registers after each response. ``top_refusal_limits`` writes every
+refusal of the register map at its limit and one step past it, some with
+unlisted bits set, and after each write reads every register that does not
+change on its own against the value expected from the specification.
+The host tests check the fields of every record they read from the ring.
+A TIMEMARK record must carry LOST = 0 and LOST_COUNT = 0, because these
+tests lose no timemark, an ACQ record of their exhaustive jobs must carry
+STEP = 0 and FACTOR = 0, and a rejected job's record must be 0 in every
+field but the status, tag and snapshot number.
 
 1.4 Common rules
 ----------------

@@ -34,6 +34,11 @@ localparam logic [11:0] HOST_CYCLE_COUNT     = 12'h0D0;
 localparam logic [11:0] HOST_ENG0_ON         = 12'h0D4;
 localparam logic [11:0] HOST_ENG1_ON         = 12'h0D8;
 localparam logic [11:0] HOST_COUNT_CLEAR     = 12'h0DC;
+localparam logic [11:0] HOST_SLEEP_REQ       = 12'h0E4;
+localparam logic [11:0] HOST_SLEEP_TICKS     = 12'h0E8;
+localparam logic [11:0] HOST_WAKE_MS         = 12'h0EC;
+localparam logic [11:0] HOST_SLEEP_STATUS    = 12'h0F0;
+localparam logic [11:0] HOST_SLEEP_COUNT     = 12'h0F4;
 localparam logic [11:0] HOST_JOB_PRN         = 12'h100;
 localparam logic [11:0] HOST_JOB_DOPPLER     = 12'h104;
 localparam logic [11:0] HOST_JOB_STEP        = 12'h108;
@@ -57,6 +62,7 @@ localparam logic [11:0] HOST_CH_COMMIT       = 12'h220;
 localparam logic [11:0] HOST_CH_STATUS       = 12'h224;
 localparam logic [11:0] HOST_CH_ENABLED      = 12'h228;
 localparam logic [11:0] HOST_CH_COMMIT_BLOCK = 12'h22C;
+localparam logic [11:0] HOST_LOOP_CTRL       = 12'h400;
 localparam logic [11:0] HOST_PLOCK_THR       = 12'h424;
 localparam logic [11:0] HOST_CLOCK_THR       = 12'h428;
 
@@ -200,6 +206,10 @@ function automatic bit host_in_ring(logic [31:0] address);
 endfunction
 
 always @(irq) if (host_trace) $display("[%0t] irq %b", $time, irq);
+
+int unsigned host_pps_rises = 0;
+
+always @(posedge pps) host_pps_rises++;
 
 always @(posedge core_clk) begin
   if (host_trace && dut.tbase_host_record.valid && dut.host_tbase_record_ready)
@@ -513,6 +523,8 @@ class host_tests;
         check(seen_cycle == expected_cycle,
               $sformatf("TIMEMARK stored %0d cycles after slot 0, expected %0d (%0d cycles early)", seen_cycle,
                         expected_cycle, expected_cycle - seen_cycle));
+        check_eq(words[1][8], 1'b0, "TIMEMARK LOST with no timemark lost");
+        check_eq(words[1][23:16], 0, "TIMEMARK LOST_COUNT with no timemark lost");
         host_check_zero(words, 5, "TIMEMARK");
       end
       8'd2: begin
@@ -535,6 +547,14 @@ class host_tests;
     check_eq(words[0][12:8], 0, "ACQ channel");
     check_eq(words[0][23:16], job.tag, "ACQ tag");
     check_eq(words[0][15:13], job.status, $sformatf("ACQ status of tag %0d", job.tag));
+
+    // Host jobs here are exhaustive, so STEP and FACTOR are 0 whatever the status.
+    check_eq(words[1][31:27], 0, $sformatf("ACQ STEP and FACTOR of exhaustive tag %0d", job.tag));
+    if (job.status == 3) begin
+      check_eq(words[1], 0, $sformatf("ACQ word 1 of rejected tag %0d", job.tag));
+      check_eq(words[2][31:8], 0, $sformatf("ACQ cycles of rejected tag %0d", job.tag));
+      host_check_zero(words, 3, "rejected ACQ");
+    end
   endfunction
 
   function void host_check_meas_hdr(record_words_t words);
@@ -1523,6 +1543,396 @@ class host_tests;
     host_pslverr_meas_pps();
     host_pslverr_rings();
     host_pslverr_jobs();
+    host_end();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // top_refusal_limits
+  // -------------------------------------------------------------------------
+  // Every static register as the reference for host_check_all. The read of
+  // TMARK_HI clears its VALID bit, so the reference holds it at 0.
+  task host_snapshot();
+    logic [31:0] value;
+    foreach (host_regs[index]) begin
+      if (host_regs[index].live) continue;
+      host_read(host_regs[index].offset, value);
+      if (host_regs[index].offset == HOST_TMARK_HI) value[31] = 1'b0;
+      host_value[int'(host_regs[index].offset)] = value;
+    end
+  endtask
+
+  // One write at a limit, then every static register against the map
+  // The strings are chosen with if, because a conditional operator on strings
+  // passed to a task frees its temporary twice in the Verilator build.
+  task host_try(input logic [11:0] offset, input logic [31:0] data, input bit accepted, input string what);
+    logic [31:0] unused;
+    bit          error;
+    int          index;
+    string       outcome;
+    string       when;
+    if (accepted) begin
+      outcome = "accepted";
+      when    = $sformatf("after %s", what);
+    end else begin
+      outcome = "refused with pslverr";
+      when    = $sformatf("after the refused %s", what);
+    end
+    host_apb(1'b1, offset, data, unused, error);
+    check(error == !accepted, $sformatf("%s: write 0x%03h = 0x%08h %s", what, offset, data, outcome));
+    index = host_find(offset);
+    if (accepted && host_regs[index].access == HOST_RW) begin
+      host_value[int'(offset)] = data & host_regs[index].mask;
+      for (int ring = 0; ring < 2; ring++) begin
+        if (offset == host_ring_reg(ring, HOST_RING_BASE) || offset == host_ring_reg(ring, HOST_RING_SIZE))
+          host_value[int'(host_ring_reg(ring, HOST_RING_WPTR))] = 32'h0;
+      end
+    end
+    core_cycles(64);
+    host_check_all(when);
+  endtask
+
+  // Unlisted bits are set in some writes, because each limit applies to the
+  // fields alone.
+  task host_limits_fields();
+    int unsigned pps_before;
+    pps_before = host_pps_rises;
+    host_snapshot();
+
+    // lock thresholds
+    host_try(HOST_PLOCK_THR, 32'h0081_0080, 1'b0, "PLOCK_THR with OFF one above ON");
+    host_try(HOST_PLOCK_THR, 32'h0080_0080, 1'b1, "PLOCK_THR with OFF equal to ON");
+    host_try(HOST_PLOCK_THR, 32'h0080_FF7F, 1'b0, "PLOCK_THR with OFF above ON and unlisted bits set");
+    host_try(HOST_PLOCK_THR, 32'hFF7F_FF80, 1'b1, "PLOCK_THR with OFF below ON and unlisted bits set");
+    host_try(HOST_PLOCK_THR, 32'h00FF_00FE, 1'b0, "PLOCK_THR with OFF 255 and ON 254");
+    host_try(HOST_PLOCK_THR, 32'h00FF_00FF, 1'b1, "PLOCK_THR with OFF and ON 255");
+    host_try(HOST_PLOCK_THR, 32'h0001_0000, 1'b0, "PLOCK_THR with OFF 1 and ON 0");
+    host_try(HOST_PLOCK_THR, 32'h0000_0000, 1'b1, "PLOCK_THR with OFF and ON 0");
+    host_try(HOST_PLOCK_THR, 32'h004D_0080, 1'b1, "PLOCK_THR reset value");
+    host_try(HOST_CLOCK_THR, 32'h0301_0300, 1'b0, "CLOCK_THR with OFF one above ON");
+    host_try(HOST_CLOCK_THR, 32'h0300_0300, 1'b1, "CLOCK_THR with OFF equal to ON");
+    host_try(HOST_CLOCK_THR, 32'h0300_F2FF, 1'b0, "CLOCK_THR with OFF above ON and unlisted bits set");
+    host_try(HOST_CLOCK_THR, 32'hF2FF_F300, 1'b1, "CLOCK_THR with OFF below ON and unlisted bits set");
+    host_try(HOST_CLOCK_THR, 32'h0FFF_0FFE, 1'b0, "CLOCK_THR with OFF 4095 and ON 4094");
+    host_try(HOST_CLOCK_THR, 32'h0FFF_0FFF, 1'b1, "CLOCK_THR with OFF and ON 4095");
+    host_try(HOST_CLOCK_THR, 32'h0001_0000, 1'b0, "CLOCK_THR with OFF 1 and ON 0");
+    host_try(HOST_CLOCK_THR, 32'h0000_0000, 1'b1, "CLOCK_THR with OFF and ON 0");
+    host_try(HOST_CLOCK_THR, 32'h019A_0300, 1'b1, "CLOCK_THR reset value");
+
+    // calibration window, with ACQ_KEEP set in refused writes to show no effect
+    host_try(HOST_PWR_CTRL, 32'h0007_E001, 1'b0, "PWR_CTRL with CAL_K 14 and CAL_AVG 7");
+    host_try(HOST_PWR_CTRL, 32'h0007_D001, 1'b1, "PWR_CTRL with CAL_K 13 and CAL_AVG 7");
+    host_try(HOST_PWR_CTRL, 32'h0006_F001, 1'b0, "PWR_CTRL with CAL_K 15 and CAL_AVG 6");
+    host_try(HOST_PWR_CTRL, 32'h0005_F001, 1'b1, "PWR_CTRL with CAL_K 15 and CAL_AVG 5");
+    host_try(HOST_PWR_CTRL, 32'h0007_F103, 1'b0, "PWR_CTRL with every field set");
+    host_try(HOST_PWR_CTRL, 32'h0007_E103, 1'b0, "PWR_CTRL with a sum of 21, CAL_EN and ACQ_KEEP");
+    host_try(HOST_PWR_CTRL, 32'hFFFF_DEFD, 1'b1, "PWR_CTRL with a sum of 20 and unlisted bits set");
+    host_try(HOST_PWR_CTRL, 32'h0007_D101, 1'b1, "PWR_CTRL with a sum of 20 and CAL_EN");
+    host_try(HOST_PWR_CTRL, 32'h0007_E101, 1'b0, "PWR_CTRL with a sum of 21 while CAL_EN is 1");
+    host_try(HOST_PWR_CTRL, 32'h0000_B001, 1'b1, "PWR_CTRL reset value");
+
+    // C/N0 window
+    host_try(HOST_LOOP_CTRL, 32'h0009_0501, 1'b0, "LOOP_CTRL with CN0_LOG 9");
+    host_try(HOST_LOOP_CTRL, 32'h0008_0501, 1'b1, "LOOP_CTRL with CN0_LOG 8");
+    host_try(HOST_LOOP_CTRL, 32'h000F_0501, 1'b0, "LOOP_CTRL with CN0_LOG 15");
+    host_try(HOST_LOOP_CTRL, 32'hFFF9_F5F8, 1'b0, "LOOP_CTRL with CN0_LOG 9 and unlisted bits set");
+    host_try(HOST_LOOP_CTRL, 32'hFFF8_F5F8, 1'b1, "LOOP_CTRL with CN0_LOG 8 and unlisted bits set");
+    host_try(HOST_LOOP_CTRL, 32'h0006_0501, 1'b1, "LOOP_CTRL reset value");
+
+    // PPS offset, with EN set in refused writes
+    host_try(HOST_PPS_CTRL, 32'h0000_0451, 1'b0, "PPS_CTRL with OFFSET 5 and EN");
+    host_try(HOST_PPS_CTRL, 32'h0000_0461, 1'b0, "PPS_CTRL with OFFSET 6 and EN");
+    host_try(HOST_PPS_CTRL, 32'h0000_0471, 1'b0, "PPS_CTRL with OFFSET 7 and EN");
+    host_try(HOST_PPS_CTRL, 32'h0000_0450, 1'b0, "PPS_CTRL with OFFSET 5");
+    host_try(HOST_PPS_CTRL, 32'h0000_04CE, 1'b1, "PPS_CTRL with OFFSET 4 and unlisted bits set");
+    host_try(HOST_PPS_CTRL, 32'h003F_F000, 1'b1, "PPS_CTRL reset value");
+    check_eq(host_pps_rises - pps_before, 0, "pulses on pps with EN never accepted");
+
+    // measurement period and enable, with epochs over a minute apart
+    host_try(HOST_MEAS_CTRL, 32'h0000_0000, 1'b0, "MEAS_CTRL with PERIOD_MS 0");
+    host_try(HOST_MEAS_CTRL, 32'h0000_FFFE, 1'b0, "MEAS_CTRL with PERIOD_MS 0 and unlisted bits set");
+    host_try(HOST_MEAS_CTRL, 32'h0000_0001, 1'b0, "MEAS_CTRL with MEAS_EN and PERIOD_MS 0");
+    host_try(HOST_MEAS_CTRL, 32'h0001_0000, 1'b1, "MEAS_CTRL with PERIOD_MS 1");
+    host_try(HOST_MEAS_CTRL, 32'hFFFF_0001, 1'b1, "MEAS_CTRL with MEAS_EN while MEAS_EN is 0");
+    host_try(HOST_MEAS_CTRL, 32'hFFFF_0001, 1'b0, "MEAS_CTRL with MEAS_EN while MEAS_EN is 1");
+    host_try(HOST_MEAS_CTRL, 32'h0001_0001, 1'b0, "MEAS_CTRL with MEAS_EN and a new period while MEAS_EN is 1");
+    host_try(HOST_MEAS_CTRL, 32'h0000_0000, 1'b0, "MEAS_CTRL with PERIOD_MS 0 while MEAS_EN is 1");
+    host_try(HOST_MEAS_CTRL, 32'h0001_0000, 1'b1, "MEAS_CTRL clearing MEAS_EN");
+
+    // chip index
+    host_try(HOST_CH_CODE_CHIP, 32'h0000_03FF, 1'b0, "CH_CODE_CHIP 1023");
+    host_try(HOST_CH_CODE_CHIP, 32'h0000_03FE, 1'b1, "CH_CODE_CHIP 1022");
+    host_try(HOST_CH_CODE_CHIP, 32'hFFFF_FFFF, 1'b0, "CH_CODE_CHIP 1023 with unlisted bits set");
+    host_try(HOST_CH_CODE_CHIP, 32'hFFFF_FBFE, 1'b1, "CH_CODE_CHIP 1022 with unlisted bits set");
+    host_try(HOST_CH_CODE_CHIP, 32'h0000_0000, 1'b1, "CH_CODE_CHIP 0");
+
+    // sleep lengths
+    host_try(HOST_SLEEP_TICKS, 32'h0000_0000, 1'b0, "SLEEP_TICKS 0");
+    host_try(HOST_SLEEP_TICKS, 32'hFF00_0000, 1'b0, "SLEEP_TICKS 0 with unlisted bits set");
+    host_try(HOST_SLEEP_TICKS, 32'hFF00_0001, 1'b1, "SLEEP_TICKS 1 with unlisted bits set");
+    host_try(HOST_SLEEP_TICKS, 32'h0000_8000, 1'b1, "SLEEP_TICKS reset value");
+    host_try(HOST_WAKE_MS, 32'h0000_0000, 1'b0, "WAKE_MS 0");
+    host_try(HOST_WAKE_MS, 32'hFFFF_0000, 1'b0, "WAKE_MS 0 with unlisted bits set");
+    host_try(HOST_WAKE_MS, 32'hFFFF_0001, 1'b1, "WAKE_MS 1 with unlisted bits set");
+    host_try(HOST_WAKE_MS, 32'h0000_0064, 1'b1, "WAKE_MS reset value");
+  endtask
+
+  // SIZE and RPTR limits of one stopped ring, then BASE and SIZE with EN set
+  task host_limits_ring_registers(input int ring);
+    logic [11:0] base;
+    logic [11:0] size;
+    logic [11:0] rptr;
+    logic [11:0] control;
+    string       name;
+    base    = host_ring_reg(ring, HOST_RING_BASE);
+    size    = host_ring_reg(ring, HOST_RING_SIZE);
+    rptr    = host_ring_reg(ring, HOST_RING_RPTR);
+    control = host_ring_reg(ring, HOST_RING_CTRL);
+    name    = ring == 0 ? "MRING" : "BRING";
+    host_snapshot();
+
+    // size below 2
+    host_try(size, 32'd1, 1'b0, {name, "_SIZE 1"});
+    host_try(size, 32'd0, 1'b0, {name, "_SIZE 0"});
+    host_try(size, 32'hFFFF_0001, 1'b0, {name, "_SIZE 1 with unlisted bits set"});
+    host_try(size, 32'd2, 1'b1, {name, "_SIZE 2"});
+
+    // read index against the size
+    host_try(rptr, 32'd2, 1'b0, {name, "_RPTR equal to SIZE 2"});
+    host_try(rptr, 32'd1, 1'b1, {name, "_RPTR 1 below SIZE 2"});
+    host_try(size, 32'd1, 1'b0, {name, "_SIZE 1 with RPTR 1"});
+    host_try(size, 32'd8, 1'b1, {name, "_SIZE 8 with RPTR 1"});
+    host_try(rptr, 32'd8, 1'b0, {name, "_RPTR equal to SIZE 8"});
+    host_try(rptr, 32'h0000_FFFF, 1'b0, {name, "_RPTR 65535 with SIZE 8"});
+    host_try(rptr, 32'hFFFF_0007, 1'b1, {name, "_RPTR 7 with unlisted bits set"});
+
+    // size against the read index
+    host_try(size, 32'd7, 1'b0, {name, "_SIZE equal to RPTR 7"});
+    host_try(size, 32'hFFFF_0007, 1'b0, {name, "_SIZE equal to RPTR 7 with unlisted bits set"});
+    host_try(size, 32'd6, 1'b0, {name, "_SIZE 6 below RPTR 7"});
+    host_try(size, 32'hFFFF_0008, 1'b1, {name, "_SIZE 8 one above RPTR 7 with unlisted bits set"});
+    host_try(rptr, 32'd0, 1'b1, {name, "_RPTR 0"});
+    host_try(base, 32'h3000_101F + 32'(ring) * 32'h1000, 1'b1, {name, "_BASE with EN 0"});
+
+    // BASE and SIZE with EN set
+    host_write(control, 32'h1);
+    host_snapshot();
+    host_try(base, 32'h3000_8000, 1'b0, {name, "_BASE with EN 1"});
+    host_try(size, 32'd16, 1'b0, {name, "_SIZE with EN 1"});
+    host_try(rptr, 32'd7, 1'b1, {name, "_RPTR 7 with EN 1"});
+    host_try(rptr, 32'd8, 1'b0, {name, "_RPTR equal to SIZE with EN 1"});
+    host_write(control, 32'h0);
+    host_poll(host_ring_reg(ring, HOST_RING_STATUS), 32'h1, 32'h0, 200, {name, " stops without bursts"});
+    host_snapshot();
+    host_try(base, 32'h0000_0000, 1'b1, {name, "_BASE at once after EN is cleared"});
+    host_try(rptr, 32'd0, 1'b1, {name, "_RPTR 0 after EN is cleared"});
+    host_try(size, 32'd0, 1'b0, {name, "_SIZE 0 after EN is cleared"});
+  endtask
+
+  // Refused SIZE writes on a stopped ring with WPTR and RPTR at 5 must leave
+  // the ring of 8, so records then stop one slot short of RPTR.
+  task host_limits_ring_full();
+    int unsigned count;
+    host_ring_setup(0, HOST_MEAS_BASE, 8);
+    repeat (5) host_timemark();
+    host_wait_unread(0, 5, 4000);
+    host_drain(0, count);
+    check_eq(count, 5, "records before the SIZE writes");
+    host_write(RING_MEAS + HOST_RING_CTRL, 32'h0);
+    host_poll(RING_MEAS + HOST_RING_STATUS, 32'h1, 32'h0, 500, "measurement ring stopped");
+    host_snapshot();
+    check_eq(host_value[int'(RING_MEAS + HOST_RING_WPTR)], 5, "WPTR before the SIZE writes");
+    host_try(RING_MEAS + HOST_RING_SIZE, 32'd5, 1'b0, "MRING_SIZE equal to RPTR 5 with WPTR 5");
+    host_try(RING_MEAS + HOST_RING_SIZE, 32'd4, 1'b0, "MRING_SIZE 4 below RPTR 5 with WPTR 5");
+    host_try(RING_MEAS + HOST_RING_SIZE, 32'd1, 1'b0, "MRING_SIZE 1 with WPTR 5");
+
+    // slots 5 to 7 and 0 to 3 take seven records, and the eighth is dropped
+    host_write(RING_MEAS + HOST_RING_CTRL, 32'h1);
+    repeat (7) host_timemark();
+    host_wait_unread(0, 7, 8000);
+    host_timemark(1'b0);
+    core_cycles(200);
+    host_expect(RING_MEAS + HOST_RING_WPTR, 32'd4, "WPTR of the full ring of 8");
+    host_expect(RING_MEAS + HOST_RING_STATUS, (1 << HOST_RUN) | (1 << HOST_FULL_DROP),
+                "ring status after the full-ring drop");
+    host_expect(RING_MEAS + HOST_RING_DROPS, 32'd1, "DROPS after the full-ring drop");
+    host_drain(0, count);
+    check_eq(count, 7, "records in the ring of 8 read from slot 5");
+    host_seq_skip = 1;
+
+    // the size just above RPTR is accepted on the stopped ring
+    host_write(RING_MEAS + HOST_RING_CTRL, 32'h0);
+    host_poll(RING_MEAS + HOST_RING_STATUS, 32'h1, 32'h0, 500, "measurement ring stopped");
+    host_snapshot();
+    host_try(RING_MEAS + HOST_RING_SIZE, 32'd4, 1'b0, "MRING_SIZE equal to RPTR 4 with WPTR 4");
+    host_try(RING_MEAS + HOST_RING_SIZE, 32'd5, 1'b1, "MRING_SIZE one above RPTR 4 with WPTR 4");
+    host_ring_size[0] = 5;
+  endtask
+
+  task host_limits_commits();
+    logic [31:0]     shadow[8];
+    logic [31:0]     value;
+    longint unsigned now;
+
+    shadow = '{32'h0000_0155, 32'd1022, 32'h1234_5678, HOST_CODE_RATE, 32'h0BAD_F00D, 32'h0001_0000, 32'h0100_0080,
+               32'h1};
+    for (int index = 0; index < 8; index++) host_write(HOST_CH_PRN + 12'(4 * index), shadow[index]);
+    host_snapshot();
+
+    // no commit pending, no channel enabled
+    host_try(HOST_CH_COMMIT, 32'h0000_0018, 1'b0, "FULL commit to channel 24");
+    host_try(HOST_CH_COMMIT, 32'h0000_001F, 1'b0, "FULL commit to channel 31");
+    host_try(HOST_CH_COMMIT, 32'h0000_0300, 1'b0, "commit of KIND 3 to channel 0");
+    host_try(HOST_CH_COMMIT, 32'h0000_0117, 1'b0, "RATE commit to disabled channel 23");
+    host_write(HOST_CH_COMMIT, 32'h0000_0216);
+    host_expect(HOST_CH_STATUS, 32'h0000_1600, "DISABLE of disabled channel 22 done at once");
+
+    // FULL commit to channel 23 with unlisted bits set, then writes while it is pending
+    host_early_in_block(now);
+    host_write(HOST_CH_COMMIT, 32'hFFFF_FCF7);
+    host_expect(HOST_CH_STATUS, 32'h0000_1701, "FULL commit of channel 23 pending");
+    for (int index = 0; index < 8; index++)
+      host_refused(HOST_CH_PRN + 12'(4 * index), index == 1 ? 32'd5 : ~shadow[index], "shadow write while pending");
+    host_refused(HOST_CH_COMMIT, 32'h0000_0017, "second FULL commit of channel 23 while pending");
+    host_refused(HOST_CH_COMMIT, 32'h0000_0217, "DISABLE of channel 23 while pending");
+    host_refused(HOST_CH_COMMIT, 32'h0000_0000, "FULL commit of channel 0 while pending");
+    host_expect(HOST_CH_STATUS, 32'h0000_1701, "commit of channel 23 pending after the refusals");
+    host_expect(HOST_CH_ENABLED, 32'h0, "no channel enabled while the commit is pending");
+
+    // the first write after PENDING reads 0 is accepted
+    for (int poll = 0; poll < 1500; poll++) begin
+      host_read(HOST_CH_STATUS, value);
+      if (!value[0]) break;
+    end
+    check_eq(value, 32'h0000_1700, "FULL commit of channel 23 done");
+    host_write(HOST_CH_CARR_PHASE, 32'h0000_0100);
+    shadow[4] = 32'h0000_0100;
+    host_expect(HOST_CH_ENABLED, 32'h0080_0000, "channel 23 enabled by the FULL commit");
+    for (int index = 0; index < 8; index++)
+      host_expect(HOST_CH_PRN + 12'(4 * index), shadow[index], "shadow register after the refused writes");
+
+    // channel 23 enabled
+    host_refused(HOST_CH_COMMIT, 32'h0000_0317, "commit of KIND 3 to enabled channel 23");
+    host_refused(HOST_CH_COMMIT, 32'h0000_0118, "RATE commit to channel 24");
+    host_expect(HOST_CH_STATUS, 32'h0000_1700, "CH_STATUS after refused commits");
+    host_write(HOST_CH_COMMIT, 32'h0000_0117);
+    host_poll(HOST_CH_STATUS, 32'h1, 32'h0, 2 * 1280, "RATE commit of enabled channel 23 done");
+    host_write(HOST_CH_COMMIT, 32'h0000_0217);
+    host_poll(HOST_CH_STATUS, 32'h1, 32'h0, 2 * 1280, "DISABLE commit of channel 23 done");
+    host_expect(HOST_CH_ENABLED, 32'h0, "channel 23 disabled");
+
+    // channel 23 disabled again
+    host_snapshot();
+    host_try(HOST_CH_COMMIT, 32'h0000_0117, 1'b0, "RATE commit to channel 23 after its DISABLE");
+    host_try(HOST_CH_COMMIT, 32'h0000_0317, 1'b0, "commit of KIND 3 to disabled channel 23");
+  endtask
+
+  // The acquisition is stopped from the first cycle of ACQ_STOP to the end of
+  // PROPAGATE. The measurement ring is stopped, so the SKIPPED record of the
+  // wake is its only drop.
+  task host_limits_sleep();
+    logic [31:0] value;
+    logic [31:0] drops;
+    int unsigned waited;
+
+    host_read(RING_MEAS + HOST_RING_DROPS, drops);
+    host_write(HOST_SLEEP_TICKS, 32'd1);
+    tb_clock_may_stop = 1'b1;
+    host_started      = 1'b0;
+    host_write(HOST_SLEEP_REQ, 32'h1);
+    for (int poll = 0; poll < 8; poll++) begin
+      host_read(HOST_SLEEP_STATUS, value);
+      if (value[3:0] != 4'd0) break;
+    end
+    check(value[3:0] != 4'd0, $sformatf("SLEEP_STATUS 0x%08h out of AWAKE after the request", value));
+    host_refused(HOST_SLEEP_REQ, 32'h1, "SLEEP_REQ while the sleep is entered");
+    host_refused(HOST_JOB_PUSH, 32'h1, "JOB_PUSH while the acquisition is stopped");
+    host_refused(HOST_SNAP_CTRL, 32'h1, "capture while the acquisition is stopped");
+    host_expect(HOST_ACQ_STATUS, 32'h0, "no job queued and no capture after the refusals");
+    host_expect(HOST_SNAP_CTRL, 32'h0, "SNAP_CTRL unchanged by the refused capture");
+
+    // No access is made while the clock is stopped.
+    waited = 0;
+    while (core_clk_running !== 1'b0 && waited < 400) begin
+      #(HOST_AON_PERIOD / 10);
+      waited++;
+    end
+    check(core_clk_running === 1'b0, "core clock stopped for the sleep");
+    waited = 0;
+    while (core_clk_running !== 1'b1 && waited < 400) begin
+      #(HOST_AON_PERIOD / 10);
+      waited++;
+    end
+    check(core_clk_running === 1'b1, "core clock restarted after the sleep");
+    host_started = 1'b1;
+    host_poll(HOST_SLEEP_STATUS, 32'hF, 32'h0, 100_000, "SLEEP_STATUS back in AWAKE");
+    core_cycles(400);
+    host_expect(HOST_SLEEP_COUNT, 32'd1, "one sleep completed");
+    host_expect(RING_MEAS + HOST_RING_DROPS, drops + 1, "the SKIPPED record is the only record dropped");
+    host_expect(HOST_ACQ_STATUS, 32'h0, "no job queued and no capture after the sleep");
+  endtask
+
+  // A job on the snapshot being captured starts at once and waits for its
+  // samples, so it runs through the pushes and eight more jobs fill the queue.
+  task host_limits_jobs();
+    logic [31:0] value;
+    int unsigned count;
+
+    host_ring_setup(0, HOST_MEAS_BASE, 64);
+    host_write(HOST_JOB_BINS, 32'd41);
+    host_write(HOST_JOB_STEP, 32'd1049600);
+    host_write(HOST_JOB_SEGMENT, 32'h0001_07FE);
+    host_write(HOST_JOB_CONTROL, 32'h0);
+
+    // capture requested and running
+    host_write(HOST_SNAP_CTRL, 32'h1);
+    host_refused(HOST_SNAP_CTRL, 32'h7, "capture while a capture is requested or running");
+    host_expect(HOST_SNAP_CTRL, 32'h1, "SNAP_CTRL unchanged by the refused capture");
+    host_write(HOST_SNAP_CTRL, 32'hFFFF_FFFA);
+    host_expect(HOST_SNAP_CTRL, 32'h2, "SNAP_CTRL written with CAPTURE 0 while a capture runs");
+    host_write(HOST_SNAP_CTRL, 32'h0);
+
+    // one job running
+    host_write(HOST_JOB_PRN, {8'h0, 8'h60, 6'h0, HOST_G2_INIT});
+    host_write(HOST_JOB_PUSH, 32'h1);
+    host_acqs.push_back('{tag: 8'h60, status: 2});
+    host_poll(HOST_ACQ_STATUS, 32'h3F, 32'h30, 4000, "first job running on the capture");
+
+    // eight queued behind it
+    for (int job = 1; job <= 8; job++) begin
+      host_read(HOST_ACQ_STATUS, value);
+      check_eq(value[5:0], {2'b11, 4'(job - 1)}, $sformatf("BUSY, CAPTURING and QUEUE_LEVEL before push %0d", job));
+      host_write(HOST_JOB_PRN, {8'h0, 8'(8'h60 + job), 6'h0, HOST_G2_INIT});
+      host_write(HOST_JOB_PUSH, 32'h1);
+      host_acqs.push_back('{tag: 8'h60 + job, status: 2});
+    end
+    host_write(HOST_JOB_PRN, {8'h0, 8'h6F, 6'h0, HOST_G2_INIT});
+    host_refused(HOST_JOB_PUSH, 32'h1, "JOB_PUSH with eight jobs queued");
+    host_read(HOST_ACQ_STATUS, value);
+    check_eq(value[5:0], 6'h38, "BUSY, CAPTURING and QUEUE_LEVEL 8 after the refused push");
+    host_refused(HOST_SNAP_CTRL, 32'h1, "capture while jobs are queued");
+
+    // the running and the eight queued jobs end aborted, the refused one makes no record
+    host_write(HOST_ACQ_ABORT, 32'h3);
+    host_wait_unread(0, 10, 20000);
+    host_drain(0, count);
+    core_cycles(2000);
+    host_drain(0, count);
+    check_eq(count, 0, "records after the flushed jobs");
+    check_eq(host_captures_seen, 1, "one CAPTURE event");
+    host_read(HOST_ACQ_STATUS, value);
+    check_eq(value[4:0], 0, "queue empty and no job running after the flush");
+  endtask
+
+  task test_top_refusal_limits();
+    host_begin();
+    host_reg_map();
+    host_limits_fields();
+    host_limits_ring_registers(0);
+    host_limits_ring_registers(1);
+    host_limits_ring_full();
+    host_limits_commits();
+    host_limits_sleep();
+    host_limits_jobs();
     host_end();
   endtask
 
@@ -2560,6 +2970,7 @@ task automatic run_host_test(input string name, output bit known);
     "top_smoke":         tests.test_top_smoke();
     "top_regs":          tests.test_top_regs();
     "top_pslverr":       tests.test_top_pslverr();
+    "top_refusal_limits": tests.test_top_refusal_limits();
     "top_ring_wrap":     tests.test_top_ring_wrap(1'b0);
     "top_ring_wrap_bp":  tests.test_top_ring_wrap(1'b1);
     "top_ring_full":     tests.test_top_ring_full(1'b0);
