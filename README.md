@@ -1126,3 +1126,22 @@ point is listed as a known miss, and no proof is marked `known` in
   snapshot also holds the satellites in view, whose cross-correlation
   peaks were not modelled. The derived value, 0x1E0, lies one step below
   the reset value.
+- The job-order tests of `tb_acq_job` (`acqorder_*`) wait for room after
+  a flush of a full queue but do not check that each flushed record frees
+  one place, mask the cycle count of a flushed job that was taken for the
+  next search, and place a flush late in a job by counting pass
+  handshakes. A host push and a reacquisition offer in the same cycle
+  around a flush are driven by the intake bench (`acq_intake`) only. That
+  bench reads two internal signals of the intake to aim its stimulus.
+- A host job with FRESH = 0 pushed after a flush has ended can find the
+  current snapshot already released and is then rejected, as Section 8.2
+  of the specification allows. Software that pushes such jobs after a
+  flush must hold the snapshot with SNAP_CTRL.RETAIN.
+- The top-level ring set-up (`ring_setup` in `dv/tb/top/tb_top.sv`)
+  writes xRING_SIZE before xRING_RPTR. A second set-up of a ring at a
+  size at or below its RPTR would then be refused. Every test sets up
+  each ring once after reset, so none does that today.
+- The host tests check LOST = 0 in TIMEMARK records only. A non-zero
+  LOST_COUNT is reached by the sleep tests alone.
+- The SBAS continuity check of `top_sbas_bits` covers two BITS records per
+  channel and does not compare their generations.
