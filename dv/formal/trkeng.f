@@ -10,3 +10,4 @@ mnm_trkeng_ctl.sv
 mnm_trkeng_prop.sv
 mnm_trkeng.sv
 mnm_trkeng_fv.sv
+mnm_trkeng_time_fv.sv

@@ -1,25 +1,30 @@
-# Context ownership of the tracking engines at four channels. The proof
-# takes as given that both engines are idle at every processed block
-# boundary. That is not proved here, and a_own_idle_at_boundary of
-# mnm_trkeng_own_chk checks it in every simulation. The script cuts the
-# context words, commit shadow, stored updates, generations, block numbers
-# and Gold states to free values, and the wrapper gives the code NCO free
-# outputs and the RAMs a free read word, which only adds traces. Left out
-# are a core reset after the first cycle and the engine clock gates.
+# Context ownership (prove) and block timing (time) of the tracking engines
+# at four channels. The ownership proof assumes both engines idle at every
+# processed block boundary, and the timing proof asserts that from processed
+# boundaries 1280 cycles apart. The script cuts the context words, commit
+# shadow, stored updates, generations, block numbers and Gold states to free
+# values, and the wrappers give the code NCO free outputs and the RAMs a free
+# read word, which only adds traces. Left out are a core reset after the
+# first cycle and the engine clock gates.
 
 [tasks]
 prove
+time
 
 [options]
-mode prove
-depth 12
+prove: mode prove
+prove: depth 12
+time: mode prove
+time: depth 4
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -f trkeng.f --top mnm_trkeng_fv
-prep -top mnm_trkeng_fv
+prove: read_slang -D SYNTHESIS -D FORMAL -f trkeng.f --top mnm_trkeng_fv
+prove: prep -top mnm_trkeng_fv
+time: read_slang -G CHANNELS=4 -D SYNTHESIS -D FORMAL -f trkeng.f --top mnm_trkeng_time_fv
+time: prep -top mnm_trkeng_time_fv
 cutpoint w:*u_ctl.ctx_q w:*u_sched.commit_shadow_q w:*u_sched.bypass_entry_q w:*u_sched.generation_q
 cutpoint w:*u_sched.end_block_q w:*u_sched.block_q w:*u_prop.stop_block_q w:*u_prop.resume_block_q
 cutpoint w:*u_jump.g1_q w:*u_jump.g2_q w:*u_jump.target_q w:*u_jump.history_q
@@ -38,3 +43,4 @@ mnm_ram_2p_free.sv
 ../../rtl/trk/mnm_trkeng_prop.sv
 ../../rtl/trk/mnm_trkeng.sv
 mnm_trkeng_fv.sv
+mnm_trkeng_time_fv.sv

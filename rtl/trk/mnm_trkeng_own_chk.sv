@@ -32,7 +32,8 @@ module mnm_trkeng_own_chk
     input logic                            mask_valid,
     input channel_mask_t                   mask_channels,
     input logic                            block_begin,
-    input logic          [NUM_ENGINES-1:0] engine_idle
+    input logic          [NUM_ENGINES-1:0] engine_idle,
+    input logic          [   CHANNELS-1:0] engine_mask        [NUM_ENGINES]
 );
 
   typedef logic [CHANNELS-1:0] channel_set_t;
@@ -155,11 +156,52 @@ module mnm_trkeng_own_chk
       mask_valid |-> engine_held == '0 && prop_held_q == '0)
   else $error("%m: channels %h still held at the block start", engine_held | prop_held_q);
 
-  // The proof of trkeng.sby takes this as given, so every simulation checks it
+  // ---------------------------------------------------------------------------
+  // Block timing
+  // ---------------------------------------------------------------------------
+  // An engine is idle 64 cycles per channel dealt to it after the block
+  // boundary, plus 62 cycles for the first fetch and the last write-back.
+  // With at most 12 channels per engine that is 830 cycles, well inside the
+  // 1280 cycles of a block.
+  localparam int unsigned ELAPSED_W = 11;
+  localparam int unsigned IDLE_MARGIN = 62;
+  localparam int unsigned CHANNEL_CYCLES = 64;
+
+  logic [ELAPSED_W-1:0] elapsed_q;
+  logic [          5:0] dealt_q   [NUM_ENGINES];
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      elapsed_q <= '1;
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        dealt_q[engine] <= '0;
+      end
+    end else begin
+      if (block_begin) begin
+        elapsed_q <= '0;
+      end else if (elapsed_q != '1) begin
+        elapsed_q <= elapsed_q + 1'b1;
+      end
+      if (mask_valid) begin
+        for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+          dealt_q[engine] <= 6'($countones(engine_mask[engine]));
+        end
+      end
+    end
+  end
+
   a_own_idle_at_boundary :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       block_begin |-> &engine_idle && !mask_valid)
   else $error("%m: block boundary while an engine is still busy");
+
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_timing
+    a_own_idle_bound :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+        !engine_idle[engine] |->
+        32'(elapsed_q) <= IDLE_MARGIN + CHANNEL_CYCLES * 32'(dealt_q[engine]))
+    else $error("%m: engine %0d busy %0d cycles after the boundary", engine, elapsed_q);
+  end
 
   // ---------------------------------------------------------------------------
   // Commit merge
@@ -283,7 +325,8 @@ bind mnm_trkeng mnm_trkeng_own_chk #(
     .mask_valid         (trk_tbase_mask.valid),
     .mask_channels      (trk_tbase_mask.channels),
     .block_begin        (sched_prop_boundary && !prop_sched_skip),
-    .engine_idle        (ctl_prop_idle)
+    .engine_idle        (ctl_prop_idle),
+    .engine_mask        (sched_ctl_mask)
 );
 
 `endif
