@@ -44,6 +44,7 @@ module mnm_fe
   logic           [DROP_GRAY_W-1:0] drop_gray_q;
   logic                             fe_disabled;
   logic                             fifo_wr_valid;
+  logic                             fifo_wr_rst_n;
 
   // The power unit drives the disable from a flop, so the level can cross
   mnm_sync2 #(
@@ -74,10 +75,19 @@ module mnm_fe
     end
   end
 
-  // The FIFO holds its write side in reset for a few edges after ours. A
-  // refused write only counts as a drop once the FIFO has been ready.
-  always_ff @(posedge fe_clk or negedge fe_rst_n) begin
-    if (!fe_rst_n) begin
+  // A core reset also holds the FIFO write side in reset, and a write refused
+  // then is no overflow. The drop count therefore follows a copy of the
+  // FIFO's write reset, and a refused write only counts once the FIFO has
+  // been ready.
+  mnm_rst_sync u_fifo_wr_rst_sync (
+      .clk      (fe_clk),
+      .rst_n_in (fe_rst_n && core_rst_n),
+      .scan_en  (1'b0),
+      .rst_n_out(fifo_wr_rst_n)
+  );
+
+  always_ff @(posedge fe_clk or negedge fifo_wr_rst_n) begin
+    if (!fifo_wr_rst_n) begin
       fifo_ready_seen_q <= 1'b0;
     end else if (fifo_wr_ready) begin
       fifo_ready_seen_q <= 1'b1;
@@ -87,8 +97,8 @@ module mnm_fe
   assign fifo_drop     = fifo_wr_valid && !fifo_wr_ready && fifo_ready_seen_q;
   assign drop_bin_next = drop_bin_q + DROP_GRAY_W'(fifo_drop);
 
-  always_ff @(posedge fe_clk or negedge fe_rst_n) begin
-    if (!fe_rst_n) begin
+  always_ff @(posedge fe_clk or negedge fifo_wr_rst_n) begin
+    if (!fifo_wr_rst_n) begin
       drop_bin_q  <= '0;
       drop_gray_q <= '0;
     end else begin
