@@ -3,6 +3,9 @@ fifo4     fv_fifo
 fifo8     fv_fifo
 cover4    fv_fifo
 slots     fv_fe
+run       fv_fe
+overflow  fv_fe
+cover_overflow fv_fe
 cover     fv_fe
 
 [options]
@@ -15,6 +18,12 @@ cover4: mode cover
 cover4: depth 40
 slots: mode prove
 slots: depth 36
+run: mode prove
+run: depth 36
+overflow: mode bmc
+overflow: depth 40
+cover_overflow: mode cover
+cover_overflow: depth 40
 cover: mode cover
 cover: depth 40
 
@@ -23,6 +32,9 @@ fifo4: smtbmc yices
 fifo8: smtbmc yices
 cover4: smtbmc yices
 slots: smtbmc yices
+run: smtbmc yices
+overflow: smtbmc yices
+cover_overflow: smtbmc yices
 cover: smtbmc yices
 
 [script]
@@ -30,8 +42,14 @@ fifo4: read_slang -G DEPTH_LOG2=2 -G WIDTH=2 -D SYNTHESIS -D FORMAL -f fifo.f --
 fifo8: read_slang -G DEPTH_LOG2=3 -G WIDTH=5 -D SYNTHESIS -D FORMAL -f fifo.f --top mnm_async_fifo_fv
 cover4: read_slang -G DEPTH_LOG2=2 -G WIDTH=2 -D SYNTHESIS -D FORMAL -f fifo.f --top mnm_async_fifo_fv
 fv_fifo: prep -top mnm_async_fifo_fv
-fv_fe: read_slang -D SYNTHESIS -D FORMAL -f fe.f --top mnm_fe_fv
+slots: read_slang -D SYNTHESIS -D FORMAL -D FE_PROOF_SLOTS -f fe.f --top mnm_fe_fv
+run: read_slang -D SYNTHESIS -D FORMAL -D FE_PROOF_RUN -f fe.f --top mnm_fe_fv
+overflow: read_slang -D SYNTHESIS -D FORMAL -D FE_PROOF_OVERFLOW -f fe.f --top mnm_fe_fv
+cover_overflow: read_slang -D SYNTHESIS -D FORMAL -D FE_PROOF_OVERFLOW -f fe.f --top mnm_fe_fv
+cover: read_slang -D SYNTHESIS -D FORMAL -D FE_PROOF_SLOTS -f fe.f --top mnm_fe_fv
 fv_fe: prep -top mnm_fe_fv
+overflow: cutpoint w:*u_fifo.wr_ready_q
+cover_overflow: cutpoint w:*u_fifo.wr_ready_q
 
 [files]
 fifo.f

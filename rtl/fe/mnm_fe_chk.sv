@@ -35,6 +35,19 @@ module mnm_fe_chk
     input logic           s1_gap,
     input sample_t        s1_sample,
 
+    // Run start, decimator input and overflows
+    input rxtime_t           start_time,
+    input mix_e              mix,
+    input logic              s1_jump,
+    input rxtime_t           s1_time,
+    input logic              s2_blank,
+    input logic              s3_valid,
+    input logic signed [2:0] s3_i,
+    input logic signed [2:0] s3_q,
+    input logic              fifo_wr_valid,
+    input logic              fifo_wr_ready,
+    input logic              fifo_wr_rst_n,
+
     // Cover points
     input logic fifo_rd_entry_valid
 );
@@ -236,6 +249,218 @@ module mnm_fe_chk
   else $error("%m: a running slot popped nothing and no refill started");
 
   // ---------------------------------------------------------------------------
+  // Run start
+  // ---------------------------------------------------------------------------
+  // FE_START takes the time of the first slot that pops after a refill, and
+  // each later running slot pops the entry of the next slot time
+  logic    run_pop;
+  logic    start_pending_q;
+  rxtime_t start_expected_q;
+  rxtime_t run_index_q;
+
+  assign run_pop = tbase_slot && pop && running;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_pending_q  <= 1'b1;
+      start_expected_q <= '0;
+      run_index_q      <= '0;
+    end else if (!running) begin
+      start_pending_q <= 1'b1;
+    end else if (run_pop) begin
+      start_pending_q <= 1'b0;
+      if (start_pending_q) begin
+        start_expected_q <= tbase_rxtime;
+        run_index_q      <= RXTIME_W'(1);
+      end else begin
+        run_index_q <= run_index_q + 1'b1;
+      end
+    end
+  end
+
+  a_start_time :
+  assert property (@(posedge clk) disable iff (reference_off) start_time == start_expected_q)
+  else $error("%m: FE_START %0d, expected %0d", start_time, start_expected_q);
+
+  a_run_time :
+  assert property (@(posedge clk) disable iff (reference_off)
+      run_pop && !start_pending_q |-> tbase_rxtime == start_expected_q + run_index_q)
+  else
+    $error(
+        "%m: slot %0d pops entry %0d of the run from %0d",
+        tbase_rxtime,
+        run_index_q,
+        start_expected_q
+    );
+
+  // ---------------------------------------------------------------------------
+  // Decimator input
+  // ---------------------------------------------------------------------------
+  // Each slot reaches the decimators three cycles later, mixed by its time
+  // and zeroed when the blanking unit blanks it
+  typedef logic signed [2:0] value_t;
+
+  function automatic value_t entry_value(input logic sign, input logic mag, input logic gap);
+    if (gap) begin
+      return 3'sd0;
+    end
+    return sign ? (mag ? -3'sd3 : -3'sd1) : (mag ? 3'sd3 : 3'sd1);
+  endfunction
+
+  logic    [2:0] slot_history_q;
+  rxtime_t       slot_time_q;
+  logic          slot_jump_q;
+  value_t        entry_i;
+  value_t        entry_q;
+  value_t        mixed_i;
+  value_t        mixed_q;
+  value_t        s2_i_q;
+  value_t        s2_q_q;
+  rxtime_t       s2_time_q;
+  logic          s2_jump_q;
+  value_t        s3_i_q;
+  value_t        s3_q_q;
+  rxtime_t       s3_time_q;
+  logic          s3_jump_q;
+
+  assign entry_i = entry_value(
+      last_sample_q.i_sign, last_sample_q.i_mag && last_mode_2bit_q, !last_deliver_q
+  );
+  assign entry_q = entry_value(
+      last_sample_q.q_sign, last_sample_q.q_mag && last_mode_2bit_q, !last_deliver_q
+  );
+
+  // Rotation by j^s for MIX_UP and by (-j)^s for MIX_DOWN
+  always_comb begin
+    mixed_i = entry_i;
+    mixed_q = entry_q;
+    if (mix == MIX_UP || mix == MIX_DOWN) begin
+      case (slot_time_q[1:0])
+        2'd1: begin
+          mixed_i = mix == MIX_UP ? -entry_q : entry_q;
+          mixed_q = mix == MIX_UP ? entry_i : -entry_i;
+        end
+        2'd2: begin
+          mixed_i = -entry_i;
+          mixed_q = -entry_q;
+        end
+        2'd3: begin
+          mixed_i = mix == MIX_UP ? entry_q : -entry_q;
+          mixed_q = mix == MIX_UP ? -entry_i : entry_i;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_history_q <= '0;
+      slot_time_q    <= '0;
+      slot_jump_q    <= 1'b0;
+      s2_i_q         <= '0;
+      s2_q_q         <= '0;
+      s2_time_q      <= '0;
+      s2_jump_q      <= 1'b0;
+      s3_i_q         <= '0;
+      s3_q_q         <= '0;
+      s3_time_q      <= '0;
+      s3_jump_q      <= 1'b0;
+    end else begin
+      slot_history_q <= {slot_history_q[1:0], tbase_slot};
+      if (tbase_slot) begin
+        slot_time_q <= tbase_rxtime;
+        slot_jump_q <= jump;
+      end
+      if (slot_history_q[0]) begin
+        s2_i_q    <= mixed_i;
+        s2_q_q    <= mixed_q;
+        s2_time_q <= slot_time_q;
+        s2_jump_q <= slot_jump_q;
+      end
+      if (slot_history_q[1]) begin
+        s3_i_q    <= s2_blank ? 3'sd0 : s2_i_q;
+        s3_q_q    <= s2_blank ? 3'sd0 : s2_q_q;
+        s3_time_q <= s2_time_q;
+        s3_jump_q <= s2_jump_q;
+      end
+    end
+  end
+
+  a_decim_strobe :
+  assert property (@(posedge clk) disable iff (reference_off) s3_valid == slot_history_q[2])
+  else $error("%m: decimator input strobe does not follow the slot by three cycles");
+
+  a_decim_value :
+  assert property (@(posedge clk) disable iff (reference_off) slot_history_q[2] |->
+      s3_i == s3_i_q && s3_q == s3_q_q && s1_time == s3_time_q && s1_jump == s3_jump_q)
+  else $error("%m: decimator input (%0d, %0d), expected (%0d, %0d)", s3_i, s3_q, s3_i_q, s3_q_q);
+
+  // ---------------------------------------------------------------------------
+  // Overflows
+  // ---------------------------------------------------------------------------
+  // A sample is lost when the write side offers it and a FIFO out of reset
+  // refuses it. Each loss must reach FE_OVERFLOWS once, within five core
+  // edges. An fe reset in those edges loses the count, so the check stops
+  // until the next core reset once that has happened.
+  localparam int unsigned OVERFLOW_LAG = 5;
+
+  logic        fifo_live_q;
+  logic        lost;
+  logic [31:0] lost_count_q;
+  logic [31:0] lost_seen_q    [OVERFLOW_LAG];
+  logic        count_broken_q;
+
+  assign lost = fifo_wr_valid && !fifo_wr_ready && fifo_live_q;
+
+  always_ff @(posedge fe_clk or negedge fifo_wr_rst_n) begin
+    if (!fifo_wr_rst_n) begin
+      fifo_live_q <= 1'b0;
+    end else begin
+      fifo_live_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge fe_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_count_q <= '0;
+    end else if (lost && lost_count_q != '1) begin
+      lost_count_q <= lost_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < OVERFLOW_LAG; stage++) begin
+        lost_seen_q[stage] <= '0;
+      end
+      count_broken_q <= 1'b0;
+    end else begin
+      lost_seen_q[0] <= lost_count_q;
+      for (int stage = 1; stage < OVERFLOW_LAG; stage++) begin
+        lost_seen_q[stage] <= lost_seen_q[stage-1];
+      end
+      if (!fe_rst_n && lost_count_q != lost_seen_q[OVERFLOW_LAG-1]) begin
+        count_broken_q <= 1'b1;
+      end
+    end
+  end
+
+  a_overflow_once :
+  assert property (@(posedge clk) disable iff (reference_off) overflow_count <= lost_count_q)
+  else $error("%m: FE_OVERFLOWS %0d above the %0d samples lost", overflow_count, lost_count_q);
+
+  a_overflow_counted :
+  assert property (@(posedge clk) disable iff (reference_off || count_broken_q)
+      overflow_count >= lost_seen_q[OVERFLOW_LAG-1])
+  else
+    $error(
+        "%m: FE_OVERFLOWS %0d below the %0d samples lost",
+        overflow_count,
+        lost_seen_q[OVERFLOW_LAG-1]
+    );
+
+  // ---------------------------------------------------------------------------
   // Decimated streams
   // ---------------------------------------------------------------------------
   // The first sample after a receiver time jump may follow the last one
@@ -404,6 +629,19 @@ bind mnm_fe mnm_fe_chk u_fe_chk (
     .mode_2bit   (host_fe_cfg.mode_2bit),
     .s1_gap      (s1_gap_q),
     .s1_sample   (s1_sample_q),
+
+    // Run start, decimator input and overflows
+    .start_time   (start_time_q),
+    .mix          (host_fe_cfg.mix),
+    .s1_jump      (s1_jump_q),
+    .s1_time      (s1_time_q),
+    .s2_blank     (s2_blank),
+    .s3_valid     (s3_valid_q),
+    .s3_i         (s3_i_q),
+    .s3_q         (s3_q_q),
+    .fifo_wr_valid(fifo_wr_valid),
+    .fifo_wr_ready(fifo_wr_ready),
+    .fifo_wr_rst_n(fifo_wr_rst_n),
 
     // Cover points
     .fifo_rd_entry_valid(fifo_rd_data.valid)
