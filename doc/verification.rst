@@ -96,10 +96,32 @@ inputs and must prove their outputs equal.
 
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal/proofs.list``.
 The sample FIFO proofs (``sample_fifo.sby``) model ``fe_clk`` and
-``core_clk`` as free clocks and prove by k-induction that a watched entry
-leaves the FIFO once, in its place and unchanged, and that every slot of
-``mnm_fe`` delivers the next entry unchanged or is counted in FE_GAPS. The
-same properties are bound as SVA in ``mnm_fe_chk`` and ``mnm_chk_fifo``.
+``core_clk`` as free clocks and a 48-bit receiver time that a set may load
+at any slot. They are listed below, and their properties are also bound as
+SVA in ``mnm_fe_chk`` and ``mnm_chk_fifo``.
+
+========================== ================= ===================================
+Proof                      Mode              Property
+========================== ================= ===================================
+``sample_fifo_fifo4``      k-induction,      a watched entry leaves a FIFO of
+                           24 steps          four entries once, in its place
+                                             and unchanged
+``sample_fifo_fifo8``      k-induction,      the same for the shipped FIFO of
+                           24 steps          eight entries
+``sample_fifo_slots``      k-induction,      every slot delivers the next entry
+                           36 steps          unchanged or is counted in FE_GAPS
+``sample_fifo_run``        k-induction,      FE_START holds the time of the
+                           36 steps          first slot that pops after a
+                                             refill, entry *k* of a run is
+                                             popped at slot FE_START + *k*, and
+                                             every slot reaches the decimator
+                                             input once, three cycles later,
+                                             mixed by its time or blanked
+``sample_fifo_overflow``   BMC, 34 steps     every sample refused by a FIFO out
+                                             of reset is counted in
+                                             FE_OVERFLOWS once, within five
+                                             core cycles
+========================== ================= ===================================
 
 The proofs of the acquisition job queue are listed below. Each runs
 ``mnm_acqctl`` with a queue of 3 places and the search cut out, and each
@@ -121,20 +143,31 @@ Proof                 Mode              Property
                                         (known failure)
 ===================== ================= ==========================================
 
-The proof of the tracking engine's context ownership runs on ``mnm_trkeng``
-at four channels and is listed below. Its properties are also written as concurrent SVA in
+The proofs of the tracking engines run on ``mnm_trkeng`` and are listed
+below. Their properties are also written as concurrent SVA in
 ``mnm_trkeng_own_chk``, which every test that builds ``mnm_trkeng`` binds.
 
 ================ ============================================= ===============
 Proof            Property                                      Mode
 ================ ============================================= ===============
-``trkeng_prove`` One engine holds a context at a time, and a   k-induction,
-                 fetch starts only on a context that is        12 steps
-                 written back. A commit is taken once, within
-                 its block. Propagation never meets an
-                 engine's hold. Both engines are assumed idle
-                 at every processed block boundary.
+``trkeng_prove`` At four channels, one engine holds a context  k-induction,
+                 at a time, and a fetch starts only on a       12 steps
+                 context that is written back. A commit is
+                 taken once, within its block. Propagation
+                 never meets an engine's hold. Both engines
+                 are assumed idle at every processed block
+                 boundary.
+``trkeng_time``  At 24 channels (``trkeng_time4`` at four),    k-induction,
+                 each engine is idle no later than 62 + 64 *k* 4 steps
+                 cycles after the block boundary, where *k* is
+                 the number of channels dealt to it, so both
+                 engines are idle at every processed block
+                 boundary when those come 1280 cycles apart.
 ================ ============================================= ===============
+
+The assumption of ``trkeng_prove`` is the property of ``trkeng_time4``,
+which holds for every environment of ``trkeng_prove`` in which processed
+block boundaries are 1280 cycles apart.
 
 1.6 Two-step sweeps
 -------------------

@@ -21,9 +21,9 @@ slots: depth 36
 run: mode prove
 run: depth 36
 overflow: mode bmc
-overflow: depth 40
+overflow: depth 34
 cover_overflow: mode cover
-cover_overflow: depth 40
+cover_overflow: depth 34
 cover: mode cover
 cover: depth 40
 

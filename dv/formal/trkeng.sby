@@ -1,21 +1,24 @@
-# Context ownership (prove) and block timing (time) of the tracking engines
-# at four channels. The ownership proof assumes both engines idle at every
-# processed block boundary, and the timing proof asserts that from processed
-# boundaries 1280 cycles apart. The script cuts the context words, commit
-# shadow, stored updates, generations, block numbers and Gold states to free
-# values, and the wrappers give the code NCO free outputs and the RAMs a free
-# read word, which only adds traces. Left out are a core reset after the
-# first cycle and the engine clock gates.
+# Context ownership of the tracking engines at four channels (prove) and
+# their block timing at four and at the shipped 24 channels (time4, time).
+# The ownership proof assumes both engines idle at every processed block
+# boundary, and the timing proofs assert that from processed boundaries
+# 1280 cycles apart.
+# The script cuts the context words, commit shadow, stored updates,
+# generations, block numbers and Gold states to free values, and the
+# wrappers give the code NCO free outputs and the RAMs a free read word,
+# which only adds traces. Left out are a core reset after the first cycle
+# and the engine clock gates.
 
 [tasks]
 prove
-time
+time4 timing
+time timing
 
 [options]
 prove: mode prove
 prove: depth 12
-time: mode prove
-time: depth 4
+timing: mode prove
+timing: depth 4
 
 [engines]
 smtbmc yices
@@ -23,8 +26,9 @@ smtbmc yices
 [script]
 prove: read_slang -D SYNTHESIS -D FORMAL -f trkeng.f --top mnm_trkeng_fv
 prove: prep -top mnm_trkeng_fv
-time: read_slang -G CHANNELS=4 -D SYNTHESIS -D FORMAL -f trkeng.f --top mnm_trkeng_time_fv
-time: prep -top mnm_trkeng_time_fv
+time4: read_slang -G CHANNELS=4 -D SYNTHESIS -D FORMAL -f trkeng.f --top mnm_trkeng_time_fv
+time: read_slang -D SYNTHESIS -D FORMAL -f trkeng.f --top mnm_trkeng_time_fv
+timing: prep -top mnm_trkeng_time_fv
 cutpoint w:*u_ctl.ctx_q w:*u_sched.commit_shadow_q w:*u_sched.bypass_entry_q w:*u_sched.generation_q
 cutpoint w:*u_sched.end_block_q w:*u_sched.block_q w:*u_prop.stop_block_q w:*u_prop.resume_block_q
 cutpoint w:*u_jump.g1_q w:*u_jump.g2_q w:*u_jump.target_q w:*u_jump.history_q

@@ -718,7 +718,7 @@ correlation.
 
 `make formal` proves properties of the host record path, the loop's dump
 capture, the acquisition job queue, the front end's sample FIFO and the
-tracking engine's context ownership with SymbiYosys on the shipped
+tracking engine's context ownership and block timing with SymbiYosys on the shipped
 modules at reduced sizes, against an environment limited by `assume` to
 the interface rules. Each property is also written as concurrent SVA in
 `mnm_host_chk`, `mnm_loop_chk`, `mnm_acqctl_queue_chk`, `mnm_fe_chk`, the
@@ -737,14 +737,18 @@ simulation that binds the checkers runs it.
 | `acq_queue_bound` | while a job waits, another leaves the queue at least every 18 cycles, with searches of 4 to 6 cycles and records taken within 1 cycle | as above, without watched jobs | BMC, depth 30 |
 | `acq_queue_flush` | a job queued or taken for the next search when a flush acts ends aborted (known failure) | as above | BMC, depth 20 |
 | `sample_fifo_fifo4`, `sample_fifo_fifo8` | a watched entry leaves once, in its place and unchanged, nothing is popped that was not written, no push into a full FIFO, the read level never above the entries held | `mnm_async_fifo` of 4 entries of 2 bits and of the shipped 8 entries of 5 bits, both clocks and both resets free | unbounded (k-induction, depth 24) |
-| `sample_fifo_slots` | entries leave only at slots or in a discard after a jump, each slot delivers the popped entry unchanged or is counted once in FE_GAPS, popping starts with four entries held, a running slot that pops nothing starts a refill, and the FIFO order above | `mnm_fe` with the shipped FIFO, both clocks and both resets free, a slot every five core cycles, any slot a jump | unbounded (k-induction, depth 36) |
-| `trkeng_prove` | a context is held by one engine at a time, from the read of its word 0 to the write of its last word, every access lies inside the hold, a fetch starts only on a context that is written back, none is held at a block start, write-back gives every word back in order, a FULL or RATE commit is taken once by the fetch of its channel within the block it was armed for, PENDING and DONE follow the commit, and a propagation read or write never meets an engine's hold | `mnm_trkeng` at 4 channels, code NCO outputs, context words, block numbers and RAM contents free, both engines idle at every processed block boundary (assumed, see below) | unbounded (k-induction, 12 steps) |
+| `sample_fifo_slots` | entries leave only at slots or in a discard after a jump, each slot delivers the popped entry unchanged or is counted once in FE_GAPS, popping starts with four entries held, a running slot that pops nothing starts a refill, and the FIFO order above | `mnm_fe` with the shipped FIFO, both clocks and both resets free, a slot every five core cycles, 48-bit receiver time, any slot a jump | unbounded (k-induction, depth 36) |
+| `sample_fifo_run` | FE_START holds the receiver time of the first slot that pops after a refill, every later slot of the run pops the next entry at slot FE_START + k, and every slot reaches the decimator input once, three cycles later, with its time and jump flag, mixed as Section 4.3 gives it or 0 when the blanking unit blanks it | as `sample_fifo_slots` | unbounded (k-induction, depth 36) |
+| `sample_fifo_overflow` | FE_OVERFLOWS never exceeds the samples lost, and every lost sample (offered and refused by a FIFO out of reset) is counted within five core edges | `mnm_fe` with the FIFO write ready free but low in reset and high at the first edge out of it, `core_clk` at least as fast as `fe_clk`, the fe reset through a reset synchronizer and never within five core edges after a loss | BMC, depth 34 |
+| `trkeng_prove` | a context is held by one engine at a time, from the read of its word 0 to the write of its last word, every access lies inside the hold, a fetch starts only on a context that is written back, none is held at a block start, write-back gives every word back in order, a FULL or RATE commit is taken once by the fetch of its channel within the block it was armed for, PENDING and DONE follow the commit, and a propagation read or write never meets an engine's hold | `mnm_trkeng` at 4 channels, code NCO outputs, context words, block numbers and RAM contents free, both engines idle at every processed block boundary (assumed, proved by `trkeng_time4`) | unbounded (k-induction, 12 steps) |
+| `trkeng_time`, `trkeng_time4` | each engine is idle at most 62 + 64 k cycles after the block boundary, where k is the number of channels dealt to it, so both engines are idle and no block start is pending at every processed block boundary | `mnm_trkeng` at 24 channels (`trkeng_time`) and at 4 (`trkeng_time4`), environment as above, processed block boundaries 1280 cycles apart | unbounded (k-induction, 4 steps) |
 
 Cover runs show that these depths reach four bursts outstanding, a WPTR
 wrap, a FULL_DROP, a burst after an error and a resume, and the second
 record of a ring on W. `make formal` took 821 s of wall time in the final
-run of `.ci/run` on this tree, four proofs at a time, 660 s of it in
-`acq_queue_cover_bound`.
+run of `.ci/run` on the tree before the run, overflow and timing proofs
+were added, four proofs at a time, 660 s of it in `acq_queue_cover_bound`.
+It has not been run as a whole since.
 
 The queue proofs drive `mnm_acqctl` (`QUEUE_DEPTH` of 3, against 8 in
 `mnm_top`) from a host that writes its registers under the APB timing and
@@ -776,9 +780,13 @@ property of `acq_queue_flush` has no simulation assertion yet.
 The sample FIFO proofs run in SymbiYosys's multiclock mode, in which each
 clock may rise at any step of the global clock, so they hold for any rate
 and phase of `fe_clk` against `core_clk`, the ratio of 5 included. Their
-one assumption is that both resets are asserted at the start. After that
+one assumption, apart from those of `sample_fifo_overflow` given below, is
+that both resets are asserted at the start. After that
 the resets, the sample inputs, `pwr_fe_disable` and the configuration are
-free, and the wrapper makes a slot every five core cycles. Each proof
+free, and the wrapper makes a slot every five core cycles. Receiver time is
+the full 48-bit count, and a set may load any value at any slot, so the
+proofs also cover a set to the value that would have followed (no jump)
+and the wrap of the count. Each proof
 takes one watched entry, chosen by a free input at its push, and the
 k-induction closes with invariants on the pointers, their synchronized
 copies, the reset synchronizers and the watched FIFO word. The cover runs
@@ -788,7 +796,44 @@ behind the first four, a discard with entries left, a running slot that
 finds the FIFO empty and a full FIFO, at step 15 in the FIFO alone and by
 step 34 in the unit, inside the base cases of depths 24 and 36. The five
 tasks took 81 s one at a time under a load average of about 35
-(`dv/formal/run.sh` on their rows, `sample_fifo_slots` 60 s).
+(`dv/formal/run.sh` on their rows, `sample_fifo_slots` 60 s), before
+receiver time was widened from 8 to 48 bits.
+
+`sample_fifo_run` follows each slot from the FIFO to the decimator input.
+Its reference takes FE_START from the first slot that pops while the unit
+is running and counts the pops of the run, and it mixes each delivered
+entry by the table of Section 4.3 of the specification. The blanking
+decision is taken from `mnm_fe_blank`, whose window and hold are not
+proved. `sample_fifo_overflow` frees the FIFO's write ready, so a refusal
+can come at any edge, and checks FE_OVERFLOWS against a count of the
+samples offered and refused while the FIFO is out of reset. It is bounded
+because no k-induction of the drop count across an fe reset was tried in
+the time available. Its depth was cut from 40 to 34 steps, because depth
+40 took 739 s under a load average of about 8.
+`sample_fifo_cover_overflow` reaches two losses counted at step 25 and a
+count after a core reset that followed a loss at step 33, inside the depth
+of 34. On this tree `dv/formal/run.sh`, two at a time, took 28 s for
+`sample_fifo_slots`, 6 s for `sample_fifo_cover`, 178 s for
+`sample_fifo_run`, 82 s for `sample_fifo_overflow` and 8 s for
+`sample_fifo_cover_overflow`. `sample_fifo_fifo4`, `sample_fifo_fifo8` and
+`sample_fifo_cover4` were not run again, because their wrapper and the
+FIFO did not change.
+
+The overflow proof found one fault and one limit. On the tree before this
+change, a
+core reset alone made FE_OVERFLOWS count samples refused while the core
+reset held the FIFO write side in reset, and add again the drops counted
+before the reset (failed `a_overflow_once` at step 19). A scratch
+testbench of `mnm_fe`, not kept, with `fe_clk` at the slot rate so that the
+FIFO never fills, read FE_OVERFLOWS as 0 before and 11 after a core reset
+of 40 core cycles. The drop counter and the refused-write flag of the
+fe side now take a synchronized copy of the FIFO's own write reset (fe
+reset or core reset) instead of `fe_rst_n`. The limit is that an fe reset
+shorter than two `fe_clk` edges lets the stale drop count in the four-stage core
+pipeline be added again once the two-stage up flag has risen. The
+specification gives every reset a synchronized release of two edges, and
+the proof drives `fe_rst_n` through a reset synchronizer, so it does not
+cover a shorter pulse.
 
 On copies of `rtl/` with a planted fault, the proofs failed with a
 counterexample. A read valid flag computed from the read pointer before the
@@ -810,13 +855,27 @@ passed before the checks were held off until the first reset, which only
 removes checks.
 
 `trkeng_prove` takes as given that both engines are idle at every block
-boundary that starts processing. That is the block timing of the engines,
-not an interface rule, and no proof of it from the sample spacing closed.
-`abc pdr` on the same wrapper, with block ends at least 256 cycles apart in
-place of the assumption, ran for about 9 minutes at four channels and 3 at
-two channels, at a load average of about 30, without a result.
-`a_own_idle_at_boundary` in `mnm_trkeng_own_chk` checks it in every
-simulation instead. Thirty-three auxiliary invariants in `mnm_trkeng_fv.sv`
+boundary that starts processing. `trkeng_time` proves that assumption at
+the shipped 24 channels and `trkeng_time4` at the 4 channels of
+`trkeng_prove`, on the same environment with processed block boundaries at
+least 1280 cycles apart (64 tracking samples of 20 core cycles, the
+spacing that `a_trk_spacing` of `mnm_fe_chk` checks, and the blocks around
+a receiver time jump are skipped). They prove that an engine with k
+channels is idle no later than 62 + 64 k cycles after the boundary, which
+is 830 cycles for the 12 channels that each engine gets at most. The
+budget is the first fetch, one channel per 64 cycles with the next fetch
+started at position 16 and ready before position 63, and the last
+write-back. Their 27 auxiliary invariants in `mnm_trkeng_time_fv.sv`
+bound the elapsed cycles by the phase of each engine, the fetch age by the
+words read and the jump step, and the write-back by its word, so the
+proofs are inductive in 4 steps.
+The same bound is asserted by `a_own_idle_bound` of `mnm_trkeng_own_chk`
+in every simulation. A fetch started at position 40 instead of 16 on a
+copy of `rtl/` failed the induction of `trkeng_time` at the auxiliary
+`a_issue_wait`. No trace from reset was sought for it, because a block
+with two channels on one engine needs several commits first.
+
+In `trkeng_prove`, thirty-three auxiliary invariants in `mnm_trkeng_fv.sv`
 tie the reference ownership to the engine, propagation and commit state, so
 that the properties are inductive in 12 steps. No cover run goes with the
 proof, because every case of interest (two contexts on one engine, a
@@ -825,7 +884,10 @@ a processed block of about 100 cycles first, beyond what a cover run
 reaches in minutes. Each of four faults planted on a copy of `rtl/` gave a
 counterexample from reset under the same environment, listed below. The
 proof took 54 s in `dv/formal/run.sh` (the script of `make formal`) run on
-it alone, at a load average of about 30.
+it alone, at a load average of about 30. On this tree, at a load average
+of about 5, `dv/formal/run.sh` on the three tracking rows, two at a time,
+took 3 s for `trkeng_prove`, 2 s for `trkeng_time4` and 26 s for
+`trkeng_time`.
 
 | Fault on a copy of `rtl/` | First failed assertion |
 |---|---|
@@ -996,10 +1058,20 @@ marked `known` in `dv/formal/proofs.list`.
   environment (2 of 5 sources, rings of up to 4 records, 2-slot FIFOs, a
   slave that may answer before the last W beat in the WPTR proof, RPTR
   moving only forward), because PDR did not close them in 15 minutes.
-  The sample FIFO proofs observe the unit's slot stage and FIFO ports
-  inside `mnm_fe`, leave FE_OVERFLOWS, FE_START and the stages after the
-  slot stage unproved, and take receiver time as an 8-bit count, so a
-  jump comes from a set or the wrap at 256.
+- The sample FIFO proofs observe the FIFO ports and the slot pipeline
+  inside `mnm_fe` up to the decimator input. The decimators and the
+  blanking decision are not proved. `sample_fifo_overflow` is bounded
+  (depth 34, from reset), frees the FIFO's write ready, and assumes
+  `core_clk` at least as fast as `fe_clk` and an fe reset that lasts two
+  `fe_clk` edges. A sample lost within five core cycles before an fe reset
+  is never counted in FE_OVERFLOWS, because the reset clears the fe-side
+  count before the core side has seen it. The proof assumes that no fe
+  reset comes then, and `a_overflow_counted` stops checking until the next
+  core reset once one has. Which entry starts a run also depends on entries
+  written within the synchronizer delay before the core finds the FIFO
+  empty. Such an entry is popped first although it was written before the
+  FIFO was found empty, so Section 9.7.2 of the specification holds for
+  entry k only up to that delay.
 - The acquisition queue proofs cut the search out and run at a queue of 3
   places. Only `acq_queue_records` is unbounded. The order, snapshot and
   bound proofs are bounded (depths 15, 15 and 30), because PDR had not
@@ -1030,11 +1102,11 @@ marked `known` in `dv/formal/proofs.list`.
   reacquisition job a later fresh host job can look older than it and
   start its capture first, against Section 8.2. No test or proof reaches
   that case yet.
-- `trkeng_prove` assumes that both engines are idle at every block
-  boundary that starts processing, which holds only because a block's
-  channels fit in the time between block ends. No formal proof of that
-  timing closed, so it rests on `a_own_idle_at_boundary`, which every
-  simulation checks.
+- `trkeng_prove` runs at 4 channels only, and it and the timing proofs
+  leave out a core reset after the first cycle and the engine clock gates.
+  The timing proofs take the 1280-cycle spacing of processed block
+  boundaries as given. That spacing comes from the sample path and the
+  skipped blocks around a receiver time jump, which no proof covers.
 - The count table of `mnm_tbase` has no reset and is cleared by a 24-cycle
   sweep after reset, so a propagation report in those cycles would be
   lost. A checker asserts that none comes.
