@@ -621,8 +621,7 @@ module mnm_fe_fv
     h_up_meta :
     assert (u_fe.u_fe_up_sync.meta_q || (wr_copy_meta == pop_count_q
                        && wr_copy == pop_count_q && !u_fe.u_fifo.rd_valid_q));
-    h_up_stable :
-    assert (u_fe.fe_side_up || (wr_copy == pop_count_q && !u_fe.u_fifo.rd_valid_q));
+    h_up_stable : assert (u_fe.fe_side_up || (wr_copy == pop_count_q && !u_fe.u_fifo.rd_valid_q));
     h_phase :
     assert (!core_rst_n || slot_history_q == {phase_q == 3'd3, phase_q == 3'd2, phase_q == 3'd1});
     h_stages :

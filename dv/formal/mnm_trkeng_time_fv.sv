@@ -28,8 +28,8 @@ module mnm_trkeng_time_fv
   // Processed block boundaries are 64 tracking samples of 20 core cycles apart
   localparam int unsigned BLOCK_CYCLES = 1280;
 
-  // Cycle budget of an engine from the block boundary, as elapsed cycles at
-  // the landmarks of its last channel
+  // The first sample is issued at most 32 cycles after the boundary, each
+  // channel takes 64, and the last write-back takes up to 2 cycles a word
   localparam int unsigned FIRST_ISSUE = 32;
   localparam int unsigned CHANNEL_CYCLES = 64;
   localparam int unsigned FETCH_WORDS = CTX_WORDS;
@@ -216,8 +216,7 @@ module mnm_trkeng_time_fv
   a_idle_at_boundary :
   assert property (@(posedge clk) !rst_n || !block_begin || (&engine_idle && !block_start));
 
-  // Each engine is idle 64 cycles per channel after the boundary, plus a
-  // fixed margin
+  // Each engine is idle 64 cycles per channel after the boundary, plus 62
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_bound
     a_idle_bound :
     assert property (@(posedge clk) !rst_n || engine_idle[engine] ||

@@ -887,7 +887,8 @@ proof took 54 s in `dv/formal/run.sh` (the script of `make formal`) run on
 it alone, at a load average of about 30. On this tree, at a load average
 of about 5, `dv/formal/run.sh` on the three tracking rows, two at a time,
 took 3 s for `trkeng_prove`, 2 s for `trkeng_time4` and 26 s for
-`trkeng_time`.
+`trkeng_time`. A second run of the two timing rows, at a higher load, took
+27 s and 136 s.
 
 | Fault on a copy of `rtl/` | First failed assertion |
 |---|---|
