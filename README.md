@@ -835,6 +835,13 @@ specification gives every reset a synchronized release of two edges, and
 the proof drives `fe_rst_n` through a reset synchronizer, so it does not
 cover a shorter pulse.
 
+The new assertions of `mnm_fe_chk` (FE_START, the decimator input and
+FE_OVERFLOWS) and `a_own_idle_bound` of `mnm_trkeng_own_chk` held with the
+fix in `tb_fe`, `tb_fe_sleep`, `trk_smoke`, `top_reset_core`,
+`top_reset_fe`, `top_fe_reset`, `top_fe_mix_up` and `top_fe_blank` (`make
+test`, two at a time). No other test was run on this change, and `make
+lint` passed.
+
 On copies of `rtl/` with a planted fault, the proofs failed with a
 counterexample. A read valid flag computed from the read pointer before the
 pop (a pop at empty) failed the level invariant at step 15, and
