@@ -424,9 +424,9 @@ corner (1.08 V, 125 C) against `syn/constraint.sdc` at 12.219 ns
 the netlist as synthesized, and again after its buffers are removed and
 `repair_design` has buffered every net to the Liberty limits, as the flow
 does before placement. The second figure is the one that must be met. The
-netlist timed was that of `make synth` on the previous tree, before the
+netlist timed was that of `make synth` on an earlier tree, before the
 propagation rates, the partial BITS records and the count table and bit
-ring changes of the previous tree, which were timed as units only (below). Synthesis
+ring changes, which were timed as units only (below). Synthesis
 took 25 minutes and the timing 14, at a load average of about 30.
 
 | Path class | Worst setup slack (ns) | Path |
@@ -1151,8 +1151,8 @@ point is listed as a known miss, and no proof is marked `known` in
   checked after a layout.
 - `make gl` and `make synth-sta` ran on the netlist of an earlier tree,
   `make gl` with zero delays and an `aon_clk` of 32 core periods, not on a
-  routed netlist or on the previous tree's netlist. `make synth` of the previous tree was
-  started and had not finished when the tree was submitted.
+  routed netlist or on this tree's netlist. `make synth` of the previous
+  tree was started and had not finished when that tree was submitted.
 - The host record proofs are bounded (depths 10 to 23), with a reduced
   environment (2 of 5 sources, rings of up to 4 records, 2-slot FIFOs, a
   slave that may answer before the last W beat in the WPTR proof, RPTR
