@@ -17,7 +17,8 @@ found later, in a reading of the register map against the lock, ring and
 calibration rules, and the specification and the RTL were changed to
 refuse the writes that cause them. DR18 was found by the flush proof of
 the job queue, and DR19 and DR20 by reading the queue against Sections
-8.1, 8.2 and 8.10 of the specification.
+8.1, 8.2 and 8.10 of the specification. DR21 was found by the overflow
+proof of the sample FIFO, and the RTL was changed to remove it.
 
 2 Findings
 ==========
@@ -247,6 +248,16 @@ and the test or run that covers it.
        after the write.
      - ``acq_intake`` (host push with FRESH = 0 in every cycle of a
        flush), ``a_flush_refuses``
+   * - DR21
+     - The core is reset alone while samples arrive. The sample FIFO holds
+       its write side in reset, and the fe-side drop count takes each
+       refused write as an overflow, so FE_OVERFLOWS rises with no sample
+       lost and adds again the overflows counted before the reset.
+     - medium
+     - The drop count and its ready flag are reset by a synchronized copy
+       of the FIFO's own write reset (fe or core reset).
+     - ``sample_fifo_overflow`` (``a_overflow_once``), ``tb_fe``,
+       ``top_reset_core``
    * - R1
      - The ACQ domain is powered up with no reset. Pass tags, valid bits
        and segment flags hold random values, so the first search after
