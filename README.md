@@ -403,14 +403,13 @@ of wall time (39 s of simulator CPU time) against 16 s (14 s) on one
 thread, and the first 700,000 cycles of `top_acq_search` took 445 s
 (335 s) against 100 s (72 s). Every bench therefore runs on one thread.
 
-`.ci/run` on a fresh clone of the previous tree, before its README commits, with
-an empty home folder and an empty compiler cache, passed in 38 min 21 s of
-wall time (227 min of CPU time) with five layout runs and a synthesis
-beside it at the lowest priority: lint, elab, 493 model checks, the
-proofs (821 s), 134 tests on the coverage builds with the coverage report
-and 49 mutant rows (45 killed, 2 proved equivalent, 2 waived). An earlier
-run on a tree without the top-level tests of the previous tree passed the same
-stages in 16 min 37 s on a machine with two niced long runs beside it.
+`.ci/run` on a fresh clone of this tree, before its last README commits,
+with an empty home folder and an empty compiler cache, passed in 20 min
+26 s of wall time with nothing else running on the machine: lint, elab,
+528 model checks, the proofs (486 s), 146 tests on the coverage builds
+(964 s) with the coverage report, and 49 mutant rows (45 killed, 2 proved
+equivalent, 2 waived). The same run on the previous tree took 38 min 21 s
+with five layout runs and a synthesis beside it at the lowest priority.
 The top-level bench built in 271 s, against 1,680 s before its tasks moved
 into class methods. An earlier `make ci JOBS=4` under a load average of 30
 to 40 spent 943 s of simulator CPU time in all, led by `top_pwr_job`
@@ -780,7 +779,7 @@ deliberate one-line faults, each run against its test by `make mutants`.
 Thirty were drawn by `dv/mutants/draw.sh`, three per unit, and 19 were
 chosen by hand on lines of the loop filters, the bit and lock stage, the
 two-step search and fold, and the sleep and wake logic. In the last run of
-`make mutants` (inside the final `.ci/run` on the previous tree), 45 rows were
+`make mutants` (inside the final `.ci/run` on this tree), 45 rows were
 killed, two were proved equivalent and two survived as waived
 equivalents. The two proved equivalent (`mnm_fe_agc.sv:48` and
 `mnm_pwr_cal.sv:67`) each change a reset value, and the miters
@@ -825,10 +824,9 @@ simulation that binds the checkers runs it.
 
 Cover runs show that these depths reach four bursts outstanding, a WPTR
 wrap, a FULL_DROP, a burst after an error and a resume, and the second
-record of a ring on W. `make formal` took 821 s of wall time in the final
-run of `.ci/run` on the previous tree, before the run, overflow and timing
-proofs were added, four proofs at a time, 660 s of it in
-`acq_queue_cover_bound`.
+record of a ring on W. `make formal` took 486 s of wall time in the final
+run of `.ci/run` on this tree, four proofs at a time, 429 s of it in
+`acq_queue_cover_bound` and 386 s in `sample_fifo_run`.
 
 The queue proofs drive `mnm_acqctl` (`QUEUE_DEPTH` of 3, against 8 in
 `mnm_top`) from a host that writes its registers under the APB timing and
@@ -985,9 +983,9 @@ took 3 s for `trkeng_prove`, 2 s for `trkeng_time4` and 26 s for
 | a taken commit stays pending in `mnm_trkeng_sched`, so it would be merged again | `a_pending` at step 7 |
 | `held` of `mnm_trkeng_prop` rises without waiting for idle engines, so propagation starts during the last block | the auxiliary `a_held_idle` at step 6, and `a_prop_read_free` at step 8 without the auxiliary invariants |
 
-`make coverage` gave the figures below, per unit, over the 134 tests of
-`make test` in the final run of `.ci/run` on the previous tree, before its README
-commits. Exclusions remove the checker modules, the protocol checkers,
+`make coverage` gave the figures below, per unit, over the 146 tests of
+`make test` in the final run of `.ci/run` on this tree, before its last
+README commits. Exclusions remove the checker modules, the protocol checkers,
 the SRAM macro models, the simulation-only backdoor tasks of the RAM
 wrapper, the scan bypass of the reset synchronizer and the default arms
 of nine state machines, each with its reason in
@@ -997,17 +995,17 @@ of nine state machines, each with its reason in
 |---|---|---|
 | Common wrappers | 27/27, 100 % | 40/40, 100 % |
 | `mnm_acqcorr` | 45/45, 100 % | 124/124, 100 % |
-| `mnm_acqctl` | 110/112, 98.2 % | 168/170, 98.8 % |
+| `mnm_acqctl` | 105/107, 98.1 % | 174/176, 98.9 % |
 | `mnm_codegen` | 16/16, 100 % | 18/18, 100 % |
 | `mnm_fe` | 76/76, 100 % | 73/76, 96.1 % |
-| `mnm_host` | 246/246, 100 % | 202/204, 99.0 % |
+| `mnm_host` | 252/252, 100 % | 202/204, 99.0 % |
 | `mnm_loop` | 450/457, 98.5 % | 214/214, 100 % |
 | `mnm_loop_post` | 66/66, 100 % | 149/152, 98.0 % |
 | `mnm_pwr` | 74/74, 100 % | 119/122, 97.5 % |
 | `mnm_snap` | 53/55, 96.4 % | 62/62, 100 % |
 | `mnm_tbase` | 134/137, 97.8 % | 170/174, 97.7 % |
 | `mnm_trkeng` | 95/102, 93.1 % | 218/220, 99.1 % |
-| Total | 1392/1413, 98.5 % | 1557/1576, 98.8 % |
+| Total | 1393/1414, 98.5 % | 1563/1582, 98.8 % |
 
 Every one of the 42 cover points of `doc/verification.rst` was hit in that
 run, and none is listed as a known miss.
