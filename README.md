@@ -624,12 +624,22 @@ global routing of `mnm_tbase` overflowed 2,924 times around the ends of
 its 700 um wide count table macro. TopMetal1, which is vertical, is now a
 routing layer, and the overflow fell to 232, still a failure.
 
+On this tree `make pnr-mnm_codegen PNR_CORES=6` took 752 s, with `make
+synth` of the whole block running beside it on one core. Synthesis took
+8 s, the floorplan 5 s, placement 19 s, clock-tree synthesis 7 s, global
+routing 85 s, detailed routing 516 s (774 violations after its second
+pass, 9 after its third and none after its fourth) and fill and reports
+16 s. Against the 3,471 s run in the table below, the same settings
+differ only in threads and load. Against the 7,552 s run they also differ
+in the router passes that the wider core margin removed.
+
 The table below gives each unit that `make pnr` has finished or failed on
 with these settings (`make pnr PNR_UNITS=<unit>`), with the tree it ran on.
 
 | Unit | Tree | Cells placed | Std-cell area, utilization | Routed, DRC | Setup slow / fast (ns) | Hold slow / fast (ns) | Run time | Result |
 |---|---|---|---|---|---|---|---|---|
 | `mnm_codegen` | `5611719`, routing to Metal5 | 3,000 | 39,656 um2, 46.7 % | yes, 0 | 3.908 / 6.663 | 0.470 / 0.192 | 3,471 s, 2 threads, load average about 30 | pass |
+| `mnm_codegen` | this tree | 2,999 | 39,657 um2, 46.7 % | yes, 0 | 3.903 / 6.651 | 0.474 / 0.194 | 752 s, 6 threads | pass |
 | `mnm_tbase` | `5611719` and `5d0b3ba` | | | global routing overflow 2,924, then 232 with TopMetal1 | | | 20 and 16 min of global routing | fail, two attempts |
 
 `mnm_loop` and the 16-lane `mnm_acqcorr` (tree `5d0b3ba`), and
@@ -1125,8 +1135,8 @@ point is listed as a known miss, and no proof is marked `known` in
   SymbiYosys miters in `dv/mutants/equiv/`, not by eqy or mcy as the
   requirements name. eqy was not tried, because each equivalence holds
   only from reset. The two waivers allowed are used.
-- `make pnr` has passed for `mnm_codegen` only, on a tree before
-  TopMetal1 became a routing layer. `mnm_tbase` failed global routing
+- `make pnr` has passed for `mnm_codegen` only, on this tree and on a
+  tree before TopMetal1 became a routing layer. `mnm_tbase` failed global routing
   twice (overflow 2,924 when routing to Metal5, 232 with TopMetal1). Its
   700 um wide count table macro sits along one edge of the die and routes
   crowd around its ends. A macro placement away from the pin edges, or
