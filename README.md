@@ -574,7 +574,10 @@ boundaries, where the flat netlist removed them.
 |---|---|---|---|---|---|
 | Before hierarchical mapping, flat | 576,472 | 306,446 | 36,205 | 11 | `make synth` |
 | An earlier tree, modules mapped separately | 369,153 | 39,890 | 51,744 | 12 | `make synth` |
-| The previous tree, with sleep and wake | 410,272 | 48,780 | 55,148 | 12 | `make synth` |
+| An earlier tree, with sleep and wake | 410,272 | 48,780 | 55,148 | 12 | `make synth` |
+| This tree | 393,733 | 45,608 | 50,903 | 13 | `make synth` |
+
+`make synth` of this tree took 1,177 s with one layout run beside it.
 
 `make pnr` lays the block out unit by unit with the stock OpenROAD flow,
 because the block is far past what one layout run can take (an earlier
