@@ -423,22 +423,20 @@ corner (1.08 V, 125 C) against `syn/constraint.sdc` at 12.219 ns
 the netlist as synthesized, and again after its buffers are removed and
 `repair_design` has buffered every net to the Liberty limits, as the flow
 does before placement. The second figure is the one that must be met. The
-netlist timed was that of `make synth` on an earlier tree, before the
-propagation rates, the partial BITS records and the count table and bit
-ring changes, which were timed as units only (below). Synthesis
-took 25 minutes and the timing 14, at a load average of about 30.
+netlist timed is that of `make synth` on this tree. Synthesis took 1,177 s
+and the timing 252 s, with one layout run beside them.
 
 | Path class | Worst setup slack (ns) | Path |
 |---|---|---|
-| Register to register | 3.162 | `u_acqctl/u_step` threshold product to `u_acqcorr` sample count, 57 cells |
-| Input to register | 5.146 | `paddr` to a PPS register of `u_host` |
-| Register to output | 5.135 | `u_acqctl` queue level to `pslverr` |
-| Input to output | 2.779 | `paddr` to `prdata` |
-| Recovery | 10.707 | core reset synchronizer to an `u_acqctl` flop |
+| Register to register | 2.435 | `u_acqctl/u_step` threshold product to `u_acqcorr` sample count, 64 cells |
+| Input to register | 4.320 | `paddr` to a channel carrier register of `u_host` |
+| Register to output | 5.087 | `u_acqctl` queue level to `pslverr` |
+| Input to output | 2.491 | `paddr` to `prdata` |
+| Recovery | 10.711 | core reset synchronizer to a `u_acqcorr` lane flop |
 
-No path fails at 81.84 MHz. The netlist has 410,272 cells (48,780 of them
-buffers), 55,148 flops and 12 SRAM macros as synthesized, and 418,628 cells
-after repair. As synthesized the worst path has -350.5 ns, because every
+No path fails at 81.84 MHz. The netlist has 393,733 cells (45,608 of them
+buffers), 50,903 flops and 13 SRAM macros as synthesized, and 403,219 cells
+after repair. As synthesized the worst path has -286.9 ns, because every
 module is buffered on its own and the reset nets are not buffered at all
 before placement.
 
@@ -447,21 +445,21 @@ with the cells after repair.
 
 | Instance | Cells | Buffers | Flops | SRAM macros | Cells after repair |
 |---|---|---|---|---|---|
-| `u_acqcorr` | 200,209 | 21,219 | 19,625 | 1 | 207,292 |
-| `u_acqctl` | 39,929 | 5,138 | 5,166 | 0 | 39,348 |
-| `u_trkeng` | 35,680 | 4,438 | 7,974 | 1 | 34,930 |
-| `u_tbase` | 35,182 | 5,981 | 4,763 | 1 | 34,032 |
-| `u_loop` | 34,262 | 4,408 | 4,587 | 2 | 33,945 |
-| `u_host` | 26,694 | 3,155 | 6,298 | 1 | 27,033 |
-| `u_loop_post` | 16,036 | 1,841 | 3,676 | 1 | 16,030 |
-| `u_pwr` | 9,530 | 1,153 | 1,199 | 0 | 9,582 |
-| `u_fe` | 4,541 | 406 | 809 | 0 | 4,776 |
-| `u_snap` | 3,306 | 504 | 651 | 5 | 3,247 |
-| `u_codegen0`, `u_codegen1` | 2,248 and 2,262 | 251 each | 197 each | 0 | 2,239 and 2,252 |
+| `u_acqcorr` | 200,432 | 21,256 | 19,625 | 1 | 207,517 |
+| `u_acqctl` | 40,752 | 5,328 | 5,256 | 0 | 40,075 |
+| `u_loop` | 37,775 | 4,909 | 4,933 | 2 | 37,475 |
+| `u_trkeng` | 35,883 | 4,474 | 8,055 | 1 | 35,276 |
+| `u_tbase` | 23,671 | 2,797 | 3,995 | 1 | 23,755 |
+| `u_loop_post` | 18,397 | 2,516 | 3,809 | 1 | 18,105 |
+| `u_host` | 14,637 | 1,770 | 2,170 | 2 | 14,817 |
+| `u_pwr` | 9,474 | 1,125 | 1,200 | 0 | 9,555 |
+| `u_fe` | 4,537 | 384 | 809 | 0 | 4,812 |
+| `u_snap` | 3,261 | 509 | 651 | 5 | 3,352 |
+| `u_codegen0`, `u_codegen1` | 2,256 and 2,264 | 250 and 255 | 197 each | 0 | 2,250 each |
 | Top level, clock gates and reset synchronizers | 394 | 35 | 6 | 0 | 3,923 |
 
-The count table of `mnm_tbase` and the bit ring FIFO of `mnm_host` have
-since moved into RAMs behind the wrapper, and the lock status copy of
+The count table of `mnm_tbase` and the bit ring FIFO of `mnm_host` moved
+into RAMs behind the wrapper after an earlier synthesis, and the lock status copy of
 `mnm_tbase` into its capture RAM. `make sta` on each unit gave the figures
 below, before and after, at the slow corner with cells after repair.
 
@@ -1030,9 +1028,8 @@ value, and the test `gl_top_regs` then reads 28 registers against their
 reset values, writes and reads back five, checks four refusals, and sends
 a timemark as an EVENT record to the measurement ring, whose burst, eight
 words, write pointer and interrupt are checked against the specification.
-It passed on the netlist of `make synth` of the tree before the sleep
-changes of the previous tree (503 core cycles, about 2 minutes to compile and
-145 s to simulate). It runs with zero delays and an `aon_clk` of 32 core
+It passed on the netlist of `make synth` of this tree (503 core cycles,
+45 s to compile and simulate). It runs with zero delays and an `aon_clk` of 32 core
 periods.
 
 ## Known issues
@@ -1160,10 +1157,10 @@ point is listed as a known miss, and no proof is marked `known` in
 - The context RAM outputs of `mnm_trkeng` are buffered before repair and
   are within their capacitance limit in `make sta`, but have not been
   checked after a layout.
-- `make gl` and `make synth-sta` ran on the netlist of an earlier tree,
-  `make gl` with zero delays and an `aon_clk` of 32 core periods, not on a
-  routed netlist or on this tree's netlist. `make synth` of the previous
-  tree was started and had not finished when that tree was submitted.
+- `make gl` runs the synthesized netlist with zero delays and an
+  `aon_clk` of 32 core periods, not a routed netlist. `make synth`,
+  `make synth-sta` and `make gl` ran on this tree's RTL, but before its
+  last README commits.
 - The host record proofs are bounded (depths 10 to 23), with a reduced
   environment (2 of 5 sources, rings of up to 4 records, 2-slot FIFOs, a
   slave that may answer before the last W beat in the WPTR proof, RPTR
