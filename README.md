@@ -632,7 +632,11 @@ routing 85 s, detailed routing 516 s (774 violations after its second
 pass, 9 after its third and none after its fourth) and fill and reports
 16 s. Against the 3,471 s run in the table below, the same settings
 differ only in threads and load. Against the 7,552 s run they also differ
-in the router passes that the wider core margin removed.
+in the router passes that the wider core margin removed. `mnm_pwr`
+then took 1,198 s in the same way, 841 s of it in detailed routing and
+137 s in global routing. On this tree the hold repair inserted 269
+buffers in `mnm_codegen` and 362 in `mnm_pwr`, against 528 in `mnm_pwr`
+under the earlier rule for minimum port delays.
 
 The table below gives each unit that `make pnr` has finished or failed on
 with these settings (`make pnr PNR_UNITS=<unit>`), with the tree it ran on.
@@ -641,6 +645,7 @@ with these settings (`make pnr PNR_UNITS=<unit>`), with the tree it ran on.
 |---|---|---|---|---|---|---|---|---|
 | `mnm_codegen` | `5611719`, routing to Metal5 | 3,000 | 39,656 um2, 46.7 % | yes, 0 | 3.908 / 6.663 | 0.470 / 0.192 | 3,471 s, 2 threads, load average about 30 | pass |
 | `mnm_codegen` | this tree | 2,999 | 39,657 um2, 46.7 % | yes, 0 | 3.903 / 6.651 | 0.474 / 0.194 | 752 s, 6 threads | pass |
+| `mnm_pwr` | this tree | 10,536 | 159,649 um2, 38.1 % | yes, 0 | 0.167 / 5.215 | 0.450 / 0.183 | 1,198 s, 6 threads | pass |
 | `mnm_tbase` | `5611719` and `5d0b3ba` | | | global routing overflow 2,924, then 232 with TopMetal1 | | | 20 and 16 min of global routing | fail, two attempts |
 
 `mnm_loop` and the 16-lane `mnm_acqcorr` (tree `5d0b3ba`), and
@@ -1135,8 +1140,10 @@ point is listed as a known miss, and no proof is marked `known` in
   SymbiYosys miters in `dv/mutants/equiv/`, not by eqy or mcy as the
   requirements name. eqy was not tried, because each equivalence holds
   only from reset. The two waivers allowed are used.
-- `make pnr` has passed for `mnm_codegen` only, on this tree and on a
-  tree before TopMetal1 became a routing layer. `mnm_tbase` failed global routing
+- `make pnr` has passed for `mnm_codegen` and `mnm_pwr` only, both on
+  this tree, and for `mnm_codegen` also on a tree before TopMetal1 became
+  a routing layer. The worst setup slack of `mnm_pwr` at the slow corner
+  is 0.167 ns. `mnm_tbase` failed global routing
   twice (overflow 2,924 when routing to Metal5, 232 with TopMetal1). Its
   700 um wide count table macro sits along one edge of the die and routes
   crowd around its ends. A macro placement away from the pin edges, or
