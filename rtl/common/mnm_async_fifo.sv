@@ -11,6 +11,7 @@ module mnm_async_fifo #(
     input  logic                wr_valid,
     output logic                wr_ready,
     input  logic [   WIDTH-1:0] wr_data,
+    output logic                wr_side_rst_n,
     input  logic                rd_clk,
     input  logic                rd_rst_n,
     output logic                rd_valid,
@@ -24,7 +25,6 @@ module mnm_async_fifo #(
   localparam logic [PTR_WIDTH-1:0] FULL_LEVEL = PTR_WIDTH'(DEPTH);
 
   logic                 both_rst_n;
-  logic                 wr_side_rst_n;
   logic                 rd_side_rst_n;
   logic [    WIDTH-1:0] mem_q           [DEPTH];
   logic [PTR_WIDTH-1:0] wr_bin_q;

@@ -76,16 +76,8 @@ module mnm_fe
   end
 
   // A core reset also holds the FIFO write side in reset, and a write refused
-  // then is no overflow. The drop count therefore follows a copy of the
-  // FIFO's write reset, and a refused write only counts once the FIFO has
-  // been ready.
-  mnm_rst_sync u_fifo_wr_rst_sync (
-      .clk      (fe_clk),
-      .rst_n_in (fe_rst_n && core_rst_n),
-      .scan_en  (1'b0),
-      .rst_n_out(fifo_wr_rst_n)
-  );
-
+  // then is no overflow. The drop count therefore takes the FIFO's own write
+  // reset, and a refused write only counts once the FIFO has been ready.
   always_ff @(posedge fe_clk or negedge fifo_wr_rst_n) begin
     if (!fifo_wr_rst_n) begin
       fifo_ready_seen_q <= 1'b0;
@@ -119,17 +111,18 @@ module mnm_fe
       .WIDTH     ($bits(sample_strobe_t)),
       .DEPTH_LOG2(FIFO_DEPTH_LOG2)
   ) u_fifo (
-      .wr_clk  (fe_clk),
-      .wr_rst_n(fe_rst_n),
-      .wr_valid(fifo_wr_valid),
-      .wr_ready(fifo_wr_ready),
-      .wr_data (capture_q),
-      .rd_clk  (core_clk),
-      .rd_rst_n(core_rst_n),
-      .rd_valid(fifo_rd_valid),
-      .rd_ready(fifo_rd_ready),
-      .rd_data (fifo_rd_data),
-      .rd_level(fifo_rd_level)
+      .wr_clk       (fe_clk),
+      .wr_rst_n     (fe_rst_n),
+      .wr_valid     (fifo_wr_valid),
+      .wr_ready     (fifo_wr_ready),
+      .wr_data      (capture_q),
+      .wr_side_rst_n(fifo_wr_rst_n),
+      .rd_clk       (core_clk),
+      .rd_rst_n     (core_rst_n),
+      .rd_valid     (fifo_rd_valid),
+      .rd_ready     (fifo_rd_ready),
+      .rd_data      (fifo_rd_data),
+      .rd_level     (fifo_rd_level)
   );
 
   // ---------------------------------------------------------------------------

@@ -91,16 +91,17 @@ module tb_wrappers_async_fifo (
       .WIDTH     (WIDTH),
       .DEPTH_LOG2(DEPTH_LOG2)
   ) u_dut (
-      .wr_clk  (wr_clk),
+      .wr_clk(wr_clk),
       .wr_rst_n(wr_rst_n),
       .wr_valid(wr_valid),
       .wr_ready(wr_ready),
-      .wr_data (wr_data),
-      .rd_clk  (rd_clk),
+      .wr_data(wr_data),
+      .wr_side_rst_n(),
+      .rd_clk(rd_clk),
       .rd_rst_n(rd_rst_n),
       .rd_valid(rd_valid),
       .rd_ready(rd_ready),
-      .rd_data (rd_data),
+      .rd_data(rd_data),
       .rd_level(rd_level)
   );
 
