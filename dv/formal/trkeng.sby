@@ -46,5 +46,6 @@ mnm_ram_2p_free.sv
 ../../rtl/trk/mnm_trkeng_ctl.sv
 ../../rtl/trk/mnm_trkeng_prop.sv
 ../../rtl/trk/mnm_trkeng.sv
+mnm_trkeng_fv_dut.svh
 mnm_trkeng_fv.sv
 mnm_trkeng_time_fv.sv
