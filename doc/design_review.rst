@@ -254,8 +254,8 @@ and the test or run that covers it.
        refused write as an overflow, so FE_OVERFLOWS rises with no sample
        lost and adds again the overflows counted before the reset.
      - medium
-     - The drop count and its ready flag are reset by a synchronized copy
-       of the FIFO's own write reset (fe or core reset).
+     - The drop count and its ready flag are reset by the FIFO's own
+       write-side reset (fe or core reset).
      - ``sample_fifo_overflow`` (``a_overflow_once``), ``tb_fe``,
        ``top_reset_core``
    * - R1

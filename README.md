@@ -922,8 +922,9 @@ before the reset (failed `a_overflow_once` at step 19). A scratch
 testbench of `mnm_fe`, not kept, with `fe_clk` at the slot rate so that the
 FIFO never fills, read FE_OVERFLOWS as 0 before and 11 after a core reset
 of 40 core cycles. The drop counter and the refused-write flag of the
-fe side now take a synchronized copy of the FIFO's own write reset (fe
-reset or core reset) instead of `fe_rst_n`. The limit is that an fe reset
+fe side now take the FIFO's own write-side reset (fe reset or core
+reset, synchronized to `fe_clk`), which the FIFO gives as an output,
+instead of `fe_rst_n`. The limit is that an fe reset
 shorter than two `fe_clk` edges lets the stale drop count in the four-stage core
 pipeline be added again once the two-stage up flag has risen. The
 specification gives every reset a synchronized release of two edges, and
