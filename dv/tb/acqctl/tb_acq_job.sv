@@ -286,12 +286,12 @@ module tb_acq_job;
   string      test;
   string      case_name;
   string      work_dir;
-  job_info_t  jobs      [$];
-  pass_info_t passes    [$];
-  entry_t     entries   [$];
-  expect_t    expected  [$];
-  int         sky_first   [$];
-  int         sky_count   [$];
+  job_info_t  jobs        [       $];
+  pass_info_t passes      [       $];
+  entry_t     entries     [       $];
+  expect_t    expected    [       $];
+  int         sky_first   [       $];
+  int         sky_count   [       $];
   bit         truth_check [MAX_JOBS];
   real        truth_phase [MAX_JOBS];
   real        truth_offset[MAX_JOBS];
@@ -331,12 +331,10 @@ module tb_acq_job;
       mnm_tb_pkg::fail($sformatf("model failed (%0d), see %s/model.log", status, work_dir));
   endtask
 
-  // Jobs of one folder, and with them passes, entries and records if present
-  task automatic read_jobs(input string folder, input bit with_passes);
+  // Job lists and expected records, also read by the order cases
+  task automatic read_job_file(input string folder, ref job_info_t list[$]);
     int fd;
     int fields;
-    int first;
-    jobs.delete();
     fd = $fopen({folder, "/jobs.txt"}, "r");
     if (fd == 0) mnm_tb_pkg::fail({"no jobs.txt in ", folder});
     while (!$feof(
@@ -364,9 +362,53 @@ module tb_acq_job;
       if (fields != 12) break;
       info.job   = job_from(words);
       info.flush = flush != 0;
-      jobs.push_back(info);
+      list.push_back(info);
     end
     $fclose(fd);
+  endtask
+
+  task automatic read_expected_file(input string folder, ref expect_t list[$],
+                                    ref int index_list[$]);
+    int fd;
+    int fields;
+    fd = $fopen({folder, "/expected.txt"}, "r");
+    if (fd == 0) mnm_tb_pkg::fail({"no expected.txt in ", folder});
+    while (!$feof(
+        fd
+    )) begin
+      expect_t        want;
+      int             index;
+      logic    [31:0] words [8];
+      fields = $fscanf(
+          fd,
+          "%d %d %h %h %h %h %h %h %h %h\n",
+          index,
+          want.kind,
+          words[0],
+          words[1],
+          words[2],
+          words[3],
+          words[4],
+          words[5],
+          words[6],
+          words[7]
+      );
+      if (fields != 10) break;
+      for (int word = 0; word < 8; word++) want.record[32*word+:32] = words[word];
+      list.push_back(want);
+      index_list.push_back(index);
+    end
+    $fclose(fd);
+  endtask
+
+  // Jobs of one folder, and with them passes, entries and records if present
+  task automatic read_jobs(input string folder, input bit with_passes);
+    int fd;
+    int fields;
+    int first;
+    int expected_index[$];
+    jobs.delete();
+    read_job_file(folder, jobs);
     if (jobs.size() == 0 || jobs.size() > MAX_JOBS) mnm_tb_pkg::fail({"bad job list in ", folder});
     if (!with_passes) return;
 
@@ -431,33 +473,7 @@ module tb_acq_job;
     if (passes.size() != 0 && entries.size() != passes[$].first_entry + passes[$].entries)
       mnm_tb_pkg::fail("drain.txt does not hold the entries of passes.txt");
 
-    fd = $fopen({folder, "/expected.txt"}, "r");
-    if (fd == 0) mnm_tb_pkg::fail("no expected.txt");
-    while (!$feof(
-        fd
-    )) begin
-      expect_t        want;
-      int             index;
-      logic    [31:0] words [8];
-      fields = $fscanf(
-          fd,
-          "%d %d %h %h %h %h %h %h %h %h\n",
-          index,
-          want.kind,
-          words[0],
-          words[1],
-          words[2],
-          words[3],
-          words[4],
-          words[5],
-          words[6],
-          words[7]
-      );
-      if (fields != 10) break;
-      for (int word = 0; word < 8; word++) want.record[32*word+:32] = words[word];
-      expected.push_back(want);
-    end
-    $fclose(fd);
+    read_expected_file(folder, expected, expected_index);
     if (expected.size() != jobs.size()) mnm_tb_pkg::fail("expected.txt does not match jobs.txt");
 
     // Skies of the case, each with its own run of jobs
@@ -473,7 +489,8 @@ module tb_acq_job;
       int job_count;
       fields = $fscanf(fd, "%d %d %d\n", number, first_job, job_count);
       if (fields != 3) break;
-      if (first_job + job_count > jobs.size()) mnm_tb_pkg::fail("skies.txt names jobs beyond jobs.txt");
+      if (first_job + job_count > jobs.size())
+        mnm_tb_pkg::fail("skies.txt names jobs beyond jobs.txt");
       sky_first.push_back(first_job);
       sky_count.push_back(job_count);
     end
@@ -559,7 +576,8 @@ module tb_acq_job;
     while (index < passes.size() && !descriptor_matches(
         desc, passes[index]
     )) begin
-      if (passes[index].kind != PASS_SPECULATIVE && !pass_aliased[index] && !job_aborted[passes[index].job]) break;
+      if (passes[index].kind != PASS_SPECULATIVE && !pass_aliased[index] && !job_aborted[passes[index].job])
+        break;
       index++;
     end
     if (index >= passes.size() || !descriptor_matches(desc, passes[index])) begin
@@ -589,9 +607,15 @@ module tb_acq_job;
     // share one descriptor. The pass counts as the extension pass unless
     // the control flushes its tag.
     if (passes[index].kind == PASS_SPECULATIVE) begin
-      for (int later = index + 1; later < passes.size() && passes[later].job == passes[index].job; later++) begin
+      for (
+          int later = index + 1;
+          later < passes.size() && passes[later].job == passes[index].job;
+          later++
+      ) begin
         if (passes[later].kind == PASS_EXTENSION && !pass_matched[later] && !pass_aliased[later]
-            && descriptor_matches(desc, passes[later])) begin
+            && descriptor_matches(
+                desc, passes[later]
+            )) begin
           tag_alias[desc.pass_tag] = later;
           pass_aliased[later]      = 1'b1;
           alias_source[later]      = index;
@@ -791,17 +815,19 @@ module tb_acq_job;
     distance = real'(got[42:32]) - truth_phase[index];
     if (distance < 0.0) distance = -distance;
     if (distance > 1023.0) distance = 2046.0 - distance;
-    check(got[15:13] == ACQ_DETECTED && known_offset && offset - truth_offset[index] <= real'(TRUTH_BINS)
-          && truth_offset[index] - offset <= real'(TRUTH_BINS) && distance <= real'(TRUTH_PHASES), $sformatf(
-          "job %0d (tag %0d): status %0d phase %0d offset %0.0f, the sky has phase %0.2f offset %0.2f",
-          index,
-          job.tag,
-          got[15:13],
-          got[42:32],
-          offset,
-          truth_phase[index],
-          truth_offset[index]
-          ));
+    check(
+        got[15:13] == ACQ_DETECTED && known_offset && offset - truth_offset[index] <= real'(TRUTH_BINS)
+          && truth_offset[index] - offset <= real'(TRUTH_BINS) && distance <= real'(TRUTH_PHASES),
+        $sformatf(
+        "job %0d (tag %0d): status %0d phase %0d offset %0.0f, the sky has phase %0.2f offset %0.2f",
+        index,
+        job.tag,
+        got[15:13],
+        got[42:32],
+        offset,
+        truth_phase[index],
+        truth_offset[index]
+        ));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -883,7 +909,8 @@ module tb_acq_job;
           wait (!status.busy && status.queue_level == 0 && corr_idle);
           $readmemh({work_dir, $sformatf("/samples_%0d.hex", number)}, snapshot);
         end
-        for (int index = sky_first[number]; index < sky_first[number] + sky_count[number]; index++) push(index);
+        for (int index = sky_first[number]; index < sky_first[number] + sky_count[number]; index++)
+        push(index);
       end
     join_none
     wait (records_seen.size() == jobs.size());
@@ -894,10 +921,10 @@ module tb_acq_job;
     // An extension pass issued under a speculative pass's descriptor
     foreach (passes[index]) begin
       if (pass_aliased[index]) begin
-        pass_matched[index]                     = 1'b1;
-        pass_seen[index]                        = pass_seen[alias_source[index]];
-        pass_skip_optional[index]               = pass_skip_optional[alias_source[index]];
-        pass_matched[alias_source[index]]       = 1'b0;
+        pass_matched[index]               = 1'b1;
+        pass_seen[index]                  = pass_seen[alias_source[index]];
+        pass_skip_optional[index]         = pass_skip_optional[alias_source[index]];
+        pass_matched[alias_source[index]] = 1'b0;
       end
     end
 
@@ -1012,65 +1039,15 @@ module tb_acq_job;
   endfunction
 
   task automatic read_order_files();
-    int fd;
-    int fields;
-    fd = $fopen({work_dir, "/jobs.txt"}, "r");
-    if (fd == 0) mnm_tb_pkg::fail({"no jobs.txt in ", work_dir});
-    while (!$feof(
-        fd
-    )) begin
-      logic [31:0] words[8];
-      int unused[4];
-      fields = $fscanf(
-          fd,
-          "%h %h %h %h %h %h %h %h %d %d %d %d\n",
-          words[0],
-          words[1],
-          words[2],
-          words[3],
-          words[4],
-          words[5],
-          words[6],
-          words[7],
-          unused[0],
-          unused[1],
-          unused[2],
-          unused[3]
-      );
-      if (fields != 12) break;
-      order_jobs.push_back(job_from(words));
-    end
-    $fclose(fd);
+    job_info_t order_list[$];
+    read_job_file(work_dir, order_list);
+    foreach (order_list[index]) order_jobs.push_back(order_list[index].job);
 
-    fd = $fopen({work_dir, "/expected.txt"}, "r");
-    if (fd == 0) mnm_tb_pkg::fail({"no expected.txt in ", work_dir});
-    while (!$feof(
-        fd
-    )) begin
-      expect_t        want;
-      int             index;
-      logic    [31:0] words [8];
-      fields = $fscanf(
-          fd,
-          "%d %d %h %h %h %h %h %h %h %h\n",
-          index,
-          want.kind,
-          words[0],
-          words[1],
-          words[2],
-          words[3],
-          words[4],
-          words[5],
-          words[6],
-          words[7]
-      );
-      if (fields != 10) break;
-      for (int word = 0; word < 8; word++) want.record[32*word+:32] = words[word];
-      if (index < 0 || index >= order_jobs.size()) mnm_tb_pkg::fail("expected.txt names no job");
-      order_expected.push_back(want);
-      order_index.push_back(index);
+    read_expected_file(work_dir, order_expected, order_index);
+    foreach (order_index[record]) begin
+      if (order_index[record] < 0 || order_index[record] >= order_jobs.size())
+        mnm_tb_pkg::fail("expected.txt names no job");
     end
-    $fclose(fd);
     if (order_expected.size() != order_jobs.size())
       mnm_tb_pkg::fail("expected.txt does not hold one record per job");
   endtask
@@ -1154,8 +1131,11 @@ module tb_acq_job;
     int shown;
     shown = order_seen() + int'(record.valid);
     check(flush_end < 0 || shown >= flush_end, $sformatf(
-          "reacquisition job %0d taken with %0d records shown, the flush ends at %0d", index,
-          shown, flush_end));
+          "reacquisition job %0d taken with %0d records shown, the flush ends at %0d",
+          index,
+          shown,
+          flush_end
+          ));
   endfunction
 
   // One-cycle reacquisition offers, repeated until the queue takes one
@@ -1187,10 +1167,9 @@ module tb_acq_job;
   // of cycles after it
   // A late flush waits until the running job has offered its last pass.
   task automatic order_abort(input bit flush, input bit abort_running, input bit running,
-                             input int records, input int queued, input int passes,
-                             input int ended, input bit timed, input int shift,
-                             input bit reacq, input bit refused, input acq_job_t job,
-                             input int index);
+                             input int records, input int queued, input int passes, input int ended,
+                             input bit timed, input int shift, input bit reacq, input bit refused,
+                             input acq_job_t job, input int index);
     longint unsigned base;
     longint unsigned seen;
     bit              taken;
@@ -1212,8 +1191,8 @@ module tb_acq_job;
     flush_abort = abort_running;
     flush_at    = base;
     $display("[%0d] ACQ_ABORT%s%s%s", base + 1, abort_running ? " with ABORT" : "",
-             flush ? " with FLUSH" : "", timed ? $sformatf(
-             ", %s %0d cycles after it", reacq ? "reacquisition offer" : "host push", shift) : "");
+             flush ? " with FLUSH" : "", timed ? $sformatf
+             (", %s %0d cycles after it", reacq ? "reacquisition offer" : "host push", shift) : "");
     taken = 1'b0;
     if (timed && !reacq) begin
       while (cycle != base + longint'(shift)) @(posedge clk);
@@ -1230,7 +1209,8 @@ module tb_acq_job;
       taken = post_ready;
       @(negedge clk);
       post_job = '0;
-      if (shift < 0) check(taken, $sformatf("reacquisition job %0d refused before the flush", index));
+      if (shift < 0)
+        check(taken, $sformatf("reacquisition job %0d refused before the flush", index));
       if (refused) check(!taken, $sformatf("reacquisition job %0d taken during the flush", index));
     end
     flush_end = ended;
@@ -1240,8 +1220,11 @@ module tb_acq_job;
     if (timed) begin
       seen = reacq ? offer_seen : push_seen;
       check(longint'(seen) - longint'(flush_seen) == longint'(shift), $sformatf(
-            "%s %0d cycles after the abort, expected %0d", reacq ? "offer" : "push",
-            longint'(seen) - longint'(flush_seen), shift));
+            "%s %0d cycles after the abort, expected %0d",
+            reacq ? "offer" : "push",
+            longint'(seen) - longint'(flush_seen),
+            shift
+            ));
     end
     if (timed && reacq && !taken) order_offer(job, index);
   endtask
@@ -1303,7 +1286,7 @@ module tb_acq_job;
     while ($fgets(
         line, fd
     ) != 0) begin
-      logic [31:0] words  [8];
+      logic [31:0] words  [ 8];
       int          values [10];
       int          fields;
       fields = $sscanf(line, "%s", word);
@@ -1340,8 +1323,18 @@ module tb_acq_job;
         if (word == "host") order_push(job_from(words), values[0], values[1]);
         else order_offer(job_from(words), values[0]);
       end else if (word == "abort") begin
-        fields = $sscanf(line, "%s %d %d %d %d %d %d %d", word, values[0], values[1], values[2],
-                         values[3], values[4], values[5], values[6]);
+        fields = $sscanf(
+            line,
+            "%s %d %d %d %d %d %d %d",
+            word,
+            values[0],
+            values[1],
+            values[2],
+            values[3],
+            values[4],
+            values[5],
+            values[6]
+        );
         if (fields != 8) mnm_tb_pkg::fail({"bad abort line: ", line});
         order_abort(values[0] != 0, values[1] != 0, values[2] != 0, values[3], values[4], values[5],
                     values[6], 1'b0, 0, 1'b0, 1'b0, '0, -1);
@@ -1349,8 +1342,20 @@ module tb_acq_job;
         string push_line;
         string push_word;
         int    index;
-        fields = $sscanf(line, "%s %d %d %d %d %d %d %d %d %d", word, values[0], values[1],
-                         values[2], values[3], values[4], values[5], values[6], values[7], values[8]);
+        fields = $sscanf(
+            line,
+            "%s %d %d %d %d %d %d %d %d %d",
+            word,
+            values[0],
+            values[1],
+            values[2],
+            values[3],
+            values[4],
+            values[5],
+            values[6],
+            values[7],
+            values[8]
+        );
         if (fields != 10) mnm_tb_pkg::fail({"bad timed line: ", line});
         if ($fgets(push_line, fd) == 0) mnm_tb_pkg::fail("timed step without its push");
         fields = $sscanf(
@@ -1370,8 +1375,8 @@ module tb_acq_job;
         if (fields != 10 || (push_word != "host" && push_word != "reacq"))
           mnm_tb_pkg::fail({"bad timed push: ", push_line});
         order_abort(values[1] != 0, values[2] != 0, values[3] != 0, values[4], values[6], values[7],
-                    values[8], 1'b1, values[0], push_word == "reacq", values[5] != 0,
-                    job_from(words), index);
+                    values[8], 1'b1, values[0], push_word == "reacq", values[5] != 0, job_from(words
+                    ), index);
       end else if (word == "started") begin
         fields = $sscanf(line, "%s %d %d", word, values[0], values[1]);
         order_wait_capture(values[0], values[1]);
