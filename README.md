@@ -576,6 +576,10 @@ boundaries, where the flat netlist removed them.
 | This tree | 393,733 | 45,608 | 50,903 | 13 | `make synth` |
 
 `make synth` of this tree took 1,177 s with one layout run beside it.
+It, `make synth-sta`, `make gl` and the layouts below ran before the drop
+count of `mnm_fe` took the sample FIFO's write-side reset in place of a
+second synchronizer of its own, so the netlist held two more flops in
+`u_fe` than this tree gives.
 
 `make pnr` lays the block out unit by unit with the stock OpenROAD flow,
 because the block is far past what one layout run can take (an earlier
@@ -1167,8 +1171,8 @@ point is listed as a known miss, and no proof is marked `known` in
   checked after a layout.
 - `make gl` runs the synthesized netlist with zero delays and an
   `aon_clk` of 32 core periods, not a routed netlist. `make synth`,
-  `make synth-sta` and `make gl` ran on this tree's RTL, but before its
-  last README commits.
+  `make synth-sta` and `make gl` ran on this tree's RTL but for the reset
+  of the drop count in `mnm_fe`, and before its last README commits.
 - The host record proofs are bounded (depths 10 to 23), with a reduced
   environment (2 of 5 sources, rings of up to 4 records, 2-slot FIFOs, a
   slave that may answer before the last W beat in the WPTR proof, RPTR
