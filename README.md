@@ -404,11 +404,13 @@ thread, and the first 700,000 cycles of `top_acq_search` took 445 s
 (335 s) against 100 s (72 s). Every bench therefore runs on one thread.
 
 `.ci/run` on a fresh clone of this tree, before its last README commits,
-with an empty home folder and an empty compiler cache, passed in 20 min
-26 s of wall time with nothing else running on the machine: lint, elab,
-528 model checks, the proofs (486 s), 146 tests on the coverage builds
-(964 s) with the coverage report, and 49 mutant rows (45 killed, 2 proved
-equivalent, 2 waived). The same run on the previous tree took 38 min 21 s
+with an empty home folder and an empty compiler cache, passed in 30 min
+34 s of wall time with nothing else running on the machine: lint, elab,
+528 model checks, the proofs (471 s), 146 tests on the coverage builds
+(908 s) with the coverage report, and 49 mutant rows (45 killed, 2 proved
+equivalent, 2 waived). A run of the same checks on this tree before its
+last RTL change, the reset of the drop count in `mnm_fe`, took 20 min 26 s
+with the same results. The same run on the previous tree took 38 min 21 s
 with five layout runs and a synthesis beside it at the lowest priority.
 The top-level bench built in 271 s, against 1,680 s before its tasks moved
 into class methods. An earlier `make ci JOBS=4` under a load average of 30
@@ -844,9 +846,8 @@ simulation that binds the checkers runs it.
 
 Cover runs show that these depths reach four bursts outstanding, a WPTR
 wrap, a FULL_DROP, a burst after an error and a resume, and the second
-record of a ring on W. `make formal` took 486 s of wall time in the final
-run of `.ci/run` on this tree, four proofs at a time, 429 s of it in
-`acq_queue_cover_bound` and 386 s in `sample_fifo_run`.
+record of a ring on W. `make formal` took 471 s of wall time in the final
+run of `.ci/run` on this tree, four proofs at a time.
 
 The queue proofs drive `mnm_acqctl` (`QUEUE_DEPTH` of 3, against 8 in
 `mnm_top`) from a host that writes its registers under the APB timing and
