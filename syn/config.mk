@@ -105,6 +105,12 @@ endif
 export POST_FLOORPLAN_TCL = $(MNM_ROOT)/syn/sram_buffers.tcl
 export CAP_MARGIN         = 20
 
+# Repair after global routing aims higher at the SRAM inputs, whose clock
+# tree loses less delay in detailed routing than the register tree, and the
+# flow repairs nothing after detailed routing (sram_hold_add.tcl)
+export PRE_GLOBAL_ROUTE_TCL  = $(MNM_ROOT)/syn/sram_hold_add.tcl
+export POST_GLOBAL_ROUTE_TCL = $(MNM_ROOT)/syn/sram_hold_remove.tcl
+
 # Recovery and removal are left out of the floorplan repair, because the
 # reset nets are unbuffered until repair_design at placement and no gate
 # sizing can mend them. Each later stage is a new process and times them.
