@@ -396,6 +396,18 @@ Each engine processes its channels one after the other, one sample per
 cycle. A channel is processed against the whole block, so the results
 below do not depend on which engine or slot it gets.
 
+The schedule of block *b* is fixed at its block boundary (Section 9.6.1),
+which comes 1 to 9 core cycles after the strobe of slot 256b + 255,
+because the last sample of the block reaches the engines within 8 cycles
+of that strobe (Section 4.6). Processing of block *b* starts in the next
+cycle, the cycle of its ``trk_tbase_mask`` strobe, and is complete by the
+block boundary of block *b* + 1. An engine processes its channels one at a
+time in the order in which they were dealt to it, and a channel sends its
+dump, if it has one, and its block report at the end of its own
+processing. The channel dealt to an engine in place *k* (0 for the first)
+sends them at least 64 (*k* + 1) and at most 64 (*k* + 1) + 96 cycles
+after the mask strobe of the block.
+
 6.2 Channel state and wipeoff
 -----------------------------
 
@@ -489,19 +501,32 @@ DISABLE (2)  Removes the channel from the schedule, so an epoch at sample
              settled when the commit is accepted (Section 7.12).
 ============ ================================================================
 
-A commit is *pending* from the CH_COMMIT write until it takes effect. A
-FULL or RATE commit, and a DISABLE commit of an enabled channel, take
-effect at the first block whose block boundary (Section 9.6.1, one cycle
-after the block's last sample reaches the engines) comes after the commit
-has reached the engines, a few core cycles after the write. Because the
-last sample of block b reaches the engines up to 8 core cycles after the
-strobe of slot 256b + 255 (Section 4.6), a write made before that slot
-takes effect at block b, a write made at least 12 core cycles after that
-strobe takes effect at block b + 1, and a write between the two can take
-effect at either. A DISABLE commit of a disabled channel completes at once, and a RATE
-commit of a disabled channel is refused. CH_COMMIT_BLOCK gives the low 32
-bits of the block at which the last commit took effect. A pending commit
-completes within 2 x 1280 core cycles.
+A commit is *pending* from the CH_COMMIT write until it takes effect. The
+engines and the bit and lock stage see the commit in the *commit cycle*,
+the cycle after the access phase of the write. A FULL or RATE commit, and
+a DISABLE commit of an enabled channel, take effect at the first block
+whose block boundary comes after the commit cycle. The boundary of block
+*b* comes 1 to 9 cycles after the strobe of slot 256b + 255 (Section 6.1),
+so the block of effect depends on the cycle of the access phase as given
+below.
+
+======================================== ===================================
+Access phase of the CH_COMMIT write      Block of effect
+======================================== ===================================
+8 or more cycles after the strobe of     *b*
+slot 256b - 1, and before the strobe of
+slot 256b + 255
+in the cycle of the strobe of slot       *b* or *b* + 1
+256b + 255 or up to 7 cycles after it
+======================================== ===================================
+
+A DISABLE commit of a disabled channel completes at once, and a RATE
+commit of a disabled channel is refused. A DISABLE commit is accepted by
+the bit and lock stage in its commit cycle for an enabled and a disabled
+channel alike (Section 7.12), which is before the block boundary at which
+the engines leave the channel out. CH_COMMIT_BLOCK gives the low 32 bits of the block at which
+the last commit took effect. A pending commit completes within 2 x 1280
+core cycles.
 
 6.6 Block reports
 -----------------
@@ -1016,32 +1041,56 @@ restarts with the first dump of the new generation. A RATE commit never
 changes the mode.
 
 A DISABLE commit settles the bit and lock stage of its channel at its
-*acceptance*, an instant after the CH_COMMIT write and before the stage
-handles any dump that the engines make after the write. At the acceptance
-the histogram, the bit being summed and the record being filled are
-discarded without a record, and the synchronization flag is cleared in
-BSYNC_STATUS and in ``bit_state_t``. The bit count restarts at 0 with the
-first bit of the next generation (Section 7.9). The dumps of the channel
-that the stage handles after the acceptance are ignored until the first
-dump of a generation whose FULL commit was accepted after the DISABLE.
+*acceptance*, which is its commit cycle (Section 6.5), whether the channel
+is enabled or not. At the acceptance the histogram, the bit being summed
+and the record being filled are discarded without a record, and the
+synchronization flag is cleared in BSYNC_STATUS and in ``bit_state_t``.
+The bit count restarts at 0 with the first bit of the next generation
+(Section 7.9). The dumps of the channel that the stage handles after the
+acceptance are ignored until the first dump of a generation whose FULL
+commit was accepted after the DISABLE. A FULL commit is accepted by the
+stage in its own commit cycle.
 
-A dump that the loop unit has finished before the write is handled before
-the acceptance, as usual. A dump that the engines make after the write is
-handled after it, so it is ignored, and so is any dump of an older
-generation. A dump made before the write but not yet finished by the loop
-unit may fall on either side of the acceptance, so it is either handled in
-full or ignored in full. The loop unit finishes a dump within the times of
-Section 7.3.2 after it leaves the engine. An ignored dump of a host-loop
-channel still has its DUMP and DISC records (Section 6.4), but it counts no
-transition or bad dump, adds no bit, makes no BITS or EVENT record, offers
-no job and cancels none, and its synchronization flag for MEAS records is
-0 (Section 7.8). LOST_STATUS and a pending reacquisition job are kept until
-the first dump of the next generation clears them (Sections 7.10 and
-7.11). A propagation of the channel at a sleep changes nothing in the
-stage. No BITS record of the channel is therefore made after the
-acceptance, at a dump or at sleep entry (Section 9.8.4), while a BITS
-record completed by a dump handled before it may reach the ring after the
-write. The same holds for a DISABLE of a channel that is already disabled.
+The stage *handles* a dump in one cycle, in which it updates the state of
+the channel. A dump handled before the commit cycle is handled as usual,
+and one handled in the commit cycle or later is ignored. The times that
+decide this are the following.
+
+* A dump of block *k* leaves the engines within the bounds of Section 6.1,
+  counted from the mask strobe of block *k*.
+* The loop unit takes dumps one at a time in the order in which they left
+  the engines. The stage handles a dump no earlier than the cycle after it
+  left the engines. It handles it at most 40 cycles after the loop unit
+  has spent, on this dump and on every dump taken before it that was not
+  yet handled when it left the engines, the times of Section 7.3.2 (320
+  cycles for a hardware-loop dump and 416 for a host-loop dump) and 8
+  cycles more for each of them.
+
+The outcome of a dump of the channel is therefore given by the table
+below. Because a channel's dumps are at least 63 blocks apart, at most one
+of its dumps can be open against one DISABLE.
+
+=========================================== ===============================
+Dump                                        Outcome
+=========================================== ===============================
+leaves the engines in the commit cycle or   ignored
+later
+handled before the commit cycle at the      handled
+latest times above
+any other                                   handled in full or ignored in
+                                            full
+=========================================== ===============================
+
+An ignored dump of a host-loop channel still has its DUMP and DISC
+records (Section 6.4), but it counts no transition or bad dump, adds no
+bit, makes no BITS or EVENT record, offers no job and cancels none, and
+its synchronization flag for MEAS records is 0 (Section 7.8). LOST_STATUS and a pending reacquisition job are kept until the first
+dump of the next generation clears them (Sections 7.10 and 7.11). A
+propagation of the channel at a sleep changes nothing in the stage. No
+BITS record of the channel is therefore made after the acceptance, at a
+dump or at sleep entry (Section 9.8.4), while a BITS record completed by a
+dump handled before it may reach the ring after the write. The same holds
+for a DISABLE of a channel that is already disabled.
 
 The record being filled is dropped, not written, because software that
 turns a channel off has stopped decoding its satellite, and a record made
@@ -2932,6 +2981,12 @@ DISABLE of a synchronized channel the record being filled is discarded at
                                   the acceptance, and the dumps that the bit
                                   and lock stage handles after it are
                                   ignored (Section 7.12)
+DISABLE against a dump of its     the bit and lock stage ignores a dump that
+channel in flight                 leaves the engines in the commit cycle or
+                                  later, handles one that it has finished
+                                  before the commit cycle, and handles or
+                                  ignores in full one in between (Section
+                                  7.12)
 bit and lock stage record buffer  record dropped and counted in POST_DROPS,
 full                              the loop never waits
 POST_CLEAR or COUNT_CLEAR against the clear acts in the cycle after the
