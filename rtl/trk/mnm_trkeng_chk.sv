@@ -61,6 +61,7 @@ module mnm_trkeng_chk
   localparam int unsigned DUMP_SPACING = 63;
   localparam int unsigned PENDING_LIMIT = 2560;
   localparam int unsigned ANSWER_LIMIT = 256;
+  localparam int unsigned REPORT_SLACK = 96;
 
   logic                             rd_en;
   logic                             wr_en;
@@ -75,6 +76,8 @@ module mnm_trkeng_chk
   block_t                           last_dump_q     [NUM_CHANNELS];
   int unsigned                      since_dump_q    [ NUM_ENGINES];
   int unsigned                      since_report_q  [ NUM_ENGINES];
+  int unsigned                      since_start_q;
+  int unsigned                      place_q         [ NUM_ENGINES];
 
   // Sleep
   logic                             stopped_q;
@@ -182,7 +185,39 @@ module mnm_trkeng_chk
       sched_ctl_start |-> outstanding_q == '0)
   else $error("%m: channels %h did not report their block", outstanding_q);
 
+  // Report time within the block
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      since_start_q <= 0;
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        place_q[engine] <= 0;
+      end
+    end else begin
+      since_start_q <= sched_ctl_start ? 1 : since_start_q + 1;
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        if (sched_ctl_start) begin
+          place_q[engine] <= 0;
+        end else if (trk_tbase_report[engine].valid) begin
+          place_q[engine] <= place_q[engine] + 1;
+        end
+      end
+    end
+  end
+
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_report
+    a_report_time :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+        trk_tbase_report[engine].valid |->
+        since_start_q >= BLOCK_SAMPLES * (place_q[engine] + 1) &&
+        since_start_q <= BLOCK_SAMPLES * (place_q[engine] + 1) + REPORT_SLACK)
+    else
+      $error(
+          "%m: engine %0d place %0d reported %0d cycles after the mask strobe",
+          engine,
+          place_q[engine],
+          since_start_q
+      );
+
     a_report_scheduled :
     assert property (@(posedge core_clk) disable iff (!core_rst_n)
         trk_tbase_report[engine].valid |-> outstanding_q[trk_tbase_report[engine].channel])
