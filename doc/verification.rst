@@ -447,16 +447,14 @@ logic are ``trk_path_*`` and ``acqjob_*``. ``tb_acqctl_abort_end``
 measures a job's end cycle on the design, but only to aim its stimulus.
 
 The DISABLE tests (``trk_path_disable_*``, ``top_sleep_commits_entry``)
-place each write against the dumps of its channel by bounds taken from the
-specification, and where Section 7.12 leaves a dump open they accept either
-outcome if every compared value follows the same one (Section 1.11). The
-bounds read Section 6.1 as a time limit, so a dump is taken to leave the
-engines by the last sample of the next block. Section 6.5 does not bound
-the start of processing after the last sample of a block, so a write early
-in a block may take effect a block early, while the commits check of
+place each write against the dumps of its channel by the bounds of
+Sections 6.1, 6.5 and 7.12 of the specification, and where Section 7.12
+leaves a dump open they accept either outcome if every compared value
+follows the same one (Section 1.11). By Section 6.5 a write at slot offset
+0 of a block can take effect a block early, while the commits check of
 ``tb_trk_path`` requires the planned block. The cases set DISABLE offsets
-of 9 or more, and a random offset below that can fail where the
-specification allows the earlier block. For a DISABLE written in sleep
+of 9 or more, and a random offset of 0 can fail where the specification
+allows the earlier block. For a DISABLE written in sleep
 entry the testbench does not log whether entry step 2 had ended at the
 write, so the check also accepts the DISABLE before the channel's partial
 BITS record when that record was made before the write.
@@ -490,13 +488,22 @@ counted from reset.
 1.11 DISABLE against a dump in flight
 -------------------------------------
 
-Section 7.12 of the specification fixes the outcome of a dump against a
-DISABLE in two cases only. A dump that the loop unit has finished before
-the CH_COMMIT write is handled, and one that the engines make after the
-write is ignored. A dump in between is handled in full or ignored in full.
-The model places every DISABLE whose write time is known against the dumps
-of its channel with bounds taken from the specification alone (Section 6
-of ``dv/tb/trk_path/README.rst``). Where dumps are open, it gives every
+Section 7.12 of the specification has the bit and lock stage accept a
+DISABLE in its commit cycle, the cycle after the access phase of the
+CH_COMMIT write. A dump that the stage has handled before the commit cycle
+at the latest times of that section is handled, one that leaves the
+engines in the commit cycle or later is ignored, and one in between is
+handled in full or ignored in full. The model places every DISABLE against
+the dumps of its channel by its commit cycle, taken from the write time
+where the testbench gives one and otherwise from the window of Section 6.5
+for its block of effect. A dump leaves the engines in the window of
+Section 6.1 for the place of its channel on its engine, and the model
+takes the stage to handle it within 40 cycles plus 328 cycles (424 for a
+host-loop dump) for every dump of any channel within eight blocks of it. The assertion
+``a_report_time`` of ``mnm_trkeng_chk`` checks the window of Section 6.1
+at every block report in every test that contains the engines, and the
+stage bound was derived from the RTL of ``mnm_loop`` and ``mnm_loop_post``
+without an assertion. Where dumps are open, the model gives every
 consistent outcome, in which the open dumps are handled up to one instant
 and ignored after it. A run passes when one outcome matches every compared
 value, so the open dump's own records, the loop state after it and every
@@ -508,21 +515,21 @@ The tests that issue a DISABLE of an enabled channel are listed below.
 =============================== ========================================= ==============================
 Test                            DISABLE written                           Outcome open for
 =============================== ========================================= ==============================
-``trk_path_disable_hw``         against the dump that declares loss of    the dumps one block before the
-                                lock, in its own block, one block after   DISABLE (the random offset two
-                                it (offsets 200 and 9), two blocks after  blocks after the dump is 180,
-                                it (random offset) and ten and eleven     past the window)
+``trk_path_disable_hw``         against the dump that declares loss of    none
+                                lock, in its own block, one block after
+                                it (offsets 200 and 9), two blocks after
+                                it (random offset) and ten and eleven
                                 blocks after it
-``trk_path_disable_host``       against the dump that completes a BITS    the dumps of the block before
-                                record, in its own block and one block    the DISABLE
+``trk_path_disable_host``       against the dump that completes a BITS    none
+                                record, in its own block and one block
                                 after it (offsets 210 and 9)
-``trk_path_disable_open_hw``    one block after the loss-of-lock dump at  all but the write past the
-                                offsets 9 and 255, two blocks after it    window
-                                at the last offset of its window and at
-                                the first offset past it
-``trk_path_disable_open_host``  one block after the BITS dump at offset   all but the write past the
-                                9, two blocks after it at the last offset window
-                                of its window and at the first past it
+``trk_path_disable_open_hw``    one block after the loss-of-lock dump at  the write at the last offset
+                                offsets 9 and 255, at the last offset of  of the window
+                                its window and at the first offset past
+                                it
+``trk_path_disable_open_host``  one block after the BITS dump at offset   the write at the last offset
+                                9, at the last offset of its window and   of the window
+                                at the first past it
 ``top_sleep_commits_entry``     in sleep entry, after the stop block is   a dump of its channel still
                                 fixed                                     in the loop, and its partial
                                                                           BITS record
@@ -530,6 +537,12 @@ Test                            DISABLE written                           Outcom
 ``top_pslverr``,                within six blocks of the channel's FULL   none
 ``top_refusal_limits``          commit
 =============================== ========================================= ==============================
+
+With the windows of Section 6.1, every write of ``trk_path_disable_hw``
+and ``trk_path_disable_host`` has a fixed outcome, so those two cases no
+longer require the ``disable_open`` cover point. The open outcome is
+reached by the two ``trk_path_disable_open_*`` cases, in each of which the
+RTL matched the outcome in which the open dump is handled.
 
 A write after the note comes after entry step 2, which finishes every dump
 made before the stop block and makes the partial records. The first epoch

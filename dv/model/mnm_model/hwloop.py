@@ -1193,16 +1193,24 @@ def dump_order(history, dump):
 # DISABLE write against the dumps in flight
 # ------------------------------------------------------------------------------
 
-# Cycles from the strobe of slot 0. Tracking sample n reaches the engines
-# within 8 cycles of the strobe of slot 4n + 3.
+# Cycles from the strobe of slot 0. The block boundary comes 1 to 9 cycles
+# after the strobe of the block's final slot and the mask strobe one cycle
+# later. The channel in place k of its engine sends its dump 64 (k + 1) to
+# 64 (k + 1) + 96 cycles after the mask strobe.
 SLOT_CYCLES = 5
 BLOCK_CYCLES = 1280
-SAMPLE_DELAY = (0, 8)
+BOUNDARY_DELAY = (1, 9)
+PLACE_CYCLES = 64
+REPORT_SLACK = 96
+
+# Loop unit and bit and lock stage
 LOOP_CYCLES = 320
 HOST_RECORD_CYCLES = 96
+DUMP_GAP_CYCLES = 8
+STAGE_CYCLES = 40
 
 # A busy period of the loop unit holds at most one dump per channel, so it
-# lasts at most 24 x 416 cycles, which is under eight blocks.
+# lasts at most 24 x 424 cycles, which is under eight blocks.
 BUSY_BLOCKS = 8
 
 HANDLED = "handled"
@@ -1210,43 +1218,63 @@ IGNORED = "ignored"
 OPEN = "open"
 
 
-def dump_making(dump):
-    """Earliest cycle at which the engines can make a dump and latest cycle
-    at which it can leave them. Processing of its block starts after the
-    block's last sample and ends while the next block is filled."""
-    last_sample = (dump["block"] + 1) * BLOCK_CYCLES - SLOT_CYCLES
-    return last_sample + SAMPLE_DELAY[0], last_sample + BLOCK_CYCLES + SAMPLE_DELAY[1]
+def final_strobe(block):
+    """Cycle of the strobe of the final slot of block."""
+    return (block + 1) * BLOCK_CYCLES - SLOT_CYCLES
+
+
+def engine_place(history, dump):
+    """Place of the dump's channel in the order of its engine."""
+    scheduled = scheduled_channels(history, dump["block"])
+    return scheduled.index(dump["channel"]) // 2 if dump["channel"] in scheduled else 0
+
+
+def dump_making(dump, place=0):
+    """Earliest and latest cycle in which the engines send a dump."""
+    offset = PLACE_CYCLES * (place + 1)
+    mask = final_strobe(dump["block"]) + 1
+    return mask + BOUNDARY_DELAY[0] + offset, mask + BOUNDARY_DELAY[1] + offset + REPORT_SLACK
 
 
 def dump_cost(dump):
-    return LOOP_CYCLES + (HOST_RECORD_CYCLES if dump["host_loop"] else 0)
+    return LOOP_CYCLES + DUMP_GAP_CYCLES + (HOST_RECORD_CYCLES if dump["host_loop"] else 0)
 
 
-def dump_finish(dump, neighbours):
-    """Latest cycle by which the loop unit has finished a dump. neighbours
+def dump_finish(dump, neighbours, place=0):
+    """Latest cycle in which the bit and lock stage handles a dump. neighbours
     holds every dump, of any channel and the dump itself included, within
-    BUSY_BLOCKS blocks of it, because any of them may share its busy period."""
-    return dump_making(dump)[1] + sum(dump_cost(other) for other in neighbours)
+    BUSY_BLOCKS blocks of it, because any of them may be ahead of it in the
+    loop unit."""
+    return dump_making(dump, place)[1] + STAGE_CYCLES + sum(dump_cost(other) for other in neighbours)
 
 
-def disable_side(write, dump, finish):
-    """Where the acceptance of a DISABLE written in the cycles write falls
-    against a dump of its channel: after a dump finished before the write,
-    before one made after it, and either way in between (Section 7.12)."""
+def commit_window(block):
+    """Earliest and latest commit cycle of a commit that takes effect at
+    block, from the block boundaries of blocks block - 1 and block."""
+    return final_strobe(block - 1) + BOUNDARY_DELAY[0], final_strobe(block) + BOUNDARY_DELAY[1] - 1
+
+
+def disable_side(write, dump, finish, place=0):
+    """Where the acceptance of a DISABLE with its commit cycle in write
+    falls against a dump of its channel: after a dump handled before the
+    commit cycle, before one sent in or after it, and either way in
+    between (Section 7.12)."""
     if write[0] > finish:
         return HANDLED
-    if write[1] < dump_making(dump)[0]:
+    if write[1] <= dump_making(dump, place)[0]:
         return IGNORED
     return OPEN
 
 
 def commit_accepts(commits):
-    """FULL and DISABLE commits as accepted over APB, one block before they
-    take effect, each with the generation that a FULL commit will start.
+    """FULL and DISABLE commits as accepted by the bit and lock stage, each
+    placed at the block before it takes effect and with the generation that
+    a FULL commit will start.
 
-    A DISABLE with a known write time is placed against the dumps by that
-    time (accept_before), and every other commit at the start of processing
-    of the block before it takes effect.
+    A DISABLE is placed against the dumps by its commit cycle, which is its
+    write time when known and otherwise the window of Section 6.5 for its
+    block of effect. A FULL commit comes before every dump of the block
+    before it takes effect and after every earlier dump.
     """
     accepts = []
     generations = {}
@@ -1256,7 +1284,8 @@ def commit_accepts(commits):
             accepts.append((commit.block - 1, commit.kind, commit.channel, generations[commit.channel],
                             commit.program.g2_init, None))
         elif commit.kind == trk.DISABLE:
-            accepts.append((commit.block - 1, commit.kind, commit.channel, None, None, commit.write))
+            write = commit.write if commit.write is not None else commit_window(commit.block)
+            accepts.append((commit.block - 1, commit.kind, commit.channel, None, None, write))
     return accepts
 
 
@@ -1279,14 +1308,13 @@ class OpenChoices:
         self.seen = {}
         self.orders = []
 
-    def before(self, accept, dump, finish):
-        """Whether an accepted commit comes before the loop unit handles a
-        dump. A DISABLE without a write time comes before every dump of the
-        block before its own and after every earlier dump."""
+    def before(self, accept, dump, finish, place=0):
+        """Whether an accepted commit comes before the bit and lock stage
+        handles a dump."""
         block, _, channel, _, _, write = accept
         if write is None:
             return block <= dump["block"]
-        side = disable_side(write, dump, finish)
+        side = disable_side(write, dump, finish, place)
         if channel != dump["channel"]:
             return side == IGNORED
         key = (channel, block + 1)
@@ -1304,14 +1332,14 @@ class OpenChoices:
         return side == IGNORED
 
 
-def take_accepts(unit, accepts, dump, finish, choices):
+def take_accepts(unit, accepts, dump, finish, choices, place=0):
     """Apply the accepted commits that come before a dump, in order per
     channel."""
     held = set()
     remaining = []
     for accept in accepts:
         channel = accept[2]
-        if channel not in held and choices.before(accept, dump, finish):
+        if channel not in held and choices.before(accept, dump, finish, place):
             accept_commit(unit, accept)
         else:
             held.add(channel)
@@ -1352,7 +1380,8 @@ def run_closed_loop(stream, commits, last_block, config=None, unit=None, latches
         runner = runners[channel]
         recent = [item for item in recent if item["block"] >= dump["block"] - BUSY_BLOCKS]
         coming = [item[2] for item in queue if item[2]["block"] <= dump["block"] + BUSY_BLOCKS]
-        take_accepts(unit, accepts, dump, dump_finish(dump, recent + [dump] + coming), choices)
+        place = engine_place(history, dump)
+        take_accepts(unit, accepts, dump, dump_finish(dump, recent + [dump] + coming, place), choices, place)
         recent.append(dump)
 
         result = unit.process_dump(dump)

@@ -563,11 +563,12 @@ def run_closed_loop(stream, commits, last_block, sleeps, config=None, unit=None,
         wake_pending(dump["block"])
         recent = [item for item in recent if item["block"] >= dump["block"] - hwloop.BUSY_BLOCKS]
         coming = [item[2] for item in queue if item[2]["block"] <= dump["block"] + hwloop.BUSY_BLOCKS]
-        finish = hwloop.dump_finish(dump, recent + [dump] + coming)
+        place = hwloop.engine_place(history, dump)
+        finish = hwloop.dump_finish(dump, recent + [dump] + coming, place)
         recent.append(dump)
         for key, item in list(early.items()):
             if key[0] == channel:
-                before_event(key, hwloop.disable_side(item[0][5], dump, finish))
+                before_event(key, hwloop.disable_side(item[0][5], dump, finish, place))
         while accepts and accepts[0][0] <= dump["block"]:
             accept = accepts.pop(0)
             early.pop((accept[2], accept[0] + 1), None)

@@ -107,8 +107,9 @@ class Program:
 class Commit:
     """A commit as it takes effect at the start of a block.
 
-    write, when known, gives the earliest and latest core cycle of the
-    CH_COMMIT write, counted from the strobe of slot 0.
+    write, when known, gives the earliest and latest commit cycle (the
+    cycle after the access phase of the CH_COMMIT write), counted from the
+    strobe of slot 0.
     """
     block: int
     channel: int

@@ -630,16 +630,22 @@ def check_disable_write():
     dump = {"channel": 3, "block": 100, "position": 40, "host_loop": False}
     host = {"channel": 5, "block": 103, "position": 12, "host_loop": True}
     made, left = hwloop.dump_making(dump)
-    expect(made == 101 * 1280 - 5 and left == 102 * 1280 + 3,
-           "a dump is made after the last sample of its block and leaves by the last sample of the next")
+    expect(made == 101 * 1280 - 5 + 2 + 64 and left == 101 * 1280 - 5 + 10 + 64 + 96,
+           "the first channel of an engine sends its dump 64 to 160 cycles after the mask strobe")
+    placed = hwloop.dump_making(dump, place=3)
+    expect(placed == (made + 192, left + 192), "each earlier channel of the engine adds 64 cycles")
     finish = hwloop.dump_finish(dump, [dump, host])
-    expect(finish == left + 320 + 416, "the loop unit finishes it after every dump that may share its busy period")
+    expect(finish == left + 40 + 328 + 424,
+           "the stage handles it after every dump that may be ahead of it in the loop unit")
+    expect(hwloop.commit_window(101) == (101 * 1280 - 4, 102 * 1280 + 3),
+           "a commit that takes effect at block 101 is seen from the boundary of block 100 to that of 101")
 
     def disable(write, channel=3, block=100):
         return (block, trk.DISABLE, channel, None, None, write)
 
-    expect(hwloop.disable_side((made - 30, made - 1), dump, finish) == hwloop.IGNORED,
-           "a write before the dump can be made comes before it")
+    expect(hwloop.disable_side((made - 30, made - 1), dump, finish) == hwloop.IGNORED and
+           hwloop.disable_side((made - 16, made), dump, finish) == hwloop.IGNORED,
+           "a commit cycle up to the earliest sending of the dump comes before it")
     expect(hwloop.disable_side((finish + 1, finish + 17), dump, finish) == hwloop.HANDLED,
            "a write after the dump must be finished comes after it")
     expect(hwloop.disable_side((made - 8, made + 8), dump, finish) == hwloop.OPEN and
@@ -657,7 +663,11 @@ def check_disable_write():
     expect(not choices.before(disable((made + 40, made + 56), channel=5), dump, finish),
            "a write of another channel in the window waits for a later dump")
     expect(choices.before(disable(None), dump, finish) and not choices.before(disable(None, block=101), dump, finish),
-           "a DISABLE without a write time comes before every dump of the block before its own")
+           "a FULL-style accept without a write time comes before every dump of the block before its own")
+    accepts = hwloop.commit_accepts([trk.Commit(block=101, channel=3, kind=trk.DISABLE)])
+    expect(accepts[0][5] == hwloop.commit_window(101) and
+           hwloop.disable_side(accepts[0][5], dump, finish) == hwloop.OPEN,
+           "a DISABLE without a write time is placed by the window of its block of effect")
 
     # A FULL after a held DISABLE of the same channel waits for it
     unit = hwloop.LoopUnit()

@@ -241,7 +241,8 @@ def window_end(stream, commits, horizon, config, channel, anchor, block):
     if not mine:
         raise ValueError(f"channel {channel} has no dump in block {anchor}")
     near = [dump for dump in dumps if abs(dump["block"] - anchor) <= hwloop.BUSY_BLOCKS]
-    finish = hwloop.dump_finish(mine[0], near)
+    place = hwloop.engine_place(hwloop.enable_history(model_commits(commits)), mine[0])
+    finish = hwloop.dump_finish(mine[0], near, place)
     return (finish + WRITE_MARGIN - 1) // SLOT_CYCLES - block * SLOTS_PER_BLOCK
 
 
