@@ -403,9 +403,9 @@ of that strobe (Section 4.6). Processing of block *b* starts in the next
 cycle, the cycle of its ``trk_tbase_mask`` strobe, and is complete by the
 block boundary of block *b* + 1. A channel sends its dump, if it has one,
 and its block report at the end of its own processing. The channel dealt
-to an engine in place *k* (0 for the first) sends them at least 64 (*k* +
-1) and at most 64 (*k* + 1) + 96 cycles after the mask strobe of the
-block.
+to an engine in place *k* (0 for the first) sends them at least
+64 (*k* + 1) and at most 64 (*k* + 1) + 96 cycles after the mask strobe
+of the block.
 
 6.2 Channel state and wipeoff
 -----------------------------
