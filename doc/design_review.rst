@@ -20,7 +20,8 @@ the job queue, and DR19 and DR20 by reading the queue against Sections
 8.1, 8.2 and 8.10 of the specification. DR21 was found by the overflow
 proof of the sample FIFO, and the RTL was changed to remove it. DR22 to
 DR25 were found in a reading of the specification against the RTL, and
-the RTL was changed to remove them.
+the RTL was changed to remove them. DR26 was found in the same way against
+Section 2 of the specification, and the RTL was changed to remove it.
 
 2 Findings
 ==========
@@ -294,6 +295,19 @@ and the test or run that covers it.
      - No test passes on an all-zero peak list in any mode, so Section 8.6
        of the specification also asks E1 above 0.
      - ``tb_acqctl`` (an all-zero exhaustive surface)
+   * - DR26
+     - With ``scan_en`` high, the two side reset synchronizers inside the
+       sample FIFO still released their resets from their own flops,
+       because their scan enable was tied to 0. A scan shift through those
+       flops toggles the asynchronous resets of the FIFO pointers and
+       corrupts the chain, and the tester cannot hold the FIFO in reset.
+     - medium
+     - ``mnm_async_fifo`` takes ``scan_en`` and gives it to both side
+       synchronizers, and ``mnm_fe`` carries it from the top-level pin, as
+       for the three domain synchronizers.
+     - ``wrappers_async_fifo`` (both side resets follow either reset input
+       between clock edges while ``scan_en`` is high), ``tb_fe``,
+       ``sample.list``
    * - R1
      - The ACQ domain is powered up with no reset. Pass tags, valid bits
        and segment flags hold random values, so the first search after

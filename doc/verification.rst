@@ -1142,6 +1142,14 @@ On this tree ``dv/formal/run.sh``, two at a time, took 28 s for
 ``sample_fifo_fifo8`` and ``sample_fifo_cover4`` were not run again,
 because their wrapper and the FIFO did not change.
 
+Both wrappers hold ``scan_en`` of the FIFO at 0, so the proofs cover
+mission mode only. After the side reset synchronizers of the FIFO were
+put under ``scan_en``, all eight sample FIFO tasks passed again in
+``dv/formal/run.sh``, one at a time and niced under a load average of
+about 45: ``fifo4`` 11 s, ``fifo8`` 21 s, ``cover4`` 4 s, ``slots``
+186 s, ``run`` 864 s, ``overflow`` 370 s, ``cover_overflow`` 29 s and
+``cover`` 49 s.
+
 The overflow proof found one fault and one limit. On the tree before the
 change of the drop count's reset, a core reset alone made FE_OVERFLOWS
 count samples refused while the core reset held the FIFO write side in

@@ -273,7 +273,8 @@ module mnm_top
     .fe_trk_sample (fe_trk_sample),
     .fe_trk_index  (fe_trk_index),
     .fe_snap_sample(fe_snap_sample),
-    .fe_snap_index (fe_snap_index)
+    .fe_snap_index (fe_snap_index),
+    .scan_en       (scan_en)
   );
 
   // ---------------------------------------------------------------------------

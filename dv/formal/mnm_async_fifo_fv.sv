@@ -42,7 +42,8 @@ module mnm_async_fifo_fv #(
       .rd_valid(rd_valid),
       .rd_ready(rd_ready),
       .rd_data(rd_data),
-      .rd_level(rd_level)
+      .rd_level(rd_level),
+      .scan_en(1'b0)
   );
 
   // ===========================================================================

@@ -83,7 +83,8 @@ module mnm_fe_fv
       .fe_trk_sample (fe_trk_sample),
       .fe_trk_index  (fe_trk_index),
       .fe_snap_sample(fe_snap_sample),
-      .fe_snap_index (fe_snap_index)
+      .fe_snap_index (fe_snap_index),
+      .scan_en       (1'b0)
   );
 
   // FIFO ports and the slot stage, seen inside the unit

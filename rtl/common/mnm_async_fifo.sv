@@ -17,7 +17,8 @@ module mnm_async_fifo #(
     output logic                rd_valid,
     input  logic                rd_ready,
     output logic [   WIDTH-1:0] rd_data,
-    output logic [DEPTH_LOG2:0] rd_level
+    output logic [DEPTH_LOG2:0] rd_level,
+    input  logic                scan_en
 );
 
   localparam int unsigned DEPTH = 2 ** DEPTH_LOG2;
@@ -64,20 +65,21 @@ module mnm_async_fifo #(
   // ---------------------------------------------------------------------------
   // A reset on either side resets both sides at once, so the two pointers are
   // never left pointing into different histories. Each side leaves reset two
-  // of its own clock edges after both reset inputs are released.
+  // of its own clock edges after both reset inputs are released, or with them
+  // while scan_en is high.
   assign both_rst_n = wr_rst_n && rd_rst_n;
 
   mnm_rst_sync u_wr_rst_sync (
       .clk      (wr_clk),
       .rst_n_in (both_rst_n),
-      .scan_en  (1'b0),
+      .scan_en  (scan_en),
       .rst_n_out(wr_side_rst_n)
   );
 
   mnm_rst_sync u_rd_rst_sync (
       .clk      (rd_clk),
       .rst_n_in (both_rst_n),
-      .scan_en  (1'b0),
+      .scan_en  (scan_en),
       .rst_n_out(rd_side_rst_n)
   );
 

@@ -23,7 +23,8 @@ module mnm_fe
     output sample_strobe_t                fe_trk_sample,
     output logic           [RXTIME_W-3:0] fe_trk_index,
     output sample_strobe_t                fe_snap_sample,
-    output logic           [RXTIME_W-4:0] fe_snap_index
+    output logic           [RXTIME_W-4:0] fe_snap_index,
+    input  logic                          scan_en
 );
 
   localparam int unsigned FIFO_DEPTH_LOG2 = 3;
@@ -122,7 +123,8 @@ module mnm_fe
       .rd_valid     (fifo_rd_valid),
       .rd_ready     (fifo_rd_ready),
       .rd_data      (fifo_rd_data),
-      .rd_level     (fifo_rd_level)
+      .rd_level     (fifo_rd_level),
+      .scan_en      (scan_en)
   );
 
   // ---------------------------------------------------------------------------

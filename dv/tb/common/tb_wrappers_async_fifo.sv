@@ -20,6 +20,8 @@ module tb_wrappers_async_fifo (
   logic                       rd_clk = 1'b0;
   logic                       wr_rst_n = 1'b1;
   logic                       rd_rst_n = 1'b1;
+  logic                       scan_en = 1'b0;
+  logic                       wr_side_rst_n;
   logic                       wr_valid = 1'b0;
   logic                       wr_ready;
   logic        [   WIDTH-1:0] wr_data = '0;
@@ -96,13 +98,14 @@ module tb_wrappers_async_fifo (
       .wr_valid(wr_valid),
       .wr_ready(wr_ready),
       .wr_data(wr_data),
-      .wr_side_rst_n(),
+      .wr_side_rst_n(wr_side_rst_n),
       .rd_clk(rd_clk),
       .rd_rst_n(rd_rst_n),
       .rd_valid(rd_valid),
       .rd_ready(rd_ready),
       .rd_data(rd_data),
-      .rd_level(rd_level)
+      .rd_level(rd_level),
+      .scan_en(scan_en)
   );
 
   // ---------------------------------------------------------------------------
@@ -210,6 +213,34 @@ module tb_wrappers_async_fifo (
     rd_rst_n = 1'b1;
   endtask
 
+  // With scan_en high both side resets follow the reset inputs between clock
+  // edges, as the domain synchronizers do
+  task automatic check_scan_bypass();
+    scan_en = 1'b1;
+    #1ps;
+    step_off_edges();
+    rd_rst_n = 1'b0;
+    #1ps;
+    mnm_tb_pkg::check(!wr_side_rst_n && !u_dut.rd_side_rst_n,
+                      "a read-side reset in scan mode does not reach both sides at once");
+    step_off_edges();
+    rd_rst_n = 1'b1;
+    #1ps;
+    mnm_tb_pkg::check(wr_side_rst_n && u_dut.rd_side_rst_n,
+                      "a reset release in scan mode waits for the side synchronizers");
+    step_off_edges();
+    wr_rst_n = 1'b0;
+    #1ps;
+    mnm_tb_pkg::check(!wr_side_rst_n && !u_dut.rd_side_rst_n,
+                      "a write-side reset in scan mode does not reach both sides at once");
+    step_off_edges();
+    wr_rst_n = 1'b1;
+    #1ps;
+    mnm_tb_pkg::check(wr_side_rst_n && u_dut.rd_side_rst_n,
+                      "a reset release in scan mode waits for the side synchronizers");
+    scan_en = 1'b0;
+  endtask
+
   initial begin
     int unsigned next_reset;
     int unsigned saved_read_percent;
@@ -271,6 +302,7 @@ module tb_wrappers_async_fifo (
                       "%0d read-side resets with data", rd_resets_busy));
     mnm_tb_pkg::check(first_cycle_attempts != 0,
                       "no write offered in the first cycle after a reset");
+    check_scan_bypass();
     $display("async fifo: %0d writes, %0d reads, resets with data %0d write side %0d read side",
              writes, reads, wr_resets_busy, rd_resets_busy);
     mnm_tb_pkg::finish();

@@ -171,7 +171,8 @@ module tb_fe;
       .fe_trk_sample (trk_sample),
       .fe_trk_index  (trk_index),
       .fe_snap_sample(snap_sample),
-      .fe_snap_index (snap_index)
+      .fe_snap_index (snap_index),
+      .scan_en       (bench_scan_en)
   );
 
   // ---------------------------------------------------------------------------
