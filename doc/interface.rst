@@ -523,9 +523,9 @@ A DISABLE commit of a disabled channel completes at once, and a RATE
 commit of a disabled channel is refused. A DISABLE commit is accepted by
 the bit and lock stage in its commit cycle for an enabled and a disabled
 channel alike (Section 7.12), which is before the block boundary at which
-the engines leave the channel out. CH_COMMIT_BLOCK gives the low 32 bits of the block at which
-the last commit took effect. A pending commit completes within 2 x 1280
-core cycles.
+the engines leave the channel out. CH_COMMIT_BLOCK gives the low 32 bits
+of the block at which the last commit took effect. A pending commit
+completes within 2 x 1280 core cycles.
 
 6.6 Block reports
 -----------------
