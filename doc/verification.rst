@@ -458,7 +458,9 @@ allows the earlier block. For a DISABLE written in sleep
 entry the testbench does not log whether entry step 2 had ended at the
 write, so the check also accepts the DISABLE before the channel's partial
 BITS record when that record was made before the write.
-``top_sleep_commits_entry`` has not been run since its check was changed.
+``top_sleep_commits_entry`` passed on the tree with the bounds of Section
+6.1, where all three of its allowed outcomes matched, so it does not tell
+them apart.
 
 The job-order tests of ``tb_acq_job`` (``acqorder_*``) wait for room after
 a flush of a full queue but do not check that each flushed record frees
