@@ -1193,16 +1193,19 @@ def dump_order(history, dump):
 # DISABLE write against the dumps in flight
 # ------------------------------------------------------------------------------
 
-# Cycles from the strobe of slot 0. Tracking sample n reaches the engines
-# within 8 cycles of the strobe of slot 4n + 3.
+# Cycles from the strobe of slot 0, which comes at cycle 5k for slot k. The
+# commit cycle of a write is the cycle after its access phase.
 SLOT_CYCLES = 5
 BLOCK_CYCLES = 1280
-SAMPLE_DELAY = (0, 8)
+BOUNDARY_DELAY = (1, 9)
+PLACE_CYCLES = 64
+SEND_SLACK = 96
 LOOP_CYCLES = 320
 HOST_RECORD_CYCLES = 96
+QUEUE_CYCLES = 8
+HANDLE_SLACK = 40
 
-# A busy period of the loop unit holds at most one dump per channel, so it
-# lasts at most 24 x 416 cycles, which is under eight blocks.
+# Dumps further apart than this never share a busy period of the loop unit
 BUSY_BLOCKS = 8
 
 HANDLED = "handled"
@@ -1210,32 +1213,76 @@ IGNORED = "ignored"
 OPEN = "open"
 
 
-def dump_making(dump):
-    """Earliest cycle at which the engines can make a dump and latest cycle
-    at which it can leave them. Processing of its block starts after the
-    block's last sample and ends while the next block is filled."""
-    last_sample = (dump["block"] + 1) * BLOCK_CYCLES - SLOT_CYCLES
-    return last_sample + SAMPLE_DELAY[0], last_sample + BLOCK_CYCLES + SAMPLE_DELAY[1]
+def last_strobe(block):
+    """Cycle of the strobe of slot 256 block + 255."""
+    return (block + 1) * BLOCK_CYCLES - SLOT_CYCLES
+
+
+def commit_blocks(write):
+    """Blocks at which a commit with its commit cycle in write can take
+    effect: the first block whose boundary, 1 to 9 cycles after the strobe
+    of its last slot, comes after the commit cycle (Section 6.5)."""
+    blocks = range(write[0] // BLOCK_CYCLES - 2, write[1] // BLOCK_CYCLES + 3)
+    return [block for block in blocks
+            if write[1] >= last_strobe(block - 1) + BOUNDARY_DELAY[0]
+            and write[0] < last_strobe(block) + BOUNDARY_DELAY[1]]
+
+
+def dump_leaving(dump, place):
+    """Earliest and latest cycle in which a dump leaves the engines, for a
+    channel dealt to its engine in place (from 0). The mask strobe of the
+    block comes one cycle after its boundary (Section 6.1)."""
+    mask = last_strobe(dump["block"]) + 1
+    send = PLACE_CYCLES * (place + 1)
+    return mask + BOUNDARY_DELAY[0] + send, mask + BOUNDARY_DELAY[1] + send + SEND_SLACK
 
 
 def dump_cost(dump):
-    return LOOP_CYCLES + (HOST_RECORD_CYCLES if dump["host_loop"] else 0)
+    """Loop unit time of a dump and the queue cycles that go with it."""
+    return LOOP_CYCLES + (HOST_RECORD_CYCLES if dump["host_loop"] else 0) + QUEUE_CYCLES
 
 
-def dump_finish(dump, neighbours):
-    """Latest cycle by which the loop unit has finished a dump. neighbours
-    holds every dump, of any channel and the dump itself included, within
-    BUSY_BLOCKS blocks of it, because any of them may share its busy period."""
-    return dump_making(dump)[1] + sum(dump_cost(other) for other in neighbours)
+class DumpTimes:
+    """When each dump leaves the engines and the latest cycle in which the
+    bit and lock stage handles it (Section 7.12). A dump counts the loop
+    time of every dump that may have left before it and may not yet be
+    handled when it leaves, its own included."""
+
+    def __init__(self, history):
+        self.history = history
+        self.recent = []
+
+    def place(self, dump):
+        scheduled = scheduled_channels(self.history, dump["block"])
+        if dump["channel"] not in scheduled:
+            return trk.NUM_CHANNELS // 2 - 1
+        return scheduled.index(dump["channel"]) // 2
+
+    def leaving(self, dump):
+        return dump_leaving(dump, self.place(dump))
+
+    def add(self, dump, coming=()):
+        """Times of a dump taken by the loop unit. coming holds the dumps
+        still to be taken, which may leave the engines first."""
+        leave = self.leaving(dump)
+        self.recent = [item for item in self.recent if item[1] >= leave[0] - BLOCK_CYCLES]
+        queued = [item[2] for item in self.recent if item[0][0] <= leave[1] and item[1] >= leave[0]]
+        queued += [other for other in coming if other is not dump and self.leaving(other)[0] <= leave[1]]
+        handled = leave[1] + HANDLE_SLACK + dump_cost(dump) + sum(dump_cost(other) for other in queued)
+        self.recent.append((leave, handled, dump))
+        return leave, handled
 
 
-def disable_side(write, dump, finish):
-    """Where the acceptance of a DISABLE written in the cycles write falls
-    against a dump of its channel: after a dump finished before the write,
-    before one made after it, and either way in between (Section 7.12)."""
-    if write[0] > finish:
+def disable_side(write, times):
+    """Where the acceptance of a DISABLE with its commit cycle in write falls
+    against a dump of its channel with times (leave, handled) from
+    DumpTimes: after a dump surely handled before the commit cycle, before
+    one that leaves the engines in the commit cycle or later, and either way
+    in between (Section 7.12)."""
+    leave, handled = times
+    if handled < write[0]:
         return HANDLED
-    if write[1] < dump_making(dump)[0]:
+    if leave[0] >= write[1]:
         return IGNORED
     return OPEN
 
@@ -1279,14 +1326,14 @@ class OpenChoices:
         self.seen = {}
         self.orders = []
 
-    def before(self, accept, dump, finish):
+    def before(self, accept, dump, times):
         """Whether an accepted commit comes before the loop unit handles a
         dump. A DISABLE without a write time comes before every dump of the
         block before its own and after every earlier dump."""
         block, _, channel, _, _, write = accept
         if write is None:
             return block <= dump["block"]
-        side = disable_side(write, dump, finish)
+        side = disable_side(write, times)
         if channel != dump["channel"]:
             return side == IGNORED
         key = (channel, block + 1)
@@ -1304,14 +1351,14 @@ class OpenChoices:
         return side == IGNORED
 
 
-def take_accepts(unit, accepts, dump, finish, choices):
+def take_accepts(unit, accepts, dump, times, choices):
     """Apply the accepted commits that come before a dump, in order per
     channel."""
     held = set()
     remaining = []
     for accept in accepts:
         channel = accept[2]
-        if channel not in held and choices.before(accept, dump, finish):
+        if channel not in held and choices.before(accept, dump, times):
             accept_commit(unit, accept)
         else:
             held.add(channel)
@@ -1346,14 +1393,15 @@ def run_closed_loop(stream, commits, last_block, config=None, unit=None, latches
 
     out = ClosedLoopResult(dumps=[], results=[], updates=[], records=[], reports=[], latches=[], commits=[], nco=[],
                            unit=unit, delay_blocks=unit.delay_blocks)
-    recent = []
+    timing = DumpTimes(history)
+    out.dump_times = []
     while queue:
         _, channel, dump = heapq.heappop(queue)
         runner = runners[channel]
-        recent = [item for item in recent if item["block"] >= dump["block"] - BUSY_BLOCKS]
-        coming = [item[2] for item in queue if item[2]["block"] <= dump["block"] + BUSY_BLOCKS]
-        take_accepts(unit, accepts, dump, dump_finish(dump, recent + [dump] + coming), choices)
-        recent.append(dump)
+        coming = [item[2] for item in queue if item[2]["block"] <= dump["block"] + 1]
+        times = timing.add(dump, coming)
+        out.dump_times.append(times)
+        take_accepts(unit, accepts, dump, times, choices)
 
         result = unit.process_dump(dump)
         out.dumps.append(dump)

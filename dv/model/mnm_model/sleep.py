@@ -556,18 +556,16 @@ def run_closed_loop(stream, commits, last_block, sleeps, config=None, unit=None,
             woken.add(index)
             wake_rule(unit, [wake for runner in runners.values() for wake in runner.wakes if wake.sleep == index])
 
-    recent = []
+    timing = hwloop.DumpTimes(history)
     while queue:
         _, channel, dump = heapq.heappop(queue)
         runner = runners[channel]
         wake_pending(dump["block"])
-        recent = [item for item in recent if item["block"] >= dump["block"] - hwloop.BUSY_BLOCKS]
-        coming = [item[2] for item in queue if item[2]["block"] <= dump["block"] + hwloop.BUSY_BLOCKS]
-        finish = hwloop.dump_finish(dump, recent + [dump] + coming)
-        recent.append(dump)
+        coming = [item[2] for item in queue if item[2]["block"] <= dump["block"] + 1]
+        times = timing.add(dump, coming)
         for key, item in list(early.items()):
             if key[0] == channel:
-                before_event(key, hwloop.disable_side(item[0][5], dump, finish))
+                before_event(key, hwloop.disable_side(item[0][5], times))
         while accepts and accepts[0][0] <= dump["block"]:
             accept = accepts.pop(0)
             early.pop((accept[2], accept[0] + 1), None)

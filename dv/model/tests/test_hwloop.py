@@ -627,50 +627,60 @@ def check_loss_on_sky():
 # ------------------------------------------------------------------------------
 
 def check_disable_write():
+    # Channel 3 is third of four scheduled channels, so it is in place 1
+    history = {channel: [(0, True)] for channel in (1, 2, 3, 5)}
     dump = {"channel": 3, "block": 100, "position": 40, "host_loop": False}
-    host = {"channel": 5, "block": 103, "position": 12, "host_loop": True}
-    made, left = hwloop.dump_making(dump)
-    expect(made == 101 * 1280 - 5 and left == 102 * 1280 + 3,
-           "a dump is made after the last sample of its block and leaves by the last sample of the next")
-    finish = hwloop.dump_finish(dump, [dump, host])
-    expect(finish == left + 320 + 416, "the loop unit finishes it after every dump that may share its busy period")
+    host = {"channel": 5, "block": 100, "position": 12, "host_loop": True}
+    strobe = 101 * 1280 - 5
+    expect(hwloop.commit_blocks((strobe, strobe)) == [100] and hwloop.commit_blocks((strobe + 1, strobe + 1)) == [100, 101]
+           and hwloop.commit_blocks((strobe + 8, strobe + 8)) == [100, 101]
+           and hwloop.commit_blocks((strobe + 9, strobe + 9)) == [101],
+           "a commit cycle 1 to 8 cycles after the strobe of the last slot of a block leaves the block of effect open")
+    timing = hwloop.DumpTimes(history)
+    leave, handled = timing.add(dump, [host])
+    expect(leave == (strobe + 2 + 128, strobe + 10 + 128 + 96),
+           "the second channel of an engine sends its dump 128 to 224 cycles after the mask strobe")
+    expect(handled == leave[1] + 40 + 328 + 424,
+           "the stage handles it within 40 cycles of the loop time of itself and a dump that may leave first")
+    expect(hwloop.DumpTimes(history).add(dump)[1] == leave[1] + 40 + 328, "a lone dump waits for nothing else")
+    times = (leave, handled)
 
     def disable(write, channel=3, block=100):
         return (block, trk.DISABLE, channel, None, None, write)
 
-    expect(hwloop.disable_side((made - 30, made - 1), dump, finish) == hwloop.IGNORED,
-           "a write before the dump can be made comes before it")
-    expect(hwloop.disable_side((finish + 1, finish + 17), dump, finish) == hwloop.HANDLED,
-           "a write after the dump must be finished comes after it")
-    expect(hwloop.disable_side((made - 8, made + 8), dump, finish) == hwloop.OPEN and
-           hwloop.disable_side((finish - 16, finish), dump, finish) == hwloop.OPEN,
-           "a write at either end of the window leaves the outcome open")
+    expect(hwloop.disable_side((leave[0] - 30, leave[0]), times) == hwloop.IGNORED,
+           "a dump that leaves in the commit cycle or later is ignored")
+    expect(hwloop.disable_side((handled + 1, handled + 17), times) == hwloop.HANDLED,
+           "a dump handled before the commit cycle is handled")
+    expect(hwloop.disable_side((leave[0] - 8, leave[0] + 1), times) == hwloop.OPEN and
+           hwloop.disable_side((handled - 16, handled), times) == hwloop.OPEN,
+           "a commit cycle at either end of the window leaves the outcome open")
 
     choices = hwloop.OpenChoices()
-    expect(not choices.before(disable((made + 40, made + 56)), dump, finish),
+    expect(not choices.before(disable((leave[0] + 40, leave[0] + 56)), dump, times),
            "an open dump is handled before the acceptance unless a cut says otherwise")
     expect(choices.orders and choices.orders[-1]["open"] and not choices.orders[-1]["ignored"],
            "the open dump is recorded as open and handled")
     choices = hwloop.OpenChoices({(3, 101): 0})
-    expect(choices.before(disable((made + 40, made + 56)), dump, finish) and choices.orders[-1]["ignored"],
+    expect(choices.before(disable((leave[0] + 40, leave[0] + 56)), dump, times) and choices.orders[-1]["ignored"],
            "a cut of 0 puts the acceptance before the first open dump")
-    expect(not choices.before(disable((made + 40, made + 56), channel=5), dump, finish),
+    expect(not choices.before(disable((leave[0] + 40, leave[0] + 56), channel=5), dump, times),
            "a write of another channel in the window waits for a later dump")
-    expect(choices.before(disable(None), dump, finish) and not choices.before(disable(None, block=101), dump, finish),
+    expect(choices.before(disable(None), dump, times) and not choices.before(disable(None, block=101), dump, times),
            "a DISABLE without a write time comes before every dump of the block before its own")
 
     # A FULL after a held DISABLE of the same channel waits for it
     unit = hwloop.LoopUnit()
     choices = hwloop.OpenChoices()
-    accepts = [disable((finish + 1, finish + 17)), (100, trk.FULL, 3, 2, 0x3EC, None)]
-    hwloop.take_accepts(unit, accepts, dump, finish, choices)
+    accepts = [disable((handled + 1, handled + 17)), (100, trk.FULL, 3, 2, 0x3EC, None)]
+    hwloop.take_accepts(unit, accepts, dump, times, choices)
     expect(len(accepts) == 2 and not unit.bit_stage.channel(3).closed,
-           "the DISABLE and the FULL after it are both held for a dump finished before the write")
+           "the DISABLE and the FULL after it are both held for a dump handled before the commit cycle")
     later = {"channel": 3, "block": 180, "position": 0, "host_loop": False}
-    hwloop.take_accepts(unit, accepts, later, hwloop.dump_finish(later, [later]), choices)
+    hwloop.take_accepts(unit, accepts, later, hwloop.DumpTimes(history).add(later), choices)
     state = unit.bit_stage.channel(3)
     expect(not accepts and state.closed and state.reopened and unit.bit_stage.commits[3] == (2, 0x3EC),
-           "both are applied in order before a dump made after the write")
+           "both are applied in order before a dump that leaves after the commit cycle")
 
 
 if __name__ == "__main__":
