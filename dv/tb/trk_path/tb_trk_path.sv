@@ -288,6 +288,7 @@ module tb_trk_path;
     int              channel;
     int              kind;
     longint          values[8];
+    longint          write_cycle;
   } commit_event_t;
 
   commit_event_t   commit_events[$];
@@ -304,7 +305,7 @@ module tb_trk_path;
     if (fd == 0) return;
     while ($fgets(line, fd) != 0) begin
       byte           tag;
-      longint        v[11];
+      longint        v[12];
       int            count;
       commit_event_t item;
       foreach (v[i]) v[i] = 0;
@@ -313,8 +314,8 @@ module tb_trk_path;
         "R": count = $sscanf(line, "%c %d %d", tag, v[0], v[1]);
         "K": count = $sscanf(line, "%c %d", tag, v[0]);
         "L": count = $sscanf(line, "%c %d %d %d", tag, v[0], v[1], v[2]);
-        "C": count = $sscanf(line, "%c %d %d %d %d %d %d %d %d %d %d %d", tag, v[0], v[1], v[2], v[3], v[4], v[5],
-                             v[6], v[7], v[8], v[9], v[10]);
+        "C": count = $sscanf(line, "%c %d %d %d %d %d %d %d %d %d %d %d %d", tag, v[0], v[1], v[2], v[3], v[4],
+                             v[5], v[6], v[7], v[8], v[9], v[10], v[11]);
         default: count = 2;
       endcase
       case (tag)
@@ -327,10 +328,11 @@ module tb_trk_path;
           record_ready_percent = int'(v[0]);
         end
         "C": begin
-          check(count == 12, {"bad commit line ", line});
-          item.slot    = v[0];
-          item.channel = int'(v[1]);
-          item.kind    = int'(v[2]);
+          check(count == 13, {"bad commit line ", line});
+          item.slot        = v[0];
+          item.channel     = int'(v[1]);
+          item.kind        = int'(v[2]);
+          item.write_cycle = v[11];
           for (int i = 0; i < 8; i++) item.values[i] = v[3+i];
           commit_events.push_back(item);
         end
@@ -447,6 +449,7 @@ module tb_trk_path;
   int unsigned     commits_done = 0;
   longint unsigned done_cycle = 0;
   bit              done_seen = 1'b0;
+  bit              slot_first_seen = 1'b0;
 
   function automatic channel_shadow_t shadow_of(input commit_event_t item);
     channel_shadow_t shadow;
@@ -464,13 +467,27 @@ module tb_trk_path;
     return shadow;
   endfunction
 
-  // One commit at a time, as the host does, once the previous one is done
+  // Cycles from the strobe of slot 0, as the model counts them
+  longint unsigned slot_zero_cycle = 0;
+  longint unsigned commit_seen_cycle = 0;
+
+  always @(posedge core_clk) begin
+    if (core_rst_n && slot_strobe && slot_first_seen == 1'b0) begin
+      slot_zero_cycle <= cycle;
+      slot_first_seen <= 1'b1;
+    end
+    if (core_rst_n && host_trk_commit.valid) commit_seen_cycle <= cycle - slot_zero_cycle;
+  end
+
+  // One commit at a time, as the host does, once the previous one is done.
+  // A commit with a commit cycle (not -1) is held to that cycle.
   task automatic drive_commits();
     while (commit_events.size() != 0) begin
       commit_event_t item;
       item = commit_events.pop_front();
       do @(posedge core_clk);
-      while (now() < item.slot || commit_outstanding || trk_host_status.pending || cycle < last_strobe_cycle + 2);
+      while (now() < item.slot || commit_outstanding || trk_host_status.pending || cycle < last_strobe_cycle + 2 ||
+             (item.write_cycle >= 0 && longint'(cycle + 1 - slot_zero_cycle) < item.write_cycle));
       host_trk_commit.valid   <= 1'b1;
       host_trk_commit.channel <= channel_t'(item.channel);
       host_trk_commit.kind    <= commit_kind_e'(item.kind);
@@ -487,8 +504,8 @@ module tb_trk_path;
   always @(posedge core_clk) begin
     if (core_rst_n && commit_outstanding && cycle > commit_cycle) begin
       if (done_seen && cycle == done_cycle + 1) begin
-        $fdisplay(log_commits, "%0d %0d %0d", trk_host_status.commit_block, commit_current.channel,
-                  commit_current.kind);
+        $fdisplay(log_commits, "%0d %0d %0d %0d", trk_host_status.commit_block, commit_current.channel,
+                  commit_current.kind, commit_seen_cycle);
         commits_done++;
         done_seen          = 1'b0;
         commit_outstanding = 1'b0;

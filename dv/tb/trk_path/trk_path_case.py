@@ -34,6 +34,7 @@ LATCH_HOLD_BLOCKS = 3
 # first slot of the block, and the model takes it within WRITE_MARGIN cycles
 # of that on either side.
 SLOT_CYCLES = 5
+BLOCK_CYCLES = SLOT_CYCLES * SLOTS_PER_BLOCK
 WRITE_MARGIN = 8
 MAX_ALTERNATIVES = 64
 
@@ -81,10 +82,13 @@ class HostCommit:
     carr_freq: int = 0
     code_rate: int = 0
     window: str = None
+    cycle: int = None
 
     def write(self):
         """Earliest and latest core cycle of the write, from the strobe of
-        slot 0."""
+        slot 0. A commit with its own cycle is written in exactly that one."""
+        if self.cycle is not None:
+            return self.cycle, self.cycle
         seen = SLOT_CYCLES * self.slot + 1
         return seen - WRITE_MARGIN, seen + WRITE_MARGIN
 
@@ -184,6 +188,9 @@ def plan_commits(entries, made, stream, time_start, config, rng, horizon):
                     line["epoch_blocks"] = target - block
                 commits.append(full_commit(line, channel, block, made, time_start, rng))
             continue
+        if kind == "sweep":
+            commits.extend(sweep_commits(values, made, time_start, rng))
+            continue
         if kind not in ("full", "rate", "disable"):
             continue
         channel = int(values["ch"])
@@ -231,18 +238,60 @@ def plan_commits(entries, made, stream, time_start, config, rng, horizon):
 
 WINDOW_ENDS = ("window_end", "window_past")
 
+# Sweep pairs: a DISABLE every SWEEP_SPACING blocks, the FULL commits of
+# later pairs two blocks after each, and a free block before every DISABLE
+# so that its write is not held by the commit before it.
+SWEEP_SPACING = 4
+SWEEP_FULL_AFTER = 2
+CODE_PERIOD_SAMPLES = 4092
+
+
+def sweep_commits(values, made, time_start, rng):
+    """FULL and DISABLE pairs with the DISABLE written at every cycle offset
+    of offsets (start:stop or start:stop:step, from the strobe of slot 0 of
+    its block), highest first. The FULL places the channel's first epoch so that its first dump,
+    at the next epoch, falls delta blocks before the DISABLE, at a position
+    that moves by 13 samples from pair to pair."""
+    channels = trk_case.channel_list(values["channels"])
+    start, stop, *step = (int(value) for value in str(values["offsets"]).split(":"))
+    deltas = [int(delta) for delta in str(values.get("delta", "1")).split(",")]
+    first = int(values["first"])
+    lead = -(-(CODE_PERIOD_SAMPLES // BLOCK + 3 + max(deltas) + SWEEP_FULL_AFTER) // SWEEP_SPACING) * SWEEP_SPACING
+    if len(channels) * SWEEP_SPACING <= lead:
+        raise ValueError(f"a sweep with delta up to {max(deltas)} needs more than {lead // SWEEP_SPACING} channels")
+    if first + SWEEP_FULL_AFTER - lead < 1:
+        raise ValueError(f"sweep starts at block {first}, its first FULL would be before block 1")
+    out = []
+    for index, offset in enumerate(reversed(range(start, stop, step[0] if step else 1))):
+        channel = channels[index % len(channels)]
+        block = first + SWEEP_SPACING * index
+        dump = (block - deltas[index % len(deltas)]) * BLOCK + (13 * index + 5) % BLOCK
+        epoch = dump - CODE_PERIOD_SAMPLES
+        full_block = block + SWEEP_FULL_AFTER - lead
+        line = {key: values[key] for key in ("prn", "loop", "early", "very_early") if key in values}
+        line["epoch_position"] = epoch % BLOCK
+        line["epoch_blocks"] = epoch // BLOCK - full_block
+        program = trk_case.program_for(line, made, full_block, time_start, rng)
+        full_slot = full_block * SLOTS_PER_BLOCK + int(rng.integers(20, 200))
+        out.append(HostCommit(block=full_block, channel=channel, kind=trk.FULL, slot=full_slot, program=program,
+                              reacq=bool(int(values.get("reacq", 0)))))
+        cycle = block * BLOCK_CYCLES + offset
+        out.append(HostCommit(block=block, channel=channel, kind=trk.DISABLE, slot=cycle // SLOT_CYCLES - 1,
+                              cycle=cycle))
+    return out
+
 
 def window_end(stream, commits, horizon, config, channel, anchor, block):
     """Last slot offset in block at which a DISABLE write can still come
     before the loop unit has finished the channel's dump of block anchor,
     from the commits planned before it."""
-    dumps = closed_loop(stream, commits, min(horizon, block + hwloop.BUSY_BLOCKS + 2), config).dumps
-    mine = [dump for dump in dumps if dump["channel"] == channel and dump["block"] == anchor]
+    loop = closed_loop(stream, commits, min(horizon, block + 2), config)
+    mine = [times for dump, times in zip(loop.dumps, loop.dump_times)
+            if dump["channel"] == channel and dump["block"] == anchor]
     if not mine:
         raise ValueError(f"channel {channel} has no dump in block {anchor}")
-    near = [dump for dump in dumps if abs(dump["block"] - anchor) <= hwloop.BUSY_BLOCKS]
-    finish = hwloop.dump_finish(mine[0], near)
-    return (finish + WRITE_MARGIN - 1) // SLOT_CYCLES - block * SLOTS_PER_BLOCK
+    handled = mine[0][1]
+    return (handled + WRITE_MARGIN - 1) // SLOT_CYCLES - block * SLOTS_PER_BLOCK
 
 
 def commit_slot(values, block, rng):
@@ -323,9 +372,9 @@ def expected_from(loop):
         status.setdefault(result.channel, []).append([result.block + loop.delay_blocks, result.block,
                                                       result.position, int(result.phase_lock),
                                                       int(result.code_lock), int(result.cn0) & 0xFFFF,
-                                                      int(result.cn0_valid)])
+                                                      int(result.cn0_valid), int(result.generation)])
         if result.acq_job is not None:
-            jobs.append({"channel": result.channel, "block": result.block,
+            jobs.append({"channel": result.channel, "block": result.block, "generation": int(result.generation),
                          "fields": {key: int(value) for key, value in dict(result.acq_job).items()}})
     latched = [[value.sample // BLOCK, value.channel, value.generation, value.carr_phase, value.chip,
                 value.code_frac, value.carr_freq] for value in loop.latches]
@@ -360,16 +409,23 @@ def prepare(case_path, out_dir, overrides=None):
     samples = [block * BLOCK for block in latches]
     loop = closed_loop(stream, commits, horizon, config, samples)
     check_windows(commits, loop.disable_orders)
-    alternatives = [outcome(loop, {}, horizon)]
-    for cuts in open_cuts(loop.disable_orders)[1:]:
-        alternatives.append(outcome(closed_loop(stream, commits, horizon, config, samples, cuts=cuts), cuts, horizon))
+    independent = any(commit.cycle is not None for commit in commits)
+    if independent:
+        alternatives = sweep_outcomes(stream, commits, horizon, config, samples, loop)
+    else:
+        alternatives = [outcome(loop, {}, horizon)]
+        for cuts in open_cuts(loop.disable_orders)[1:]:
+            alternatives.append(outcome(closed_loop(stream, commits, horizon, config, samples, cuts=cuts), cuts,
+                                        horizon))
 
     sink = trk_case.first(entries, "sink") or {}
     lines = [f"R {REGISTERS[name][0]} {value}" for name, value in registers.items()]
     lines.append(f"K {int(sink.get('ready', 100))}")
     issued = sorted(commits, key=lambda commit: commit.slot)
     for commit in issued:
-        lines.append(f"C {commit.slot} {commit.channel} {commit.kind} " + " ".join(str(int(v)) for v in commit.row()))
+        cycle = -1 if commit.cycle is None else commit.cycle
+        lines.append(f"C {commit.slot} {commit.channel} {commit.kind} " + " ".join(str(int(v)) for v in commit.row())
+                     + f" {cycle}")
     switch = 0
     for block in latches:
         lines.append(f"L {switch} {block} 0")
@@ -390,6 +446,8 @@ def prepare(case_path, out_dir, overrides=None):
         "removed": removal_block(entries),
         "latches": latches,
         "alternatives": alternatives,
+        "independent": independent,
+        "writes": [list(commit.write()) if commit.kind == trk.DISABLE else None for commit in issued],
     }
     with open(os.path.join(out_dir, "plan.json"), "w") as handle:
         json.dump(plan, handle)
@@ -447,6 +505,70 @@ def outcome(loop, cuts, horizon):
     }
 
 
+def commit_keys(issued):
+    """(channel, model generation) of every commit in issue order. A DISABLE
+    belongs to the generation of the FULL commit before it."""
+    generations = {}
+    keys = []
+    for commit in issued:
+        if commit.kind == trk.FULL:
+            generations[commit.channel] = (generations.get(commit.channel, 0) + 1) & 0xFF
+        keys.append([commit.channel, generations.get(commit.channel, 0)])
+    return keys
+
+
+def sweep_outcomes(stream, commits, horizon, config, samples, loop):
+    """Allowed outcomes of a sweep, each DISABLE on a generation of its own.
+    The block of effect and the side of an open dump are chosen per
+    generation when the run is checked, so one model run covers every
+    DISABLE for each choice."""
+    issued = sorted(commits, key=lambda commit: commit.slot)
+    keys = commit_keys(issued)
+    check_sweep(issued, keys, loop)
+    moved = []
+    for commit in commits:
+        blocks = hwloop.commit_blocks(commit.write()) if commit.cycle is not None else [commit.block]
+        if commit.block not in blocks:
+            raise ValueError(f"DISABLE of channel {commit.channel} written at cycle {commit.cycle} cannot take "
+                             f"effect at block {commit.block}")
+        moved.append(dataclasses.replace(commit, block=[block for block in blocks if block != commit.block][0])
+                     if len(blocks) > 1 else commit)
+    variants = [("planned block", commits, loop)]
+    if any(other is not commit for other, commit in zip(moved, commits)):
+        variants.append(("other block", moved, closed_loop(stream, moved, horizon, config, samples)))
+    out = []
+    for name, chosen, run in variants:
+        open_keys = sorted({(order["channel"], order["block"]) for order in run.disable_orders if order["open"]})
+        runs = [("handled", run)]
+        if open_keys:
+            runs.append(("ignored", closed_loop(stream, chosen, horizon, config, samples,
+                                                cuts={key: 0 for key in open_keys})))
+        index = {id(commit): position for position, commit in enumerate(commits)}
+        ranked = [chosen[index[id(commit)]] for commit in issued]
+        for side, result in runs:
+            alternative = outcome(result, {}, horizon)
+            alternative["name"] = f"{name}, open dumps {side}"
+            alternative["commits"] = [[commit.block, commit.channel, commit.kind] for commit in ranked]
+            alternative["keys"] = keys
+            out.append(alternative)
+    return out
+
+
+def check_sweep(issued, keys, loop):
+    """Every swept DISABLE must find its channel's first dump where the
+    sweep placed it, or the sweep tests nothing."""
+    dumps = {}
+    for dump in loop.dumps:
+        dumps.setdefault((dump["channel"], dump["generation"]), []).append(dump["block"])
+    for commit, key in zip(issued, keys):
+        if commit.cycle is None or commit.kind != trk.DISABLE:
+            continue
+        mine = dumps.get(tuple(key), [])
+        if len(mine) != 1 or not 1 <= commit.block - mine[0] <= 4:
+            raise ValueError(f"DISABLE of channel {commit.channel} at block {commit.block} finds dumps at blocks "
+                             f"{mine} of its generation")
+
+
 def prep_command(args):
     prepare(args.case, args.out)
     return 0
@@ -486,8 +608,12 @@ def check_command(args):
         plan = json.load(handle)
     logs = {name: read_rows(os.path.join(args.dir, f"{name}.log")) for name in RUN_LOGS}
     alternatives = plan["alternatives"]
+    if plan.get("independent"):
+        alternatives = [merge_outcomes(logs, plan)]
     tally, alternative, passing = trk_case.best_outcome(
         lambda tally, alternative: judge(tally, logs, plan, alternative), alternatives)
+    if plan.get("independent"):
+        report_sweep(tally, plan, alternative)
     for order in alternative["disable_orders"]:
         if order["open"]:
             tally.note(f"DISABLE of channel {order['channel']} at block {order['block']}: open dump at block "
@@ -499,6 +625,153 @@ def check_command(args):
 
 
 RUN_LOGS = ("commits", "dumps", "updates", "records", "status", "jobs", "latches")
+
+
+# ------------------------------------------------------------------------------
+# Sweeps: one outcome chosen per generation
+# ------------------------------------------------------------------------------
+
+def keyed_expected(expected, commits, keys, offsets, horizon):
+    """Rows of one outcome grouped by (channel, model generation), in the
+    form that the run logs give them."""
+    groups = {}
+
+    def add(key, kind, row):
+        groups.setdefault(tuple(key), {}).setdefault(kind, []).append(row)
+
+    for channel, rows in expected["dumps"].items():
+        for row in rows:
+            add((int(channel), row[0]), "dumps", [shifted(row[0], int(channel), offsets)] + row[1:])
+    for channel, rows in expected["updates"].items():
+        for row in rows:
+            add((int(channel), row[0]), "updates", [shifted(row[0], int(channel), offsets)] + row[1:])
+    for entries in expected["records"].values():
+        for entry in entries:
+            words = list(entry[1:])
+            channel, generation = (words[0] >> 8) & 0x1F, (words[0] >> 16) & 0xFF
+            words[0] = (words[0] & 0x0000FFFF) | (shifted(generation, channel, offsets) << 16)
+            add((channel, generation), "records", [entry[0]] + words)
+    for row in expected["latches"]:
+        add((row[1], row[2]), "latches", [row[0], row[1], shifted(row[2], row[1], offsets)] + row[3:])
+    for commit, key in zip(commits, keys):
+        add(key, "commits", commit)
+    return groups
+
+
+def keyed_run(logs, keys, offsets, horizon):
+    """The run logs grouped as keyed_expected groups an outcome."""
+    groups = {}
+
+    def add(channel, generation, kind, row):
+        key = (channel, (generation - offsets.get(channel, 0)) & 0xFF)
+        groups.setdefault(key, {}).setdefault(kind, []).append(row)
+
+    for row in logs["dumps"]:
+        if row[3] <= horizon:
+            add(row[1], row[2], "dumps", row[2:20])
+    for row in logs["updates"]:
+        if row[2] <= horizon + UPDATE_DELAY:
+            add(row[0], row[1], "updates", row[1:5])
+    for row in logs["records"]:
+        words = row[2:10]
+        if record_block(words, horizon) <= horizon:
+            words[0] &= 0x00FFFFFF
+            add((words[0] >> 8) & 0x1F, (words[0] >> 16) & 0xFF, "records", [row[1]] + words)
+    for row in logs["latches"]:
+        if row[0] <= horizon:
+            add(row[1], row[2], "latches", row[:7])
+    for row, key in zip(logs["commits"], keys):
+        groups.setdefault(tuple(key), {}).setdefault("commits", []).append(row[:3])
+    return groups
+
+
+def merge_outcomes(logs, plan):
+    """One outcome built from the allowed outcomes of a sweep, taking for
+    every generation the first outcome that matches the run in every row of
+    that generation, or the first outcome where none does."""
+    alternatives = plan["alternatives"]
+    horizon = plan["horizon"]
+    keys = [tuple(key) for key in alternatives[0]["keys"]]
+    offsets = generation_offsets(logs["dumps"], alternatives[0]["expected"])
+    grouped = [keyed_expected(alternative["expected"], alternative["commits"], keys, offsets, horizon)
+               for alternative in alternatives]
+    run = keyed_run(logs, keys, offsets, horizon)
+    chosen = {}
+    for key in sorted(set().union(*grouped) | set(run)):
+        have = {kind: sorted(rows) for kind, rows in run.get(key, {}).items()}
+        chosen[key] = next((index for index, groups in enumerate(grouped)
+                            if {kind: sorted(rows) for kind, rows in groups.get(key, {}).items()} == have), 0)
+
+    def pick(key):
+        return alternatives[chosen.get(tuple(key), 0)]
+
+    def mine(key, index):
+        return chosen.get(tuple(key), 0) == index
+
+    expected = {"dumps": {}, "updates": {}, "records": {}, "status": {}, "jobs": [], "latches": []}
+    for index, alternative in enumerate(alternatives):
+        source = alternative["expected"]
+        for name in ("dumps", "updates"):
+            for channel, rows in source[name].items():
+                expected[name].setdefault(channel, []).extend(row for row in rows if mine((int(channel), row[0]), index))
+        for channel, rows in source["status"].items():
+            expected["status"].setdefault(channel, []).extend(row for row in rows if mine((int(channel), row[7]), index))
+        for type_key, entries in source["records"].items():
+            expected["records"].setdefault(type_key, []).extend(
+                entry for entry in entries if mine(((entry[1] >> 8) & 0x1F, (entry[1] >> 16) & 0xFF), index))
+        expected["jobs"].extend(job for job in source["jobs"] if mine((job["channel"], job["generation"]), index))
+        expected["latches"].extend(row for row in source["latches"] if mine((row[1], row[2]), index))
+    for name, column in (("dumps", 0), ("updates", 0), ("status", 7)):
+        for rows in expected[name].values():
+            rows.sort(key=lambda row: row[column])
+    for entries in expected["records"].values():
+        entries.sort(key=lambda entry: (entry[1] >> 16) & 0xFF)
+    expected["jobs"].sort(key=lambda job: (job["block"], job["channel"]))
+
+    orders = []
+    for index, alternative in enumerate(alternatives):
+        disables = {(commit[1], commit[0]): key for commit, key in zip(alternative["commits"], keys)
+                    if commit[2] == trk.DISABLE}
+        for order in alternative["disable_orders"]:
+            key = disables.get((order["channel"], order["block"]))
+            if key is not None and mine(key, index):
+                orders.append(dict(order, outcome=alternative["name"], key=list(key)))
+    return {
+        "cuts": [],
+        "expected": expected,
+        "applied": alternatives[0]["applied"],
+        "dropped": alternatives[0]["dropped"],
+        "disable_orders": orders,
+        "commits": [pick(key)["commits"][position] for position, key in enumerate(keys)],
+        "chosen": [[key[0], key[1], chosen.get(key, 0)] for key in keys],
+    }
+
+
+def report_sweep(tally, plan, alternative):
+    """Which allowed outcome each swept DISABLE took, by write offset."""
+    names = [other["name"] for other in plan["alternatives"]]
+    chosen = {(channel, generation): index for channel, generation, index in alternative["chosen"]}
+    keys = [tuple(key) for key in plan["alternatives"][0]["keys"]]
+    taken = {}
+    for commit, key, write in zip(plan["alternatives"][0]["commits"], keys, plan["writes"]):
+        if commit[2] != trk.DISABLE or write is None or write[0] != write[1]:
+            continue
+        offset = write[0] - commit[0] * BLOCK_CYCLES
+        opened = any(order["open"] for order in alternative["disable_orders"] if tuple(order["key"]) == key)
+        name = names[chosen.get(key, 0)] + (" (open dump)" if opened else "")
+        taken.setdefault(name, []).append(offset)
+    for name, offsets in sorted(taken.items()):
+        tally.note(f"{len(offsets)} DISABLE writes took effect at the {name}, offsets {spans(sorted(offsets))}")
+
+
+def spans(values):
+    out = []
+    for value in values:
+        if out and value == out[-1][1] + 1:
+            out[-1][1] = value
+        else:
+            out.append([value, value])
+    return ",".join(str(low) if low == high else f"{low}-{high}" for low, high in out)
 
 
 def judge(tally, logs, plan, alternative):
@@ -518,9 +791,15 @@ def judge(tally, logs, plan, alternative):
     rtl_jobs = logs["jobs"]
     rtl_latches = logs["latches"]
 
-    # Commits took effect where the model put them
+    # Commits took effect where the model put them, and each DISABLE was
+    # written within the cycles that the model assumed
     got_blocks = [[row[0], row[1], row[2]] for row in commits]
-    trk_case.compare_lists(tally, "commit blocks (block, channel, kind)", got_blocks, plan["commits"])
+    trk_case.compare_lists(tally, "commit blocks (block, channel, kind)", got_blocks,
+                           alternative.get("commits", plan["commits"]))
+    late = [(row[1], row[3], write) for row, write in zip(commits, plan.get("writes", [])) if write is not None
+            and not write[0] <= row[3] <= write[1]]
+    tally.check(not late, f"{len(late)} DISABLE writes outside the cycles of the model",
+                "first (channel, cycle, allowed) " + str(late[:1]))
 
     offsets = generation_offsets(rtl_dumps, expected)
 
