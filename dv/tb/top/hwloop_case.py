@@ -544,6 +544,7 @@ def reacq_checks(tally, plan, case_dir, got_meas, jobs, losses):
 def closed_inputs(case_dir, plan):
     read_rows = trk_case.read_rows
     return {"commits": read_rows(os.path.join(case_dir, "commits.log")),
+            "writes": read_rows(os.path.join(case_dir, "writes.log")),
             "meas": read_rows(os.path.join(case_dir, "meas.log")),
             "horizon": plan["settings"]["horizon"],
             "registers": plan["registers"]}
@@ -560,12 +561,49 @@ def queue_after_refusals(refusals):
     return accepts
 
 
+def logged_commits(rows, writes):
+    """Commits from the log. A DISABLE with a line in the write log carries
+    its commit cycle, so the model places it against the dumps of its
+    channel by that cycle (Section 7.12 of the specification)."""
+    cycles = {(row[0], row[1]): row[2] for row in writes}
+    commits = []
+    for row in rows:
+        commit = trk_case.commit_from_log(row)
+        cycle = cycles.get((commit.block, commit.channel))
+        if commit.kind == trk.DISABLE and cycle is not None:
+            commit.write = (cycle, cycle)
+        commits.append(commit)
+    return commits
+
+
+def check_disable_writes(tally, plan, writes, closed):
+    """Block of effect of every timed DISABLE by its commit cycle, the
+    offsets that the sweep reached, and the fixed outcomes it must show."""
+    wrong = [row for row in writes if row[0] not in hwloop.commit_blocks((row[2], row[2]))]
+    tally.check(not wrong, f"{len(wrong)} DISABLE commits took effect at a block that their commit cycle excludes",
+                "first (block, channel, commit cycle) " + str(wrong[:1]))
+    spec = plan["checks"].get("disable_sweep")
+    if spec is None:
+        return
+    channel = int(spec["channel"])
+    offsets = {row[2] % hwloop.BLOCK_CYCLES for row in writes if row[1] == channel}
+    missing = sorted(set(range(hwloop.BLOCK_CYCLES)) - offsets)
+    tally.check(not missing, f"DISABLE of channel {channel} at {len(missing)} offsets never written",
+                f"first {missing[:8]}")
+    orders = getattr(closed, "disable_orders", [])
+    sides = {"handled" if not order["ignored"] else "ignored" for order in orders if not order["open"]}
+    tally.check(sides == {"handled", "ignored"}, "DISABLE commits against a dump handled and ignored for certain",
+                f"have {sorted(sides)}")
+    tally.note(f"{len(writes)} DISABLE commit cycles checked, channel {channel} at {len(offsets)} offsets, "
+               f"fixed outcomes {sorted(sides)}")
+
+
 def closed_run(case_dir, plan, inputs):
     horizon = inputs["horizon"]
     tracking = np.fromfile(os.path.join(case_dir, "tracking_all.bin"), dtype=np.uint8)
     stream = trk.Stream(tracking, 0)
     config = hwloop.LoopConfig.from_registers(plan["registers"])
-    commits = [trk_case.commit_from_log(row) for row in inputs["commits"]]
+    commits = logged_commits(inputs["commits"], inputs["writes"])
     in_range = [commit for commit in commits if commit.block <= horizon]
     epochs = tbase.epoch_slots(inputs["meas"][0][0], plan["settings"]["period_ms"], horizon * SLOTS_PER_BLOCK)
     latches = [tbase.latch_sample(slot) for slot in epochs]
@@ -578,7 +616,9 @@ def top_model(args):
         plan = json.load(handle)
     inputs = closed_inputs(args.dir, plan)
     # The loop unit holds a lambda and is not needed after the run
-    closed = dataclasses.replace(closed_run(args.dir, plan, inputs), unit=None)
+    run = closed_run(args.dir, plan, inputs)
+    closed = dataclasses.replace(run, unit=None)
+    closed.disable_orders = run.disable_orders
     partial = os.path.join(args.dir, "closed.pkl.part")
     with open(partial, "wb") as handle:
         pickle.dump({"inputs": inputs, "closed": closed}, handle, protocol=pickle.HIGHEST_PROTOCOL)
@@ -617,7 +657,8 @@ def top_check(args):
     config = hwloop.LoopConfig.from_registers(plan["registers"])
     made = sky.load_truth(os.path.join(args.dir, "truth.json"))
 
-    commits = [trk_case.commit_from_log(row) for row in read_rows(os.path.join(args.dir, "commits.log"))]
+    writes = read_rows(os.path.join(args.dir, "writes.log"))
+    commits = logged_commits(read_rows(os.path.join(args.dir, "commits.log")), writes)
     tally.check(len(commits) > 0, "commit log is empty")
     got_meas = records.read_hex(os.path.join(args.dir, "ring.hex"))
     got_bits = records.read_hex(os.path.join(args.dir, "bits.hex"))
@@ -649,6 +690,8 @@ def top_check(args):
     tally.note(f"model: {len(closed.dumps)} dumps, {len(closed.updates)} updates, "
                f"{sum(len(value) for value in expected['bits'].values())} BITS records up to block {horizon}")
 
+    if writes:
+        check_disable_writes(tally, plan, writes, closed)
     check_dumps(tally, closed, rtl_dumps, offsets, horizon)
     check_updates(tally, closed, rtl_updates, offsets, horizon)
     losses = check_records(tally, expected, got_meas, got_bits)

@@ -184,6 +184,139 @@ task automatic test_top_sbas_bits();
   hw_finish(32'h0, 0);
 endtask
 
+// ---------------------------------------------------------------------------
+// DISABLE commits at every cycle offset of a block
+// ---------------------------------------------------------------------------
+localparam longint unsigned HW_BLOCK_CYCLES  = 1280;
+localparam longint          HW_CODE_UNITS    = 64'd1023 << 32;
+localparam int unsigned     HW_KIND_DISABLE  = 2;
+localparam int unsigned     HW_LATE_OFFSET   = 1200;
+localparam int unsigned     HW_EARLY_OFFSET  = 30;
+localparam int unsigned     HW_SWEEP_LIMIT   = 1400;
+
+int              hw_log_writes = 0;
+longint unsigned hw_slot_seen = 0;
+longint unsigned hw_slot_cycle = 0;
+longint unsigned hw_commit_cycle = 0;
+bit              hw_commit_next = 1'b0;
+
+// Commit cycle of the last CH_COMMIT write, the cycle after its access
+// phase, counted from the strobe of slot 0 at five cycles per slot
+always @(posedge core_clk) begin
+  if (core_rst_n === 1'b1) begin
+    if (longint'(dut.tbase_rxtime) != hw_slot_seen) begin
+      hw_slot_seen  = longint'(dut.tbase_rxtime);
+      hw_slot_cycle = cycle;
+    end
+    if (hw_commit_next) hw_commit_cycle = 5 * hw_slot_seen + (cycle - hw_slot_cycle);
+    hw_commit_next = psel && penable && pready && pwrite && paddr == TRK_CH_COMMIT;
+  end
+end
+
+function automatic longint unsigned hw_cycle_now();
+  return 5 * hw_slot_seen + (cycle - hw_slot_cycle);
+endfunction
+
+// Block of the first dump after a FULL commit at the channel's intended
+// block, from its program: the second epoch, as no loop update comes first
+function automatic longint unsigned hw_first_dump_block(input int channel);
+  trk_program_t    regs;
+  longint unsigned origin;
+  longint          position;
+  longint          samples;
+  origin   = trk_intended[channel];
+  regs     = trk_programs[channel][origin];
+  position = (longint'(regs[1]) << 32) + longint'(regs[2]);
+  samples  = (2 * HW_CODE_UNITS - position + longint'(regs[3]) - 1) / longint'(regs[3]);
+  return origin + longint'(samples) / 64;
+endfunction
+
+task automatic hw_full_at(input int channel, input longint unsigned block, input trk_program_t regs);
+  longint unsigned effect;
+  trk_wait_slot(block * TRK_BLOCK_SLOTS + 8);
+  trk_commit(channel, TRK_KIND_FULL, regs, effect);
+  check(effect == block, $sformatf("FULL commit of channel %0d for block %0d took effect at block %0d", channel,
+                                   block, effect));
+endtask
+
+// A DISABLE aimed at a commit cycle offset cycles after the strobe of slot
+// 0 of block. lead, the cycles from the call of reg_write to the commit
+// cycle, is corrected by the cycle that each write hits.
+task automatic hw_disable_at(input int channel, input longint unsigned block, input longint unsigned offset,
+                             inout longint unsigned lead, output longint unsigned hit);
+  logic [31:0]     status;
+  longint unsigned target;
+  longint unsigned started;
+  target = block * HW_BLOCK_CYCLES + offset;
+  trk_wait_no_pending();
+  check(hw_cycle_now() + lead < target, $sformatf("DISABLE of channel %0d for cycle %0d aimed too late", channel,
+                                                  target));
+  while (hw_cycle_now() + lead < target) @(posedge core_clk);
+  started = cycle;
+  reg_write(TRK_CH_COMMIT, {22'h0, 2'(HW_KIND_DISABLE), 3'h0, 5'(channel)});
+  do reg_read(TRK_CH_STATUS, status); while (status[0] && cycle < started + 2 * TRK_COMMIT_LIMIT);
+  check(!status[0], $sformatf("DISABLE of channel %0d still pending", channel));
+  hit  = hw_commit_cycle;
+  lead = lead + hit - target;
+  reg_read(TRK_CH_COMMIT_BLOCK, status);
+  $fdisplay(trk_commit_log, "%0d %0d %0d 0 0 0 0 0 0 0 0 %0d", status, channel, HW_KIND_DISABLE, hit / 5);
+  $fdisplay(hw_log_writes, "%0d %0d %0d", status, channel, hit);
+endtask
+
+// Two channels on an absent PRN declare loss of lock at their first dump.
+// The first is disabled late in the next block, after the bit and lock
+// stage has handled that dump, and the second early in it, before the dump
+// leaves the engines. A third channel is then enabled and disabled again
+// until its DISABLE has had its commit cycle at every offset of a block.
+task automatic test_top_disable_sweep();
+  int              late;
+  int              early;
+  int              sweep;
+  longint unsigned block;
+  longint unsigned lead;
+  longint unsigned hit;
+  longint unsigned offset;
+  bit              covered[HW_BLOCK_CYCLES];
+  int unsigned     count;
+  hw_prepare("top_disable_sweep");
+  hw_log_writes = $fopen({trk_dir, "/writes.log"}, "w");
+  check(hw_log_writes != 0, "write log opened");
+  late  = trk_channel_order[0];
+  early = trk_channel_order[1];
+  sweep = trk_channel_order[2];
+  trk_start_sky();
+  hw_setup();
+  lead = 3;
+
+  // Dumps fixed on either side of the commit cycle
+  hw_full_at(late, trk_intended[late], trk_programs[late][trk_intended[late]]);
+  trk_enable_measurements();
+  hw_disable_at(late, hw_first_dump_block(late) + 1, HW_LATE_OFFSET, lead, hit);
+  hw_full_at(early, trk_intended[early], trk_programs[early][trk_intended[early]]);
+  hw_disable_at(early, hw_first_dump_block(early) + 1, HW_EARLY_OFFSET, lead, hit);
+
+  // Every offset, highest first, in pairs four blocks long
+  foreach (covered[i]) covered[i] = 1'b0;
+  offset = HW_BLOCK_CYCLES - 1;
+  count  = 0;
+  block  = trk_time() / TRK_BLOCK_SLOTS + 2;
+  while (count < HW_SWEEP_LIMIT) begin
+    while (offset < HW_BLOCK_CYCLES && covered[offset]) offset--;
+    if (offset >= HW_BLOCK_CYCLES) break;
+    hw_full_at(sweep, block, slc_program_at(sweep, block));
+    hw_disable_at(sweep, block + 2, offset, lead, hit);
+    covered[hit % HW_BLOCK_CYCLES] = 1'b1;
+    block += 4;
+    count++;
+  end
+  check(offset >= HW_BLOCK_CYCLES, $sformatf("DISABLE offsets from 0 to %0d not reached in %0d pairs", offset,
+                                             count));
+  $display("[%0t] hwloop: %0d DISABLE commits swept the offsets of a block", $time, count);
+  $fclose(hw_log_writes);
+  hw_service(trk_settings["end_slot"]);
+  hw_finish(32'(1) << late, 0);
+endtask
+
 task automatic run_hwloop_test(input string name, output bit known);
   known = 1'b1;
   case (name)
@@ -191,6 +324,7 @@ task automatic run_hwloop_test(input string name, output bit known);
     "top_loss_lock":   test_top_loss_lock();
     "top_reacq_refused": test_top_reacq_refused();
     "top_sbas_bits":   test_top_sbas_bits();
+    "top_disable_sweep": test_top_disable_sweep();
     default: known = 1'b0;
   endcase
 endtask
