@@ -215,8 +215,7 @@ def plan_commits(entries, made, stream, time_start, config, rng, horizon):
         elif values.get("at") in WINDOW_ENDS:
             if anchor is None:
                 raise ValueError(f"DISABLE of channel {channel} at {values['at']} needs at_record")
-            offset = window_end(stream, commits, horizon, config, channel, anchor, block)
-            offset += 1 if values["at"] == "window_past" else 0
+            offset = window_slot(stream, commits, horizon, config, channel, anchor, block, values["at"])
             if not 0 <= offset < SLOTS_PER_BLOCK:
                 raise ValueError(f"DISABLE of channel {channel} for block {block}: offset {offset} of "
                                  f"{values['at']} lies outside the block")
@@ -236,7 +235,8 @@ def plan_commits(entries, made, stream, time_start, config, rng, horizon):
     return commits
 
 
-WINDOW_ENDS = ("window_end", "window_past")
+WINDOW_ENDS = ("window_before", "window_start", "window_end", "window_past")
+WINDOW_OPEN = ("window_start", "window_end")
 
 # Sweep pairs: a DISABLE every SWEEP_SPACING blocks, the FULL commits of
 # later pairs two blocks after each, and a free block before every DISABLE
@@ -281,17 +281,22 @@ def sweep_commits(values, made, time_start, rng):
     return out
 
 
-def window_end(stream, commits, horizon, config, channel, anchor, block):
-    """Last slot offset in block at which a DISABLE write can still come
-    before the loop unit has finished the channel's dump of block anchor,
-    from the commits planned before it."""
+def window_slot(stream, commits, horizon, config, channel, anchor, block, at):
+    """Slot offset in block for a DISABLE at one end of the open window of
+    the channel's dump of block anchor, from the commits planned before it:
+    the last slot at which the dump is ignored for certain (window_before),
+    the first and last at which it is open (window_start, window_end), and
+    the first at which it is handled for certain (window_past)."""
     loop = closed_loop(stream, commits, min(horizon, block + 2), config)
     mine = [times for dump, times in zip(loop.dumps, loop.dump_times)
             if dump["channel"] == channel and dump["block"] == anchor]
     if not mine:
         raise ValueError(f"channel {channel} has no dump in block {anchor}")
-    handled = mine[0][1]
-    return (handled + WRITE_MARGIN - 1) // SLOT_CYCLES - block * SLOTS_PER_BLOCK
+    leave, handled = mine[0]
+    first = (leave[0] - 1 - WRITE_MARGIN) // SLOT_CYCLES + 1
+    last = (handled + WRITE_MARGIN - 1) // SLOT_CYCLES
+    slot = {"window_before": first - 1, "window_start": first, "window_end": last, "window_past": last + 1}[at]
+    return slot - block * SLOTS_PER_BLOCK
 
 
 def commit_slot(values, block, rng):
@@ -464,16 +469,22 @@ def prepare(case_path, out_dir, overrides=None):
 
 def check_windows(commits, orders):
     """A DISABLE placed at an end of the open window of its channel's dump
-    must find that dump open (window_end) or handled (window_past)."""
+    must find that dump open (window_start, window_end), ignored for certain
+    (window_before) or handled for certain (window_past)."""
     for commit in commits:
         if commit.window is None:
             continue
         mine = [order for order in orders if order["channel"] == commit.channel and order["block"] == commit.block]
-        sides = [order["open"] for order in mine]
-        want = commit.window == "window_end"
-        if want not in sides or (not want and any(sides)):
+        opened = any(order["open"] for order in mine)
+        if commit.window in WINDOW_OPEN:
+            good = opened
+        elif commit.window == "window_before":
+            good = not opened and any(order["ignored"] for order in mine)
+        else:
+            good = bool(mine) and not opened and not any(order["ignored"] for order in mine)
+        if not good:
             raise ValueError(f"DISABLE of channel {commit.channel} for block {commit.block} at {commit.window} "
-                             f"finds its dumps {'open' if any(sides) else 'fixed'}")
+                             f"finds its dumps {mine}")
 
 
 def open_cuts(orders):
