@@ -368,7 +368,14 @@ its job ends in its ACQ record, every host job's record equalling the
 search model's (``top_reacq_refused``). Two SBAS channels find the 2 ms
 symbol edges, and the symbols of two consecutive BITS records per channel
 equal the sky's, each record starting at the bit and symbol after the
-last of the one before (``top_sbas_bits``).
+last of the one before (``top_sbas_bits``). Two channels on an absent PRN
+declare loss of lock at their first dump and are disabled in the next
+block, one with its commit cycle after the latest handling of that dump,
+so its EVENT record and LOST_STATUS bit are kept, and one before the dump
+can leave the engines, so neither is made. A third channel is then enabled
+and disabled until its DISABLE has had its commit cycle at every offset of
+a block, and CH_COMMIT_BLOCK must give a block that the commit cycle allows
+(``top_disable_sweep``).
 
 The sleep tests also cover sleep requested with AXI responses outstanding
 and W beats waiting, with a search and a capture running, a front-end gap
@@ -446,21 +453,23 @@ the RTL, so they are not independent. The independent checks of the same
 logic are ``trk_path_*`` and ``acqjob_*``. ``tb_acqctl_abort_end``
 measures a job's end cycle on the design, but only to aim its stimulus.
 
-The DISABLE tests (``trk_path_disable_*``, ``top_sleep_commits_entry``)
-place each write against the dumps of its channel by bounds taken from the
-specification, and where Section 7.12 leaves a dump open they accept either
-outcome if every compared value follows the same one (Section 1.11). The
-bounds read Section 6.1 as a time limit, so a dump is taken to leave the
-engines by the last sample of the next block. Section 6.5 does not bound
-the start of processing after the last sample of a block, so a write early
-in a block may take effect a block early, while the commits check of
-``tb_trk_path`` requires the planned block. The cases set DISABLE offsets
-of 9 or more, and a random offset below that can fail where the
-specification allows the earlier block. For a DISABLE written in sleep
-entry the testbench does not log whether entry step 2 had ended at the
-write, so the check also accepts the DISABLE before the channel's partial
-BITS record when that record was made before the write.
-``top_sleep_commits_entry`` has not been run since its check was changed.
+The DISABLE tests (``trk_path_disable_*``, ``top_disable_sweep``,
+``top_sleep_commits_entry``) place each commit cycle against the dumps of
+its channel by the bounds of Sections 6.1 and 7.12 of the specification,
+and where a dump is left open they accept either outcome if every compared
+value follows the same one (Section 1.11). The model still accepts a FULL
+commit in the bit and lock stage before every dump of the block before
+its block of effect, where the specification puts the acceptance at the
+commit cycle. The two differ only for a dump of the old generation handled
+between the start of processing of that block and the commit cycle, which
+then offers no reacquisition job in the model, and no test makes such a
+dump. ``top_disable_sweep`` aims its DISABLE writes by the CH_COMMIT
+timing that it measures on the APB, and its first two DISABLE commits at
+the first dump of their channel computed from the FULL program in the
+testbench. For a DISABLE written in sleep entry the testbench does not log
+whether entry step 2 had ended at the write, so the check also accepts the
+DISABLE before the channel's partial BITS record when that record was made
+before the write.
 
 The job-order tests of ``tb_acq_job`` (``acqorder_*``) wait for room after
 a flush of a full queue but do not check that each flushed record frees
@@ -490,31 +499,34 @@ counted from reset.
 1.11 DISABLE against a dump in flight
 -------------------------------------
 
-Section 7.12 of the specification fixes the outcome of a dump against a
-DISABLE in two cases only. A dump that the loop unit has finished before
-the CH_COMMIT write is handled, and one that the engines make after the
-write is ignored. A dump in between is handled in full or ignored in full.
-The model places every DISABLE whose write time is known against the dumps
-of its channel with bounds taken from the specification alone (Section 6
-of ``dv/tb/trk_path/README.rst``). Where dumps are open, it gives every
+Section 7.12 of the specification accepts a DISABLE in the bit and lock
+stage in its commit cycle, the cycle after the access phase of the
+CH_COMMIT write. A dump that leaves the engines in the commit cycle or
+later is ignored, one that the stage has handled before it at the latest
+times of Section 7.12 is handled, and any other is handled in full or
+ignored in full. The model places every DISABLE whose commit cycle is known
+against the dumps of its channel with these bounds (Section 6 of
+``dv/tb/trk_path/README.rst``). Where dumps are open, it gives every
 consistent outcome, in which the open dumps are handled up to one instant
 and ignored after it. A run passes when one outcome matches every compared
 value, so the open dump's own records, the loop state after it and every
-later record that depends on it must follow the same outcome. A dump whose
-outcome is fixed is compared against that outcome alone.
+later record that depends on it must follow the same outcome. In the sweep
+tests each DISABLE has a generation of its own, and the outcome is chosen
+per generation. A dump whose outcome is fixed is compared against that
+outcome alone.
 
 The tests that issue a DISABLE of an enabled channel are listed below.
 
 =============================== ========================================= ==============================
 Test                            DISABLE written                           Outcome open for
 =============================== ========================================= ==============================
-``trk_path_disable_hw``         against the dump that declares loss of    the dumps one block before the
-                                lock, in its own block, one block after   DISABLE (the random offset two
-                                it (offsets 200 and 9), two blocks after  blocks after the dump is 180,
-                                it (random offset) and ten and eleven     past the window)
+``trk_path_disable_hw``         against the dump that declares loss of    dumps whose commit cycle falls
+                                lock, in its own block, one block after   between their latest leaving
+                                it (offsets 200 and 9), two blocks after  and their latest handling
+                                it (random offset) and ten and eleven
                                 blocks after it
-``trk_path_disable_host``       against the dump that completes a BITS    the dumps of the block before
-                                record, in its own block and one block    the DISABLE
+``trk_path_disable_host``       against the dump that completes a BITS    the same
+                                record, in its own block and one block
                                 after it (offsets 210 and 9)
 ``trk_path_disable_open_hw``    one block after the loss-of-lock dump at  all but the write past the
                                 offsets 9 and 255, two blocks after it    window
@@ -523,6 +535,13 @@ Test                            DISABLE written                           Outcom
 ``trk_path_disable_open_host``  one block after the BITS dump at offset   all but the write past the
                                 9, two blocks after it at the last offset window
                                 of its window and at the first past it
+``trk_path_disable_sweep_0``    one block after the loss-of-lock dump,    the middle offsets, and the
+to ``_3``                       with the commit cycle at every offset of  block of effect at offsets 0
+                                a block across the four tests             to 3 and 1276 to 1279
+``top_disable_sweep``           one block after the loss-of-lock dump at  the block of effect at offsets
+                                offsets 1200 (handled) and 30 (ignored),  0 to 3 and 1276 to 1279
+                                then every offset of a block with no
+                                dump in flight
 ``top_sleep_commits_entry``     in sleep entry, after the stop block is   a dump of its channel still
                                 fixed                                     in the loop, and its partial
                                                                           BITS record
