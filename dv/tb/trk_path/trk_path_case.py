@@ -708,10 +708,13 @@ def merge_outcomes(logs, plan):
                for alternative in alternatives]
     run = keyed_run(logs, keys, offsets, horizon)
     chosen = {}
+    matches = {}
     for key in sorted(set().union(*grouped) | set(run)):
         have = {kind: sorted(rows) for kind, rows in run.get(key, {}).items()}
-        chosen[key] = next((index for index, groups in enumerate(grouped)
-                            if {kind: sorted(rows) for kind, rows in groups.get(key, {}).items()} == have), 0)
+        matching = [index for index, groups in enumerate(grouped)
+                    if {kind: sorted(rows) for kind, rows in groups.get(key, {}).items()} == have]
+        chosen[key] = matching[0] if matching else 0
+        matches[key] = len(matching)
 
     def pick(key):
         return alternatives[chosen.get(tuple(key), 0)]
@@ -754,14 +757,15 @@ def merge_outcomes(logs, plan):
         "dropped": alternatives[0]["dropped"],
         "disable_orders": orders,
         "commits": [pick(key)["commits"][position] for position, key in enumerate(keys)],
-        "chosen": [[key[0], key[1], chosen.get(key, 0)] for key in keys],
+        "chosen": [[key[0], key[1], chosen.get(key, 0), matches.get(key, 0)] for key in keys],
     }
 
 
 def report_sweep(tally, plan, alternative):
     """Which allowed outcome each swept DISABLE took, by write offset."""
     names = [other["name"] for other in plan["alternatives"]]
-    chosen = {(channel, generation): index for channel, generation, index in alternative["chosen"]}
+    chosen = {(channel, generation): index for channel, generation, index, _ in alternative["chosen"]}
+    alike = {(channel, generation) for channel, generation, _, count in alternative["chosen"] if count > 1}
     keys = [tuple(key) for key in plan["alternatives"][0]["keys"]]
     taken = {}
     for commit, key, write in zip(plan["alternatives"][0]["commits"], keys, plan["writes"]):
@@ -770,6 +774,7 @@ def report_sweep(tally, plan, alternative):
         offset = write[0] - commit[0] * BLOCK_CYCLES
         opened = any(order["open"] for order in alternative["disable_orders"] if tuple(order["key"]) == key)
         name = names[chosen.get(key, 0)] + (" (open dump)" if opened else "")
+        name += " (other outcomes alike)" if opened and key in alike else ""
         taken.setdefault(name, []).append(offset)
     for name, offsets in sorted(taken.items()):
         tally.note(f"{len(offsets)} DISABLE writes took effect at the {name}, offsets {spans(sorted(offsets))}")
@@ -961,6 +966,7 @@ def covers(tally, plan, alternative):
         "host_and_hw": any(len({row[3] for row in rows}) == 2 for rows in expected["dumps"].values()),
         "sbas": any(row[4] for rows in expected["dumps"].values() for row in rows),
         "disable_after_dump": any(not order["ignored"] and not order["open"] for order in orders),
+        "disable_before_dump": any(order["ignored"] and not order["open"] for order in orders),
         "disable_open": any(order["open"] for order in orders),
     }
     for name in plan["covers"]:
