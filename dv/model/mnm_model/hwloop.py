@@ -1218,14 +1218,18 @@ def last_strobe(block):
     return (block + 1) * BLOCK_CYCLES - SLOT_CYCLES
 
 
+def commit_window(block):
+    """Earliest and latest commit cycle of a commit that takes effect at
+    block: the first block whose boundary, 1 to 9 cycles after the strobe
+    of its last slot, comes after the commit cycle (Section 6.5)."""
+    return last_strobe(block - 1) + BOUNDARY_DELAY[0], last_strobe(block) + BOUNDARY_DELAY[1] - 1
+
+
 def commit_blocks(write):
     """Blocks at which a commit with its commit cycle in write can take
-    effect: the first block whose boundary, 1 to 9 cycles after the strobe
-    of its last slot, comes after the commit cycle (Section 6.5)."""
+    effect."""
     blocks = range(write[0] // BLOCK_CYCLES - 2, write[1] // BLOCK_CYCLES + 3)
-    return [block for block in blocks
-            if write[1] >= last_strobe(block - 1) + BOUNDARY_DELAY[0]
-            and write[0] < last_strobe(block) + BOUNDARY_DELAY[1]]
+    return [block for block in blocks if write[1] >= commit_window(block)[0] and write[0] <= commit_window(block)[1]]
 
 
 def dump_leaving(dump, place):
@@ -1288,12 +1292,14 @@ def disable_side(write, times):
 
 
 def commit_accepts(commits):
-    """FULL and DISABLE commits as accepted over APB, one block before they
-    take effect, each with the generation that a FULL commit will start.
+    """FULL and DISABLE commits as accepted by the bit and lock stage, each
+    placed at the block before it takes effect and with the generation that
+    a FULL commit will start.
 
-    A DISABLE with a known write time is placed against the dumps by that
-    time (accept_before), and every other commit at the start of processing
-    of the block before it takes effect.
+    A DISABLE is placed against the dumps by its commit cycle, which is its
+    write time when known and otherwise the window of Section 6.5 for its
+    block of effect. A FULL commit comes before every dump of the block
+    before it takes effect and after every earlier dump.
     """
     accepts = []
     generations = {}
@@ -1303,7 +1309,8 @@ def commit_accepts(commits):
             accepts.append((commit.block - 1, commit.kind, commit.channel, generations[commit.channel],
                             commit.program.g2_init, None))
         elif commit.kind == trk.DISABLE:
-            accepts.append((commit.block - 1, commit.kind, commit.channel, None, None, commit.write))
+            write = commit.write if commit.write is not None else commit_window(commit.block)
+            accepts.append((commit.block - 1, commit.kind, commit.channel, None, None, write))
     return accepts
 
 

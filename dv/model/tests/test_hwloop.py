@@ -667,7 +667,11 @@ def check_disable_write():
     expect(not choices.before(disable((leave[0] + 40, leave[0] + 56), channel=5), dump, times),
            "a write of another channel in the window waits for a later dump")
     expect(choices.before(disable(None), dump, times) and not choices.before(disable(None, block=101), dump, times),
-           "a DISABLE without a write time comes before every dump of the block before its own")
+           "an accept without a commit cycle, as of a FULL commit, comes before every dump of the block before its own")
+    accepts = hwloop.commit_accepts([trk.Commit(block=101, channel=3, kind=trk.DISABLE)])
+    expect(hwloop.commit_window(101) == (101 * 1280 - 4, 102 * 1280 + 3) and accepts[0][5] == hwloop.commit_window(101)
+           and hwloop.disable_side(accepts[0][5], times) == hwloop.OPEN,
+           "a DISABLE without a known commit cycle is placed by the window of its block of effect")
 
     # A FULL after a held DISABLE of the same channel waits for it
     unit = hwloop.LoopUnit()
