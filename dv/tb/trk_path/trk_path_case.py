@@ -714,7 +714,7 @@ def merge_outcomes(logs, plan):
         matching = [index for index, groups in enumerate(grouped)
                     if {kind: sorted(rows) for kind, rows in groups.get(key, {}).items()} == have]
         chosen[key] = matching[0] if matching else 0
-        matches[key] = len(matching)
+        matches[key] = len({alternatives[index]["name"].split()[-1] for index in matching})
 
     def pick(key):
         return alternatives[chosen.get(tuple(key), 0)]
@@ -774,7 +774,7 @@ def report_sweep(tally, plan, alternative):
         offset = write[0] - commit[0] * BLOCK_CYCLES
         opened = any(order["open"] for order in alternative["disable_orders"] if tuple(order["key"]) == key)
         name = names[chosen.get(key, 0)] + (" (open dump)" if opened else "")
-        name += " (other outcomes alike)" if opened and key in alike else ""
+        name += " (handled and ignored alike)" if opened and key in alike else ""
         taken.setdefault(name, []).append(offset)
     for name, offsets in sorted(taken.items()):
         tally.note(f"{len(offsets)} DISABLE writes took effect at the {name}, offsets {spans(sorted(offsets))}")
