@@ -574,8 +574,9 @@ List                  Contents
 ``trk.list``          engines and code generators, top-level tracking
 ``trk_path.list``     tracking path with the hardware loops closed
 ``hwloop.list``       loss of lock, reacquisition offers refused by a full
-                      queue and retried, and SBAS symbol sync and BITS
-                      generations at the top level
+                      queue and retried, SBAS symbol sync and BITS
+                      generations, and DISABLE commit cycles at every offset
+                      of a block at the top level
 ``host.list``         registers, refusals, rings set up again at a smaller
                       size, records dropped by a full ring, timemarks lost
                       behind four waiting records, AXI errors on each of four
