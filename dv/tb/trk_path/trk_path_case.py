@@ -772,12 +772,19 @@ def report_sweep(tally, plan, alternative):
         if commit[2] != trk.DISABLE or write is None or write[0] != write[1]:
             continue
         offset = write[0] - commit[0] * BLOCK_CYCLES
-        opened = any(order["open"] for order in alternative["disable_orders"] if tuple(order["key"]) == key)
-        name = names[chosen.get(key, 0)] + (" (open dump)" if opened else "")
-        name += " (handled and ignored alike)" if opened and key in alike else ""
-        taken.setdefault(name, []).append(offset)
+        name = names[chosen.get(key, 0)]
+        orders = [order for order in alternative["disable_orders"] if tuple(order["key"]) == key]
+        if any(order["open"] for order in orders):
+            side = "its dump open and " + name.split()[-1]
+            side += ", both outcomes alike" if key in alike else ""
+        elif orders:
+            side = "its dump " + ("ignored" if any(order["ignored"] for order in orders) else "handled") + \
+                " for certain"
+        else:
+            side = "no dump of its generation in flight"
+        taken.setdefault(f"{name.split(',')[0]}, {side}", []).append(offset)
     for name, offsets in sorted(taken.items()):
-        tally.note(f"{len(offsets)} DISABLE writes took effect at the {name}, offsets {spans(sorted(offsets))}")
+        tally.note(f"{len(offsets)} DISABLE commits at the {name}: offsets {spans(sorted(offsets))}")
 
 
 def spans(values):
