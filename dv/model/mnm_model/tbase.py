@@ -54,8 +54,9 @@ def measurements(reports, epochs, epoch_count_base=0, status=None):
     out = []
     epoch_index = {slot: index for index, slot in enumerate(sorted(epochs))}
 
-    for block in sorted(by_block):
-        block_reports = sorted(by_block[block], key=lambda report: report.channel)
+    # A latch block with no channel scheduled still gives its MEAS_HDR
+    for block in sorted(set(by_block) | set(latch_blocks)):
+        block_reports = sorted(by_block.get(block, []), key=lambda report: report.channel)
         entries = []
         for report in block_reports:
             count = counts.setdefault(report.channel, Counts())

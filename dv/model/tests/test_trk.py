@@ -7,7 +7,7 @@ import sys
 import numpy as np
 
 from check import expect, finish, run
-from mnm_model import fe, gold, loop, sky, tbase, trk
+from mnm_model import fe, gold, loop, records, sky, tbase, trk
 
 COS = [4, 3, 2, 1, -1, -2, -3, -4, -4, -3, -2, -1, 1, 2, 3, 4]
 SIN = [1, 2, 3, 4, 4, 3, 2, 1, -1, -2, -3, -4, -4, -3, -2, -1]
@@ -210,6 +210,22 @@ def check_measurements():
     expect(from_reports[0].words[3] == (1 << 0) | (1 << 5) | (1 << 17) | (1 << 23), "first epoch has four channels")
 
 
+def check_empty_epoch():
+    data, stream = scenario(43, 400)
+    rng = np.random.default_rng(44)
+    commits = [trk.Commit(block=3, channel=2, kind=trk.FULL, program=program(rng)),
+               trk.Commit(block=100, channel=2, kind=trk.DISABLE)]
+    epochs = tbase.epoch_slots(3000, 1, 399 * 256)
+    latches = [tbase.latch_sample(slot) for slot in epochs]
+    result = trk.run(stream, commits, 399, latches)
+    from_reports = tbase.measurements(result.reports, epochs)
+    direct = tbase.measurements_direct(result.latches, epochs, result.schedule)
+    headers = [record for record in from_reports if record.words[0] & 0xFF == records.MEAS_HDR]
+    expect(len(headers) == len(epochs) and [a.words for a in from_reports] == [b.words for b in direct],
+           "every epoch gives a MEAS_HDR, also with no channel scheduled", len(headers))
+    expect(headers[-1].words[3] == 0, "the header of an epoch after the DISABLE has an empty channel mask")
+
+
 def check_tracks_a_sky():
     made = sky.make_preset("four_sats", "selftest_trk_sky", 120 * sky.SLOTS_PER_MS)
     time_start = 1024
@@ -271,6 +287,6 @@ def check_against_float_correlation():
 
 
 if __name__ == "__main__":
-    run([check_random_channels, check_corner_cases, check_measurements, check_tracks_a_sky,
+    run([check_random_channels, check_corner_cases, check_measurements, check_empty_epoch, check_tracks_a_sky,
          check_against_float_correlation])
     sys.exit(finish())
