@@ -576,12 +576,23 @@ def logged_commits(rows, writes):
     return commits
 
 
-def check_disable_writes(tally, plan, writes, closed):
+def check_disable_writes(tally, plan, writes, closed, expected, got_meas):
     """Block of effect of every timed DISABLE by its commit cycle, the
     offsets that the sweep reached, and the fixed outcomes it must show."""
     wrong = [row for row in writes if row[0] not in hwloop.commit_blocks((row[2], row[2]))]
     tally.check(not wrong, f"{len(wrong)} DISABLE commits took effect at a block that their commit cycle excludes",
                 "first (block, channel, commit cycle) " + str(wrong[:1]))
+
+    # The EVENT records of these channels show the outcome of each dump, so
+    # none may be missing or extra at the end of the list
+    losses = [record for record in got_meas if record.type == records.EVENT
+              and records.decode_event(record)["code"] == records.EVENT_LOSS_LOCK]
+    for channel in sorted({row[1] for row in writes}):
+        want = [record.without_seq() for record in expected["events"].get(channel, [])
+                if record.type == records.EVENT]
+        have = [record.without_seq() for record in losses if record.channel == channel]
+        trk_case.compare_lists(tally, f"channel {channel} EVENT LOSS_LOCK records with timed DISABLE commits", have,
+                               want)
     spec = plan["checks"].get("disable_sweep")
     if spec is None:
         return
@@ -691,7 +702,7 @@ def top_check(args):
                f"{sum(len(value) for value in expected['bits'].values())} BITS records up to block {horizon}")
 
     if writes:
-        check_disable_writes(tally, plan, writes, closed)
+        check_disable_writes(tally, plan, writes, closed, expected, got_meas)
     check_dumps(tally, closed, rtl_dumps, offsets, horizon)
     check_updates(tally, closed, rtl_updates, offsets, horizon)
     losses = check_records(tally, expected, got_meas, got_bits)
