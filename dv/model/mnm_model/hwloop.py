@@ -1193,24 +1193,19 @@ def dump_order(history, dump):
 # DISABLE write against the dumps in flight
 # ------------------------------------------------------------------------------
 
-# Cycles from the strobe of slot 0. The block boundary comes 1 to 9 cycles
-# after the strobe of the block's final slot and the mask strobe one cycle
-# later. The channel in place k of its engine sends its dump 64 (k + 1) to
-# 64 (k + 1) + 96 cycles after the mask strobe.
+# Cycles from the strobe of slot 0, which comes at cycle 5k for slot k. The
+# commit cycle of a write is the cycle after its access phase.
 SLOT_CYCLES = 5
 BLOCK_CYCLES = 1280
 BOUNDARY_DELAY = (1, 9)
 PLACE_CYCLES = 64
-REPORT_SLACK = 96
-
-# Loop unit and bit and lock stage
+SEND_SLACK = 96
 LOOP_CYCLES = 320
 HOST_RECORD_CYCLES = 96
-DUMP_GAP_CYCLES = 8
-STAGE_CYCLES = 40
+QUEUE_CYCLES = 8
+HANDLE_SLACK = 40
 
-# A busy period of the loop unit holds at most one dump per channel, so it
-# lasts at most 24 x 424 cycles, which is under eight blocks.
+# Dumps further apart than this never share a busy period of the loop unit
 BUSY_BLOCKS = 8
 
 HANDLED = "handled"
@@ -1218,50 +1213,80 @@ IGNORED = "ignored"
 OPEN = "open"
 
 
-def final_strobe(block):
-    """Cycle of the strobe of the final slot of block."""
+def last_strobe(block):
+    """Cycle of the strobe of slot 256 block + 255."""
     return (block + 1) * BLOCK_CYCLES - SLOT_CYCLES
-
-
-def engine_place(history, dump):
-    """Place of the dump's channel in the order of its engine."""
-    scheduled = scheduled_channels(history, dump["block"])
-    return scheduled.index(dump["channel"]) // 2 if dump["channel"] in scheduled else 0
-
-
-def dump_making(dump, place=0):
-    """Earliest and latest cycle in which the engines send a dump."""
-    offset = PLACE_CYCLES * (place + 1)
-    mask = final_strobe(dump["block"]) + 1
-    return mask + BOUNDARY_DELAY[0] + offset, mask + BOUNDARY_DELAY[1] + offset + REPORT_SLACK
-
-
-def dump_cost(dump):
-    return LOOP_CYCLES + DUMP_GAP_CYCLES + (HOST_RECORD_CYCLES if dump["host_loop"] else 0)
-
-
-def dump_finish(dump, neighbours, place=0):
-    """Latest cycle in which the bit and lock stage handles a dump. neighbours
-    holds every dump, of any channel and the dump itself included, within
-    BUSY_BLOCKS blocks of it, because any of them may be ahead of it in the
-    loop unit."""
-    return dump_making(dump, place)[1] + STAGE_CYCLES + sum(dump_cost(other) for other in neighbours)
 
 
 def commit_window(block):
     """Earliest and latest commit cycle of a commit that takes effect at
-    block, from the block boundaries of blocks block - 1 and block."""
-    return final_strobe(block - 1) + BOUNDARY_DELAY[0], final_strobe(block) + BOUNDARY_DELAY[1] - 1
+    block: the first block whose boundary, 1 to 9 cycles after the strobe
+    of its last slot, comes after the commit cycle (Section 6.5)."""
+    return last_strobe(block - 1) + BOUNDARY_DELAY[0], last_strobe(block) + BOUNDARY_DELAY[1] - 1
 
 
-def disable_side(write, dump, finish, place=0):
-    """Where the acceptance of a DISABLE with its commit cycle in write
-    falls against a dump of its channel: after a dump handled before the
-    commit cycle, before one sent in or after it, and either way in
-    between (Section 7.12)."""
-    if write[0] > finish:
+def commit_blocks(write):
+    """Blocks at which a commit with its commit cycle in write can take
+    effect."""
+    blocks = range(write[0] // BLOCK_CYCLES - 2, write[1] // BLOCK_CYCLES + 3)
+    return [block for block in blocks if write[1] >= commit_window(block)[0] and write[0] <= commit_window(block)[1]]
+
+
+def dump_leaving(dump, place):
+    """Earliest and latest cycle in which a dump leaves the engines, for a
+    channel dealt to its engine in place (from 0). The mask strobe of the
+    block comes one cycle after its boundary (Section 6.1)."""
+    mask = last_strobe(dump["block"]) + 1
+    send = PLACE_CYCLES * (place + 1)
+    return mask + BOUNDARY_DELAY[0] + send, mask + BOUNDARY_DELAY[1] + send + SEND_SLACK
+
+
+def dump_cost(dump):
+    """Loop unit time of a dump and the queue cycles that go with it."""
+    return LOOP_CYCLES + (HOST_RECORD_CYCLES if dump["host_loop"] else 0) + QUEUE_CYCLES
+
+
+class DumpTimes:
+    """When each dump leaves the engines and the latest cycle in which the
+    bit and lock stage handles it (Section 7.12). A dump counts the loop
+    time of every dump that may have left before it and may not yet be
+    handled when it leaves, its own included."""
+
+    def __init__(self, history):
+        self.history = history
+        self.recent = []
+
+    def place(self, dump):
+        scheduled = scheduled_channels(self.history, dump["block"])
+        if dump["channel"] not in scheduled:
+            return trk.NUM_CHANNELS // 2 - 1
+        return scheduled.index(dump["channel"]) // 2
+
+    def leaving(self, dump):
+        return dump_leaving(dump, self.place(dump))
+
+    def add(self, dump, coming=()):
+        """Times of a dump taken by the loop unit. coming holds the dumps
+        still to be taken, which may leave the engines first."""
+        leave = self.leaving(dump)
+        self.recent = [item for item in self.recent if item[1] >= leave[0] - BLOCK_CYCLES]
+        queued = [item[2] for item in self.recent if item[0][0] <= leave[1] and item[1] >= leave[0]]
+        queued += [other for other in coming if other is not dump and self.leaving(other)[0] <= leave[1]]
+        handled = leave[1] + HANDLE_SLACK + dump_cost(dump) + sum(dump_cost(other) for other in queued)
+        self.recent.append((leave, handled, dump))
+        return leave, handled
+
+
+def disable_side(write, times):
+    """Where the acceptance of a DISABLE with its commit cycle in write falls
+    against a dump of its channel with times (leave, handled) from
+    DumpTimes: after a dump surely handled before the commit cycle, before
+    one that leaves the engines in the commit cycle or later, and either way
+    in between (Section 7.12)."""
+    leave, handled = times
+    if handled < write[0]:
         return HANDLED
-    if write[1] <= dump_making(dump, place)[0]:
+    if leave[0] >= write[1]:
         return IGNORED
     return OPEN
 
@@ -1308,13 +1333,14 @@ class OpenChoices:
         self.seen = {}
         self.orders = []
 
-    def before(self, accept, dump, finish, place=0):
-        """Whether an accepted commit comes before the bit and lock stage
-        handles a dump."""
+    def before(self, accept, dump, times):
+        """Whether an accepted commit comes before the loop unit handles a
+        dump. A DISABLE without a write time comes before every dump of the
+        block before its own and after every earlier dump."""
         block, _, channel, _, _, write = accept
         if write is None:
             return block <= dump["block"]
-        side = disable_side(write, dump, finish, place)
+        side = disable_side(write, times)
         if channel != dump["channel"]:
             return side == IGNORED
         key = (channel, block + 1)
@@ -1332,14 +1358,14 @@ class OpenChoices:
         return side == IGNORED
 
 
-def take_accepts(unit, accepts, dump, finish, choices, place=0):
+def take_accepts(unit, accepts, dump, times, choices):
     """Apply the accepted commits that come before a dump, in order per
     channel."""
     held = set()
     remaining = []
     for accept in accepts:
         channel = accept[2]
-        if channel not in held and choices.before(accept, dump, finish, place):
+        if channel not in held and choices.before(accept, dump, times):
             accept_commit(unit, accept)
         else:
             held.add(channel)
@@ -1374,15 +1400,15 @@ def run_closed_loop(stream, commits, last_block, config=None, unit=None, latches
 
     out = ClosedLoopResult(dumps=[], results=[], updates=[], records=[], reports=[], latches=[], commits=[], nco=[],
                            unit=unit, delay_blocks=unit.delay_blocks)
-    recent = []
+    timing = DumpTimes(history)
+    out.dump_times = []
     while queue:
         _, channel, dump = heapq.heappop(queue)
         runner = runners[channel]
-        recent = [item for item in recent if item["block"] >= dump["block"] - BUSY_BLOCKS]
-        coming = [item[2] for item in queue if item[2]["block"] <= dump["block"] + BUSY_BLOCKS]
-        place = engine_place(history, dump)
-        take_accepts(unit, accepts, dump, dump_finish(dump, recent + [dump] + coming, place), choices, place)
-        recent.append(dump)
+        coming = [item[2] for item in queue if item[2]["block"] <= dump["block"] + 1]
+        times = timing.add(dump, coming)
+        out.dump_times.append(times)
+        take_accepts(unit, accepts, dump, times, choices)
 
         result = unit.process_dump(dump)
         out.dumps.append(dump)
