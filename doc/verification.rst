@@ -554,11 +554,8 @@ to ``_3``                       with the commit cycle at every offset of  block 
 ``top_refusal_limits``          commit
 =============================== ========================================= ==============================
 
-With the windows of Section 6.1, every write of ``trk_path_disable_hw``
-and ``trk_path_disable_host`` has a fixed outcome, so those two cases no
-longer require the ``disable_open`` cover point. The open outcome is
-reached by the two ``trk_path_disable_open_*`` cases, in each of which the
-RTL matched the outcome in which the open dump is handled.
+In the sweep tests the RTL handled some open dumps and ignored others, so
+both outcomes of an open dump are reached.
 
 A write after the note comes after entry step 2, which finishes every dump
 made before the stop block and makes the partial records. The first epoch
