@@ -649,6 +649,9 @@ belongs to the same generation and has the same N, so the first bit
 interval after one-period intervals has e_f = 0. A host-loop channel
 always has N = 1, which gives exactly the DISC values of Section 7.2.
 
+Bit intervals step the carrier loop with their own coefficients, the bit
+set of Section 7.4. The code loop uses the same coefficients for every N.
+
 7.3.2 Update timing
 ^^^^^^^^^^^^^^^^^^^
 
@@ -696,34 +699,45 @@ loop as follows:
    new A sign-extended.
 5. F_new = bits [47:16] of (B + PLL_K3(e_p)) modulo 2^48.
 
+In steps 3 to 5 an interval of N = 1 uses PLL_K1, PLL_K2, PLL_K3, FLL_K1
+and FLL_K2. A bit interval (N = 20 or 2, Section 7.3.1) uses PLL_BIT_K1,
+PLL_BIT_K2, PLL_BIT_K3, FLL_BIT_K1 and FLL_BIT_K2 in their place. The
+state A and B carries over unchanged when the set changes.
+
 The FLL thus hands over to the PLL when the phase lock detector declares
 lock, and takes part again when it declares loss of lock, with the
-hysteresis of Section 7.6. For a noise bandwidth B_p of the PLL and B_f
-of the FLL, the coefficients are the following, with S_F = 2^32 /
-4.092 MHz (carrier LSB per Hz), T = 1 ms, w_p = B_p / 0.7845 and
-w_f = B_f / 0.53 (rad/s):
+hysteresis of Section 7.6. The coefficients place the closed PLL at
+s^3 + 2 w_p s^2 + 2 w_p^2 s + w_p^3, whose complex poles have a damping of
+0.5, and give a second-order FLL. For a noise bandwidth B_p of the PLL and
+B_f of the FLL they are the following, with S_F = 2^32 / 4.092 MHz
+(carrier LSB per Hz), T = 1 ms, w_p = 1.2 x B_p (the noise bandwidth of
+this form is 5 w_p / 6) and w_f = B_f / 0.53 (rad/s):
 
-========= ==================================== ======== ================
-Register  Value                                Reset    Reset meaning
-========= ==================================== ======== ================
-PLL_K1    w_p^3 x T^2 x S_F                    7.337    B_p = 15 Hz
-PLL_K2    1.1 x w_p^2 x T x S_F                422.1    B_p = 15 Hz
-PLL_K3    2.4 x w_p x S_F                      48165    B_p = 15 Hz
-FLL_K1    w_f^2 x T x S_F                      373.7    B_f = 10 Hz
-FLL_K2    sqrt(2) x w_f x S_F                  28007    B_f = 10 Hz
-========= ==================================== ======== ================
+=========== ================================= ======== ================
+Register    Value                             Reset    Reset meaning
+=========== ================================= ======== ================
+PLL_K1      w_p^3 x T^2 x S_F                 6.121    B_p = 15 Hz
+PLL_K2      2 x w_p^2 x T x S_F               680.1    B_p = 15 Hz
+PLL_K3      2 x w_p x S_F                     37786    B_p = 15 Hz
+FLL_K1      w_f^2 x T x S_F                   373.7    B_f = 10 Hz
+FLL_K2      sqrt(2) x w_f x S_F               28007    B_f = 10 Hz
+PLL_BIT_K1  as PLL_K1                         0.2267   B_p = 5 Hz
+PLL_BIT_K2  as PLL_K2                         75.57    B_p = 5 Hz
+PLL_BIT_K3  as PLL_K3                         12595    B_p = 5 Hz
+FLL_BIT_K1  as FLL_K1                         14.95    B_f = 2 Hz
+FLL_BIT_K2  as FLL_K2                         5601     B_f = 2 Hz
+=========== ================================= ======== ================
 
-The reset coefficients give the closed loop s^3 + 2.4 w_p s^2 + 1.1 w_p^2 s
-+ w_p^3, whose complex poles have a damping of 0.215, so the loop rings for
-several hundred milliseconds after a pull-in. Where the filter frequency
-must settle quickly, as before a sleep (Section 9.6), software can program
-a better-damped form such as s^3 + 2 w s^2 + 2 w^2 s + w^3, with PLL_K2 =
-2 x w^2 x T x S_F and PLL_K3 = 2 x w x S_F.
-
-Because u and N x A scale with the interval, the bandwidths hold in hertz
-when the interval becomes the bit. B_p x N x T should then stay under
-about 0.1, so PLL_K1 to PLL_K3 are normally lowered before BIT_UPDATE is
-set.
+The formulas hold in hertz for every N, because u and N x A scale with the
+interval. The reset bandwidth of 15 Hz keeps the PLL above the 10 Hz FLL,
+which it must be for the phase lock detector to declare lock and end the
+FLL assist (Section 7.6). A bit interval should keep B_p x N x T at or
+below 0.1 and B_f x N x T well below it, because the loop is updated only
+once per bit and the FLL value of a 20 ms interval is ambiguous beyond
+plus and minus 12.5 Hz. The bit set is reset to B_p = 5 Hz and B_f = 2 Hz,
+which gives B_p x N x T = 0.1 for GPS and 0.01 for SBAS, so the reset
+state is a stable loop with BIT_UPDATE = 1. The bit set applies to SBAS
+bit intervals too.
 
 7.5 Code loop
 -------------
@@ -842,7 +856,7 @@ dump's own F_d otherwise).
 7.7.2 Loop registers
 ^^^^^^^^^^^^^^^^^^^^
 
-The registers LOOP_CTRL to CLOCK_THR (Section 10.2) are common to all
+The registers LOOP_CTRL to FLL_BIT_K2 (Section 10.2) are common to all
 channels. A write applies to every dump whose epoch lies in the block
 being filled at the time of the write or later. A dump from up to D
 blocks earlier may be handled with either value, so software changes
@@ -2544,9 +2558,9 @@ Offset  Name              Type Reset       Fields
 0x400   LOOP_CTRL         RW   0x00060501  [0] FLL_EN [1] DLL_ORDER2
                                            [2] BIT_UPDATE [11:8] LOCK_SHIFT
                                            [19:16] CN0_LOG
-0x404   PLL_K1            RW   0x000DEAC9  [15:0] M [20:16] S (Section 7.4)
-0x408   PLL_K2            RW   0x0007D30D  as PLL_K1
-0x40C   PLL_K3            RW   0x0000BC25  as PLL_K1
+0x404   PLL_K1            RW   0x000DC3E1  [15:0] M [20:16] S (Section 7.4)
+0x408   PLL_K2            RW   0x0006AA09  as PLL_K1
+0x40C   PLL_K3            RW   0x0000939A  as PLL_K1
 0x410   FLL_K1            RW   0x0007BAD4  as PLL_K1
 0x414   FLL_K2            RW   0x0001DACE  as PLL_K1
 0x418   DLL_K1            RW   0x00038333  as PLL_K1 (Section 7.5)
@@ -2554,6 +2568,11 @@ Offset  Name              Type Reset       Fields
 0x420   CODE_AID          RW   0x000AAA39  as PLL_K1
 0x424   PLOCK_THR         RW   0x004D0080  [7:0] ON [23:16] OFF (Section 7.6)
 0x428   CLOCK_THR         RW   0x019A0300  [11:0] ON [27:16] OFF
+0x42C   PLL_BIT_K1        RW   0x0012E828  as PLL_K1 (bit intervals)
+0x430   PLL_BIT_K2        RW   0x00099724  as PLL_K1
+0x434   PLL_BIT_K3        RW   0x0002C4CD  as PLL_K1
+0x438   FLL_BIT_K1        RW   0x000CEF24  as PLL_K1
+0x43C   FLL_BIT_K2        RW   0x0003AF0B  as PLL_K1
 0x440   BSYNC_CFG         RW   0x00000408  [5:0] COUNT [13:8] MARGIN
                                            [16] PLOCK_REQ
 0x444   LOSS_CFG          RW   0x00641900  [15:0] CN0_MIN [31:16] COUNT
