@@ -317,7 +317,7 @@ package mnm_pkg;
     logic [15:0] mantissa;
   } loop_coef_t;
 
-  // Loop registers 0x400 to 0x428, common to every channel
+  // Loop registers 0x400 to 0x43C, common to every channel
   typedef struct packed {
     logic        fll_enable;
     logic        dll_order2;
@@ -336,18 +336,24 @@ package mnm_pkg;
     logic [7:0]  phase_lock_off;
     logic [11:0] code_lock_on;
     logic [11:0] code_lock_off;
+    loop_coef_t  pll_bit_k1;
+    loop_coef_t  pll_bit_k2;
+    loop_coef_t  pll_bit_k3;
+    loop_coef_t  fll_bit_k1;
+    loop_coef_t  fll_bit_k2;
   } loop_cfg_t;
 
-  // Register reset values: FLL 10 Hz, PLL 15 Hz, first-order DLL 1 Hz
+  // Register reset values: FLL 10 Hz, PLL 15 Hz, first-order DLL 1 Hz, and
+  // for bit intervals FLL 2 Hz and PLL 5 Hz
   localparam loop_cfg_t LOOP_CFG_RESET = '{
       fll_enable: 1'b1,
       dll_order2: 1'b0,
       bit_update: 1'b0,
       lock_shift: 4'd5,
       cn0_log: 4'd6,
-      pll_k1: '{shift: 5'd13, mantissa: 16'd60105},
-      pll_k2: '{shift: 5'd7, mantissa: 16'd54029},
-      pll_k3: '{shift: 5'd0, mantissa: 16'd48165},
+      pll_k1: '{shift: 5'd13, mantissa: 16'd50145},
+      pll_k2: '{shift: 5'd6, mantissa: 16'd43529},
+      pll_k3: '{shift: 5'd0, mantissa: 16'd37786},
       fll_k1: '{shift: 5'd7, mantissa: 16'd47828},
       fll_k2: '{shift: 5'd1, mantissa: 16'd56014},
       dll_k1: '{shift: 5'd3, mantissa: 16'd33587},
@@ -356,7 +362,12 @@ package mnm_pkg;
       phase_lock_on: 8'd128,
       phase_lock_off: 8'd77,
       code_lock_on: 12'd768,
-      code_lock_off: 12'd410
+      code_lock_off: 12'd410,
+      pll_bit_k1: '{shift: 5'd18, mantissa: 16'd59432},
+      pll_bit_k2: '{shift: 5'd9, mantissa: 16'd38692},
+      pll_bit_k3: '{shift: 5'd2, mantissa: 16'd50381},
+      fll_bit_k1: '{shift: 5'd12, mantissa: 16'd61220},
+      fll_bit_k2: '{shift: 5'd3, mantissa: 16'd44811}
   };
 
   // ---------------------------------------------------------------------------

@@ -56,6 +56,11 @@ module mnm_host_loop_regs
           loop_q.code_lock_on  <= pwdata[11:0];
           loop_q.code_lock_off <= pwdata[27:16];
         end
+        REG_PLL_BIT_K1: loop_q.pll_bit_k1 <= coef(pwdata[20:0]);
+        REG_PLL_BIT_K2: loop_q.pll_bit_k2 <= coef(pwdata[20:0]);
+        REG_PLL_BIT_K3: loop_q.pll_bit_k3 <= coef(pwdata[20:0]);
+        REG_FLL_BIT_K1: loop_q.fll_bit_k1 <= coef(pwdata[20:0]);
+        REG_FLL_BIT_K2: loop_q.fll_bit_k2 <= coef(pwdata[20:0]);
         default: ;
       endcase
     end
@@ -168,6 +173,11 @@ module mnm_host_loop_regs
       REG_CODE_AID: read_value = coef_word(loop_q.code_aid);
       REG_PLOCK_THR: read_value = {8'd0, loop_q.phase_lock_off, 8'd0, loop_q.phase_lock_on};
       REG_CLOCK_THR: read_value = {4'd0, loop_q.code_lock_off, 4'd0, loop_q.code_lock_on};
+      REG_PLL_BIT_K1: read_value = coef_word(loop_q.pll_bit_k1);
+      REG_PLL_BIT_K2: read_value = coef_word(loop_q.pll_bit_k2);
+      REG_PLL_BIT_K3: read_value = coef_word(loop_q.pll_bit_k3);
+      REG_FLL_BIT_K1: read_value = coef_word(loop_q.fll_bit_k1);
+      REG_FLL_BIT_K2: read_value = coef_word(loop_q.fll_bit_k2);
       REG_BSYNC_CFG: begin
         read_value = {
           15'd0, cfg_q.bsync_plock_req, 2'd0, cfg_q.bsync_margin, 2'd0, cfg_q.bsync_count

@@ -179,13 +179,14 @@ module mnm_loop_filter
     endcase
   end
 
+  // A dump that closes a bit interval takes the carrier gains of the bit set
   always_comb begin
     unique case (filter_coef_e'(uop.imm))
-      COEF_PLL_K1:   coef = dp_operands.cfg.pll_k1;
-      COEF_PLL_K2:   coef = dp_operands.cfg.pll_k2;
-      COEF_PLL_K3:   coef = dp_operands.cfg.pll_k3;
-      COEF_FLL_K1:   coef = dp_operands.cfg.fll_k1;
-      COEF_FLL_K2:   coef = dp_operands.cfg.fll_k2;
+      COEF_PLL_K1:   coef = bit_close_q ? dp_operands.cfg.pll_bit_k1 : dp_operands.cfg.pll_k1;
+      COEF_PLL_K2:   coef = bit_close_q ? dp_operands.cfg.pll_bit_k2 : dp_operands.cfg.pll_k2;
+      COEF_PLL_K3:   coef = bit_close_q ? dp_operands.cfg.pll_bit_k3 : dp_operands.cfg.pll_k3;
+      COEF_FLL_K1:   coef = bit_close_q ? dp_operands.cfg.fll_bit_k1 : dp_operands.cfg.fll_k1;
+      COEF_FLL_K2:   coef = bit_close_q ? dp_operands.cfg.fll_bit_k2 : dp_operands.cfg.fll_k2;
       COEF_DLL_K1:   coef = dp_operands.cfg.dll_k1;
       COEF_DLL_K2:   coef = dp_operands.cfg.dll_k2;
       COEF_CODE_AID: coef = dp_operands.cfg.code_aid;

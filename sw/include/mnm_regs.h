@@ -116,6 +116,11 @@
 #define MNM_REG_CODE_AID                     0x420u
 #define MNM_REG_PLOCK_THR                    0x424u
 #define MNM_REG_CLOCK_THR                    0x428u
+#define MNM_REG_PLL_BIT_K1                   0x42Cu
+#define MNM_REG_PLL_BIT_K2                   0x430u
+#define MNM_REG_PLL_BIT_K3                   0x434u
+#define MNM_REG_FLL_BIT_K1                   0x438u
+#define MNM_REG_FLL_BIT_K2                   0x43Cu
 
 #define MNM_REG_BSYNC_CFG                    0x440u
 #define MNM_REG_LOSS_CFG                     0x444u
@@ -429,7 +434,7 @@
 #define MNM_LOOP_CTRL_CN0_LOG_SHIFT          16u
 #define MNM_LOOP_CTRL_CN0_LOG_MASK           0x000F0000u
 
-/* PLL_K1 to CODE_AID */
+/* PLL_K1 to CODE_AID, PLL_BIT_K1 to FLL_BIT_K2 */
 #define MNM_LOOP_COEF_M_SHIFT                0u
 #define MNM_LOOP_COEF_M_MASK                 0x0000FFFFu
 #define MNM_LOOP_COEF_S_SHIFT                16u

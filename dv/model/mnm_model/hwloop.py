@@ -23,17 +23,22 @@ ACC_NAMES = trk.ACC_NAMES
 
 # Register name, offset and reset value
 LOOP_REGISTERS = {
-    "LOOP_CTRL": (0x400, 0x00060501),
-    "PLL_K1":    (0x404, 0x000DEAC9),
-    "PLL_K2":    (0x408, 0x0007D30D),
-    "PLL_K3":    (0x40C, 0x0000BC25),
-    "FLL_K1":    (0x410, 0x0007BAD4),
-    "FLL_K2":    (0x414, 0x0001DACE),
-    "DLL_K1":    (0x418, 0x00038333),
-    "DLL_K2":    (0x41C, 0x000EEF24),
-    "CODE_AID":  (0x420, 0x000AAA39),
-    "PLOCK_THR": (0x424, 0x004D0080),
-    "CLOCK_THR": (0x428, 0x019A0300),
+    "LOOP_CTRL":       (0x400, 0x00060501),
+    "PLL_K1":          (0x404, 0x000DC3E1),
+    "PLL_K2":          (0x408, 0x0006AA09),
+    "PLL_K3":          (0x40C, 0x0000939A),
+    "FLL_K1":          (0x410, 0x0007BAD4),
+    "FLL_K2":          (0x414, 0x0001DACE),
+    "DLL_K1":          (0x418, 0x00038333),
+    "DLL_K2":          (0x41C, 0x000EEF24),
+    "CODE_AID":        (0x420, 0x000AAA39),
+    "PLOCK_THR":       (0x424, 0x004D0080),
+    "CLOCK_THR":       (0x428, 0x019A0300),
+    "PLL_BIT_K1":      (0x42C, 0x0012E828),
+    "PLL_BIT_K2":      (0x430, 0x00099724),
+    "PLL_BIT_K3":      (0x434, 0x0002C4CD),
+    "FLL_BIT_K1":      (0x438, 0x000CEF24),
+    "FLL_BIT_K2":      (0x43C, 0x0003AF0B),
     "BSYNC_CFG":       (0x440, 0x00000408),
     "LOSS_CFG":        (0x444, 0x00641900),
     "REACQ_STEP":      (0x448, 0x00100400),
@@ -96,6 +101,11 @@ class LoopConfig:
     pll_k3: Coefficient
     fll_k1: Coefficient
     fll_k2: Coefficient
+    pll_bit_k1: Coefficient
+    pll_bit_k2: Coefficient
+    pll_bit_k3: Coefficient
+    fll_bit_k1: Coefficient
+    fll_bit_k2: Coefficient
     dll_k1: Coefficient
     dll_k2: Coefficient
     code_aid: Coefficient
@@ -117,6 +127,13 @@ class LoopConfig:
     reacq_coarse: int = 0x200
     reacq_fine: int = 0x200
     registers: dict = None
+
+    def carrier_gains(self, length):
+        """PLL_K1 to FLL_K2 for an interval of length code periods, from the
+        bit set for every interval longer than one."""
+        if length > 1:
+            return self.pll_bit_k1, self.pll_bit_k2, self.pll_bit_k3, self.fll_bit_k1, self.fll_bit_k2
+        return self.pll_k1, self.pll_k2, self.pll_k3, self.fll_k1, self.fll_k2
 
     @classmethod
     def from_registers(cls, values=None):
@@ -145,6 +162,11 @@ class LoopConfig:
             pll_k3=Coefficient.from_register(regs["PLL_K3"]),
             fll_k1=Coefficient.from_register(regs["FLL_K1"]),
             fll_k2=Coefficient.from_register(regs["FLL_K2"]),
+            pll_bit_k1=Coefficient.from_register(regs["PLL_BIT_K1"]),
+            pll_bit_k2=Coefficient.from_register(regs["PLL_BIT_K2"]),
+            pll_bit_k3=Coefficient.from_register(regs["PLL_BIT_K3"]),
+            fll_bit_k1=Coefficient.from_register(regs["FLL_BIT_K1"]),
+            fll_bit_k2=Coefficient.from_register(regs["FLL_BIT_K2"]),
             dll_k1=Coefficient.from_register(regs["DLL_K1"]),
             dll_k2=Coefficient.from_register(regs["DLL_K2"]),
             code_aid=Coefficient.from_register(regs["CODE_AID"]),
@@ -180,21 +202,24 @@ def coefficient_register(value):
     return Coefficient(min(mantissa, 0xFFFF), shift).register()
 
 
-def bandwidth_registers(pll_hz=15.0, fll_hz=10.0, dll_hz=1.0, dll_order2=False, period_s=1.0e-3):
-    """Coefficient registers for the noise bandwidths of the loop filters."""
+def bandwidth_registers(pll_hz=15.0, fll_hz=10.0, dll_hz=1.0, dll_order2=False, pll_bit_hz=5.0, fll_bit_hz=2.0,
+                        period_s=1.0e-3):
+    """Coefficient registers for the noise bandwidths of the loop filters.
+    The PLL closes as s^3 + 2 w s^2 + 2 w^2 s + w^3, whose noise bandwidth
+    is 5 w / 6."""
     scale = 2.0**32 / 4.092e6
-    w_p = pll_hz / 0.7845
-    w_f = fll_hz / 0.53
     w_d = dll_hz / 0.53
-    values = {
-        "PLL_K1": w_p**3 * period_s**2 * scale,
-        "PLL_K2": 1.1 * w_p**2 * period_s * scale,
-        "PLL_K3": 2.4 * w_p * scale,
-        "FLL_K1": w_f**2 * period_s * scale,
-        "FLL_K2": math.sqrt(2.0) * w_f * scale,
-        "DLL_K1": (math.sqrt(2.0) * w_d if dll_order2 else 4.0 * dll_hz) * scale,
-        "DLL_K2": w_d**2 * period_s * scale,
-    }
+    values = {}
+    for suffix, pll, fll in (("", pll_hz, fll_hz), ("_BIT", pll_bit_hz, fll_bit_hz)):
+        w_p = 1.2 * pll
+        w_f = fll / 0.53
+        values[f"PLL{suffix}_K1"] = w_p**3 * period_s**2 * scale
+        values[f"PLL{suffix}_K2"] = 2.0 * w_p**2 * period_s * scale
+        values[f"PLL{suffix}_K3"] = 2.0 * w_p * scale
+        values[f"FLL{suffix}_K1"] = w_f**2 * period_s * scale
+        values[f"FLL{suffix}_K2"] = math.sqrt(2.0) * w_f * scale
+    values["DLL_K1"] = (math.sqrt(2.0) * w_d if dll_order2 else 4.0 * dll_hz) * scale
+    values["DLL_K2"] = w_d**2 * period_s * scale
     return {name: coefficient_register(value) for name, value in values.items()}
 
 
@@ -489,13 +514,14 @@ class LoopUnit:
         u = length * interval.e_p
         assist = config.fll_enable and not phase_lock_before
         e_f = interval.e_f if assist else 0
+        pll_k1, pll_k2, pll_k3, fll_k1, fll_k2 = config.carrier_gains(length)
 
         # Carrier
-        a = state.a + config.pll_k1(u) + (config.fll_k1(e_f) if assist else 0)
+        a = state.a + pll_k1(u) + (fll_k1(e_f) if assist else 0)
         state.a = signed(a, 32)
-        b = state.b + length * state.a + config.pll_k2(u) + (config.fll_k2(e_f) if assist else 0)
+        b = state.b + length * state.a + pll_k2(u) + (fll_k2(e_f) if assist else 0)
         state.b = signed(b, 48)
-        carr_freq = ((state.b + config.pll_k3(interval.e_p)) & MASK48) >> 16
+        carr_freq = ((state.b + pll_k3(interval.e_p)) & MASK48) >> 16
 
         # Code
         v = length * interval.e_d
@@ -902,9 +928,10 @@ class FloatLoop(LoopUnit):
         u = length * interval.e_p
         assist = config.fll_enable and not phase_lock_before
         e_f = interval.e_f if assist else 0.0
-        state.a += config.pll_k1.value * u + config.fll_k1.value * e_f
-        state.b += length * state.a + config.pll_k2.value * u + config.fll_k2.value * e_f
-        carr_freq = (state.b + config.pll_k3.value * interval.e_p) / 65536.0
+        pll_k1, pll_k2, pll_k3, fll_k1, fll_k2 = config.carrier_gains(length)
+        state.a += pll_k1.value * u + fll_k1.value * e_f
+        state.b += length * state.a + pll_k2.value * u + fll_k2.value * e_f
+        carr_freq = (state.b + pll_k3.value * interval.e_p) / 65536.0
         v = length * interval.e_d
         if config.dll_order2:
             state.c += config.dll_k2.value * v

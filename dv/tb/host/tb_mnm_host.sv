@@ -157,9 +157,9 @@ module tb_mnm_host;
       '{12'h334, 0},
       '{12'h338, 0},
       '{12'h400, 32'h00060501},
-      '{12'h404, 32'h000DEAC9},
-      '{12'h408, 32'h0007D30D},
-      '{12'h40C, 32'h0000BC25},
+      '{12'h404, 32'h000DC3E1},
+      '{12'h408, 32'h0006AA09},
+      '{12'h40C, 32'h0000939A},
       '{12'h410, 32'h0007BAD4},
       '{12'h414, 32'h0001DACE},
       '{12'h418, 32'h00038333},
@@ -167,6 +167,11 @@ module tb_mnm_host;
       '{12'h420, 32'h000AAA39},
       '{12'h424, 32'h004D0080},
       '{12'h428, 32'h019A0300},
+      '{12'h42C, 32'h0012E828},
+      '{12'h430, 32'h00099724},
+      '{12'h434, 32'h0002C4CD},
+      '{12'h438, 32'h000CEF24},
+      '{12'h43C, 32'h0003AF0B},
       '{12'h440, 32'h00000408},
       '{12'h444, 32'h00641900},
       '{12'h448, 32'h00100400},
@@ -193,8 +198,6 @@ module tb_mnm_host;
       12'h31C,
       12'h33C,
       12'h340,
-      12'h42C,
-      12'h43C,
       12'h45C,
       12'h480,
       12'hFFC
@@ -243,6 +246,11 @@ module tb_mnm_host;
       '{12'h420, 32'h001FFFFF},
       '{12'h424, 32'h00FF00FF},
       '{12'h428, 32'h0FFF0FFF},
+      '{12'h42C, 32'h001FFFFF},
+      '{12'h430, 32'h001FFFFF},
+      '{12'h434, 32'h001FFFFF},
+      '{12'h438, 32'h001FFFFF},
+      '{12'h43C, 32'h001FFFFF},
       '{12'h440, 32'h00013F3F},
       '{12'h444, 32'hFFFFFFFF},
       '{12'h448, 32'hFFFFFFFF},
@@ -920,6 +928,15 @@ module tb_mnm_host;
     reg_write(12'h404, 32'hFFE1_2345);
     expect_eq("PLL_K1.S", 32'(host_loop_cfg.pll_k1.shift), 1);
     expect_eq("PLL_K1.M", 32'(host_loop_cfg.pll_k1.mantissa), 32'h2345);
+    reg_write(12'h42C, 32'h0013_0101);
+    expect_eq("PLL_BIT_K1.S", 32'(host_loop_cfg.pll_bit_k1.shift), 32'h13);
+    expect_eq("PLL_BIT_K1.M", 32'(host_loop_cfg.pll_bit_k1.mantissa), 32'h0101);
+    expect_eq("PLL_K1.M beside PLL_BIT_K1", 32'(host_loop_cfg.pll_k1.mantissa), 32'h2345);
+    reg_write(12'h414, 32'h0002_1234);
+    reg_write(12'h43C, 32'h0004_BEEF);
+    expect_eq("FLL_BIT_K2.S", 32'(host_loop_cfg.fll_bit_k2.shift), 4);
+    expect_eq("FLL_BIT_K2.M", 32'(host_loop_cfg.fll_bit_k2.mantissa), 32'hBEEF);
+    expect_eq("FLL_K2.M beside FLL_BIT_K2", 32'(host_loop_cfg.fll_k2.mantissa), 32'h1234);
     reg_write(12'h428, 32'h0123_0456);
     expect_eq("CLOCK_THR.ON", 32'(host_loop_cfg.code_lock_on), 32'h456);
     expect_eq("CLOCK_THR.OFF", 32'(host_loop_cfg.code_lock_off), 32'h123);

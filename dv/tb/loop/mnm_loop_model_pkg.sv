@@ -124,8 +124,8 @@ package mnm_loop_model_pkg;
     bit     bit_update;
     int     lock_shift;
     int     cn0_log;
-    longint mantissa[8];
-    int     shift[8];
+    longint mantissa[13];
+    int     shift[13];
     longint phase_on;
     longint phase_off;
     longint code_on;
@@ -140,7 +140,12 @@ package mnm_loop_model_pkg;
     K_FLL2 = 4,
     K_DLL1 = 5,
     K_DLL2 = 6,
-    K_AID  = 7
+    K_AID  = 7,
+    K_PLL_BIT1 = 8,
+    K_PLL_BIT2 = 9,
+    K_PLL_BIT3 = 10,
+    K_FLL_BIT1 = 11,
+    K_FLL_BIT2 = 12
   } coef_index_e;
 
   typedef struct {
@@ -181,12 +186,13 @@ package mnm_loop_model_pkg;
     longint bit_sums[6];
   } channel_loop_t;
 
-  // Reset values of LOOP_CTRL to CLOCK_THR
+  // Reset values of LOOP_CTRL to FLL_BIT_K2
   function automatic loop_config_t reset_config();
     loop_config_t settings;
-    logic [31:0] words[8];
-    words               = '{32'h000DEAC9, 32'h0007D30D, 32'h0000BC25, 32'h0007BAD4, 32'h0001DACE,
-                            32'h00038333, 32'h000EEF24, 32'h000AAA39};
+    logic [31:0] words[13];
+    words               = '{32'h000DC3E1, 32'h0006AA09, 32'h0000939A, 32'h0007BAD4, 32'h0001DACE,
+                            32'h00038333, 32'h000EEF24, 32'h000AAA39, 32'h0012E828, 32'h00099724,
+                            32'h0002C4CD, 32'h000CEF24, 32'h0003AF0B};
     settings.fll_enable   = 1'b1;
     settings.dll_order2   = 1'b0;
     settings.bit_update   = 1'b0;
@@ -263,7 +269,7 @@ package mnm_loop_model_pkg;
       longint raw[6];
       longint inputs[6];
       sums_t  interval;
-      int     periods, shift, count_before;
+      int     periods, shift, count_before, gain_set;
       bit     bit_mode, restart, extend, close;
       disc_t  disc;
 
@@ -391,11 +397,12 @@ package mnm_loop_model_pkg;
       e_f        = disc.fll_valid ? signed16(disc.fll) : 0;
       e_d        = signed16(disc.dll);
       assist     = settings.fll_enable && !phase_before;
-      st.rate    = wrap_bits(st.rate + gain(settings, K_PLL1, periods * e_p)
-                             + (assist ? gain(settings, K_FLL1, e_f) : 0), 32);
-      st.frequency = wrap_bits(st.frequency + periods * st.rate + gain(settings, K_PLL2, periods * e_p)
-                               + (assist ? gain(settings, K_FLL2, e_f) : 0), 48);
-      frequency  = (wrap_bits(st.frequency + gain(settings, K_PLL3, e_p), 48) >>> 16)
+      gain_set   = periods > 1 ? K_PLL_BIT1 : K_PLL1;
+      st.rate    = wrap_bits(st.rate + gain(settings, gain_set, periods * e_p)
+                             + (assist ? gain(settings, gain_set + 3, e_f) : 0), 32);
+      st.frequency = wrap_bits(st.frequency + periods * st.rate + gain(settings, gain_set + 1, periods * e_p)
+                               + (assist ? gain(settings, gain_set + 4, e_f) : 0), 48);
+      frequency  = (wrap_bits(st.frequency + gain(settings, gain_set + 2, e_p), 48) >>> 16)
                    & 64'hFFFF_FFFF;
 
       // Code loop

@@ -76,6 +76,11 @@ module tb_loop;
     value.phase_lock_off = 8'(settings.phase_off);
     value.code_lock_on   = 12'(settings.code_on);
     value.code_lock_off  = 12'(settings.code_off);
+    value.pll_bit_k1     = coef(settings, K_PLL_BIT1);
+    value.pll_bit_k2     = coef(settings, K_PLL_BIT2);
+    value.pll_bit_k3     = coef(settings, K_PLL_BIT3);
+    value.fll_bit_k1     = coef(settings, K_FLL_BIT1);
+    value.fll_bit_k2     = coef(settings, K_FLL_BIT2);
     return value;
   endfunction
 

@@ -387,6 +387,11 @@ module tb_trk_path;
     cfg.phase_lock_off  = phase_threshold[23:16];
     cfg.code_lock_on    = code_threshold[11:0];
     cfg.code_lock_off   = code_threshold[27:16];
+    cfg.pll_bit_k1      = coefficient(12'h42C);
+    cfg.pll_bit_k2      = coefficient(12'h430);
+    cfg.pll_bit_k3      = coefficient(12'h434);
+    cfg.fll_bit_k1      = coefficient(12'h438);
+    cfg.fll_bit_k2      = coefficient(12'h43C);
     return cfg;
   endfunction
 
