@@ -699,10 +699,10 @@ loop as follows:
    new A sign-extended.
 5. F_new = bits [47:16] of (B + PLL_K3(e_p)) modulo 2^48.
 
-In steps 3 to 5 an interval of N = 1 uses PLL_K1, PLL_K2, PLL_K3, FLL_K1
-and FLL_K2. A bit interval (N = 20 or 2, Section 7.3.1) uses PLL_BIT_K1,
-PLL_BIT_K2, PLL_BIT_K3, FLL_BIT_K1 and FLL_BIT_K2 in their place. The
-state A and B carries over unchanged when the set changes.
+The steps above take PLL_K1, PLL_K2, PLL_K3, FLL_K1 and FLL_K2 for an
+interval of N = 1. A bit interval (N = 20 or 2, Section 7.3.1) takes
+PLL_BIT_K1, PLL_BIT_K2, PLL_BIT_K3, FLL_BIT_K1 and FLL_BIT_K2 in their
+place. The loop state carries over unchanged when the set changes.
 
 The FLL thus hands over to the PLL when the phase lock detector declares
 lock, and takes part again when it declares loss of lock, with the
@@ -729,15 +729,49 @@ FLL_BIT_K2  as FLL_K2                         5601     B_f = 2 Hz
 =========== ================================= ======== ================
 
 The formulas hold in hertz for every N, because u and N x A scale with the
-interval. The reset bandwidth of 15 Hz keeps the PLL above the 10 Hz FLL,
-which it must be for the phase lock detector to declare lock and end the
-FLL assist (Section 7.6). A bit interval should keep B_p x N x T at or
+interval. The PLL is reset to 15 Hz for the dynamics that a tracker
+meets (the ramp response below) and to stay wider than the 10 Hz FLL.
+With the steps above, a PLL well below the FLL is held off in phase, the
+phase lock detector does not declare lock and the FLL assist never ends.
+A bit interval should keep B_p x N x T at or
 below 0.1 and B_f x N x T well below it, because the loop is updated only
 once per bit and the FLL value of a 20 ms interval is ambiguous beyond
 plus and minus 12.5 Hz. The bit set is reset to B_p = 5 Hz and B_f = 2 Hz,
 which gives B_p x N x T = 0.1 for GPS and 0.01 for SBAS, so the reset
 state is a stable loop with BIT_UPDATE = 1. The bit set applies to SBAS
 bit intervals too.
+
+The reset gains give the responses below. They were measured by
+``make model`` on the model's fixed-point and floating-point loops, which
+gave the same figures, with a 60 dB-Hz signal without data bits and the
+NCO started off the truth by the step. The PLL runs alone (FLL_EN = 0)
+except in the pull-in.
+
+=================================== ======================================
+Stimulus                            Response
+=================================== ======================================
+150 Hz frequency step with the FLL  phase lock held from 327 ms, carrier
+                                    within 1 Hz from 394 ms
+5 Hz frequency step                 peak phase error 32.5 degrees, within
+                                    1 degree from 489 ms, frequency
+                                    overshoot 1.8 Hz
+10 Hz/s frequency ramp              peak phase error 4.5 degrees, within
+                                    1 degree from 230 ms
+=================================== ======================================
+
+In ``make model`` a channel locked with one-period intervals and then
+switched to BIT_UPDATE = 1, with every other register at reset, keeps
+phase lock for 1.2 s of bit intervals in both loops. Its carrier error
+stays within 4.8 Hz at 35 dB-Hz and within 0.4 Hz at 45 dB-Hz.
+
+Bit sync does not wait for phase lock at reset (BSYNC_CFG.PLOCK_REQ = 0).
+Near 35 dB-Hz it can be found while the FLL is still pulling in, and a
+channel that enters bit intervals then may not pull in, because the FLL
+value of a bit interval aliases beyond 12.5 Hz. Software that sets
+BIT_UPDATE before its channels are locked should therefore set PLOCK_REQ.
+With PLOCK_REQ = 1 and BIT_UPDATE set from the FULL commit, the 35 dB-Hz
+channel of ``make model`` enters bit intervals at 959 ms and then keeps
+phase lock with its carrier error within 0.9 Hz.
 
 7.5 Code loop
 -------------

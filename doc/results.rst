@@ -495,17 +495,16 @@ that under the load of this run.
 A hardware-loop channel is propagated across a sleep with the filter
 rates of its loops (Section 9.6 of the specification), not with the rates
 in force at the stop block, which carry the noise of the PLL and DLL
-proportional terms. The phase-continuity proof programs better-damped PLL
-gains than the reset values, as software would for duty cycling, because
-at the reset gains (damping 0.215) the filter frequency is still 2 Hz off
+proportional terms. The phase-continuity proof runs at the reset PLL
+gains, the third-order Butterworth form with a damping of 0.5. The
+earlier reset form (damping 0.215) left the filter frequency 2 Hz off
 after 500 ms of tracking, which is a half-cycle drift over a 300 ms
-sleep. With the reset gains and 50 ms wake periods the model keeps phase
-lock in only 44 of 68 MEAS records after wake (51 of 68 with the
-stop-block rates). With the third-order Butterworth gains and 50 ms wakes
-two of four channels still slip half a cycle after the third sleep, so
-``top_sleep_proof`` uses those gains and wakes for 150 ms. Duty cycling
-therefore needs settled loops, and the shortest wake period that keeps
-lock is not specified.
+sleep, and with it and 50 ms wake periods the model kept phase lock in
+only 44 of 68 MEAS records after wake (51 of 68 with the stop-block
+rates). With the Butterworth gains and 50 ms wakes two of four channels
+still slip half a cycle after the third sleep, so ``top_sleep_proof``
+wakes for 150 ms. Duty cycling therefore needs settled loops, and the
+shortest wake period that keeps lock is not specified.
 
 Propagation runs on its own serial multiplier and divider in ``mnm_loop``
 (``mnm_loop_prop.sv``, about 400 flops), not on the microprogram's
@@ -515,17 +514,18 @@ propagation answer took at most 151 of its 160 cycles in ``tb_loop``.
 4.2 Loop Behaviour After Pull-In
 --------------------------------
 
-The specified third-order PLL has a damping of about 0.21 and rings for
-about a second after pull-in. With a PLL bandwidth well below the FLL's
-the phase stays 40 to 60 degrees off, phase lock is never declared and
-the FLL never hands over, so software lowers the FLL gains with the PLL
-gains. After an FLL pull-in from the up to 150 Hz that acquisition in
+The reset PLL has a damping of 0.5, and its step and ramp responses are
+given in Section 7.4 of the specification. With a PLL bandwidth well
+below the FLL's the phase stays 40 to 60 degrees off, phase lock is never
+declared and the FLL never hands over, so software lowers the FLL gains
+with the PLL gains. After an FLL pull-in from the up to 150 Hz that acquisition in
 250 Hz bins leaves, the phase lock flag comes and goes for about 0.6 s
 (the model alike), and ``top_trk_hwloop4`` checks the lock flags only from
-650 ms after the FULL commit, a margin taken from a model run. With the
-reset PLL gains, bit-period updates (LOOP_CTRL.BIT_UPDATE) give a loop
-product B x N x T of 0.3, which is likely unstable, and nothing in
-hardware stops software from setting it.
+650 ms after the FULL commit, a margin taken from a model run. Those
+figures were measured with the earlier reset gains (damping 0.215) and
+have not been measured again at the present ones. Bit-period updates
+(LOOP_CTRL.BIT_UPDATE) step the loop with their own coefficient set,
+whose reset values give B x N x T = 0.1.
 
 The MEAS C/N0 reads 1.5 to 5 dB below the C/N0 of the sky, in the model
 and the RTL alike, and no accuracy of the estimate is specified. The

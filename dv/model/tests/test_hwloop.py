@@ -29,10 +29,15 @@ def steady(history, count):
 
 def check_registers():
     config = hwloop.LoopConfig.from_registers()
-    expect(abs(config.pll_k1.value - 7.337) < 0.001 and abs(config.pll_k2.value - 422.1) < 0.1
-           and config.pll_k3.mantissa == 48165 and abs(config.fll_k1.value - 373.7) < 0.1
+    expect(abs(config.pll_k1.value - 6.121) < 0.001 and abs(config.pll_k2.value - 680.1) < 0.1
+           and config.pll_k3.mantissa == 37786 and abs(config.fll_k1.value - 373.7) < 0.1
            and abs(config.dll_k1.value - 4198.4) < 0.1 and abs(config.code_aid.value - 42.556) < 0.001,
            "reset coefficients give the gains of the register table")
+    expect(abs(config.pll_bit_k1.value - 0.2267) < 0.0001 and abs(config.pll_bit_k2.value - 75.57) < 0.01
+           and abs(config.pll_bit_k3.value - 12595) < 0.5 and abs(config.fll_bit_k1.value - 14.95) < 0.01
+           and abs(config.fll_bit_k2.value - 5601) < 0.5, "reset bit set gives the gains of the register table")
+    expect(config.carrier_gains(1)[0] is config.pll_k1 and config.carrier_gains(20)[4] is config.fll_bit_k2
+           and config.carrier_gains(2)[2] is config.pll_bit_k3, "bit intervals of 20 and 2 take the bit set")
     expect(config.fll_enable and not config.dll_order2 and not config.bit_update and config.lock_shift == 5
            and config.cn0_log == 6 and (config.plock_on, config.plock_off) == (128, 77)
            and (config.clock_on, config.clock_off) == (768, 410), "LOOP_CTRL and threshold reset fields")
@@ -41,7 +46,7 @@ def check_registers():
            "bit sync, loss and reacquisition reset fields")
     computed = hwloop.bandwidth_registers()
     expect(all(computed[name] == hwloop.LOOP_REGISTERS[name][1] for name in computed),
-           "reset coefficient words are the formulas at 15, 10 and 1 Hz", computed)
+           "reset coefficient words are the formulas at 15, 10 and 1 Hz, and 5 and 2 Hz for bits", computed)
     expect(hwloop.Coefficient(3, 1)(-1) == -2 and hwloop.Coefficient(3, 1)(1) == 1,
            "coefficient shift rounds toward minus infinity")
     for bad in ({"LOOP_CTRL": 0x00090501}, {"PLOCK_THR": 0x00810080}, {"NO_SUCH": 1}):
@@ -91,11 +96,11 @@ def check_first_steps():
     second = unit.process_dump(make_dump(acc, carr_freq=first.update["carr_freq"], block=564, position=16))
     e_p1 = first.interval.e_p
     e_p, e_f, e_d = second.interval.e_p, second.interval.e_f, second.interval.e_d
-    a = 60105 * e_p1 >> 13
-    b = ((-5000) << 16) + a + (54029 * e_p1 >> 7)
-    a += (60105 * e_p >> 13) + (47828 * e_f >> 7)
-    b += a + (54029 * e_p >> 7) + (56014 * e_f >> 1)
-    carr_freq = ((b + 48165 * e_p) & ((1 << 48) - 1)) >> 16
+    a = 50145 * e_p1 >> 13
+    b = ((-5000) << 16) + a + (43529 * e_p1 >> 6)
+    a += (50145 * e_p >> 13) + (47828 * e_f >> 7)
+    b += a + (43529 * e_p >> 6) + (56014 * e_f >> 1)
+    carr_freq = ((b + 37786 * e_p) & ((1 << 48) - 1)) >> 16
     step = max(-(1 << 25), min((1 << 25) - 1, trk.signed(carr_freq - ((-5000) & 0xFFFFFFFF), 32)))
     code = (((0x40000000 << 16) + (33587 * e_d >> 3) + (43577 * step >> 10)) & ((1 << 48) - 1)) >> 16
     expect(not first.phase_lock and second.interval.fll_valid and e_f != 0 and e_d != 0
@@ -489,11 +494,8 @@ def check_bit_update():
     unit = synthetic.loop_unit()
     history = synthetic.run(channel, unit, 600)
 
-    # Software lowers the bandwidths before it sets BIT_UPDATE. The change
-    # of PLL_K3 steps F, and the loop rings for about a second after it.
-    values = hwloop.bandwidth_registers(pll_hz=5.0, fll_hz=2.0)
-    values["LOOP_CTRL"] = 0x00060505
-    unit.set_config(hwloop.LoopConfig.from_registers(values))
+    # BIT_UPDATE is set with every coefficient at reset
+    unit.set_config(hwloop.LoopConfig.from_registers({"LOOP_CTRL": 0x00060505}))
     history += synthetic.run(channel, unit, 3000)
     sync_index = next(index for index, row in enumerate(history) if row[1].bit_sync)
     after = [index for index, row in enumerate(history) if row[1].update is not None and index > 640]
@@ -506,6 +508,110 @@ def check_bit_update():
     carrier, code, locked = steady(history, 600)
     expect(locked > 0.95 and abs(carrier.mean()) < 0.3, "lock held with bit-period updates",
            (locked, carrier.mean()))
+
+    # The bit set alone steps the filter in a bit interval
+    values = {"LOOP_CTRL": 0x00060505, "PLL_BIT_K1": 0, "PLL_BIT_K2": 0, "PLL_BIT_K3": 0, "FLL_BIT_K1": 0,
+              "FLL_BIT_K2": 0}
+    unit.set_config(hwloop.LoopConfig.from_registers(values))
+    held = synthetic.run(channel, unit, 200)
+    rates = [row[1].update["carr_freq"] for row in held if row[1].update is not None]
+    steps = np.diff(rates)
+    expect(len(rates) == 10 and steps.max() - steps.min() <= 1,
+           "a zero bit set leaves A alone to step F, whatever PLL_K1 to FLL_K2 hold", steps.tolist())
+
+
+def bit_switch_run(seed, cn0, float_loop):
+    """A channel pulled in with one-period intervals for 1 s, then 1.2 s
+    with BIT_UPDATE = 1, all other registers at reset."""
+    channel = synthetic.SyntheticChannel(seed, cn0, 1523.7, synthetic.word(1563.7),
+                                         synthetic.word(1.023e6 + 1523.7 / 1540.0), code_error_chips=0.2,
+                                         phase_cycles=0.3, rate_hz_per_s=RATE, bits=SEED_BITS)
+    unit = synthetic.loop_unit(float_loop=float_loop)
+    before = synthetic.run(channel, unit, 1000)
+    unit.set_config(hwloop.LoopConfig.from_registers({"LOOP_CTRL": 0x00060505}))
+    after = synthetic.run(channel, unit, 1200)
+    return before, after
+
+
+def check_bit_update_reset():
+    for cn0 in (35.0, 45.0):
+        for float_loop in (False, True):
+            name = f"{cn0:.0f} dB-Hz, {'float' if float_loop else 'fixed'}"
+            before, after = bit_switch_run(4, cn0, float_loop)
+            expect(all(row[1].phase_lock for row in before[-200:]), f"phase lock before the switch at {name}")
+            lengths = {row[1].interval.length for row in after[100:] if row[1].interval is not None}
+            locked = np.mean([row[1].phase_lock for row in after])
+            worst = max(abs(row[2]) for row in after)
+            expect(lengths == {20} and locked == 1.0 and worst < 8.0,
+                   f"1.2 s of bit intervals at reset gains keep phase lock, carrier error at most "
+                   f"{worst:.1f} Hz at {name}", (lengths, locked, worst))
+
+
+def check_bit_update_from_commit():
+    # BIT_UPDATE is set before the channel starts, and bit sync waits for
+    # phase lock, so the first bit interval finds the FLL pull-in over
+    channel = synthetic.SyntheticChannel(1, 35.0, 1523.7, synthetic.word(1563.7),
+                                         synthetic.word(1.023e6 + 1523.7 / 1540.0), code_error_chips=0.2,
+                                         phase_cycles=0.3, rate_hz_per_s=RATE, bits=SEED_BITS)
+    unit = synthetic.loop_unit({"LOOP_CTRL": 0x00060505, "BSYNC_CFG": 0x00010408})
+    history = synthetic.run(channel, unit, 2600)
+    start = next((index for index, row in enumerate(history)
+                  if row[1].interval is not None and row[1].interval.length == 20), len(history))
+    after = history[start:]
+    locked = np.mean([row[1].phase_lock for row in after]) if after else 0.0
+    worst = max((abs(row[2]) for row in after), default=math.inf)
+    expect(len(after) > 1000 and locked == 1.0 and worst < 8.0,
+           f"35 dB-Hz with BIT_UPDATE and PLOCK_REQ from the commit: bit intervals from {start} ms keep phase "
+           f"lock, carrier error at most {worst:.1f} Hz", (start, locked, worst))
+
+
+def response_run(error_hz, rate, ms, control, float_loop):
+    """(ms, carrier error in Hz, phase error in cycles, phase lock) of a
+    strong signal without data bits, the NCO started error_hz off."""
+    channel = synthetic.SyntheticChannel(5, 60.0, 1523.7, synthetic.word(1523.7 + error_hz),
+                                         synthetic.word(1.023e6 + 1523.7 / 1540.0), rate_hz_per_s=rate)
+    unit = synthetic.loop_unit({"LOOP_CTRL": control}, float_loop=float_loop)
+    rows = []
+    for index in range(ms):
+        result = unit.process_dump(channel.next_dump())
+        if result.update is not None:
+            channel.apply(result.update)
+        rows.append((index, channel.carrier_error_hz(), channel.true_phase(channel.sample) - channel.nco_phase,
+                     result.phase_lock))
+    return rows
+
+
+def settled(rows, column, limit):
+    """First ms from which the column stays within limit."""
+    return 1 + max((row[0] for row in rows if abs(row[column]) > limit), default=-1)
+
+
+def check_reset_response():
+    for float_loop in (False, True):
+        name = "float" if float_loop else "fixed"
+
+        # FLL pull-in from the residual that acquisition leaves
+        rows = response_run(150.0, 0.0, 1500, 0x00060501, float_loop)
+        lock = 1 + max(row[0] for row in rows if not row[3])
+        within = settled(rows, 1, 1.0)
+        expect(lock < 400 and within < 450,
+               f"150 Hz pull-in: phase lock from {lock} ms, carrier within 1 Hz from {within} ms ({name})",
+               (lock, within))
+
+        # PLL alone on a frequency step and a frequency ramp
+        rows = response_run(5.0, 0.0, 1000, 0x00060500, float_loop)
+        peak = max(abs(row[2]) for row in rows) * 360.0
+        within = settled(rows, 2, 1.0 / 360.0)
+        overshoot = max(row[1] for row in rows)
+        expect(peak < 40.0 and within < 600 and overshoot < 2.5,
+               f"5 Hz step: peak phase error {peak:.1f} deg, within 1 deg from {within} ms, frequency overshoot "
+               f"{overshoot:.2f} Hz ({name})", (peak, within, overshoot))
+        rows = response_run(0.0, 10.0, 1000, 0x00060500, float_loop)
+        peak = max(abs(row[2]) for row in rows) * 360.0
+        within = settled(rows, 2, 1.0 / 360.0)
+        expect(peak < 6.0 and within < 300,
+               f"10 Hz/s ramp: peak phase error {peak:.1f} deg, within 1 deg from {within} ms ({name})",
+               (peak, within))
 
 
 # ------------------------------------------------------------------------------
@@ -676,6 +782,7 @@ def check_disable_write():
 if __name__ == "__main__":
     run([check_registers, check_log_and_cn0, check_first_steps, check_update_application, check_bit_sync_rules, check_loss_rules,
          check_bits_with_loss, check_meas_status, check_pull_in, check_float_agreement, check_cn0_estimate,
-         check_loss_of_lock, check_bit_update, check_bits_on_sky, check_accuracy_on_sky, check_expected_records,
+         check_loss_of_lock, check_bit_update, check_bit_update_reset, check_bit_update_from_commit,
+         check_reset_response, check_bits_on_sky, check_accuracy_on_sky, check_expected_records,
          check_loss_on_sky, check_disable_write])
     sys.exit(finish())
