@@ -160,7 +160,8 @@ def main():
 
     benches = run_tests.read_benches(run_tests.Path(ROOT) / "dv" / "tests" / "benches")
     build = run_tests.Path(ROOT) / "build" / "tests"
-    binary, message = run_tests.build_bench(run_tests.Path(ROOT), build, "tb_trk_path", benches["tb_trk_path"])
+    binary, message = run_tests.build_bench(run_tests.Path(ROOT), build, "tb_trk_path", benches["tb_trk_path"],
+                                            run_tests.Jobserver(args.jobs))
     print(f"bench tb_trk_path: {message}", flush=True)
     if binary is None:
         print("FAIL tracking accuracy: the bench did not build")
