@@ -729,17 +729,16 @@ FLL_BIT_K2  as FLL_K2                         5601     B_f = 2 Hz
 =========== ================================= ======== ================
 
 The formulas hold in hertz for every N, because u and N x A scale with the
-interval. The PLL is reset to 15 Hz for the dynamics that a tracker
-meets (the ramp response below) and to stay wider than the 10 Hz FLL.
-With the steps above, a PLL well below the FLL is held off in phase, the
-phase lock detector does not declare lock and the FLL assist never ends.
-A bit interval should keep B_p x N x T at or
-below 0.1 and B_f x N x T well below it, because the loop is updated only
-once per bit and the FLL value of a 20 ms interval is ambiguous beyond
-plus and minus 12.5 Hz. The bit set is reset to B_p = 5 Hz and B_f = 2 Hz,
-which gives B_p x N x T = 0.1 for GPS and 0.01 for SBAS, so the reset
-state is a stable loop with BIT_UPDATE = 1. The bit set applies to SBAS
-bit intervals too.
+interval. The PLL is reset to 15 Hz for the dynamics that a tracker meets
+(the ramp response below) and to stay wider than the 10 Hz FLL. With the
+steps above, a PLL well below the FLL is held off in phase, the phase lock
+detector does not declare lock and the FLL assist never ends. A bit
+interval should keep B_p x N x T at or below 0.1 and B_f x N x T well
+below it, because the loop is updated only once per bit and the FLL value
+of a 20 ms interval is ambiguous beyond plus and minus 12.5 Hz. The bit
+set is reset to B_p = 5 Hz and B_f = 2 Hz, which gives B_p x N x T = 0.1
+for GPS and 0.01 for SBAS, so the loop at reset stays stable with
+BIT_UPDATE = 1. The bit set applies to SBAS bit intervals too.
 
 The reset gains give the responses below. They were measured by
 ``make model`` on the model's fixed-point and floating-point loops, which
