@@ -592,12 +592,13 @@ sample), and is then processed like any other dump:
 ========================== ================================================
 State                      Value at the first dump of a generation
 ========================== ================================================
-A, C                       0
+A, A_F, C                  0
 B                          F_d x 2^16 (F_d taken as signed)
 F0, V0                     F_d, V_d
 previous prompt            none, so FLL_VALID is 0
 lock filters               set from this dump (Section 7.6)
 PHASE_LOCK, CODE_LOCK      0
+hold count H               64, so the FLL assists from the first interval
 C/N0 window, C/N0          empty, 0
 bit sums                   none
 ========================== ================================================
@@ -681,27 +682,46 @@ term of coefficient K on a signed integer x is
     K(x) = (M x x) >>> S,
 
 formed exactly and rounded toward minus infinity by the shift. The state
-of a channel is A, the frequency step per code period (32 bits, signed),
-and B, the filter frequency (48 bits, signed), both in units of 2^-16
-carrier LSB (Section 1.2). With e_p the PLL value, e_f the FLL value (0
-when FLL_VALID is 0) and N the interval length, an interval steps the
-loop as follows:
+of a channel is A, the PLL frequency step per code period (32 bits,
+signed), A_F, the FLL frequency step per code period (32 bits, signed),
+and B, the filter frequency (48 bits, signed), all in units of 2^-16
+carrier LSB (Section 1.2). With e_p the PLL value, e_f the FLL value, F_d
+the carrier frequency that the dump closing the interval carries and N
+the interval length, an interval steps the loop as follows:
 
 1. u = N x e_p.
-2. The FLL assists when LOOP_CTRL.FLL_EN = 1 and the PHASE_LOCK flag
-   that the channel's previous dump left is 0 (the flag itself, not the
-   delayed status of Section 7.7.1). Set g = 1 then, g = 0 otherwise.
-3. A = A + PLL_K1(u) + g x FLL_K1(e_f), modulo 2^32.
-4. B = B + N x A + PLL_K2(u) + g x FLL_K2(e_f), modulo 2^48, using the
-   new A sign-extended.
-5. F_new = bits [47:16] of (B + PLL_K3(e_p)) modulo 2^48.
+2. The FLL assists (g = 1) when LOOP_CTRL.FLL_EN = 1 and the hold count H
+   that the channel's previous dump left is 64 (Section 7.6), and g = 0
+   otherwise.
+3. h = F_d - bits [47:16] of B (as the previous interval left it), as a
+   signed 32-bit value (modulo 2^32), clamped to -2^20 to 2^20 - 1.
+4. e_g = e_f + N x ((h x 4092) >>> 16) when FLL_VALID is 1, and e_g = 0
+   when it is 0.
+5. A = A + PLL_K1(u), modulo 2^32.
+6. A_F = A_F + FLL_K1(e_g), modulo 2^32, when g = 1, and A_F = 0 when
+   g = 0.
+7. B = B + N x (A + A_F) + PLL_K2(u) + g x FLL_K2(e_g), modulo 2^48, with
+   the new A and A_F sign-extended and summed exactly.
+8. F_new = bits [47:16] of (B + PLL_K3(e_p)) modulo 2^48.
 
-The FLL thus hands over to the PLL when the phase lock detector declares
-lock, and takes part again when it declares loss of lock, with the
-hysteresis of Section 7.6. For a noise bandwidth B_p of the PLL and B_f
-of the FLL, the coefficients are the following, with S_F = 2^32 /
-4.092 MHz (carrier LSB per Hz), T = 1 ms, w_p = B_p / 0.7845 and
-w_f = B_f / 0.53 (rad/s):
+The FLL value measures the carrier against the NCO, which the PLL's
+proportional term holds away from B while it turns the phase. Step 4 adds
+that offset back (h carrier LSB over 4092 samples), so the FLL acts on the
+error of B and does not resist the PLL. Without it, a PLL narrower than
+the FLL is held 40 to 60 degrees off for seconds and lock is not declared.
+The FLL keeps its frequency step in A_F and drops it when it stops,
+because at 35 dB-Hz the step it has gathered can be wrong by a few hundred
+Hz/s, more than a narrow PLL can take over.
+
+The FLL hands over to the PLL when the phase lock detector declares lock,
+and takes part again only after the flag has stayed clear for 64 dumps.
+A short loss of the flag from detector noise at low C/N0 therefore leaves
+the PLL alone, because the FLL's first steps would break a lock that still
+holds.
+
+For a noise bandwidth B_p of the PLL and B_f of the FLL, the coefficients
+are the following, with S_F = 2^32 / 4.092 MHz (carrier LSB per Hz),
+T = 1 ms, w_p = B_p / 0.7845 and w_f = B_f / 0.53 (rad/s):
 
 ========= ==================================== ======== ================
 Register  Value                                Reset    Reset meaning
@@ -724,6 +744,37 @@ Because u and N x A scale with the interval, the bandwidths hold in hertz
 when the interval becomes the bit. B_p x N x T should then stay under
 about 0.1, so PLL_K1 to PLL_K3 are normally lowered before BIT_UPDATE is
 set.
+
+7.4.1 Pull-in time
+^^^^^^^^^^^^^^^^^^
+
+After a FULL commit of a hardware-loop channel the FLL pulls the carrier
+in and hands over to the PLL. The time to phase lock is bounded under the
+following conditions:
+
+* one-period intervals (LOOP_CTRL.BIT_UPDATE = 0), with FLL_EN, FLL_K1,
+  FLL_K2, LOCK_SHIFT and PLOCK_THR at their reset values;
+* PLL gains of the reset form with B_p = 15 Hz, or of the better-damped
+  form above with w from 6 to 18 rad/s (a noise bandwidth of 5 to 15 Hz);
+* a carrier frequency error of at most 150 Hz and a code error of at most
+  0.2 chip at the FULL commit, and a Doppler rate of at most 0.4 Hz/s.
+
+Times are counted from the start of the block at which the FULL commit
+takes effect (Section 6.5). The bounds are given in the table below.
+
+============== ===============================================================
+Signal C/N0    Phase lock
+============== ===============================================================
+45 dB-Hz and   PHASE_LOCK is 1 after every dump whose epoch is 800 ms or more
+above          after the commit, and the FLL no longer assists (H = 0).
+35 dB-Hz       PHASE_LOCK is 1 after at least one dump whose epoch is 100 ms
+               to 1.5 s after the commit. Detector noise can clear it later
+               for a time, so no bound holds for every dump.
+============== ===============================================================
+
+The first dump of a generation sets the lock filters from its own sums
+(Section 7.6) and can declare phase lock at once. The FLL then stays idle
+until the flag has been clear for 64 dumps, which the bounds include.
 
 7.5 Code loop
 -------------
@@ -787,6 +838,12 @@ PHASE_LOCK   Q_f >= (P_f >>> 8) x PLOCK_THR.ON       Q_f < (P_f >>> 8) x
 CODE_LOCK    P_f >= (N_f >>> 8) x CLOCK_THR.ON       P_f < (N_f >>> 8) x
                                                      CLOCK_THR.OFF
 ============ ======================================= =======================
+
+The hold count H of the channel counts the consecutive dumps that left
+PHASE_LOCK at 0, up to 64. After every dump, H = 0 if the dump left
+PHASE_LOCK at 1, and H = min(64, H + 1) otherwise. It is 64 before the
+first dump of a generation, and it decides whether the FLL assists
+(Section 7.4).
 
 PLOCK_THR.ON and OFF are the normalized estimate (I^2 - Q^2) / (I^2 + Q^2)
 in units of 2^-8, which is cos 2(phase error) less the noise share.
@@ -852,7 +909,7 @@ channel. The fields of LOOP_CTRL are listed below.
 ========== ====== ====== ==================================================
 Field      Bits   Reset  Meaning
 ========== ====== ====== ==================================================
-FLL_EN     0      1      FLL assists the PLL while phase lock is absent
+FLL_EN     0      1      FLL assists the PLL until phase lock (Section 7.4)
 DLL_ORDER2 1      0      second-order DLL (first order when 0)
 BIT_UPDATE 2      0      bit-period intervals once bit sync is found
 LOCK_SHIFT 11:8   5      lock filter shift h
@@ -2277,7 +2334,7 @@ to 7.7 treats it.
 =============================== =============================================
 State                           Across the sleep
 =============================== =============================================
-A, B, C, F0, V0                 kept, so the first interval after wake
+A, A_F, B, C, F0, V0            kept, so the first interval after wake
                                 steps the filters from their values before
                                 the sleep
 previous prompt                 not used, so the first interval after wake
@@ -2289,8 +2346,8 @@ bit sums and k (Section 7.3.1)  discarded, so k = 0 at the first dump after
                                 Section 7.3.1 with the phase of Section
                                 9.8.3
 P_f, Q_f, N_f, PHASE_LOCK,      kept, and updated by the first dump after
-CODE_LOCK                       wake as by any dump, so the hysteresis
-                                carries across the sleep
+CODE_LOCK, H                    wake as by any dump, so the hysteresis
+                                and the FLL hold carry across the sleep
 C/N0 window, S_p, S_n, C/N0     kept, so a window open at the sleep is
                                 completed by the dumps after wake
 loop status (Section 7.7.1)     kept, and a value still waiting for its

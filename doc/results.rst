@@ -515,16 +515,38 @@ propagation answer took at most 151 of its 160 cycles in ``tb_loop``.
 4.2 Loop Behaviour After Pull-In
 --------------------------------
 
-The specified third-order PLL has a damping of about 0.21 and rings for
-about a second after pull-in. With a PLL bandwidth well below the FLL's
-the phase stays 40 to 60 degrees off, phase lock is never declared and
-the FLL never hands over, so software lowers the FLL gains with the PLL
-gains. After an FLL pull-in from the up to 150 Hz that acquisition in
-250 Hz bins leaves, the phase lock flag comes and goes for about 0.6 s
-(the model alike), and ``top_trk_hwloop4`` checks the lock flags only from
-650 ms after the FULL commit, a margin taken from a model run. With the
-reset PLL gains, bit-period updates (LOOP_CTRL.BIT_UPDATE) give a loop
-product B x N x T of 0.3, which is likely unstable, and nothing in
+The FLL hands over to the PLL by the rule of Section 7.4 of the
+specification. Its value is taken against the filter frequency, its
+frequency step is kept apart and dropped at handover, and it takes part
+again only after 64 dumps without phase lock. Under the earlier rule, in
+which the FLL acted on the NCO error into the shared integrators, a PLL
+well below the FLL's bandwidth stayed 40 to 60 degrees off and never
+declared lock, and after a pull-in from 150 Hz the flag came and went for
+about 0.6 s.
+
+``make model`` (``test_handover``) pulls one channel in from a 150 Hz
+residual with a 0.4 Hz/s Doppler rate, with the reset PLL gains and with
+Butterworth gains at 15, 10 and 5 Hz, under the reset FLL gains. The
+results are listed in the table below.
+
+========= ================================================================
+C/N0      Result in ``make model``
+========= ================================================================
+45 dB-Hz  Phase lock held at every dump from 800 ms and the FLL idle,
+          with each of the four PLL settings, in the fixed-point and
+          (reset and 5 Hz gains) the floating-point loop
+35 dB-Hz  Phase lock set between 100 ms and 1.5 s and held at the last
+          dump (1.6 s) with each of the four PLL settings
+========= ================================================================
+
+At 35 dB-Hz the 10 Hz FLL leaves a frequency error of several hertz at
+handover and the lock flag is cleared by detector noise from time to
+time, so the flag can come and go for a second or more before it holds.
+The runs use one fixed seed each, so they show the rule working at each
+setting and do not measure a distribution.
+
+With the reset PLL gains, bit-period updates (LOOP_CTRL.BIT_UPDATE) give a
+loop product B x N x T of 0.3, which is likely unstable, and nothing in
 hardware stops software from setting it.
 
 The MEAS C/N0 reads 1.5 to 5 dB below the C/N0 of the sky, in the model

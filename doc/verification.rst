@@ -31,7 +31,10 @@ state after each sleep. ``make model`` checks the model itself against
 physics and hand-worked values.
 
 The model's own checks (``make model``) compare it with physics: loop
-pull-in, fixed against floating point, C/N0 within 1 dB at 35 and
+pull-in, the time to phase lock of Section 7.4.1 of the specification at
+35 and 45 dB-Hz with PLL gains from 5 Hz to the reset bandwidth, the FLL
+hold after a loss of phase lock, fixed against floating point, C/N0
+within 1 dB at 35 and
 45 dB-Hz, bits equal to the sky's, loss of lock when the signal is
 removed, and every search surface against an FFT correlation. They also
 compare propagation with the engine model stepped sample by sample, the

@@ -15,6 +15,9 @@ MASK32 = (1 << 32) - 1
 MASK48 = (1 << 48) - 1
 UPDATE_DELAY_BLOCKS = 10
 FREQ_STEP_LIMIT = 1 << 25
+FLL_HOLD_DUMPS = 64
+FLL_OFFSET_LIMIT = 1 << 20
+PERIOD_SAMPLES = 4092
 
 MEAS_RING = "meas"
 BIT_RING = "bit"
@@ -304,6 +307,7 @@ def round_shift(value, shift):
 class ChannelLoop:
     generation: int = None
     a: int = 0
+    a_f: int = 0
     b: int = 0
     c: int = 0
     f0: int = 0
@@ -315,6 +319,7 @@ class ChannelLoop:
     n_f: int = 0
     phase_lock: bool = False
     code_lock: bool = False
+    unlocked: int = FLL_HOLD_DUMPS
     cn0_sum_p: int = 0
     cn0_sum_n: int = 0
     cn0_count: int = 0
@@ -384,12 +389,12 @@ class LoopUnit:
             self.host_records(state, dump, result)
 
         # Loop filters
-        phase_lock_before = state.phase_lock
+        assist = self.config.fll_enable and state.unlocked >= FLL_HOLD_DUMPS
         inputs, length = self.interval_inputs(state, dump)
         if inputs is not None:
             result.interval = self.discriminate(state, dump, inputs, length)
             if not dump["host_loop"]:
-                carr_freq, code_rate = self.step_filters(state, result.interval, phase_lock_before)
+                carr_freq, code_rate = self.step_filters(state, result.interval, assist, dump["carr_freq"])
                 result.update = {
                     "channel": dump["channel"],
                     "generation": dump["generation"],
@@ -422,6 +427,7 @@ class LoopUnit:
         freq = signed(dump["carr_freq"], 32)
         state.generation = dump["generation"]
         state.a = 0
+        state.a_f = 0
         state.c = 0
         state.b = freq << 16
         state.f0 = dump["carr_freq"] & MASK32
@@ -430,6 +436,7 @@ class LoopUnit:
         state.previous_length = 0
         state.phase_lock = False
         state.code_lock = False
+        state.unlocked = FLL_HOLD_DUMPS
         state.cn0_sum_p = state.cn0_sum_n = state.cn0_count = 0
         state.cn0 = 0
         state.bit_sums = None
@@ -483,17 +490,22 @@ class LoopUnit:
         return Interval(length=length, inputs=inputs, e_p=disc.pll, e_f=disc.fll if disc.fll_valid else 0,
                         fll_valid=disc.fll_valid, e_d=disc.dll)
 
-    def step_filters(self, state, interval, phase_lock_before):
+    def step_filters(self, state, interval, assist, dump_freq):
         config = self.config
         length = interval.length
         u = length * interval.e_p
-        assist = config.fll_enable and not phase_lock_before
-        e_f = interval.e_f if assist else 0
+
+        # FLL value against the filter frequency
+        e_g = 0
+        if interval.fll_valid:
+            offset = signed(dump_freq - (state.b >> 16), 32)
+            offset = max(-FLL_OFFSET_LIMIT, min(FLL_OFFSET_LIMIT - 1, offset))
+            e_g = interval.e_f + length * ((offset * PERIOD_SAMPLES) >> 16)
 
         # Carrier
-        a = state.a + config.pll_k1(u) + (config.fll_k1(e_f) if assist else 0)
-        state.a = signed(a, 32)
-        b = state.b + length * state.a + config.pll_k2(u) + (config.fll_k2(e_f) if assist else 0)
+        state.a = signed(state.a + config.pll_k1(u), 32)
+        state.a_f = signed(state.a_f + config.fll_k1(e_g), 32) if assist else 0
+        b = state.b + length * (state.a + state.a_f) + config.pll_k2(u) + (config.fll_k2(e_g) if assist else 0)
         state.b = signed(b, 48)
         carr_freq = ((state.b + config.pll_k3(interval.e_p)) & MASK48) >> 16
 
@@ -525,6 +537,7 @@ class LoopUnit:
             state.code_lock = state.p_f >= code_level * config.clock_on
         else:
             state.code_lock = not state.p_f < code_level * config.clock_off
+        state.unlocked = 0 if state.phase_lock else min(FLL_HOLD_DUMPS, state.unlocked + 1)
 
     def cn0_step(self, state, dump, result):
         p, _, n = lock_powers(dump)
@@ -788,6 +801,7 @@ def float_angle(x, y):
 class FloatChannel:
     generation: int = None
     a: float = 0.0
+    a_f: float = 0.0
     b: float = 0.0
     c: float = 0.0
     f0: float = 0.0
@@ -799,6 +813,7 @@ class FloatChannel:
     n_f: float = 0.0
     phase_lock: bool = False
     code_lock: bool = False
+    unlocked: int = FLL_HOLD_DUMPS
     cn0_sum_p: float = 0.0
     cn0_sum_n: float = 0.0
     cn0_count: int = 0
@@ -830,6 +845,7 @@ class FloatLoop(LoopUnit):
     def start_generation(self, state, dump):
         state.generation = dump["generation"]
         state.a = 0.0
+        state.a_f = 0.0
         state.c = 0.0
         state.b = float(signed(dump["carr_freq"], 32)) * 65536.0
         state.f0 = float(signed(dump["carr_freq"], 32))
@@ -838,6 +854,7 @@ class FloatLoop(LoopUnit):
         state.previous_length = 0
         state.phase_lock = False
         state.code_lock = False
+        state.unlocked = FLL_HOLD_DUMPS
         state.cn0_sum_p = state.cn0_sum_n = 0.0
         state.cn0_count = 0
         state.cn0 = 0.0
@@ -896,14 +913,20 @@ class FloatLoop(LoopUnit):
         state.previous_length = length
         return Interval(length=length, inputs=inputs, e_p=e_p, e_f=e_f, fll_valid=fll_valid, e_d=e_d)
 
-    def step_filters(self, state, interval, phase_lock_before):
+    def step_filters(self, state, interval, assist, dump_freq):
         config = self.config
         length = interval.length
         u = length * interval.e_p
-        assist = config.fll_enable and not phase_lock_before
-        e_f = interval.e_f if assist else 0.0
-        state.a += config.pll_k1.value * u + config.fll_k1.value * e_f
-        state.b += length * state.a + config.pll_k2.value * u + config.fll_k2.value * e_f
+        e_g = 0.0
+        if interval.fll_valid:
+            offset = float(signed(dump_freq, 32)) - state.b / 65536.0
+            offset = max(-FLL_OFFSET_LIMIT, min(FLL_OFFSET_LIMIT - 1, offset))
+            e_g = interval.e_f + length * offset * PERIOD_SAMPLES / 65536.0
+        state.a += config.pll_k1.value * u
+        state.a_f = state.a_f + config.fll_k1.value * e_g if assist else 0.0
+        state.b += length * (state.a + state.a_f) + config.pll_k2.value * u
+        if assist:
+            state.b += config.fll_k2.value * e_g
         carr_freq = (state.b + config.pll_k3.value * interval.e_p) / 65536.0
         v = length * interval.e_d
         if config.dll_order2:
@@ -930,6 +953,7 @@ class FloatLoop(LoopUnit):
             state.code_lock = state.p_f >= state.n_f * config.clock_on / 256.0
         else:
             state.code_lock = not state.p_f < state.n_f * config.clock_off / 256.0
+        state.unlocked = 0 if state.phase_lock else min(FLL_HOLD_DUMPS, state.unlocked + 1)
 
     def cn0_step(self, state, dump, result):
         p, _, n = self.powers(dump)

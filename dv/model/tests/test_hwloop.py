@@ -93,12 +93,16 @@ def check_first_steps():
     e_p, e_f, e_d = second.interval.e_p, second.interval.e_f, second.interval.e_d
     a = 60105 * e_p1 >> 13
     b = ((-5000) << 16) + a + (54029 * e_p1 >> 7)
-    a += (60105 * e_p >> 13) + (47828 * e_f >> 7)
-    b += a + (54029 * e_p >> 7) + (56014 * e_f >> 1)
+    offset = trk.signed(first.update["carr_freq"] - (b >> 16), 32)
+    e_g = e_f + (offset * 4092 >> 16)
+    a += 60105 * e_p >> 13
+    a_f = 47828 * e_g >> 7
+    b += a + a_f + (54029 * e_p >> 7) + (56014 * e_g >> 1)
     carr_freq = ((b + 48165 * e_p) & ((1 << 48) - 1)) >> 16
     step = max(-(1 << 25), min((1 << 25) - 1, trk.signed(carr_freq - ((-5000) & 0xFFFFFFFF), 32)))
     code = (((0x40000000 << 16) + (33587 * e_d >> 3) + (43577 * step >> 10)) & ((1 << 48) - 1)) >> 16
-    expect(not first.phase_lock and second.interval.fll_valid and e_f != 0 and e_d != 0
+    expect(not first.phase_lock and second.interval.fll_valid and e_f != 0 and e_d != 0 and offset != 0
+           and unit.channels[5].a_f == a_f
            and (second.update["carr_freq"], second.update["code_rate"]) == (carr_freq, code),
            "second update equals the hand-worked steps of Sections 7.4 and 7.5",
            (second.update, carr_freq, code, e_p, e_f, e_d))
@@ -377,11 +381,11 @@ def check_pull_in():
 def float_state(state):
     """Float channel state equal to a fixed-point one."""
     return hwloop.FloatChannel(
-        generation=state.generation, a=float(state.a), b=float(state.b), c=float(state.c),
+        generation=state.generation, a=float(state.a), a_f=float(state.a_f), b=float(state.b), c=float(state.c),
         f0=float(trk.signed(state.f0, 32)), v0=float(state.v0),
         previous_prompt=None if state.previous_prompt is None else tuple(float(v) for v in state.previous_prompt),
         previous_length=state.previous_length, p_f=state.p_f / 256.0, q_f=state.q_f / 256.0, n_f=state.n_f / 256.0,
-        phase_lock=state.phase_lock, code_lock=state.code_lock)
+        phase_lock=state.phase_lock, code_lock=state.code_lock, unlocked=state.unlocked)
 
 
 def check_float_agreement():
@@ -512,7 +516,7 @@ def check_bit_update():
 # Closed loop on a sky
 # ------------------------------------------------------------------------------
 
-def sky_run(preset, seed, ms, satellite, sbas=False, doppler_error=25.0):
+def sky_run(preset, seed, ms, satellite, sbas=False, doppler_error=25.0, config=None):
     made = sky.make_preset(preset, seed, int(sky.SLOTS_PER_MS * ms))
     sat = made.satellites[satellite]
     path = fe.stream_from_sky(made, fe.FeConfig(), 0, made.slots)
@@ -521,14 +525,17 @@ def sky_run(preset, seed, ms, satellite, sbas=False, doppler_error=25.0):
                                      doppler_error=doppler_error)
     program.sbas = sbas
     commits = [trk.Commit(block=20, channel=2, kind=trk.FULL, program=program)]
-    out = hwloop.run_closed_loop(stream, commits, path.tracking.size // trk.BLOCK - 1)
+    out = hwloop.run_closed_loop(stream, commits, path.tracking.size // trk.BLOCK - 1, config)
     return made, sat, out
 
 
 def check_bits_on_sky():
+    # SBAS symbols synchronize within the pull-in, whose phase flips would
+    # split a record, so its edges are counted only with phase lock
+    plock_required = hwloop.LoopConfig.from_registers({"BSYNC_CFG": 0x00010408})
     for preset, seed, ms, satellite, sbas in (("single_strong", "hwloop_bits", 1400, 0, False),
                                               ("sbas", "hwloop_sbas", 500, 1, True)):
-        made, sat, out = sky_run(preset, seed, ms, satellite, sbas)
+        made, sat, out = sky_run(preset, seed, ms, satellite, sbas, config=plock_required if sbas else None)
         bit_records = [records.decode(records.Record(words)) for words in out.records_of(hwloop.BIT_RING)]
         name = "SBAS" if sbas else "GPS"
         expect(len(bit_records) >= 1, f"{name}: BITS records made", len(bit_records))
