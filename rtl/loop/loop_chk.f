@@ -1,1 +1,2 @@
 mnm_loop_chk.sv
+mnm_loop_filter_chk.sv

@@ -231,6 +231,7 @@ module mnm_loop_datapath
       .dp_operands   (dp_operands),
       .pll           (pll_q),
       .fll           (fll_q),
+      .fll_valid     (fll_valid_q),
       .dll           (dll),
       .first         (first_q),
       .state_read    (filter_state_read),

@@ -15,6 +15,7 @@ module mnm_loop_filter
     input dp_operands_t                  dp_operands,
     input angle_t                        pll,
     input angle_t                        fll,
+    input logic                          fll_valid,
     input logic         [QUOTIENT_W-1:0] dll,
     input logic                          first,
 
@@ -48,8 +49,11 @@ module mnm_loop_filter
 );
 
   localparam int unsigned LOG_POS_W = $clog2(FILTER_W);
-  localparam filter_t CLAMP_HIGH = filter_t'((64'sd1 <<< 25) - 1);
-  localparam filter_t CLAMP_LOW = -filter_t'(64'sd1 <<< 25);
+  localparam filter_t CLAMP_HIGH = filter_t'((64'sd1 <<< CODE_AID_LIMIT_LOG) - 1);
+  localparam filter_t CLAMP_LOW = -filter_t'(64'sd1 <<< CODE_AID_LIMIT_LOG);
+  localparam filter_t OFFSET_HIGH = filter_t'((64'sd1 <<< OFFSET_LIMIT_LOG) - 1);
+  localparam filter_t OFFSET_LOW = -filter_t'(64'sd1 <<< OFFSET_LIMIT_LOG);
+  localparam logic [HOLD_W-1:0] HOLD_FULL = HOLD_W'(FLL_HOLD_DUMPS);
   localparam filter_t CN0_MAX = filter_t'(2 ** CN0_W - 1);
 
   filter_uop_t                   uop;
@@ -61,12 +65,17 @@ module mnm_loop_filter
   filter_t                       operand_b;
   filter_t                       source_value;
   loop_coef_t                    coef;
+  filter_t                       clamp_high;
+  filter_t                       clamp_low;
 
   filter_t                       regs_q               [REG_COUNT];
   logic                          load_valid_q;
   reg_index_t                    load_dst_q;
   logic                          load_unsigned_q;
   logic                          load_status_q;
+  logic                          load_hold_q;
+  logic        [     HOLD_W-1:0] hold_q;
+  logic        [     HOLD_W-1:0] hold_next;
   logic                          mul_valid_q;
   logic                          mul_write_q;
   reg_index_t                    mul_dst_q;
@@ -126,7 +135,8 @@ module mnm_loop_filter
       COND_LATER: cond_true = !first;
       COND_HW: cond_true = !dp_operands.host_loop;
       COND_ASSIST:
-      cond_true = !dp_operands.host_loop && dp_operands.cfg.fll_enable && !phase_lock_old_q;
+      cond_true = !dp_operands.host_loop && dp_operands.cfg.fll_enable && hold_q == HOLD_FULL;
+      COND_FLL_VALID: cond_true = fll_valid;
       COND_ORDER2: cond_true = dp_operands.cfg.dll_order2;
       COND_WINDOW_END: cond_true = window_end_q;
       COND_CN0_NONE: cond_true = window_end_q && !(signal_q && noise_q);
@@ -189,6 +199,7 @@ module mnm_loop_filter
       COEF_DLL_K1:   coef = dp_operands.cfg.dll_k1;
       COEF_DLL_K2:   coef = dp_operands.cfg.dll_k2;
       COEF_CODE_AID: coef = dp_operands.cfg.code_aid;
+      COEF_PERIOD:   coef = PERIOD_SAMPLES;
       default:       coef = '0;
     endcase
   end
@@ -277,6 +288,12 @@ module mnm_loop_filter
   // ---------------------------------------------------------------------------
   assign greater_equal  = operand_a >= operand_b;
 
+  assign clamp_high     = uop.imm == IMM_W'(OFFSET_LIMIT_LOG) ? OFFSET_HIGH : CLAMP_HIGH;
+  assign clamp_low      = uop.imm == IMM_W'(OFFSET_LIMIT_LOG) ? OFFSET_LOW : CLAMP_LOW;
+
+  // Dumps without phase lock, saturating at the hold
+  assign hold_next      = phase_lock_q ? '0 : hold_q == HOLD_FULL ? HOLD_FULL : hold_q + HOLD_W'(1);
+
   always_comb begin
     alu_write  = 1'b1;
     alu_result = '0;
@@ -291,10 +308,10 @@ module mnm_loop_filter
       F_HIGH:  alu_result = filter_t'($signed(operand_a[FILTER_W-1:16]));
       F_CAT:   alu_result = {operand_b[15:0], operand_a[31:0]};
       F_CLAMP: begin
-        if (operand_a > CLAMP_HIGH) begin
-          alu_result = CLAMP_HIGH;
-        end else if (operand_a < CLAMP_LOW) begin
-          alu_result = CLAMP_LOW;
+        if (operand_a > clamp_high) begin
+          alu_result = clamp_high;
+        end else if (operand_a < clamp_low) begin
+          alu_result = clamp_low;
         end else begin
           alu_result = operand_a;
         end
@@ -321,6 +338,7 @@ module mnm_loop_filter
         alu_result[BIT_PREV_LONG] = prev_long_store_q;
       end
       F_FIELD: alu_result = filter_t'(operand_a[WINDOW_COUNT_LSB+:WINDOW_COUNT_W]);
+      F_HOLD: alu_result = filter_t'(hold_next);
       F_PACK: begin
         alu_result = '0;
         alu_result[WINDOW_COUNT_LSB+:WINDOW_COUNT_W] = operand_a[WINDOW_COUNT_W-1:0];
@@ -364,6 +382,7 @@ module mnm_loop_filter
     load_dst_q        <= uop.dst;
     load_unsigned_q   <= uop.op == F_LDWU;
     load_status_q     <= uop.imm == WORD_STATUS;
+    load_hold_q       <= uop.imm == WORD_HOLD;
   end
 
   // ---------------------------------------------------------------------------
@@ -394,11 +413,18 @@ module mnm_loop_filter
     end
   end
 
-  // The first dump of a generation starts from unlocked flags
+  // The first dump of a generation starts from unlocked flags and a full
+  // hold, so the FLL assists from its first interval
   always_ff @(posedge loop_clk) begin
     if (load_valid_q && load_status_q) begin
       phase_lock_old_q <= !first && state_rdata[PHASE_LOCK_BIT];
       code_lock_old_q  <= !first && state_rdata[CODE_LOCK_BIT];
+    end
+  end
+
+  always_ff @(posedge loop_clk) begin
+    if (load_valid_q && load_hold_q) begin
+      hold_q <= first ? HOLD_FULL : state_rdata[HOLD_W-1:0];
     end
   end
 

@@ -106,6 +106,16 @@ package mnm_loop_pkg;
   localparam logic [IMM_W-1:0] WORD_SUM_POWER = 6'd11;
   localparam logic [IMM_W-1:0] WORD_SUM_NOISE = 6'd12;
   localparam logic [IMM_W-1:0] WORD_STATUS = 6'd13;
+  localparam logic [IMM_W-1:0] WORD_FLL_RATE = 6'd14;
+  localparam logic [IMM_W-1:0] WORD_HOLD = 6'd15;
+
+  // FLL hold after a loss of phase lock, and the offset of the NCO from the
+  // filter frequency as the FLL value sees it
+  localparam int unsigned HOLD_W = 7;
+  localparam int unsigned FLL_HOLD_DUMPS = 64;
+  localparam int unsigned OFFSET_LIMIT_LOG = 20;
+  localparam int unsigned CODE_AID_LIMIT_LOG = 25;
+  localparam loop_coef_t PERIOD_SAMPLES = '{shift: 5'd16, mantissa: 16'd4092};
 
   // Bit sums and bit state sit in the words of the channel numbers above 23,
   // four per channel, selected by bit 4 of the word index
@@ -259,7 +269,8 @@ package mnm_loop_pkg;
     F_LOW16  = 5'd27,
     F_HIGH16 = 5'd28,
     F_PAIR   = 5'd29,
-    F_PUT    = 5'd30
+    F_PUT    = 5'd30,
+    F_HOLD   = 5'd31
   } filter_op_e;
 
   // Sources of F_LD
@@ -297,7 +308,8 @@ package mnm_loop_pkg;
     COEF_FLL_K2   = 6'd4,
     COEF_DLL_K1   = 6'd5,
     COEF_DLL_K2   = 6'd6,
-    COEF_CODE_AID = 6'd7
+    COEF_CODE_AID = 6'd7,
+    COEF_PERIOD   = 6'd8
   } filter_coef_e;
 
   // Flags written by F_GE
@@ -323,7 +335,8 @@ package mnm_loop_pkg;
     COND_BIT_PATH   = 4'd9,
     COND_BIT_CLOSE  = 4'd10,
     COND_CLOSE      = 4'd11,
-    COND_SEND       = 4'd12
+    COND_SEND       = 4'd12,
+    COND_FLL_VALID  = 4'd13
   } filter_cond_e;
 
   typedef struct packed {

@@ -117,6 +117,7 @@ package mnm_loop_model_pkg;
   // Hardware loops
   // ---------------------------------------------------------------------------
   localparam longint UPDATE_DELAY_BLOCKS = 10;
+  localparam int FLL_HOLD_DUMPS = 64;
 
   typedef struct {
     bit     fll_enable;
@@ -160,6 +161,7 @@ package mnm_loop_model_pkg;
     bit     valid;
     int     generation;
     longint rate;
+    longint fll_rate;
     longint frequency;
     longint code;
     longint carr_base;
@@ -172,6 +174,8 @@ package mnm_loop_model_pkg;
     int     count;
     bit     phase_lock;
     bit     code_lock;
+    int     hold;
+    bit     was_locked;
     longint cn0;
     bit     prev_valid;
     bit     prev_long;
@@ -233,6 +237,7 @@ package mnm_loop_model_pkg;
     channel_loop_t channels[NUM_CHANNELS];
     loop_config_t  settings;
     int unsigned   bit_intervals = 0;
+    int unsigned   fll_resumed = 0;
 
     function new();
       settings = reset_config();
@@ -258,7 +263,7 @@ package mnm_loop_model_pkg;
       loop_out_t     out;
       channel_loop_t st;
       longint p, q, n, window, signal, cn0;
-      longint e_p, e_f, e_d, frequency, difference, code_sum;
+      longint e_p, e_g, e_d, offset, frequency, difference, code_sum;
       bit     phase_before, code_before, assist;
       longint raw[6];
       longint inputs[6];
@@ -273,12 +278,15 @@ package mnm_loop_model_pkg;
         st.valid      = 1'b1;
         st.generation = generation;
         st.rate       = 0;
+        st.fll_rate   = 0;
         st.frequency  = wrap_bits(wrap_bits(carr_freq, 32) <<< 16, 48);
         st.code       = 0;
         st.carr_base  = wrap_bits(carr_freq, 32);
         st.code_base  = code_rate & 64'hFFFF_FFFF;
         st.phase_lock = 1'b0;
         st.code_lock  = 1'b0;
+        st.hold       = FLL_HOLD_DUMPS;
+        st.was_locked = 1'b0;
         st.sum_power  = 0;
         st.sum_noise  = 0;
         st.count      = 0;
@@ -333,6 +341,7 @@ package mnm_loop_model_pkg;
       end
       phase_before = st.phase_lock;
       code_before  = st.code_lock;
+      assist       = settings.fll_enable && st.hold == FLL_HOLD_DUMPS;
 
       // Lock filters
       p = (sums.p_i * sums.p_i + sums.p_q * sums.p_q) >>> 12;
@@ -352,6 +361,8 @@ package mnm_loop_model_pkg;
                                                                     : settings.phase_on);
       st.code_lock = st.power >= (st.noise >>> 8) * (code_before ? settings.code_off
                                                                  : settings.code_on);
+      st.hold = st.phase_lock ? 0 : st.hold == FLL_HOLD_DUMPS ? st.hold : st.hold + 1;
+      st.was_locked |= st.phase_lock;
 
       // C/N0 window
       st.sum_power += p;
@@ -388,13 +399,17 @@ package mnm_loop_model_pkg;
 
       // Carrier loop
       e_p        = signed16(disc.pll);
-      e_f        = disc.fll_valid ? signed16(disc.fll) : 0;
       e_d        = signed16(disc.dll);
-      assist     = settings.fll_enable && !phase_before;
-      st.rate    = wrap_bits(st.rate + gain(settings, K_PLL1, periods * e_p)
-                             + (assist ? gain(settings, K_FLL1, e_f) : 0), 32);
-      st.frequency = wrap_bits(st.frequency + periods * st.rate + gain(settings, K_PLL2, periods * e_p)
-                               + (assist ? gain(settings, K_FLL2, e_f) : 0), 48);
+      offset     = wrap_bits(carr_freq - (st.frequency >>> 16), 32);
+      if (offset > (longint'(1) <<< 20) - 1) offset = (longint'(1) <<< 20) - 1;
+      if (offset < -(longint'(1) <<< 20)) offset = -(longint'(1) <<< 20);
+      e_g        = disc.fll_valid ? signed16(disc.fll) + periods * ((offset * 4092) >>> 16) : 0;
+      if (assist && st.was_locked && !host_loop) fll_resumed++;
+      st.rate    = wrap_bits(st.rate + gain(settings, K_PLL1, periods * e_p), 32);
+      st.fll_rate = assist ? wrap_bits(st.fll_rate + gain(settings, K_FLL1, e_g), 32) : 0;
+      st.frequency = wrap_bits(st.frequency + periods * (st.rate + st.fll_rate)
+                               + gain(settings, K_PLL2, periods * e_p)
+                               + (assist ? gain(settings, K_FLL2, e_g) : 0), 48);
       frequency  = (wrap_bits(st.frequency + gain(settings, K_PLL3, e_p), 48) >>> 16)
                    & 64'hFFFF_FFFF;
 

@@ -588,6 +588,22 @@ module tb_loop;
     idle(62);
     send(6, corners[8], -1, none, 303);
     wait_drained(cycle, "directed");
+
+    // Phase lock on the I axis, then a prompt near 80 degrees that clears
+    // the flag for longer than the FLL hold
+    channel_gen[7]  = 3;
+    channel_host[7] = 1'b0;
+    for (int k = 0; k < 120; k++) begin
+      sums_t sums;
+      sums = strong_sums();
+      if (k >= 8) begin
+        sums.p_q = sums.p_i;
+        sums.p_i = sums.p_i / 5 + longint'($urandom_range(0, 2000)) - 1000;
+      end
+      send(7, sums, -1, none, 400 + 64 * longint'(k));
+      idle(DUMP_CYCLES);
+    end
+    wait_drained(cycle, "handover");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1276,6 +1292,11 @@ module tb_loop;
              updates_checked, results_checked, locks_seen, cn0_seen);
     if (updates_checked == 0 || locks_seen == 0 || cn0_seen == 0) begin
       $error("hardware-loop outputs not exercised");
+      errors++;
+    end
+    $display("tb_loop: %0d intervals with the FLL back after a hold", loops.fll_resumed);
+    if (loops.fll_resumed == 0) begin
+      $error("FLL never resumed after a loss of phase lock");
       errors++;
     end
     $display("tb_loop: %0d propagations checked, worst %0d cycles with the bit stage at %0d",
