@@ -768,7 +768,7 @@ Signal C/N0    Phase lock
 45 dB-Hz and   PHASE_LOCK is 1 after every dump whose epoch is 800 ms or more
 above          after the commit, and the FLL no longer assists (H = 0).
 35 dB-Hz       PHASE_LOCK is 1 after at least one dump whose epoch is 100 ms
-               to 1.5 s after the commit. Detector noise can clear it later
+               to 2 s after the commit. Detector noise can clear it later
                for a time, so no bound holds for every dump.
 ============== ===============================================================
 

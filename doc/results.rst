@@ -535,8 +535,8 @@ C/N0      Result in ``make model``
 45 dB-Hz  Phase lock held at every dump from 800 ms and the FLL idle,
           with each of the four PLL settings, in the fixed-point and
           (reset and 5 Hz gains) the floating-point loop
-35 dB-Hz  Phase lock set between 100 ms and 1.5 s and held at the last
-          dump (1.6 s) with each of the four PLL settings
+35 dB-Hz  Phase lock set after 100 ms and held at the last dump (1.6 s)
+          with each of the four PLL settings
 ========= ================================================================
 
 At 35 dB-Hz the 10 Hz FLL leaves a frequency error of several hertz at

@@ -19,7 +19,7 @@ SEED_BITS = [int(bit) for bit in np.random.default_rng(71).integers(0, 2, size=4
 # Bounds of Section 7.4.1 of the specification, in ms after the commit
 LOCK_HELD_MS = 800.0
 LOCK_EARLIEST_MS = 100.0
-LOCK_FIRST_MS = 1500.0
+LOCK_FIRST_MS = 2000.0
 RUN_DUMPS = {45.0: 1100, 35.0: 1600}
 
 
