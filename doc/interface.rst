@@ -757,7 +757,7 @@ following conditions:
 * PLL gains of the reset form with B_p = 15 Hz, or of the better-damped
   form above with w from 6 to 18 rad/s (a noise bandwidth of 5 to 15 Hz);
 * a carrier frequency error of at most 150 Hz and a code error of at most
-  0.2 chip at the FULL commit, and a Doppler rate of at most 0.4 Hz/s.
+  0.5 chip at the FULL commit, and a Doppler rate of at most 0.4 Hz/s.
 
 Times are counted from the start of the block at which the FULL commit
 takes effect (Section 6.5). The bounds are given in the table below.
