@@ -756,21 +756,23 @@ following conditions:
   FLL_K2, LOCK_SHIFT and PLOCK_THR at their reset values;
 * PLL gains of the reset form with B_p = 15 Hz, or of the better-damped
   form above with w from 6 to 18 rad/s (a noise bandwidth of 5 to 15 Hz);
-* a carrier frequency error of at most 150 Hz and a code error of at most
-  0.5 chip at the FULL commit, and a Doppler rate of at most 0.4 Hz/s.
+* a carrier frequency error of at most 150 Hz at the FULL commit and a
+  Doppler rate of at most 0.4 Hz/s.
 
 Times are counted from the start of the block at which the FULL commit
-takes effect (Section 6.5). The bounds are given in the table below.
+takes effect (Section 6.5). The bounds and the code error at the commit
+that each allows are given in the table below.
 
-============== ===============================================================
-Signal C/N0    Phase lock
-============== ===============================================================
-45 dB-Hz and   PHASE_LOCK is 1 after every dump whose epoch is 800 ms or more
-above          after the commit, and the FLL no longer assists (H = 0).
-35 dB-Hz       PHASE_LOCK is 1 after at least one dump whose epoch is 100 ms
-               to 2 s after the commit. Detector noise can clear it later
-               for a time, so no bound holds for every dump.
-============== ===============================================================
+=========== ========== ========================================================
+Signal C/N0 Code error Phase lock
+=========== ========== ========================================================
+45 dB-Hz    0.5 chip   PHASE_LOCK is 1 after every dump whose epoch is 800 ms
+and above              or more after the commit, and the FLL no longer assists
+                       (H = 0).
+35 dB-Hz    0.2 chip   PHASE_LOCK is 1 after at least one dump whose epoch is
+                       100 ms to 2 s after the commit. Detector noise can clear
+                       it later for a time, so no bound holds for every dump.
+=========== ========== ========================================================
 
 The first dump of a generation sets the lock filters from its own sums
 (Section 7.6) and can declare phase lock at once. The FLL then stays idle
