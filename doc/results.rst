@@ -525,7 +525,8 @@ declared lock, and after a pull-in from 150 Hz the flag came and went for
 about 0.6 s.
 
 ``make model`` (``test_handover``) pulls one channel in from a 150 Hz
-residual with a 0.4 Hz/s Doppler rate, with the reset PLL gains and with
+residual with a 0.4 Hz/s Doppler rate and a code error of 0.5 chip at
+45 dB-Hz and 0.2 chip at 35 dB-Hz, with the reset PLL gains and with
 Butterworth gains at 15, 10 and 5 Hz, under the reset FLL gains. The
 results are listed in the table below.
 

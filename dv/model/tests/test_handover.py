@@ -21,6 +21,7 @@ LOCK_HELD_MS = 800.0
 LOCK_EARLIEST_MS = 100.0
 LOCK_FIRST_MS = 2000.0
 RUN_DUMPS = {45.0: 1100, 35.0: 1600}
+CODE_ERROR_CHIPS = {45.0: 0.5, 35.0: 0.2}
 
 
 def butterworth_registers(pll_hz):
@@ -42,7 +43,7 @@ GAINS = (
 def channel(seed, cn0):
     return synthetic.SyntheticChannel(
         seed, cn0, DOPPLER_HZ, synthetic.word(DOPPLER_HZ + RESIDUAL_HZ),
-        synthetic.word(1.023e6 + DOPPLER_HZ / 1540.0), code_error_chips=0.2, phase_cycles=0.3,
+        synthetic.word(1.023e6 + DOPPLER_HZ / 1540.0), code_error_chips=CODE_ERROR_CHIPS[cn0], phase_cycles=0.3,
         rate_hz_per_s=RATE_HZ_PER_S, bits=SEED_BITS)
 
 
