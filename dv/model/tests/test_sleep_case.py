@@ -18,6 +18,7 @@ ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "tb", "top"))
 
 import sleep_case  # noqa: E402
+import trk_case  # noqa: E402
 
 CASE = os.path.join(ROOT, "dv", "tests", "cases", "top_sleep_gap.txt")
 FILE_OFFSET = 3
@@ -189,6 +190,22 @@ def check_entry_disable():
            "the channel makes no dump after the resume block")
 
 
+def check_sweep_case():
+    entries = trk_case.read_case(os.path.join(ROOT, "dv", "tests", "cases", "top_sleep_proof.txt"))
+    text = sleep_case.sweep_case(entries, 80, 35.0, 2)
+    path = os.path.join(scratch_dir(), "sweep_case.txt")
+    with open(path, "w") as handle:
+        handle.write(text)
+    changed = trk_case.read_case(path)
+    sats = [values for kind, values in changed if kind == "sat"]
+    expect(len(sats) == 4 and all(values["cn0"] == 35.0 for values in sats), "every satellite of the sweep at 35 dB-Hz")
+    expect(trk_case.first(changed, "sleep")["wake_ms"] == 80, "the sweep case wakes for 80 ms")
+    # 300 ms to the duty cycle, three wakes and sleeps of 9,830 ticks, then a whole wake and 20 ms
+    expect(trk_case.first(changed, "top")["end_ms"] == 1540, "the sweep case ends a wake period after the last sleep",
+           trk_case.first(changed, "top"))
+    expect(trk_case.first(changed, "sky")["seed"] == "top_sleep_proof_35_2", "each sweep run has a sky of its own")
+
+
 if __name__ == "__main__":
-    run([check_loopback, check_planted, check_entry_disable])
+    run([check_loopback, check_planted, check_entry_disable, check_sweep_case])
     sys.exit(finish())

@@ -4,6 +4,8 @@
 # ==============================================================================
 
 import argparse
+import concurrent.futures
+import contextlib
 import itertools
 import json
 import math
@@ -365,6 +367,7 @@ def check_truth(tally, plan, result, segments, made, meas, sleeps):
             value = records.decode_meas(record)
             by_channel.setdefault(value["channel"], []).append((header["latch_time"], value, record.flags))
     resumes = [span.resume_block * SLOTS_PER_BLOCK for span in sleeps]
+    totals = [0, 0]
     for channel, sat_index in sorted(sats.items()):
         sat = made.satellites[sat_index]
         worst = 0.0
@@ -392,9 +395,12 @@ def check_truth(tally, plan, result, segments, made, meas, sleeps):
                         f"wake {index} without phase lock")
         tally.check(worst <= code_limit, f"channel {channel}: code error after wake {worst:.3f} chip",
                     f"limit {code_limit}")
+        totals[0] += sum(phase_locked)
+        totals[1] += sum(seen)
         print(f"figure: channel {channel}: worst code error {worst:.3f} chip over {sum(seen)} MEAS records after "
               f"wake, code lock in {sum(code_locked)} and phase lock in {sum(phase_locked)} of them "
               f"(per wake {', '.join(f'{p}/{n}' for p, n in zip(phase_locked, seen))} phase-locked)")
+    return totals
 
 
 def check_bits(tally, plan, made, segments, meas, bits, sleeps):
@@ -623,26 +629,33 @@ def model(args):
     status = prep(args)
     if status:
         return status
+    tally, _ = model_checks(args.out)
+    return tally.done()
+
+
+def model_checks(out):
+    """Tally of the proof checks on the model's run of a prepared case, and
+    the phase-locked and total MEAS records after wake."""
     tally = Tally()
-    with open(os.path.join(args.out, "plan.json")) as handle:
+    with open(os.path.join(out, "plan.json")) as handle:
         plan = json.load(handle)
     settings = plan["settings"]
     horizon = settings["horizon"]
     time_start = settings["time_start"]
     intended = {channel: block for channel, block, _, _ in plan["loop_init"]}
     commits = []
-    for row in trk_case.read_rows(os.path.join(args.out, "programs.txt")):
+    for row in trk_case.read_rows(os.path.join(out, "programs.txt")):
         if intended.get(row[0]) == row[1]:
             commits.append(trk_case.commit_from_log([row[1], row[0], trk.FULL] + row[2:]))
     sleeps = model_schedule(settings)
     segments = [(time_start, 0)] + [(span.t1, span.t1 - time_start) for span in sleeps]
-    data = samples.read(os.path.join(args.out, "stimulus.bin"))
+    data = samples.read(os.path.join(out, "stimulus.bin"))
     stream = tracking_stream(data, segments, (horizon + 16) * SLOTS_PER_BLOCK)
     epochs = tbase.epoch_slots(settings["meas_write"], settings["period_ms"], horizon * SLOTS_PER_BLOCK)
     kept, skipped = sleep.moved_epochs(epochs, sleeps)
-    result = sleep.run_closed_loop(stream, commits, horizon, sleeps, config=loop_config(args.out),
+    result = sleep.run_closed_loop(stream, commits, horizon, sleeps, config=loop_config(out),
                                    latches=[tbase.latch_sample(slot) for slot in kept])
-    made = sky.load_truth(os.path.join(args.out, "truth.json"))
+    made = sky.load_truth(os.path.join(out, "truth.json"))
     meas = result.measurements(epochs)
     for index, span in enumerate(sleeps):
         print(f"figure: sleep {index}: S {span.stop_block}, t0 {span.t0}, t1 {span.t1}, R {span.resume_block}")
@@ -651,10 +664,88 @@ def model(args):
           f"{sum(1 for record in meas if record.type == records.MEAS_HDR)} measurement epochs "
           f"({sum(skipped)} skipped in sleep), {len(bits)} BITS records "
           f"({sum(1 for record in bits if record.words[5] != 32)} partial)")
-    check_truth(tally, plan, result, segments, made, meas, sleeps)
+    locked = check_truth(tally, plan, result, segments, made, meas, sleeps)
     if "bits" in plan["checks"]:
         check_bits(tally, plan, made, segments, meas, bits, sleeps)
-    return tally.done()
+    return tally, locked
+
+
+# ------------------------------------------------------------------------------
+# Wake-period sweep
+# ------------------------------------------------------------------------------
+
+AON_HZ = 32768
+
+
+def sweep_case(entries, wake_ms, cn0, seed):
+    """The case with every satellite at cn0 on a sky of its own, waking for
+    wake_ms, and run for one whole wake period after the last sleep."""
+    spec = trk_case.first(entries, "sleep")
+    asleep_ms = float(spec["ticks"]) * 1000.0 / AON_HZ
+    end_ms = float(spec["start_ms"]) + int(spec["count"]) * (wake_ms + asleep_ms) + wake_ms + 20.0
+    lines = []
+    for kind, values in entries:
+        values = dict(values)
+        if kind == "sky":
+            values["seed"] = f"{values['seed']}_{cn0:g}_{seed}"
+            values["ms"] = math.ceil(end_ms) + 10
+        elif kind == "sat":
+            values["cn0"] = cn0
+        elif kind == "top":
+            values["end_ms"] = math.ceil(end_ms)
+        elif kind == "sleep":
+            values["wake_ms"] = wake_ms
+        lines.append(" ".join([kind] + [f"{key}={value}" for key, value in values.items()]))
+    return "\n".join(lines) + "\n"
+
+
+def sweep_point(case_text, out):
+    """One run of the model, its report kept in out/model.log."""
+    os.makedirs(out, exist_ok=True)
+    case_path = os.path.join(out, "case.txt")
+    with open(case_path, "w") as handle:
+        handle.write(case_text)
+    with open(os.path.join(out, "model.log"), "w") as log, contextlib.redirect_stdout(log):
+        prep(argparse.Namespace(case=case_path, out=out))
+        tally, locked = model_checks(out)
+        tally.done()
+    return tally.failed, locked
+
+
+def sweep(args):
+    """Every wake period at every C/N0 point over a number of skies. A wake
+    period passes when every run passes every check of the proof."""
+    entries = trk_case.read_case(args.case)
+    wakes = sorted(int(value) for value in args.wake_ms.split(","))
+    points = [float(value) for value in args.cn0.split(",")]
+    runs = {}
+    with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for wake_ms in wakes:
+            for cn0 in points:
+                for seed in range(args.seeds):
+                    out = os.path.join(args.out, f"wake{wake_ms}_cn0{cn0:g}_{seed}")
+                    runs[(wake_ms, cn0, seed)] = pool.submit(sweep_point, sweep_case(entries, wake_ms, cn0, seed), out)
+
+    print(f"{'wake ms':>8} {'C/N0':>6} {'runs passed':>12} {'phase lock after wake':>22}")
+    shortest = None
+    for wake_ms in wakes:
+        clean = True
+        for cn0 in points:
+            results = [runs[(wake_ms, cn0, seed)].result() for seed in range(args.seeds)]
+            passed = sum(1 for failed, _ in results if failed == 0)
+            locked = sum(counts[0] for _, counts in results)
+            seen = sum(counts[1] for _, counts in results)
+            clean &= passed == args.seeds
+            print(f"{wake_ms:>8} {cn0:>6g} {passed:>6} of {args.seeds:<3} {locked:>11} of {seen:<8}")
+        if clean and shortest is None:
+            shortest = wake_ms
+        elif not clean:
+            shortest = None
+    if shortest is None:
+        print("wake sweep: no wake period passes at every point")
+        return 1
+    print(f"wake sweep: {shortest} ms is the shortest wake period from which every longer one tried passes")
+    return 0
 
 
 def main(argv=None):
@@ -671,6 +762,14 @@ def main(argv=None):
     command.add_argument("--case", required=True)
     command.add_argument("--out", required=True)
     command.set_defaults(handler=model)
+    command = commands.add_parser("sweep")
+    command.add_argument("--case", required=True)
+    command.add_argument("--out", required=True)
+    command.add_argument("--wake-ms", default="50,60,70,80,100,120,150")
+    command.add_argument("--cn0", default="35,45")
+    command.add_argument("--seeds", type=int, default=3)
+    command.add_argument("--jobs", type=int, default=2)
+    command.set_defaults(handler=sweep)
     args = parser.parse_args(argv)
     sky.tune_allocator()
     return args.handler(args)
