@@ -334,6 +334,104 @@ def expected_from(loop):
 
 
 # ------------------------------------------------------------------------------
+# Carrier phase against the truth
+# ------------------------------------------------------------------------------
+
+def truth_cycles(sat, block, time_start):
+    """Carrier of the sky at the first sample of a block, in cycles."""
+    return float(sat.carrier_cycles_at(block * BLOCK * 4 + 1.5 - time_start))
+
+
+def carrier_plan(entries, made, stream, commits, horizon, config, samples, time_start):
+    """For a case with a carrier item: the truth at every latch block of each
+    channel, and the carrier residuals of the floating-point loop on the same
+    samples and commits."""
+    spec = trk_case.first(entries, "carrier")
+    if spec is None:
+        return None
+    sats = {int(values["ch"]): int(values["sat"]) for kind, values in entries if kind == "full"}
+    floating = closed_loop(stream, commits, horizon, config, samples, hwloop.FloatLoop(config))
+    truth = {}
+    float_residuals = {}
+    for value in floating.latches:
+        if value.channel not in sats:
+            continue
+        block = value.sample // BLOCK
+        cycles = truth_cycles(made.satellites[sats[value.channel]], block, time_start)
+        truth.setdefault(value.channel, []).append([block, cycles])
+        nco = value.carrier_cycles + value.carr_phase / 2**32
+        float_residuals.setdefault(value.channel, []).append([block, nco - cycles])
+    return {"bit_ms": float(spec.get("bit_ms", 1000.0)), "phase_cycles": float(spec["phase_cycles"]),
+            "truth": truth, "float": float_residuals}
+
+
+def bit_period_start(updates):
+    """Target block of the first update after a gap of more than one code
+    period, and whether every later gap is one too."""
+    targets = [row[1] for row in updates]
+    gaps = [later - earlier for earlier, later in zip(targets, targets[1:])]
+    first = next((index for index, gap in enumerate(gaps) if gap > 4 * BLOCK), None)
+    if first is None:
+        return None, False
+    return targets[first + 1], all(gap > 4 * BLOCK for gap in gaps[first:])
+
+
+def phase_spread(blocks, residuals, start):
+    """Largest distance of the residual from its median from block start on,
+    the residual unwrapped over whole cycles first. A slip of half a cycle
+    or more therefore shows as a spread of at least a quarter cycle."""
+    kept = np.array([value for block, value in zip(blocks, residuals) if block >= start])
+    if kept.size < 2:
+        return None, 0
+    unwrapped = np.unwrap(kept * 2 * np.pi) / (2 * np.pi)
+    return float(np.max(np.abs(unwrapped - np.median(unwrapped)))), kept.size
+
+
+def carrier_checks(tally, plan, want_updates, rtl_latches, rtl_status):
+    """Phase lock and the carrier phase error of each channel over the bit
+    period intervals, in the RTL run and in the floating-point loop."""
+    spec = plan["carrier"]
+    limit = spec["phase_cycles"]
+    span = spec["bit_ms"] * SLOTS_PER_MS / SLOTS_PER_BLOCK
+    horizon = plan["horizon"]
+    for key, truth in spec["truth"].items():
+        channel = int(key)
+        start, steady = bit_period_start(want_updates.get(channel, []))
+        if not tally.check(start is not None, f"channel {channel}: no bit-period interval in the model"):
+            continue
+        tally.check(steady, f"channel {channel}: one-period intervals after the first bit-period interval")
+        held = (horizon - start) * SLOTS_PER_BLOCK / SLOTS_PER_MS
+        tally.check(horizon - start >= span, f"channel {channel}: bit-period intervals over {held:.0f} ms",
+                    f"{spec['bit_ms']:.0f} ms required")
+
+        rows = [row for row in rtl_status if start <= row[0] <= horizon]
+        unlocked = [row[0] for row in rows if not (row[1] >> channel) & 1]
+        tally.check(len(rows) >= horizon - start, f"channel {channel}: loop status sampled in {len(rows)} blocks "
+                    f"from block {start}")
+        tally.check(not unlocked, f"channel {channel}: PHASE_LOCK clear with bit-period intervals",
+                    f"in {len(unlocked)} blocks from block {unlocked[0] if unlocked else 0}")
+
+        cycles = dict((block, value) for block, value in truth)
+        mine = [row for row in rtl_latches if row[1] == channel and row[0] in cycles]
+        blocks = [row[0] for row in mine]
+        residuals = [row[3] / 2**32 - cycles[row[0]] for row in mine]
+        worst, count = phase_spread(blocks, residuals, start)
+        if tally.check(worst is not None, f"channel {channel}: {count} latched carrier phases with bit-period "
+                       "intervals"):
+            tally.check(worst <= limit, f"channel {channel}: carrier phase error {worst:.3f} cycle",
+                        f"limit {limit}")
+        floating = spec["float"].get(key, [])
+        worst_float, _ = phase_spread([row[0] for row in floating], [row[1] for row in floating], start)
+        if tally.check(worst_float is not None, f"channel {channel}: floating-point loop latches"):
+            tally.check(worst_float <= limit, f"channel {channel}: floating-point loop carrier phase error "
+                        f"{worst_float:.3f} cycle", f"limit {limit}")
+        print(f"figure: channel {channel}: {held:.0f} ms of bit-period intervals from block {start}, phase lock in "
+              f"{len(rows) - len(unlocked)} of {len(rows)} blocks, carrier phase error at most "
+              f"{worst if worst is not None else float('nan'):.3f} cycle over {count} latches "
+              f"(floating-point loop {worst_float if worst_float is not None else float('nan'):.3f})")
+
+
+# ------------------------------------------------------------------------------
 # Preparation
 # ------------------------------------------------------------------------------
 
@@ -364,6 +462,8 @@ def prepare(case_path, out_dir, overrides=None):
     for cuts in open_cuts(loop.disable_orders)[1:]:
         alternatives.append(outcome(closed_loop(stream, commits, horizon, config, samples, cuts=cuts), cuts, horizon))
 
+    carrier = carrier_plan(entries, made, stream, commits, horizon, config, samples, time_start)
+
     sink = trk_case.first(entries, "sink") or {}
     lines = [f"R {REGISTERS[name][0]} {value}" for name, value in registers.items()]
     lines.append(f"K {int(sink.get('ready', 100))}")
@@ -390,6 +490,7 @@ def prepare(case_path, out_dir, overrides=None):
         "removed": removal_block(entries),
         "latches": latches,
         "alternatives": alternatives,
+        "carrier": carrier,
     }
     with open(os.path.join(out_dir, "plan.json"), "w") as handle:
         json.dump(plan, handle)
@@ -616,6 +717,9 @@ def judge(tally, logs, plan, alternative):
                 f"has {sorted(expected['jobs'][0]['fields']) if expected['jobs'] else []}")
     have = [job_row(row, keys) for row in rtl_jobs]
     trk_case.compare_lists(tally, f"reacquisition jobs ({', '.join(keys)})", have, want)
+
+    if plan.get("carrier"):
+        carrier_checks(tally, plan, want_updates, rtl_latches, rtl_status)
 
     covers(tally, plan, alternative)
 
