@@ -143,9 +143,10 @@ long runs are listed below.
 ===================== ==========================================================
 Make target           Contents
 ===================== ==========================================================
-``make test-long``    cold-search budget, acquisition into tracking, GPS bits on
-                      the tracking path, hardware-loop proof, phase continuity
-                      across three sleeps
+``make test-long``    cold-search budget, acquisition into tracking, GPS bits and
+                      a second of bit-period intervals on the tracking path,
+                      hardware-loop proof, phase continuity across three
+                      sleeps
 ``make accuracy``     carrier and code error of the RTL loop against the
                       floating-point loop
 ``make detection``    detection rate, false alarms and cycles of each mode of
@@ -316,6 +317,9 @@ tolerance is named:
   block, and every DUMP, DISC, BITS and EVENT record and reacquisition
   offer, for pull-in from an FLL start, the FLL-to-PLL handover, a bit
   edge inside the integration, bit sync and bits on GPS and SBAS skies,
+  a second of 20 ms intervals at the reset loop registers with phase lock
+  and the carrier phase within 0.1 cycle of the truth, in the RTL and in
+  the floating-point loop (``trk_path_bit_update``),
   24 epochs in one block, loss of lock with its reacquisition job, a
   channel reprogrammed with its dump in flight, a move between the loop
   modes, and DISABLE commits written before and after the dump that
