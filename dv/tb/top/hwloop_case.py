@@ -298,14 +298,46 @@ def carrier_residual(sat, time_start, latch_time, meas, slot_of=None):
     return meas["carrier_cycles"] + meas["carr_phase"] / 2**32 - float(sat.carrier_cycles_at(slot))
 
 
+# Chip rate over which the other satellites' power counts as noise, and the
+# signal-to-noise loss of the sample path in the C/N0 offset
+CHIP_RATE_HZ = 1.023e6
+CN0_PATH_DB = 31.75
+CN0_MIN_WINDOW = 32
+
+
+def cn0_reference(made, sat_index):
+    """C/N0 that the estimate approaches, C / (N0 + I0), with the power of
+    every other satellite of the sky spread over the chip rate."""
+    ratios = [10.0 ** (sat.cn0 / 10.0) for sat in made.satellites]
+    others = sum(ratios) - ratios[sat_index]
+    return 10.0 * math.log10(ratios[sat_index] / (1.0 + others / CHIP_RATE_HZ))
+
+
+def cn0_sigma(cn0, window):
+    """Standard deviation of one estimate in dB."""
+    rho = 10.0 ** ((cn0 - CN0_PATH_DB) / 10.0)
+    return 4.34 * math.sqrt((rho * rho + 4.0 * rho + 2.0) / window) / rho
+
+
 def lock_checks(tally, plan, made, series, starts):
     """Lock flags and C/N0 of every MEAS record once the loops have settled,
-    up to the end of a satellite's signal."""
+    up to the end of a satellite's signal. With cn0_mean_db the mean of the
+    nonzero estimates from cn0_from_ms after the FULL commit must lie that
+    close to the reference C/N0 and each estimate within cn0_sigmas standard
+    deviations more, otherwise every estimate within cn0_below_db and
+    cn0_above_db of the sky."""
     limits = plan["checks"].get("lock", {})
     settle = float(limits.get("settle_ms", 100.0)) * SLOTS_PER_MS
     sync_ms = float(limits.get("sync_ms", 0.0)) * SLOTS_PER_MS
     below = float(limits.get("cn0_below_db", 5.0))
     above = float(limits.get("cn0_above_db", 2.0))
+    mean_db = limits.get("cn0_mean_db")
+    sigmas = float(limits.get("cn0_sigmas", 4.0))
+    cn0_from = float(limits.get("cn0_from_ms", 0.0)) * SLOTS_PER_MS
+    window = 1 << hwloop.LoopConfig.from_registers(plan["registers"]).cn0_log
+    if mean_db is not None:
+        tally.check(window >= CN0_MIN_WINDOW, f"C/N0 window of {window} dumps for the accuracy check",
+                    f"specified from {CN0_MIN_WINDOW}")
     time_start = plan["settings"]["time_start"]
     for channel, _, _, sat_index in plan["loop_init"]:
         sat = made.satellites[sat_index]
@@ -322,14 +354,32 @@ def lock_checks(tally, plan, made, series, starts):
             late = [time for time, meas in rows if time >= first + sync_ms and not meas["bit_sync"]]
             tally.check(not late, f"channel {channel}: BIT_SYNC clear {sync_ms / SLOTS_PER_MS:.0f} ms after settling",
                         f"at receiver time {late[:3]}")
-        estimates = [meas["cn0"] / 256.0 for time, meas in rows if meas["cn0"]]
-        if tally.check(len(estimates) >= 1, f"channel {channel}: no C/N0 estimate after settling"):
-            low, high = min(estimates), max(estimates)
+        estimates = [meas["cn0"] / 256.0 for time, meas in rows
+                     if meas["cn0"] and time >= starts[channel] * SLOTS_PER_BLOCK + cn0_from]
+        if not tally.check(len(estimates) >= 1, f"channel {channel}: no C/N0 estimate after settling"):
+            continue
+        low, high = min(estimates), max(estimates)
+        if mean_db is None:
             tally.check(low >= sat.cn0 - below and high <= sat.cn0 + above,
                         f"channel {channel}: C/N0 {low:.2f} to {high:.2f} dB-Hz against the sky's {sat.cn0:.1f}",
                         f"allowed {below} dB below to {above} dB above")
             print(f"figure: channel {channel} C/N0 {low:.2f} to {high:.2f} dB-Hz "
                   f"(sky {sat.cn0:.1f}) over {len(estimates)} MEAS records, lock flags set in {len(rows)} records")
+            continue
+
+        # Mean and spread against the reference of the whole sky
+        reference = cn0_reference(made, sat_index)
+        spread = float(mean_db) + sigmas * cn0_sigma(reference, window)
+        mean = float(np.mean(estimates))
+        tally.check(abs(mean - reference) <= float(mean_db),
+                    f"channel {channel}: mean C/N0 {mean:.2f} dB-Hz against {reference:.2f}",
+                    f"sky {sat.cn0:.1f} with the other satellites as noise, allowed {mean_db} dB")
+        tally.check(reference - spread <= low and high <= reference + spread,
+                    f"channel {channel}: C/N0 {low:.2f} to {high:.2f} dB-Hz against {reference:.2f}",
+                    f"allowed {spread:.2f} dB, {mean_db} dB and {sigmas:g} sigma of a {window}-dump window")
+        print(f"figure: channel {channel} C/N0 mean {mean:.2f} dB-Hz, {low:.2f} to {high:.2f}, against "
+              f"{reference:.2f} (sky {sat.cn0:.1f}) over {len(estimates)} MEAS records, lock flags set in "
+              f"{len(rows)} records")
 
 
 def bit_checks(tally, plan, made, series, got_bits, slot_of=None):
