@@ -312,9 +312,10 @@ def check_dumps(tally, log, result, offsets):
     tally.note(f"{total} dumps compared")
 
 
-def check_truth(tally, plan, result, segments, made, meas, sleeps):
+def check_truth(tally, plan, result, segments, made, meas, sleeps, flags=True):
     """Code and carrier of the MEAS records after every wake against the
-    sky, read at the file slot that the block holds."""
+    sky, read at the file slot that the block holds. Without flags the
+    phase lock flags are counted but not checked."""
     limits = plan["checks"].get("truth", {})
     code_limit = float(limits.get("code_chips", 0.5))
     freq_limit = float(limits.get("freq_hz", 15.0))
@@ -390,7 +391,7 @@ def check_truth(tally, plan, result, segments, made, meas, sleeps):
             tally.check(code_locked[index] == seen[index],
                         f"channel {channel}: {seen[index] - code_locked[index]} of {seen[index]} MEAS records after "
                         f"wake {index} without code lock")
-            tally.check(phase_locked[index] == seen[index],
+            tally.check(not flags or phase_locked[index] == seen[index],
                         f"channel {channel}: {seen[index] - phase_locked[index]} of {seen[index]} MEAS records after "
                         f"wake {index} without phase lock")
         tally.check(worst <= code_limit, f"channel {channel}: code error after wake {worst:.3f} chip",
@@ -633,7 +634,7 @@ def model(args):
     return tally.done()
 
 
-def model_checks(out):
+def model_checks(out, flags=True):
     """Tally of the proof checks on the model's run of a prepared case, and
     the phase-locked and total MEAS records after wake."""
     tally = Tally()
@@ -664,7 +665,7 @@ def model_checks(out):
           f"{sum(1 for record in meas if record.type == records.MEAS_HDR)} measurement epochs "
           f"({sum(skipped)} skipped in sleep), {len(bits)} BITS records "
           f"({sum(1 for record in bits if record.words[5] != 32)} partial)")
-    locked = check_truth(tally, plan, result, segments, made, meas, sleeps)
+    locked = check_truth(tally, plan, result, segments, made, meas, sleeps, flags)
     if "bits" in plan["checks"]:
         check_bits(tally, plan, made, segments, meas, bits, sleeps)
     return tally, locked
@@ -675,6 +676,11 @@ def model_checks(out):
 # ------------------------------------------------------------------------------
 
 AON_HZ = 32768
+
+# Phase lock must be kept in every dump only from this C/N0 on. Below it the
+# detector can drop the flag in steady tracking, and the carrier phase at the
+# resume block and the bits after wake decide.
+FLAG_CN0 = 45.0
 
 
 def sweep_case(entries, wake_ms, cn0, seed):
@@ -699,7 +705,7 @@ def sweep_case(entries, wake_ms, cn0, seed):
     return "\n".join(lines) + "\n"
 
 
-def sweep_point(case_text, out):
+def sweep_point(case_text, out, flags):
     """One run of the model, its report kept in out/model.log."""
     os.makedirs(out, exist_ok=True)
     case_path = os.path.join(out, "case.txt")
@@ -707,14 +713,15 @@ def sweep_point(case_text, out):
         handle.write(case_text)
     with open(os.path.join(out, "model.log"), "w") as log, contextlib.redirect_stdout(log):
         prep(argparse.Namespace(case=case_path, out=out))
-        tally, locked = model_checks(out)
+        tally, locked = model_checks(out, flags)
         tally.done()
     return tally.failed, locked
 
 
 def sweep(args):
     """Every wake period at every C/N0 point over a number of skies. A wake
-    period passes when every run passes every check of the proof."""
+    period passes when every run passes every check of the proof, the lock
+    flags after wake only from FLAG_CN0 on."""
     entries = trk_case.read_case(args.case)
     wakes = sorted(int(value) for value in args.wake_ms.split(","))
     points = [float(value) for value in args.cn0.split(",")]
@@ -724,7 +731,8 @@ def sweep(args):
             for cn0 in points:
                 for seed in range(args.seeds):
                     out = os.path.join(args.out, f"wake{wake_ms}_cn0{cn0:g}_{seed}")
-                    runs[(wake_ms, cn0, seed)] = pool.submit(sweep_point, sweep_case(entries, wake_ms, cn0, seed), out)
+                    text = sweep_case(entries, wake_ms, cn0, seed)
+                    runs[(wake_ms, cn0, seed)] = pool.submit(sweep_point, text, out, cn0 >= FLAG_CN0)
 
     print(f"{'wake ms':>8} {'C/N0':>6} {'runs passed':>12} {'phase lock after wake':>22}")
     shortest = None
