@@ -73,9 +73,13 @@ accuracy:
 	$(PYTHON) dv/tb/trk_path/accuracy.py $(if $(JOBS),--jobs $(JOBS))
 
 # Wake periods of the duty cycle at the reset loop gains on the model, outside CI
+WAKE_MS    ?= 70,100,120,150
+WAKE_CN0   ?= 40,45,50
+WAKE_SEEDS ?= 2
+
 wake-sweep:
 	$(PYTHON) dv/tb/top/sleep_case.py sweep --case dv/tests/cases/top_sleep_proof.txt --out $(BUILD)/wake_sweep \
-	  $(if $(JOBS),--jobs $(JOBS))
+	  --wake-ms $(WAKE_MS) --cn0 $(WAKE_CN0) --seeds $(WAKE_SEEDS) $(if $(JOBS),--jobs $(JOBS))
 
 # False alarms of the reset thresholds on noise, the model's detection
 # rates at the thresholds before and after, and the reacquisition job's

@@ -2043,6 +2043,27 @@ power unit sends ``start`` in the cycle after the ``set`` strobe, before
 that slot strobe (Sections 9.5.4 and 9.7.1), so the margin is at least
 10,240 - 7,058 = 3,182 cycles.
 
+9.6.5 Wake period
+^^^^^^^^^^^^^^^^^
+
+A hardware-loop channel resumes with the filter frequency of its carrier
+loop, so that frequency must have settled in the wake period before each
+sleep. An error of 1 Hz turns the carrier by 0.3 cycle over a sleep of
+300 ms. With LOOP_CTRL and the loop coefficients at their reset values,
+software must keep every wake period of a duty cycle at least 150 ms long
+(WAKE_MS of 150 or more, and no SLEEP_REQ earlier in a wake period). A
+channel at 40 dB-Hz or above then resumes in phase lock after every wake,
+with the carrier phase carried over the sleep within 0.25 cycle, provided
+that it was in phase lock before the first sleep (Section 7.4.1). This
+rule holds for sleeps of up to 9,830 ticks (300 ms). A longer sleep
+carries a larger phase error to the wake.
+
+Below 40 dB-Hz phase lock after wake is not specified at the reset
+values. At 35 dB-Hz the phase lock flag is clear in most dumps of steady
+tracking, so the FLL assists and moves the filter frequency by tens of
+hertz, and the propagation carries that error over the sleep whatever the
+wake period.
+
 9.7 Time across sleep
 ---------------------
 
