@@ -521,16 +521,24 @@ the phase stays 40 to 60 degrees off, phase lock is never declared and
 the FLL never hands over, so software lowers the FLL gains with the PLL
 gains. After an FLL pull-in from the up to 150 Hz that acquisition in
 250 Hz bins leaves, the phase lock flag comes and goes for about 0.6 s
-(the model alike), and ``top_trk_hwloop4`` checks the lock flags only from
-650 ms after the FULL commit, a margin taken from a model run. With the
-reset PLL gains, bit-period updates (LOOP_CTRL.BIT_UPDATE) give a loop
-product B x N x T of 0.3, which is likely unstable, and nothing in
-hardware stops software from setting it.
+(the model alike) with the earlier reset gains. ``top_trk_hwloop4`` now
+runs with every loop register at reset except BSYNC_CFG and checks the
+lock flags and the carrier phase from 802 ms after the block of the FULL
+commit. Phase lock is specified from 800 ms at 45 dB-Hz and above
+(Section 7.4.1 of the specification), and a MEAS record shows the status of
+a dump up to one code period and ten blocks before its latch.
+``trk_path_bit_update`` runs a second of 20 ms intervals at the reset
+registers and checks phase lock and the carrier phase against the truth.
 
-The MEAS C/N0 reads 1.5 to 5 dB below the C/N0 of the sky, in the model
-and the RTL alike, and no accuracy of the estimate is specified. The
-top-level tests accept 5 dB below (6 dB for windows of eight dumps) to
-2 dB above.
+The C/N0 accuracy is specified for windows of 32 dumps or more, from 1 s
+after the FULL commit (Section 7.7 of the specification).
+``top_trk_hwloop4`` (64 dumps) checks that the mean of the nonzero
+estimates of each channel lies within 1 dB of C / (N0 + I0), the sky's
+C/N0 with the other satellites counted as noise, and that every estimate
+lies within 1 dB plus four standard deviations of one estimate. The tests
+with windows of eight dumps (``top_loss_lock``, ``top_reacq_refused`` and
+``top_sbas_bits``) keep the earlier bounds of 6 dB below to 2 dB above the
+sky, because no accuracy is specified for such windows.
 
 The tracking proof (``top_trk_track4``) searches a snapshot of 4 ms at
 1.5 times the fifth peak, which does not detect 42 dB-Hz, so its weakest
