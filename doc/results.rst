@@ -495,17 +495,52 @@ that under the load of this run.
 A hardware-loop channel is propagated across a sleep with the filter
 rates of its loops (Section 9.6 of the specification), not with the rates
 in force at the stop block, which carry the noise of the PLL and DLL
-proportional terms. The phase-continuity proof programs better-damped PLL
-gains than the reset values, as software would for duty cycling, because
-at the reset gains (damping 0.215) the filter frequency is still 2 Hz off
-after 500 ms of tracking, which is a half-cycle drift over a 300 ms
-sleep. With the reset gains and 50 ms wake periods the model keeps phase
-lock in only 44 of 68 MEAS records after wake (51 of 68 with the
-stop-block rates). With the third-order Butterworth gains and 50 ms wakes
-two of four channels still slip half a cycle after the third sleep, so
-``top_sleep_proof`` uses those gains and wakes for 150 ms. Duty cycling
-therefore needs settled loops, and the shortest wake period that keeps
-lock is not specified.
+proportional terms. The filter frequency must therefore have settled in
+the wake period before each sleep, because an error of 1 Hz turns the
+carrier by 0.3 cycle over a 300 ms sleep. With the earlier reset gains
+(damping 0.215) and 50 ms wake periods the model kept phase lock in only
+44 of 68 MEAS records after wake.
+
+``make wake-sweep`` runs the phase-continuity proof on the model with
+every loop register at reset, every satellite at one C/N0 and a sky of
+its own per run, through three sleeps of 9,830 ticks and one whole wake
+period after the last. A run passes when it meets every check of the
+proof (code, frequency and carrier phase at each resume block, lock flags
+and code error in every MEAS record after wake, bits equal to the sky).
+Below 45 dB-Hz the phase lock flags are counted but not required, because
+the specification bounds them for every dump only from 45 dB-Hz. The runs
+were made on the fixed-point loop with the reset gains and the FLL
+handover of Section 7.4 of the specification, and their results are
+listed below.
+
+======= ======== ============ ================================= ============================================================
+Wake    C/N0     Runs passed  MEAS records after wake with      Make target
+(ms)    (dB-Hz)               phase lock
+======= ======== ============ ================================= ============================================================
+70      35       0 of 1       10 of 88                          ``make wake-sweep WAKE_MS=70,100,150 WAKE_CN0=35,45 WAKE_SEEDS=1``
+100     35       0 of 1       5 of 124                          as above
+150     35       0 of 1       1 of 184                          as above
+70      45       0 of 1       83 of 88                          as above
+100     45       0 of 1       121 of 124                        as above
+150     45       1 of 1       184 of 184                        as above
+120     40       0 of 2       287 of 296                        ``make wake-sweep WAKE_MS=120,150 WAKE_SEEDS=2``
+120     45       0 of 2       287 of 296                        as above
+120     50       0 of 2       293 of 296                        as above
+150     40       2 of 2       368 of 368                        as above
+150     45       2 of 2       368 of 368                        as above
+150     50       2 of 2       368 of 368                        as above
+======= ======== ============ ================================= ============================================================
+
+Below 150 ms the runs fail mainly on the carrier phase at the resume
+block, which is 0.3 to 0.7 cycle off after the last sleep with 120 ms
+wakes, so the filter frequency has not settled to better than about 1 Hz.
+At 35 dB-Hz no wake period passes. The phase lock flag is clear in most
+dumps of steady tracking, the FLL assists, and the filter frequency at the
+stop block is up to 53 Hz off. Section 9.6.5 of the specification
+therefore requires wake periods of at least 150 ms at the reset values,
+for channels at 40 dB-Hz or above, and ``top_sleep_proof`` runs at the
+reset gains with 150 ms wakes. Periods between 120 and 150 ms were not
+tried.
 
 Propagation runs on its own serial multiplier and divider in ``mnm_loop``
 (``mnm_loop_prop.sv``, about 400 flops), not on the microprogram's
