@@ -103,6 +103,16 @@ given below.
        1.4 to 4.5 dB below the sky, 128 bits equal to the sky's navigation
        bits (one channel inverted)
      - ``make test-long`` (``top_trk_hwloop4``)
+   * - Two GPS channels (45 and 35 dB-Hz) on the tracking path, started
+       from the truth with every loop register at reset except
+       LOOP_CTRL.BIT_UPDATE, then a second of 20 ms intervals after bit sync
+     - phase lock kept, carrier phase within 0.1 cycle of the truth
+     - 1,057 and 1,065 ms of bit intervals, phase lock in all 67,563 and
+       68,105 blocks, carrier phase error at most 0.009 and 0.021 cycle
+       (floating-point loop 0.008 and 0.021), all 2,625 dumps and 571
+       updates equal to the model. Measured on the RTL with the bit
+       coefficient set, before the FLL hold of Section 7.4 was in it.
+     - ``make test-long`` (``trk_path_bit_update``)
    * - One of four hardware-loop satellites ends 13 ms into the run, the
        channels started from the truth
      - loss of lock reported, the others keep lock
@@ -687,6 +697,11 @@ alone.
      - 590 s
      - 612 s
      - ``make test``
+   * - Bit-period intervals on the tracking path, load average about 45
+     - 110 million budget, 1,314 ms of receiver time
+     - 59.0 min
+     - 9.3 min
+     - ``trk_path_bit_update`` from ``dv/tests/long/long.list``
    * - Phase continuity through three sleeps with 50 ms wake periods,
        earlier tree, load average about 35
      - 26.6 million
