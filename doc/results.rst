@@ -101,7 +101,9 @@ given below.
        set in every MEAS record from 722 ms, worst code error 0.066 chip,
        frequency error 3.82 Hz, carrier phase residual 0.084 cycle, C/N0
        1.4 to 4.5 dB below the sky, 128 bits equal to the sky's navigation
-       bits (one channel inverted)
+       bits (one channel inverted). Measured with the earlier reset gains,
+       the loop registers written by the test and the earlier lock and C/N0
+       checks. The test at the reset registers has not been run.
      - ``make test-long`` (``top_trk_hwloop4``)
    * - Two GPS channels (45 and 35 dB-Hz) on the tracking path, started
        from the truth with every loop register at reset except
