@@ -101,8 +101,20 @@ given below.
        set in every MEAS record from 722 ms, worst code error 0.066 chip,
        frequency error 3.82 Hz, carrier phase residual 0.084 cycle, C/N0
        1.4 to 4.5 dB below the sky, 128 bits equal to the sky's navigation
-       bits (one channel inverted)
+       bits (one channel inverted). Measured with the earlier reset gains,
+       the loop registers written by the test and the earlier lock and C/N0
+       checks. The test at the reset registers has not been run.
      - ``make test-long`` (``top_trk_hwloop4``)
+   * - Two GPS channels (45 and 35 dB-Hz) on the tracking path, started
+       from the truth with every loop register at reset except
+       LOOP_CTRL.BIT_UPDATE, then a second of 20 ms intervals after bit sync
+     - phase lock kept, carrier phase within 0.1 cycle of the truth
+     - 1,057 and 1,065 ms of bit intervals, phase lock in all 67,563 and
+       68,105 blocks, carrier phase error at most 0.009 and 0.021 cycle
+       (floating-point loop 0.008 and 0.021), all 2,625 dumps and 571
+       updates equal to the model. Measured on the RTL with the bit
+       coefficient set, before the FLL hold of Section 7.4 was in it.
+     - ``make test-long`` (``trk_path_bit_update``)
    * - One of four hardware-loop satellites ends 13 ms into the run, the
        channels started from the truth
      - loss of lock reported, the others keep lock
@@ -495,16 +507,52 @@ that under the load of this run.
 A hardware-loop channel is propagated across a sleep with the filter
 rates of its loops (Section 9.6 of the specification), not with the rates
 in force at the stop block, which carry the noise of the PLL and DLL
-proportional terms. The phase-continuity proof runs at the reset PLL
-gains, the third-order Butterworth form with a damping of 0.5. The
-earlier reset form (damping 0.215) left the filter frequency 2 Hz off
-after 500 ms of tracking, which is a half-cycle drift over a 300 ms
-sleep, and with it and 50 ms wake periods the model kept phase lock in
-only 44 of 68 MEAS records after wake (51 of 68 with the stop-block
-rates). With the Butterworth gains and 50 ms wakes two of four channels
-still slip half a cycle after the third sleep, so ``top_sleep_proof``
-wakes for 150 ms. Duty cycling therefore needs settled loops, and the
-shortest wake period that keeps lock is not specified.
+proportional terms. The filter frequency must therefore have settled in
+the wake period before each sleep, because an error of 1 Hz turns the
+carrier by 0.3 cycle over a 300 ms sleep. With the earlier reset gains
+(damping 0.215) and 50 ms wake periods the model kept phase lock in only
+44 of 68 MEAS records after wake.
+
+``make wake-sweep`` runs the phase-continuity proof on the model with
+every loop register at reset, every satellite at one C/N0 and a sky of
+its own per run, through three sleeps of 9,830 ticks and one whole wake
+period after the last. A run passes when it meets every check of the
+proof (code, frequency and carrier phase at each resume block, lock flags
+and code error in every MEAS record after wake, bits equal to the sky).
+Below 45 dB-Hz the phase lock flags are counted but not required, because
+the specification bounds them for every dump only from 45 dB-Hz. The runs
+were made on the fixed-point loop with the reset gains and the FLL
+handover of Section 7.4 of the specification, and their results are
+listed below.
+
+======= ======== ============ ================================= ============================================================
+Wake    C/N0     Runs passed  MEAS records after wake with      Make target
+(ms)    (dB-Hz)               phase lock
+======= ======== ============ ================================= ============================================================
+70      35       0 of 1       10 of 88                          ``make wake-sweep WAKE_MS=70,100,150 WAKE_CN0=35,45 WAKE_SEEDS=1``
+100     35       0 of 1       5 of 124                          as above
+150     35       0 of 1       1 of 184                          as above
+70      45       0 of 1       83 of 88                          as above
+100     45       0 of 1       121 of 124                        as above
+150     45       1 of 1       184 of 184                        as above
+120     40       0 of 2       287 of 296                        ``make wake-sweep WAKE_MS=120,150 WAKE_SEEDS=2``
+120     45       0 of 2       287 of 296                        as above
+120     50       0 of 2       293 of 296                        as above
+150     40       2 of 2       368 of 368                        as above
+150     45       2 of 2       368 of 368                        as above
+150     50       2 of 2       368 of 368                        as above
+======= ======== ============ ================================= ============================================================
+
+Below 150 ms the runs fail mainly on the carrier phase at the resume
+block, which is 0.3 to 0.7 cycle off after the last sleep with 120 ms
+wakes, so the filter frequency has not settled to better than about 1 Hz.
+At 35 dB-Hz no wake period passes. The phase lock flag is clear in most
+dumps of steady tracking, the FLL assists, and the filter frequency at the
+stop block is up to 53 Hz off. Section 9.6.5 of the specification
+therefore requires wake periods of at least 150 ms at the reset values,
+for channels at 40 dB-Hz or above, and ``top_sleep_proof`` runs at the
+reset gains with 150 ms wakes. Periods between 120 and 150 ms were not
+tried.
 
 Propagation runs on its own serial multiplier and divider in ``mnm_loop``
 (``mnm_loop_prop.sv``, about 400 flops), not on the microprogram's
@@ -533,29 +581,27 @@ Butterworth form at 15 Hz, listed twice) and with Butterworth gains at
 10 and 5 Hz, under the reset FLL gains. The results are listed in the
 table below.
 
-========= ================================================================
-C/N0      Result in ``make model``
-========= ================================================================
-45 dB-Hz  Phase lock held at every dump from 800 ms and the FLL idle,
-          with each of the four PLL settings, in the fixed-point and
-          (reset and 5 Hz gains) the floating-point loop
-35 dB-Hz  Phase lock set after 100 ms and held at the last dump (1.6 s)
-          with each of the four PLL settings
-========= ================================================================
+========= =========================================================
+``top_trk_hwloop4`` now
+runs with every loop register at reset except BSYNC_CFG and checks the
+lock flags and the carrier phase from 802 ms after the block of the FULL
+commit. Phase lock is specified from 800 ms at 45 dB-Hz and above
+(Section 7.4.1 of the specification), and a MEAS record shows the status of
+a dump up to one code period and ten blocks before its latch.
+``trk_path_bit_update`` runs a second of 20 ms intervals at the reset
+registers and checks phase lock and the carrier phase against the truth.
 
-At 35 dB-Hz the 10 Hz FLL leaves a frequency error of several hertz at
-handover and the lock flag is cleared by detector noise from time to
-time, so the flag can come and go for a second or more before it holds.
-The runs use one fixed seed each, so they show the rule working at each
-setting and do not measure a distribution.
-
-Bit-period updates (LOOP_CTRL.BIT_UPDATE) step the loop with their own
-coefficient set, whose reset values give B x N x T = 0.1.
-
-The MEAS C/N0 reads 1.5 to 5 dB below the C/N0 of the sky, in the model
-and the RTL alike, and no accuracy of the estimate is specified. The
-top-level tests accept 5 dB below (6 dB for windows of eight dumps) to
-2 dB above.
+The C/N0 accuracy is specified for windows of 32 dumps or more, from 1 s
+after the FULL commit (Section 7.7 of the specification).
+``top_trk_hwloop4`` (64 dumps) checks that the mean of the nonzero
+estimates of each channel lies within 1 dB of C / (N0 + I0), the sky's
+C/N0 with the other satellites counted as noise, and that every estimate
+lies within 1 dB plus four standard deviations of one estimate. The tests
+with windows of eight dumps (``top_loss_lock``, ``top_reacq_refused`` and
+``top_sbas_bits``) hold each estimate only within 6 dB of the sky either
+way, because no accuracy is specified for such windows. With the present
+estimator their estimates reach 3.5 dB above the sky, past the earlier
+bound of 2 dB above.
 
 The tracking proof (``top_trk_track4``) searches a snapshot of 4 ms at
 1.5 times the fifth peak, which does not detect 42 dB-Hz, so its weakest
@@ -669,6 +715,11 @@ alone.
      - 590 s
      - 612 s
      - ``make test``
+   * - Bit-period intervals on the tracking path, load average about 45
+     - 110 million budget, 1,314 ms of receiver time
+     - 59.0 min
+     - 9.3 min
+     - ``trk_path_bit_update`` from ``dv/tests/long/long.list``
    * - Phase continuity through three sleeps with 50 ms wake periods,
        earlier tree, load average about 35
      - 26.6 million
