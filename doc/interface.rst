@@ -1071,11 +1071,11 @@ of bank (m / 8) / 1024.
 Replay reads samples from the snapshot at one per cycle. A pass may start
 before the capture has written its samples and then waits for them. The
 snapshot is *valid* once its capture has started and until its SNAP power
-is released or the next capture is requested, whichever comes first.
-Power is released when no queued or running job uses the snapshot, no
-capture is running, no flush is being carried out (Section 8.10) and
-SNAP_CTRL.RETAIN is 0, so a capture that no job needs any more still runs
-to its end.
+is released, the next capture is requested or its capture is aborted
+(Section 8.10.1), whichever comes first. Power is released when no queued
+or running job uses the snapshot, no capture is running, no flush is being
+carried out (Section 8.10) and SNAP_CTRL.RETAIN is 0, so a capture that no
+job needs any more still runs to its end unless software aborts it.
 
 8.2 Jobs
 --------
@@ -1122,7 +1122,7 @@ The checks are made at the head of the queue, when no job is running or
 when the job is taken for the next search (Section 8.3). A job with
 FRESH = 1 has requested its capture by then, so a rejected one still
 makes its capture, with its CAPTURE record, and its snapshot becomes the
-current one.
+current one. Only a capture abort (Section 8.10.1) withdraws it.
 
 Every job ends in exactly one ACQ record, in the order in which jobs end.
 
@@ -1448,6 +1448,85 @@ snapshot number snapshot the job names        snapshot the job names
 cycles used     cycles since it was taken     0
 =============== ============================= =============================
 
+8.10.1 Capture abort
+^^^^^^^^^^^^^^^^^^^^
+
+A write of ACQ_ABORT with CAPTURE = 1 withdraws the capture that has been
+requested (by SNAP_CTRL or by a job with FRESH = 1) and not yet ended. A
+capture *waits* from its request until its first sample is stored, and
+*runs* from then until the cycle after its last sample is stored. The
+abort acts in the cycle after the write is accepted, the *action cycle*.
+It is ignored, and no job is affected, if no capture waits or runs in the
+action cycle. A core reset ends every capture and job without a record
+(Section 2), and an abort written before it has no effect after it.
+
+A waiting capture is dropped and stores no sample. A running capture
+stores no sample from the action cycle on, and the samples it has stored
+are not used. The abort wins over a capture start in the action cycle,
+so a first sample that would be stored in that cycle is not stored and
+the capture counts as waiting. The state seen after the abort is listed
+below. Every entry holds from the cycle after the action cycle, which is
+the first cycle in which an APB access can follow the ACQ_ABORT write.
+
+==================== ============================ ============================
+Item                 Waiting capture dropped      Running capture stopped
+==================== ============================ ============================
+EVENT record CAPTURE none                         the one made at its start
+SNAP_ID, SNAP_T0     unchanged (snapshot before   number and time of the
+                     the request)                 aborted capture
+SNAP_VALID           0                            0
+CAPTURING            0                            0
+==================== ============================ ============================
+
+A CAPTURE record is therefore made exactly when SNAP_ID advances.
+SNAP_VALID stays 0 until the next capture starts. The aborted snapshot
+stays the current snapshot of Section 8.2, and its number is not given
+again, so the next capture requested takes the number after it. SNAP
+power follows Section 8.1. The request stays while a queued or running job
+names the aborted snapshot, a flush is being carried out or RETAIN is 1,
+and otherwise falls once a power-up that is under way has been
+acknowledged.
+
+While a capture waits or runs, the running job and a job taken for the
+next search name its snapshot, because a capture is requested only when
+no job is running. Jobs end as listed below, and every job still ends in
+exactly one ACQ record, in the order of Section 8.9.
+
+=============================== ========== ==================================
+Job                             Status     Record and timing
+=============================== ========== ==================================
+running job                     aborted    as an aborted job (Section 8.10),
+                                           within 64 cycles of the action
+                                           cycle, unless it makes its own
+                                           record first
+job taken for the next search   aborted    as a flushed job taken for the
+                                           next search, after the record of
+                                           the running job
+queued job that names the       rejected   as a rejected job (Section 8.9),
+aborted snapshot                           when it reaches the head, because
+                                           its snapshot is no longer valid
+queued job with FRESH = 1 whose no effect  its capture is requested by the
+capture is not yet requested               rules of Section 8.2 once no job
+                                           names the aborted snapshot
+=============================== ========== ==================================
+
+The job with FRESH = 1 whose capture is aborted is either the running job
+or a queued job, and ends as such. If the running job makes its own record
+in the action cycle, the job taken for the next search becomes the running
+job and is aborted as the running job. No job is dispatched, taken for the
+next search or requests a capture in the action cycle. A host job with
+FRESH = 0 that is pushed after the abort names the aborted snapshot unless
+a newer one has been asked for, and is rejected.
+
+A SNAP_CTRL write with CAPTURE = 1 in the first access after the
+ACQ_ABORT write, or later, is not refused because of the aborted capture.
+It is refused only by the other rules of Section 10.2, which is the case
+whenever the abort found a job running, taken or queued, because those
+jobs make their records after the action cycle. With ABORT or FLUSH in the
+same write, each bit acts as it would alone. A flush that acts on the
+queue ends its jobs aborted, so a queued job that names the aborted
+snapshot is then flushed rather than rejected.
+
 8.11 Budget
 -----------
 
@@ -1600,8 +1679,9 @@ Entry takes the steps below in order. Each step waits for the one before
 it to complete.
 
 1. The running acquisition job is aborted and the queue is flushed, as by
-   ACQ_ABORT with FLUSH, and a capture in progress runs to its end
-   (Section 9.5.2). The ACQ records of the ended jobs are written as usual.
+   ACQ_ABORT with FLUSH. A waiting capture is aborted, and a running
+   capture runs to its end (Section 9.5.2). The ACQ records of the ended
+   jobs are written as usual.
 2. The engines stop at the next block boundary. The first block that is
    not processed is the *stop block* S. Every dump made before S is
    processed by the loop unit and the bit and lock stage, every loop
@@ -1691,11 +1771,15 @@ wake. The power-up after wake follows Section 9.2.
 9.5.2 Entry
 ^^^^^^^^^^^
 
-A capture in progress at entry step 1 is not stopped, because the
-snapshot unit has no abort. It runs to its end, 20 ms after its first
-sample, and ACQ_STOP waits for it. A capture with AT_TIME = 1 that still
-waits for SNAP_TIME counts as in progress, so entry then waits until 20 ms
-after SNAP_TIME. ``acqctl_pwr_idle`` is high once no job is queued
+In every cycle of ACQ_STOP in which a capture waits (Section 8.10.1), it
+is aborted as by ACQ_ABORT with CAPTURE = 1, so a capture with AT_TIME = 1
+far ahead no longer holds entry. The jobs that name it are flushed with
+the rest of the queue and end aborted. A running capture is not stopped,
+so that its snapshot can be kept over the sleep with SNAP_CTRL.RETAIN = 1.
+It runs to its end, at most 20 ms after its first sample, and ACQ_STOP
+waits for it. An ACQ_ABORT write with CAPTURE = 1 during ACQ_STOP is
+accepted and stops a running capture as in Section 8.10.1.
+``acqctl_pwr_idle`` is high once no job is queued
 or running, no capture is requested or running, no abort or flush is
 pending and every ACQ record has been handed to the host. While
 ``pwr_acq_stop`` is high, every job that reaches the queue or starts is
@@ -2503,6 +2587,7 @@ Offset  Name              Type Reset       Fields
                                            [5] CAPTURING [6] SNAP_VALID
                                            [15:8] SNAP_ID
 0x124   ACQ_ABORT         WO   -           [0] ABORT [1] FLUSH
+                                           [2] CAPTURE
 0x128   SNAP_CTRL         RW   0x00000000  [0] CAPTURE [1] AT_TIME
                                            [2] RETAIN
 0x12C   SNAP_TIME_LO      RW   0x00000000  capture time [31:0]
@@ -2632,7 +2717,8 @@ The refusals, each answered with ``pslverr`` and no effect, are:
 * CH_CODE_CHIP with a chip index (bits 9:0) above 1022;
 * JOB_PUSH with eight jobs queued;
 * SNAP_CTRL with CAPTURE = 1 while a job is queued or running or a capture
-  is requested or running;
+  is requested or running (a capture aborted by ACQ_ABORT no longer counts
+  from the first access after that write, Section 8.10.1);
 * MEAS_CTRL with MEAS_EN = 1 while MEAS_EN is 1, or with PERIOD_MS = 0;
 * PPS_CTRL with OFFSET above 4;
 * xRING_BASE or xRING_SIZE while that ring's EN is 1, xRING_SIZE below 2
@@ -2898,6 +2984,32 @@ abort against the end of a job    the job that ends first wins, and the
 in the same cycle                 abort then applies to nothing and is
                                   ignored, so every job has one record
 abort with no job running         ignored (FLUSH still empties the queue)
+capture abort with no capture     ignored, and no job is affected
+waiting or running
+capture abort against a capture   the abort wins, the first sample is not
+start in the action cycle         stored, no CAPTURE record is made and
+                                  SNAP_ID and SNAP_T0 keep their values
+capture abort against the last    a capture runs until the cycle after its
+sample of a capture               last sample is stored, and is stopped
+                                  with its snapshot invalid if the abort
+                                  acts by then
+capture abort against a capture   a capture requested before the action
+request                           cycle is aborted, no job requests one in
+                                  the action cycle, and a SNAP_CTRL write
+                                  from the next access on is not refused
+                                  because of the aborted capture
+capture abort with ABORT or FLUSH each bit acts as alone, the running job
+in one write, or against an       makes one aborted record, and a queued
+earlier ACQ_ABORT write           job that a flush reaches ends aborted
+                                  rather than rejected
+capture abort against the end of  the job that ends first wins, and a job
+the running job                   taken for the next search that becomes
+                                  the running job in the action cycle is
+                                  aborted
+capture abort against sleep entry a waiting capture is aborted by ACQ_STOP
+                                  in any case, and a running capture is
+                                  stopped by the write, which is accepted
+                                  during entry
 JOB_PUSH or reacquisition job     a job pushed after the ACQ_ABORT write is
 against ACQ_ABORT with FLUSH      kept, and reacquisition jobs are refused
                                   until the flushed jobs have ended

@@ -361,6 +361,8 @@
 #define MNM_ACQ_ABORT_ABORT_MASK             0x00000001u
 #define MNM_ACQ_ABORT_FLUSH_SHIFT            1u
 #define MNM_ACQ_ABORT_FLUSH_MASK             0x00000002u
+#define MNM_ACQ_ABORT_CAPTURE_SHIFT          2u
+#define MNM_ACQ_ABORT_CAPTURE_MASK           0x00000004u
 
 #define MNM_SNAP_CTRL_CAPTURE_SHIFT          0u
 #define MNM_SNAP_CTRL_CAPTURE_MASK           0x00000001u
