@@ -153,12 +153,14 @@ module mnm_top
   logic                      acq_host_full;
   logic                      host_acq_abort;
   logic                      host_acq_flush;
+  logic                      host_acq_capture_abort;
   logic                      host_acq_capture;
   snap_cfg_t                 host_snap_cfg;
   logic                      acq_host_capture_refuse;
   acq_status_t               acq_host_status;
 
   capture_req_t              acqctl_snap_capture;
+  logic                      acqctl_snap_abort;
   snap_status_t              snap_acqctl_status;
   replay_req_t               acqctl_snap_replay;
   logic                      snap_acqctl_replay_ready;
@@ -355,6 +357,7 @@ module mnm_top
     .fe_snap_index           (fe_snap_index),
     .tbase_rxtime            (tbase_rxtime),
     .acqctl_snap_capture     (acqctl_snap_capture),
+    .acqctl_snap_abort       (acqctl_snap_abort),
     .snap_acqctl_status      (snap_acqctl_status),
     .acqctl_snap_replay      (acqctl_snap_replay),
     .snap_acqctl_replay_ready(snap_acqctl_replay_ready),
@@ -420,6 +423,7 @@ module mnm_top
     .acq_post_job_ready       (acq_post_job_ready),
     .host_acq_abort           (host_acq_abort),
     .host_acq_flush           (host_acq_flush),
+    .host_acq_capture_abort   (host_acq_capture_abort),
     .host_acq_capture         (host_acq_capture),
     .host_snap_cfg            (host_snap_cfg),
     .acq_host_capture_refuse  (acq_host_capture_refuse),
@@ -431,6 +435,7 @@ module mnm_top
     .acqcorr_acqctl_drain     (acqcorr_acqctl_drain),
     .acqcorr_acqctl_idle      (acqcorr_acqctl_idle),
     .acqctl_snap_capture      (acqctl_snap_capture),
+    .acqctl_snap_abort        (acqctl_snap_abort),
     .snap_acqctl_status       (snap_acqctl_status),
     .acqctl_snap_replay       (acqctl_snap_replay),
     .snap_acqctl_replay_ready (snap_acqctl_replay_ready),
@@ -579,6 +584,7 @@ module mnm_top
     .acq_host_full          (acq_host_full),
     .host_acq_abort         (host_acq_abort),
     .host_acq_flush         (host_acq_flush),
+    .host_acq_capture_abort (host_acq_capture_abort),
     .host_acq_capture       (host_acq_capture),
     .host_snap_cfg          (host_snap_cfg),
     .acq_host_capture_refuse(acq_host_capture_refuse),

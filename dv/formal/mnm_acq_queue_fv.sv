@@ -20,6 +20,7 @@ module mnm_acq_queue_fv
     input logic [1:0] env_register,
     input logic       env_abort,
     input logic       env_flush,
+    input logic       env_capture,
     input logic [1:0] env_mode,
     input logic       env_fresh,
     input logic [1:0] env_host_watch,
@@ -69,6 +70,7 @@ module mnm_acq_queue_fv
   logic               host_acq_abort;
   logic               host_acq_flush;
   logic               host_acq_capture;
+  logic               host_acq_capture_abort;
   logic         [1:0] host_mode_q;
   logic               host_fresh_q;
   logic         [1:0] host_watch_q;
@@ -84,17 +86,19 @@ module mnm_acq_queue_fv
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_q          <= 1'b0;
-      host_acq_push    <= 1'b0;
-      host_acq_abort   <= 1'b0;
-      host_acq_flush   <= 1'b0;
-      host_acq_capture <= 1'b0;
+      write_q                <= 1'b0;
+      host_acq_push          <= 1'b0;
+      host_acq_abort         <= 1'b0;
+      host_acq_flush         <= 1'b0;
+      host_acq_capture       <= 1'b0;
+      host_acq_capture_abort <= 1'b0;
     end else begin
       write_q <= env_write;
       host_acq_push <= env_write && env_register == WRITE_PUSH && !acq_host_full && !env_stop;
       host_acq_abort <= env_write && env_register == WRITE_ABORT && env_abort;
       host_acq_flush <= env_write && env_register == WRITE_ABORT && env_flush;
       host_acq_capture <= env_write && env_register == WRITE_CAPTURE && !acq_host_capture_refuse && !env_stop;
+      host_acq_capture_abort <= env_write && env_register == WRITE_ABORT && env_capture;
     end
   end
 
@@ -146,6 +150,7 @@ module mnm_acq_queue_fv
   logic                acqctl_acqcorr_abort;
   logic         [15:0] acqctl_acqcorr_abort_mask;
   capture_req_t        acqctl_snap_capture;
+  logic                acqctl_snap_abort;
   replay_req_t         acqctl_snap_replay;
   logic                acqctl_snap_flush;
   logic                acqctl_snap_hold;
@@ -164,6 +169,7 @@ module mnm_acq_queue_fv
       .host_acq_abort           (host_acq_abort),
       .host_acq_flush           (host_acq_flush),
       .host_acq_capture         (host_acq_capture),
+      .host_acq_capture_abort   (host_acq_capture_abort),
       .host_snap_cfg            ('0),
       .acq_host_capture_refuse  (acq_host_capture_refuse),
       .acq_host_status          (acq_host_status),
@@ -174,6 +180,7 @@ module mnm_acq_queue_fv
       .acqcorr_acqctl_drain     (acqcorr_acqctl_drain),
       .acqcorr_acqctl_idle      (env_acq_idle),
       .acqctl_snap_capture      (acqctl_snap_capture),
+      .acqctl_snap_abort        (acqctl_snap_abort),
       .snap_acqctl_status       (snap_acqctl_status),
       .acqctl_snap_replay       (acqctl_snap_replay),
       .snap_acqctl_replay_ready (env_replay_ready),

@@ -18,6 +18,7 @@ module mnm_acqctl
     input  logic                host_acq_abort,
     input  logic                host_acq_flush,
     input  logic                host_acq_capture,
+    input  logic                host_acq_capture_abort,
     input  snap_cfg_t           host_snap_cfg,
     output logic                acq_host_capture_refuse,
     output acq_status_t         acq_host_status,
@@ -28,6 +29,7 @@ module mnm_acqctl
     input  acq_drain_t          acqcorr_acqctl_drain,
     input  logic                acqcorr_acqctl_idle,
     output capture_req_t        acqctl_snap_capture,
+    output logic                acqctl_snap_abort,
     input  snap_status_t        snap_acqctl_status,
     output replay_req_t         acqctl_snap_replay,
     input  logic                snap_acqctl_replay_ready,
@@ -52,6 +54,9 @@ module mnm_acqctl
   logic                              stop_abort;
   logic                              stop_flush;
   logic                              host_capture_q;
+  logic                              capture_pending;
+  logic                              capture_waiting;
+  logic                              capture_abort;
 
   // Snapshots and queue
   capture_req_t                      capture;
@@ -165,12 +170,13 @@ module mnm_acqctl
     end
   end
 
-  // An abort waits while the record queue is busy, and is dropped if the
-  // running job ends first or no job is running.
+  // An abort waits while the record queue is busy or a list is tested, and
+  // is dropped if the running job ends first or no job is running. A capture
+  // abort also aborts the running job, which can only be waiting on it.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       abort_pending_q <= 1'b0;
-    end else if (host_acq_abort || stop_abort) begin
+    end else if (host_acq_abort || stop_abort || (capture_abort && run_valid_q)) begin
       abort_pending_q <= 1'b1;
     end else if (abort_clear) begin
       abort_pending_q <= 1'b0;
@@ -193,6 +199,7 @@ module mnm_acqctl
       .host_acq_capture  (host_acq_capture),
       .host_acq_flush    (host_acq_flush),
       .host_capture_q    (host_capture_q),
+      .capture_abort     (capture_abort),
       .flush_strobe_q    (flush_strobe_q),
       .flush_active      (queue_flushing),
       .snap_at_time      (host_snap_cfg.capture_at_time),
@@ -227,6 +234,16 @@ module mnm_acqctl
   assign acqctl_snap_capture = capture;
 
   // ---------------------------------------------------------------------------
+  // Capture abort
+  // ---------------------------------------------------------------------------
+  // A capture waits until its first sample sets the snapshot valid. Sleep
+  // entry drops only a waiting capture, so a running one can be retained.
+  assign capture_pending = capture_sent || snap_acqctl_status.capturing;
+  assign capture_waiting = capture_sent || (snap_acqctl_status.capturing && !snap_acqctl_status.valid);
+  assign capture_abort = (host_acq_capture_abort && capture_pending) || (pwr_acq_stop && capture_waiting);
+  assign acqctl_snap_abort = capture_abort;
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
   assign next_context = context_q[!run_slot_q];
@@ -237,7 +254,7 @@ module mnm_acqctl
   assign queue_blocked = queue_flushing || next_cancel;
 
   assign abort_exec = abort_pending_q && run_valid_q && !run_ending && record_free;
-  assign abort_clear = abort_pending_q && (!run_valid_q || run_ending || abort_exec);
+  assign abort_clear = abort_pending_q && (!run_valid_q || job_end || abort_exec);
   assign run_end = job_end || abort_exec;
   assign promote = run_end && next_valid_q && !next_cancel;
 
@@ -251,7 +268,8 @@ module mnm_acqctl
   // job of the current snapshot has ended, and its capture starts there.
   assign dispatch_free = !run_valid_q && !next_valid_q && !queue_blocked && head_eval_valid && head_stable
       && !host_capture_q
-      && !capture.valid;
+      && !capture.valid
+      && !capture_abort;
   assign job_capture = dispatch_free && queue_head.job.fresh_capture && !head_captured;
   assign head_ready = dispatch_free && (!queue_head.job.fresh_capture || head_captured);
   assign dispatch_accept = head_ready && head_static_ok && head_snapshot_ok;
@@ -267,7 +285,7 @@ module mnm_acqctl
 
   assign prefetch = run_valid_q && !next_valid_q && head_exhaustive && run_exhaustive && !pass_busy && !queue_blocked && head_eval_valid && head_stable
       && !queue_head.job.fresh_capture && head_static_ok && queue_head.snapshot_id == context_q[run_slot_q].entry.snapshot_id
-      && !run_ending && !abort_pending_q;
+      && !run_ending && !abort_pending_q && !capture_abort;
 
   assign queue_pop = dispatch_accept || dispatch_reject || prefetch || drop_exec;
 
@@ -294,9 +312,11 @@ module mnm_acqctl
         next_valid_q <= 1'b0;
       end
 
+      // A job taken next names the aborted snapshot as well, so it ends
+      // instead of starting again, unless it is promoted in this cycle
       if (prefetch || cancel_exec) begin
         next_cancel_q <= 1'b0;
-      end else if (next_cancel) begin
+      end else if (next_cancel || (capture_abort && next_valid_q && !promote)) begin
         next_cancel_q <= 1'b1;
       end
     end

@@ -47,6 +47,19 @@ module mnm_acqctl_chk
     input logic                           setup_waiting,
     input logic                           abort_pending,
 
+    // Capture abort
+    input logic                 capture_abort,
+    input logic                 capture_pending,
+    input logic                 pwr_acq_stop,
+    input logic [SNAP_ID_W-1:0] current_id,
+    input logic [SNAP_ID_W-1:0] run_snapshot,
+    input logic [SNAP_ID_W-1:0] next_snapshot,
+    input logic [SNAP_ID_W-1:0] head_snapshot,
+    input logic                 next_cancel,
+    input logic                 dispatch_accept,
+    input logic                 dispatch_reject,
+    input logic                 prefetch,
+
     // Extension of a passed coarse step
     input logic                       extend,
     input logic                       enter_extension,
@@ -206,6 +219,53 @@ module mnm_acqctl_chk
   assert property (@(posedge clk) disable iff (!rst_n) abort_wait_q < 8'(ABORT_LIMIT))
   else $error("%m: abort pending for %0d cycles", abort_wait_q);
 
+  // ---------------------------------------------------------------------------
+  // Capture abort
+  // ---------------------------------------------------------------------------
+  // The aborted snapshot stays marked until the next capture request
+  logic                 lost_q;
+  logic [SNAP_ID_W-1:0] lost_id_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_q <= 1'b0;
+    end else if (capture_abort) begin
+      lost_q <= 1'b1;
+    end else if (capture_request) begin
+      lost_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture_abort) begin
+      lost_id_q <= current_id;
+    end
+  end
+
+  a_capture_abort_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_abort |-> capture_pending)
+  else $error("%m: capture abort with no capture requested or running");
+
+  a_capture_abort_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capture_abort |-> !dispatch_accept && !dispatch_reject && !prefetch)
+  else $error("%m: job dispatched or taken in the action cycle of a capture abort");
+
+  a_capture_abort_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lost_q && run_valid && run_snapshot == lost_id_q |-> abort_pending)
+  else $error("%m: running job left waiting on aborted snapshot %0d", lost_id_q);
+
+  a_capture_abort_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lost_q && next_valid && next_snapshot == lost_id_q |-> next_cancel)
+  else $error("%m: job taken next left waiting on aborted snapshot %0d", lost_id_q);
+
+  a_capture_abort_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lost_q && (dispatch_accept || prefetch) |-> head_snapshot != lost_id_q)
+  else $error("%m: job started on aborted snapshot %0d", lost_id_q);
+
   // A step follows only a step whose passes have all been issued, except
   // after a coarse test that passes, which flushes them
   a_step_after_passes :
@@ -343,6 +403,18 @@ module mnm_acqctl_chk
   c_extension_second_bin :
   cover property (@(posedge clk) disable iff (!rst_n) decide && extend && !enter_fine);
 
+  c_capture_abort_run :
+  cover property (@(posedge clk) disable iff (!rst_n) capture_abort && run_valid);
+
+  c_capture_abort_next :
+  cover property (@(posedge clk) disable iff (!rst_n) capture_abort && next_valid);
+
+  c_capture_abort_reject :
+  cover property (@(posedge clk) disable iff (!rst_n) lost_q && dispatch_reject && head_snapshot == lost_id_q);
+
+  c_capture_abort_stop :
+  cover property (@(posedge clk) disable iff (!rst_n) capture_abort && pwr_acq_stop);
+
 endmodule
 
 bind mnm_acqctl mnm_acqctl_chk u_acqctl_chk (
@@ -384,6 +456,19 @@ bind mnm_acqctl mnm_acqctl_chk u_acqctl_chk (
     .coarse_next              (u_step.enter_coarse_next),
     .setup_waiting            (u_step.setup_wait_q != '0),
     .abort_pending            (abort_pending_q),
+
+    // Capture abort
+    .capture_abort  (capture_abort),
+    .capture_pending(capture_pending),
+    .pwr_acq_stop   (pwr_acq_stop),
+    .current_id     (u_intake.current_id_q),
+    .run_snapshot   (context_q[run_slot_q].entry.snapshot_id),
+    .next_snapshot  (next_context.entry.snapshot_id),
+    .head_snapshot  (queue_head.snapshot_id),
+    .next_cancel    (next_cancel_q),
+    .dispatch_accept(dispatch_accept),
+    .dispatch_reject(dispatch_reject),
+    .prefetch       (prefetch),
 
     // Extension of a passed coarse step
     .extend         (u_step.extend_q),

@@ -18,6 +18,7 @@ module mnm_acqctl_intake
     input  logic                             host_acq_capture,
     input  logic                             host_acq_flush,
     input  logic                             host_capture_q,
+    input  logic                             capture_abort,
     input  logic                             flush_strobe_q,
     input  logic                             flush_active,
     input  logic                             snap_at_time,
@@ -179,7 +180,7 @@ module mnm_acqctl_intake
 
       if (host_capture_q || job_capture) begin
         capture_sent_q <= 1'b1;
-      end else if (!capture_q.valid && snap_capturing) begin
+      end else if (capture_abort || (!capture_q.valid && snap_capturing)) begin
         capture_sent_q <= 1'b0;
       end
     end

@@ -22,6 +22,7 @@ module mnm_host_cfg
     output logic        host_acq_push,
     output logic        host_acq_abort,
     output logic        host_acq_flush,
+    output logic        host_acq_capture_abort,
     output logic        host_acq_capture,
     output snap_cfg_t   host_snap_cfg,
     output logic        snap_capture,
@@ -433,21 +434,23 @@ module mnm_host_cfg
   // register values it goes with are already in place
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_acq_push    <= 1'b0;
-      host_acq_abort   <= 1'b0;
-      host_acq_flush   <= 1'b0;
-      host_acq_capture <= 1'b0;
-      agc_restart_q    <= 1'b0;
-      count_clear_q    <= 1'b0;
-      commit_valid_q   <= 1'b0;
+      host_acq_push          <= 1'b0;
+      host_acq_abort         <= 1'b0;
+      host_acq_flush         <= 1'b0;
+      host_acq_capture       <= 1'b0;
+      host_acq_capture_abort <= 1'b0;
+      agc_restart_q          <= 1'b0;
+      count_clear_q          <= 1'b0;
+      commit_valid_q         <= 1'b0;
     end else begin
-      host_acq_push    <= reg_write && reg_addr == REG_JOB_PUSH;
-      host_acq_abort   <= reg_write && reg_addr == REG_ACQ_ABORT && pwdata[0];
-      host_acq_flush   <= reg_write && reg_addr == REG_ACQ_ABORT && pwdata[1];
-      host_acq_capture <= reg_write && reg_addr == REG_SNAP_CTRL && pwdata[0];
-      agc_restart_q    <= reg_write && reg_addr == REG_AGC_WINDOW;
-      count_clear_q    <= reg_write && reg_addr == REG_COUNT_CLEAR;
-      commit_valid_q   <= reg_write && reg_addr == REG_CH_COMMIT;
+      host_acq_push          <= reg_write && reg_addr == REG_JOB_PUSH;
+      host_acq_abort         <= reg_write && reg_addr == REG_ACQ_ABORT && pwdata[0];
+      host_acq_flush         <= reg_write && reg_addr == REG_ACQ_ABORT && pwdata[1];
+      host_acq_capture       <= reg_write && reg_addr == REG_SNAP_CTRL && pwdata[0];
+      host_acq_capture_abort <= reg_write && reg_addr == REG_ACQ_ABORT && pwdata[2];
+      agc_restart_q          <= reg_write && reg_addr == REG_AGC_WINDOW;
+      count_clear_q          <= reg_write && reg_addr == REG_COUNT_CLEAR;
+      commit_valid_q         <= reg_write && reg_addr == REG_CH_COMMIT;
     end
   end
 

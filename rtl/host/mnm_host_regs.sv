@@ -32,6 +32,7 @@ module mnm_host_regs
     input  logic          acq_host_full,
     output logic          host_acq_abort,
     output logic          host_acq_flush,
+    output logic          host_acq_capture_abort,
     output logic          host_acq_capture,
     output snap_cfg_t     host_snap_cfg,
     input  logic          acq_host_capture_refuse,
@@ -464,22 +465,23 @@ module mnm_host_regs
   // Unit configuration
   // ---------------------------------------------------------------------------
   mnm_host_cfg u_cfg (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .reg_write       (wr_accept),
-      .reg_addr        (reg_addr),
-      .pwdata          (pwdata),
-      .host_fe_cfg     (host_fe_cfg),
-      .host_tbase_cfg  (host_tbase_cfg),
-      .host_pwr_cfg    (host_pwr_cfg),
-      .host_acq_job    (host_acq_job),
-      .host_acq_push   (host_acq_push),
-      .host_acq_abort  (host_acq_abort),
-      .host_acq_flush  (host_acq_flush),
-      .host_acq_capture(host_acq_capture),
-      .host_snap_cfg   (host_snap_cfg),
-      .snap_capture    (snap_capture),
-      .host_trk_commit (host_trk_commit)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .reg_write             (wr_accept),
+      .reg_addr              (reg_addr),
+      .pwdata                (pwdata),
+      .host_fe_cfg           (host_fe_cfg),
+      .host_tbase_cfg        (host_tbase_cfg),
+      .host_pwr_cfg          (host_pwr_cfg),
+      .host_acq_job          (host_acq_job),
+      .host_acq_push         (host_acq_push),
+      .host_acq_abort        (host_acq_abort),
+      .host_acq_flush        (host_acq_flush),
+      .host_acq_capture_abort(host_acq_capture_abort),
+      .host_acq_capture      (host_acq_capture),
+      .host_snap_cfg         (host_snap_cfg),
+      .snap_capture          (snap_capture),
+      .host_trk_commit       (host_trk_commit)
   );
 
   mnm_host_loop_regs u_loop_regs (

@@ -12,6 +12,7 @@ module mnm_snap
     input  logic           [RXTIME_W-4:0] fe_snap_index,
     input  rxtime_t                       tbase_rxtime,
     input  capture_req_t                  acqctl_snap_capture,
+    input  logic                          acqctl_snap_abort,
     output snap_status_t                  snap_acqctl_status,
     input  replay_req_t                   acqctl_snap_replay,
     output logic                          snap_acqctl_replay_ready,
@@ -94,7 +95,7 @@ module mnm_snap
     end else begin
       unique case (power_state_q)
         POWER_OFF: begin
-          if (capture_request || capture_state_q != CAPTURE_IDLE) begin
+          if ((capture_request || capture_state_q != CAPTURE_IDLE) && !acqctl_snap_abort) begin
             power_state_q <= POWER_UP;
           end
         end
@@ -156,12 +157,16 @@ module mnm_snap
   // Capture sequence
   // ---------------------------------------------------------------------------
   // A capture at once takes the first sample that starts after the slot in
-  // which it is armed, so its threshold is that slot plus one.
-  assign capture_start = capture_state_q == CAPTURE_SEEK && sample_valid_q && sample_slot_q >= threshold_q;
-  assign capture_take = capture_state_q == CAPTURE_RUN && sample_valid_q;
+  // which it is armed, so its threshold is that slot plus one. An abort
+  // wins over a request and a start in the same cycle.
+  assign capture_start = capture_state_q == CAPTURE_SEEK && sample_valid_q && sample_slot_q >= threshold_q
+      && !acqctl_snap_abort;
+  assign capture_take = capture_state_q == CAPTURE_RUN && sample_valid_q && !acqctl_snap_abort;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
+      capture_state_q <= CAPTURE_IDLE;
+    end else if (acqctl_snap_abort) begin
       capture_state_q <= CAPTURE_IDLE;
     end else if (capture_request) begin
       capture_state_q <= CAPTURE_ARM;
@@ -239,7 +244,7 @@ module mnm_snap
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       words_written_q <= '0;
-    end else if (capture_request || (power_state_q == POWER_ON && power_release)) begin
+    end else if (capture_request || acqctl_snap_abort || (power_state_q == POWER_ON && power_release)) begin
       words_written_q <= '0;
     end else if (write_pending_q && banks_open) begin
       words_written_q <= words_written_q + 1'b1;
@@ -254,7 +259,7 @@ module mnm_snap
       snapshot_valid_q <= 1'b0;
       snapshot_id_q    <= '0;
       snapshot_time_q  <= '0;
-    end else if (capture_request || (power_state_q == POWER_ON && power_release)) begin
+    end else if (capture_request || acqctl_snap_abort || (power_state_q == POWER_ON && power_release)) begin
       snapshot_valid_q <= 1'b0;
     end else if (capture_start) begin
       snapshot_valid_q <= 1'b1;

@@ -11,6 +11,8 @@ module mnm_snap_chk
     input logic           clk,
     input logic           rst_n,
     input logic           capture_request,
+    input logic           capture_abort,
+    input logic           capture_idle,
     input logic           status_capturing,
     input logic           status_valid,
     input replay_req_t    acqctl_snap_replay,
@@ -38,10 +40,22 @@ module mnm_snap_chk
   localparam logic [SNAP_INDEX_W-1:0] SNAPSHOT_END = SNAP_INDEX_W'(SNAP_SAMPLES);
 
   rxtime_t last_slot_q;
+  logic    aborted_q;
 
   always_ff @(posedge clk) begin
     if (capture_start || capture_take) begin
       last_slot_q <= sample_slot;
+    end
+  end
+
+  // From an abort until the next request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aborted_q <= 1'b0;
+    end else if (capture_abort) begin
+      aborted_q <= 1'b1;
+    end else if (capture_request) begin
+      aborted_q <= 1'b0;
     end
   end
 
@@ -138,8 +152,31 @@ module mnm_snap_chk
 
   a_capture_status :
   assert property (@(posedge clk) disable iff (!rst_n)
-      capture_request |=> status_capturing && !status_valid)
+      capture_request && !capture_abort |=> status_capturing && !status_valid)
   else $error("%m: capture request not reflected in the status");
+
+  // ---------------------------------------------------------------------------
+  // Abort
+  // ---------------------------------------------------------------------------
+  a_abort_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capture_abort |-> capture_request || !capture_idle || write_pending)
+  else $error("%m: capture abort with no capture requested or running");
+
+  a_abort_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capture_abort |=> !status_capturing && !status_valid && words_written == '0)
+  else $error("%m: capture status not cleared by the abort");
+
+  a_abort_no_store :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capture_abort || aborted_q |-> !capture_start && !capture_take && (!write_pending || capture_abort))
+  else $error("%m: sample stored after a capture abort");
+
+  a_abort_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aborted_q && banks_open && !acqctl_snap_hold && !retain && !capture_request |=> !snap_pwr_want)
+  else $error("%m: SNAP power kept after an abort with nothing holding it");
 
   // ---------------------------------------------------------------------------
   // Power
@@ -166,12 +203,20 @@ module mnm_snap_chk
   c_replay_behind_capture :
   cover property (@(posedge clk) disable iff (!rst_n) read_valid && status_capturing);
 
+  c_abort_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) capture_abort && !status_valid);
+
+  c_abort_running :
+  cover property (@(posedge clk) disable iff (!rst_n) capture_abort && capture_run);
+
 endmodule
 
 bind mnm_snap mnm_snap_chk u_snap_chk (
     .clk                     (core_clk),
     .rst_n                   (core_rst_n),
     .capture_request         (acqctl_snap_capture.valid),
+    .capture_abort           (acqctl_snap_abort),
+    .capture_idle            (capture_state_q == CAPTURE_IDLE),
     .status_capturing        (snap_acqctl_status.capturing),
     .status_valid            (snap_acqctl_status.valid),
     .acqctl_snap_replay      (acqctl_snap_replay),

@@ -539,6 +539,7 @@ module tb_acq_path;
   record_req_t                   acq_record;
   logic                          acq_record_ready;
   record_req_t                   snap_record;
+  logic                          snap_abort;
   logic                          snap_record_ready;
 
   mnm_snap u_snap (
@@ -548,6 +549,7 @@ module tb_acq_path;
       .fe_snap_index           (fe_snap_index),
       .tbase_rxtime            (rxtime),
       .acqctl_snap_capture     (capture_req),
+      .acqctl_snap_abort       (snap_abort),
       .snap_acqctl_status      (snap_status),
       .acqctl_snap_replay      (replay_req),
       .snap_acqctl_replay_ready(replay_ready),
@@ -592,6 +594,7 @@ module tb_acq_path;
       .host_acq_abort           (host_abort),
       .host_acq_flush           (host_flush),
       .host_acq_capture         (host_capture),
+      .host_acq_capture_abort   (1'b0),
       .host_snap_cfg            (snap_cfg),
       .acq_host_capture_refuse  (capture_refuse),
       .acq_host_status          (status),
@@ -602,6 +605,7 @@ module tb_acq_path;
       .acqcorr_acqctl_drain     (drain),
       .acqcorr_acqctl_idle      (corr_idle),
       .acqctl_snap_capture      (capture_req),
+      .acqctl_snap_abort        (snap_abort),
       .snap_acqctl_status       (snap_status),
       .acqctl_snap_replay       (replay_req),
       .snap_acqctl_replay_ready (replay_ready),

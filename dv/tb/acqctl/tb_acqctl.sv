@@ -430,6 +430,8 @@ module tb_acqctl;
   logic                host_abort;
   logic                host_flush;
   logic                host_capture;
+  logic                host_capture_abort;
+  logic                snap_abort;
   snap_cfg_t           snap_cfg;
   logic                capture_refuse;
   acq_status_t         status;
@@ -463,6 +465,7 @@ module tb_acqctl;
       .host_acq_abort           (host_abort),
       .host_acq_flush           (host_flush),
       .host_acq_capture         (host_capture),
+      .host_acq_capture_abort   (host_capture_abort),
       .host_snap_cfg            (snap_cfg),
       .acq_host_capture_refuse  (capture_refuse),
       .acq_host_status          (status),
@@ -473,6 +476,7 @@ module tb_acqctl;
       .acqcorr_acqctl_drain     (drain),
       .acqcorr_acqctl_idle      (corr_idle),
       .acqctl_snap_capture      (capture_req),
+      .acqctl_snap_abort        (snap_abort),
       .snap_acqctl_status       (snap_status),
       .acqctl_snap_replay       (replay_req),
       .snap_acqctl_replay_ready (replay_ready),

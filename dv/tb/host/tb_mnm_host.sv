@@ -303,6 +303,7 @@ module tb_mnm_host;
   logic                           acq_host_full = 1'b0;
   logic                           host_acq_abort;
   logic                           host_acq_flush;
+  logic                           host_acq_capture_abort;
   logic                           host_acq_capture;
   snap_cfg_t                      host_snap_cfg;
   logic                           acq_host_capture_refuse = 1'b0;
@@ -362,6 +363,7 @@ module tb_mnm_host;
       .acq_host_full          (acq_host_full),
       .host_acq_abort         (host_acq_abort),
       .host_acq_flush         (host_acq_flush),
+      .host_acq_capture_abort (host_acq_capture_abort),
       .host_acq_capture       (host_acq_capture),
       .host_snap_cfg          (host_snap_cfg),
       .acq_host_capture_refuse(acq_host_capture_refuse),

@@ -63,6 +63,7 @@ module tb_snap;
   logic           [RXTIME_W-4:0] fe_snap_index;
   rxtime_t                       tbase_rxtime;
   capture_req_t                  capture_req;
+  logic                          capture_abort;
   snap_status_t                  status;
   replay_req_t                   replay_req;
   logic                          replay_ready;
@@ -83,6 +84,7 @@ module tb_snap;
       .fe_snap_index           (fe_snap_index),
       .tbase_rxtime            (tbase_rxtime),
       .acqctl_snap_capture     (capture_req),
+      .acqctl_snap_abort       (capture_abort),
       .snap_acqctl_status      (status),
       .acqctl_snap_replay      (replay_req),
       .snap_acqctl_replay_ready(replay_ready),
