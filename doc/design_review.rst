@@ -20,7 +20,9 @@ the job queue, and DR19 and DR20 by reading the queue against Sections
 8.1, 8.2 and 8.10 of the specification. DR21 was found by the overflow
 proof of the sample FIFO, and the RTL was changed to remove it. DR22 to
 DR25 were found in a reading of the specification against the RTL, and
-the RTL was changed to remove them.
+the RTL was changed to remove them. DR26 was found in a reading of the
+job abort logic against Section 8.10 of the specification while the
+capture abort was added, and the RTL was changed to remove it.
 
 2 Findings
 ==========
@@ -294,6 +296,16 @@ and the test or run that covers it.
      - No test passes on an all-zero peak list in any mode, so Section 8.6
        of the specification also asks E1 above 0.
      - ``tb_acqctl`` (an all-zero exhaustive surface)
+   * - DR26
+     - An ACQ_ABORT strobe arrives while a two-step job tests its coarse
+       list, and the test fails, so the job goes on. The pending abort was
+       cleared in every cycle of a test, as if the test had ended the job,
+       so the job ran to its own end and the abort was lost.
+     - medium
+     - The pending abort is cleared only when the job ends or the abort
+       takes effect, and it waits for the test otherwise.
+     - ``tb_acqctl_capture_abort`` (abort in the cycle of a failing
+       coarse test)
    * - R1
      - The ACQ domain is powered up with no reset. Pass tags, valid bits
        and segment flags hold random values, so the first search after
@@ -319,8 +331,9 @@ and the test or run that covers it.
        beat is written twice. A capture is cut across the sleep.
      - high
      - Sleep entry blocks new records, drains the FIFOs, waits for every
-       response and ends any search and capture first. A capture in
-       progress runs to its end, because the snapshot unit has no abort.
+       response and ends any search and capture first. A capture that
+       waits for its first sample is aborted, and a running capture runs
+       to its end.
      - ``tb_host`` (drain with slow responses and a stalled W channel,
        records offered during the drain taken after it, nothing lost);
        ``tb_pwr_sleep`` (entry order against stalled bench models of the

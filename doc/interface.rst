@@ -993,8 +993,9 @@ The queue takes a reacquisition job under the rules of Section 8.2, with
 more limits. It is accepted only while at least two places remain free
 after any host push of the same cycle and fewer than four reacquisition
 jobs are queued. It is refused from the cycle after an accepted ACQ_ABORT
-write with FLUSH = 1 until the jobs it flushes have ended, and in the two
-cycles after an accepted SNAP_CTRL write with CAPTURE = 1. The free places
+write with FLUSH = 1 until the jobs it flushes have ended, while a capture
+abort ends a job taken for the next search (Section 8.10.1), and in the
+two cycles after an accepted SNAP_CTRL write with CAPTURE = 1. The free places
 let a JOB_PUSH that was checked against the queue level one cycle earlier
 still find room. A refused offer is counted in
 REACQ_REFUSED, and the job stays pending. A job taken is counted in
@@ -1514,9 +1515,11 @@ The job with FRESH = 1 whose capture is aborted is either the running job
 or a queued job, and ends as such. If the running job makes its own record
 in the action cycle, the job taken for the next search becomes the running
 job and is aborted as the running job. No job is dispatched, taken for the
-next search or requests a capture in the action cycle. A host job with
-FRESH = 0 that is pushed after the abort names the aborted snapshot unless
-a newer one has been asked for, and is rejected.
+next search or requests a capture in the action cycle. Reacquisition jobs
+are refused from the cycle after the action cycle until the job taken for
+the next search has ended, as during a flush (Section 7.11). A host job
+with FRESH = 0 that is pushed after the abort names the aborted snapshot
+unless a newer one has been asked for, and is rejected.
 
 A SNAP_CTRL write with CAPTURE = 1 in the first access after the
 ACQ_ABORT write, or later, is not refused because of the aborted capture.

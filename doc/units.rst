@@ -98,12 +98,19 @@ Signal                           Rule
 ``host_acq_push``                strobe on an accepted JOB_PUSH write with
                                  ``host_acq_job``; the host refuses the
                                  write while ``acq_host_full`` is high
-``host_acq_abort``,              strobes from ACQ_ABORT
-``host_acq_flush``
+``host_acq_abort``,              strobes from ACQ_ABORT, one for each of
+``host_acq_flush``,              ABORT, FLUSH and CAPTURE
+``host_acq_capture_abort``
 ``host_acq_capture``             strobe on an accepted SNAP_CTRL write with
                                  CAPTURE = 1; the host refuses it while
                                  ``acq_host_capture_refuse`` is high
 ``acqctl_snap_capture``          strobe, start a capture at once or at time
+``acqctl_snap_abort``            strobe, only while a capture is requested
+                                 or running; the capture stores no sample
+                                 from this cycle on, wins over a request
+                                 or start in the same cycle, and the
+                                 status shows neither capturing nor a
+                                 valid snapshot in the next cycle
 ``acqctl_snap_replay``,          valid/ready, one request per pass
 ``snap_acqctl_replay_ready``
 ``acqctl_snap_flush``            strobe, drop queued replays and prefetch
@@ -131,7 +138,8 @@ Signal                           Rule
 ``acqctl_pwr_idle``              records are unblocked; idle is high while
                                  no job is queued or running, no capture
                                  is in progress and no ACQ record waits
-                                 for the host
+                                 for the host; the stop aborts a capture
+                                 that has not stored its first sample
 ``pwr_trk_sleep``                ``hold`` level from entry step 2 until
                                  tracking resumes; ``start`` strobe in wake
                                  step 3 with ``resume_block``

@@ -70,6 +70,20 @@ sleep entry is checked in ``tb_acqctl_stop``: a running job with jobs
 queued, a capture running, and the stop swept across the end of a job,
 with the idle level checked in every cycle.
 
+The capture abort of Section 8.10.1 of the specification is checked in
+``tb_snap`` and ``tb_acqctl_capture_abort``. The snapshot bench aborts a
+capture waiting for a time far ahead, a capture in the cycle of its
+request, a capture in mid-write with replay behind it followed by a new
+request in the next cycle, and a timed capture in the cycle of its first
+sample. It checks the status in the cycle after the abort, the CAPTURE
+records and the release of SNAP power. The acquisition control bench
+aborts a waiting capture with a job running on it, two queued and a
+fresh-capture job behind them, a running capture with the next job taken,
+a capture with no job and a capture request in the first access after it,
+an abort with no capture, an abort with FLUSH in the same write, and a
+waiting capture at the sleep entry stop. Each job must end with the status
+and record form that the specification gives.
+
 Receiver time, epochs, PPS and timemarks across sleep are checked in
 ``tb_tbase_sleep`` against bench models of the power and tracking sides
 (set forwards and backwards, epochs and pulses moved and counted in
@@ -667,6 +681,12 @@ Cover point                               Checker                Observes       
 ``c_coarse_extension``                    ``mnm_acqctl_chk``     a passing coarse test extended upwards         ``acqjob_two_step``
 ``c_extension_second_bin``                ``mnm_acqctl_chk``     an extension bin followed by another           ``tb_acqctl_steps``
 ``c_replay_behind_capture``               ``mnm_snap_chk``       a replay read while the capture runs           ``top_acq_queue``
+``c_abort_waiting``                       ``mnm_snap_chk``       a capture abort before the first sample        ``tb_snap``
+``c_abort_running``                       ``mnm_snap_chk``       a capture abort in mid-write                   ``tb_snap``
+``c_capture_abort_run``                   ``mnm_acqctl_chk``     a capture abort with a job running on it       ``tb_acqctl_capture_abort``
+``c_capture_abort_next``                  ``mnm_acqctl_chk``     a capture abort with a job taken next          ``tb_acqctl_capture_abort``
+``c_capture_abort_reject``                ``mnm_acqctl_chk``     a queued job rejected for an aborted snapshot  ``tb_acqctl_capture_abort``
+``c_capture_abort_stop``                  ``mnm_acqctl_chk``     a waiting capture aborted by sleep entry       ``tb_acqctl_capture_abort``
 ``c_full_commit_disabled``                ``mnm_trkeng_chk``     a FULL commit to a disabled channel            ``trkeng_commits``
 ``c_disable_commit_disabled``             ``mnm_trkeng_chk``     a DISABLE commit to a disabled channel         ``trkeng_commits``
 ``c_update_dropped_disabled``             ``mnm_trkeng_chk``     a loop update for a disabled channel, or one   ``trkeng_random``

@@ -545,8 +545,16 @@ module tb_acqctl;
       end
       replay_ready <= $urandom_range(99, 0) < replay_ready_percent && requests.size() < 2;
 
-      // Capture
-      if (capture_req.valid) begin
+      // Capture. An abort wins over a request in the same cycle.
+      if (snap_abort && !snap_status.capturing && !capture_req.valid) begin
+        fail("capture abort with no capture requested or running");
+      end
+      if (snap_abort) begin
+        snap_status.capturing <= 1'b0;
+        snap_status.valid     <= 1'b0;
+        snap_status.written   <= '0;
+        capture_countdown     <= 0;
+      end else if (capture_req.valid) begin
         captures_seen <= captures_seen + 1;
         if (capture_req.snapshot_id != expected_capture_id || capture_req.at_time != expected_capture_at_time) begin
           fail($sformatf(
@@ -1051,6 +1059,7 @@ module tb_acqctl;
     host_abort = 1'b0;
     host_flush = 1'b0;
     host_capture = 1'b0;
+    host_capture_abort = 1'b0;
     snap_cfg = '0;
     expected_capture_id = '0;
     expected_capture_at_time = 1'b0;
@@ -1065,6 +1074,11 @@ module tb_acqctl;
     end
     if ($test$plusargs("stop")) begin
       run_stop();
+      finish_test();
+      @(posedge clk);
+    end
+    if ($test$plusargs("capture_abort")) begin
+      run_capture_abort();
       finish_test();
       @(posedge clk);
     end
@@ -1687,5 +1701,7 @@ module tb_acqctl;
       wait_all_records();
     end
   endtask
+
+  `include "tb_acqctl_capture_abort.svh"
 
 endmodule

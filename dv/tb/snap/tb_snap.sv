@@ -282,6 +282,27 @@ module tb_snap;
   end
 
   // ---------------------------------------------------------------------------
+  // Capture abort
+  // ---------------------------------------------------------------------------
+  // The abort is a pulse from the test, or is raised in the cycle in which
+  // the first sample at or after start_target reaches the capture stage,
+  // one cycle after the front end offers it.
+  logic    abort_pulse;
+  logic    abort_at_start;
+  logic    abort_start_q;
+  rxtime_t start_target;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_start_q <= 1'b0;
+    end else begin
+      abort_start_q <= abort_at_start && fe_snap_sample.valid && {fe_snap_index, 3'b000} >= start_target;
+    end
+  end
+
+  assign capture_abort = abort_pulse || abort_start_q;
+
+  // ---------------------------------------------------------------------------
   // Test steps
   // ---------------------------------------------------------------------------
   task automatic wait_cycles(input int unsigned count);
@@ -318,6 +339,31 @@ module tb_snap;
     @(posedge clk);
   endtask
 
+  // The pulse is high in the action cycle, and the task returns in the
+  // middle of the cycle after it
+  task automatic abort_capture();
+    @(posedge clk);
+    abort_pulse <= 1'b1;
+    @(posedge clk);
+    abort_pulse <= 1'b0;
+    @(negedge clk);
+  endtask
+
+  task automatic check_status_after_abort(input logic [7:0] shown_id, input string what);
+    if (status.capturing || status.valid || status.written != '0) begin
+      fail($sformatf(
+           "%s: capturing %0b valid %0b written %0d after the abort",
+           what,
+           status.capturing,
+           status.valid,
+           status.written
+           ));
+    end
+    if (status.snapshot_id != shown_id) begin
+      fail($sformatf("%s: snapshot %0d shown, expected %0d", what, status.snapshot_id, shown_id));
+    end
+  endtask
+
   task automatic queue_request(input int unsigned start, input int unsigned count);
     request_starts.push_back(start);
     request_counts.push_back(count);
@@ -345,6 +391,9 @@ module tb_snap;
   initial begin
     int unsigned events_before;
     capture_req = '0;
+    abort_pulse = 1'b0;
+    abort_at_start = 1'b0;
+    start_target = '0;
     flush = 1'b0;
     hold = 1'b0;
     snap_cfg = '0;
@@ -462,7 +511,102 @@ module tb_snap;
       end
     end
 
-    // 6. Core reset in mid-stream, then a capture from reset
+    // 6. Abort of a capture waiting for a time far ahead. Nothing holds the
+    // banks, so SNAP power is released at once.
+    $display("[%0d] abort of a waiting capture", cycle);
+    hold <= 1'b0;
+    wait_cycles(10);
+    events_before = events;
+    request_capture(1'b1, tbase_rxtime + 200_000);
+    wait (pwr_ready);
+    wait_cycles(50);
+    if (!status.capturing) begin
+      fail("timed capture not waiting");
+    end
+    abort_capture();
+    check_status_after_abort(snapshot_id - 8'd1, "waiting capture");
+    wait_cycles(4);
+    if (pwr_want) begin
+      fail("SNAP power still requested after the abort");
+    end
+    wait_cycles(200);
+    if (events != events_before || record.valid) begin
+      fail("capture record for a dropped capture");
+    end
+
+    // 7. Abort in the cycle of a request, from power off
+    $display("[%0d] abort with the request", cycle);
+    @(posedge clk);
+    capture_req <= '{valid: 1'b1, at_time: 1'b0, capture_time: '0, snapshot_id: snapshot_id + 1'b1};
+    snapshot_id <= snapshot_id + 1'b1;
+    abort_pulse <= 1'b1;
+    @(posedge clk);
+    capture_req.valid <= 1'b0;
+    abort_pulse <= 1'b0;
+    @(negedge clk);
+    check_status_after_abort(snapshot_id - 8'd2, "request cycle");
+    wait_cycles(100);
+    if (pwr_want || events != events_before) begin
+      fail("capture or power-up after an abort in the request cycle");
+    end
+
+    // 8. Abort in mid-capture with replay behind the write, then a capture
+    // requested in the first cycle after the abort
+    $display("[%0d] abort of a running capture", cycle);
+    hold <= 1'b1;
+    ready_percent = 90;
+    request_capture(1'b0, '0);
+    queue_request(0, SNAP_SAMPLES);
+    expect_now_start();
+    wait (status.valid);
+    wait_cycles(3000 + $urandom_range(4000, 0));
+    if (!status.capturing || expected_offsets.size() == 0) begin
+      fail("capture or replay over before the abort");
+    end
+    abort_capture();
+    check_status_after_abort(snapshot_id, "running capture");
+    if (events != events_before + 1) begin
+      fail($sformatf("%0d capture records for a started capture", events - events_before));
+    end
+    capture_req <= '{valid: 1'b1, at_time: 1'b0, capture_time: '0, snapshot_id: snapshot_id + 1'b1};
+    snapshot_id <= snapshot_id + 1'b1;
+    flush <= 1'b1;
+    request_starts.delete();
+    request_counts.delete();
+    @(posedge clk);
+    capture_req.valid <= 1'b0;
+    flush <= 1'b0;
+    queue_request(0, 2046);
+    queue_request(40000, 920);
+    expect_now_start();
+    wait_stream_done();
+    wait_capture_done();
+    check_status_after_capture();
+    if (events != events_before + 2) begin
+      fail("no capture record after the abort");
+    end
+
+    // 9. Abort in the cycle in which the first sample of a timed capture
+    // would be stored
+    $display("[%0d] abort at the capture start", cycle);
+    events_before = events;
+    start_target = tbase_rxtime + 3000;
+    abort_at_start <= 1'b1;
+    request_capture(1'b1, start_target);
+    wait (abort_start_q);
+    @(negedge clk);
+    abort_at_start <= 1'b0;
+    if (!(u_dut.sample_valid_q && u_dut.sample_slot_q >= start_target && status.capturing)) begin
+      fail("abort missed the start cycle");
+    end
+    @(negedge clk);
+    check_status_after_abort(snapshot_id - 8'd1, "start cycle");
+    wait_cycles(200);
+    if (events != events_before || record.valid) begin
+      fail("capture record for a capture aborted at its start");
+    end
+
+    // 10. Core reset in mid-stream, then a capture from reset
     $display("[%0d] reset in mid-stream", cycle);
     queue_request(0, SNAP_SAMPLES);
     wait_cycles(5000);
