@@ -247,6 +247,7 @@ module mnm_acq_queue_fv
   logic   [        1:0] position_q    [2];
   logic                 captured_q;
   logic   [        1:0] flushed_q;
+  logic   [        1:0] cancelled_q;
   logic   [        1:0] watch_next;
   logic   [  AGE_W-1:0] gap_q;
   logic   [  AGE_W-1:0] run_age_q;
@@ -287,6 +288,7 @@ module mnm_acq_queue_fv
       position_q[1] <= '0;
       captured_q    <= 1'b0;
       flushed_q     <= '0;
+      cancelled_q   <= '0;
       gap_q         <= '0;
       run_age_q     <= '0;
       busy_run_q    <= '0;
@@ -334,10 +336,14 @@ module mnm_acq_queue_fv
         end
       end
 
-      // Jobs queued or taken for the next search when a flush acts
+      // Jobs queued or taken for the next search when a flush acts, and jobs
+      // taken for the next search when a capture abort acts
       for (int k = 0; k < 2; k++) begin
         if (u_acqctl.flush_strobe_q && (stage_q[k] == WATCH_QUEUED || watch_next[k])) begin
           flushed_q[k] <= 1'b1;
+        end
+        if (u_acqctl.capture_abort && watch_next[k] && !u_acqctl.promote) begin
+          cancelled_q[k] <= 1'b1;
         end
       end
 
@@ -516,7 +522,8 @@ module mnm_acq_queue_fv
 
 `ifdef FV_FLUSH
   // A job queued or taken for the next search when a flush acts ends aborted,
-  // and a job pushed later is never dropped or cancelled by it
+  // and a job pushed later is never dropped or cancelled by it. A capture
+  // abort also cancels the job taken for the next search.
   logic [1:0] flushed_now;
 
   for (genvar k = 0; k < 2; k++) begin : g_flush
@@ -529,7 +536,7 @@ module mnm_acq_queue_fv
 
     a_flush_keeps :
     assert property (@(posedge clk) !rst_n || !end_watch[k] || flushed_now[k]
-                     || !(u_acqctl.drop_exec || u_acqctl.cancel_exec));
+                     || !(u_acqctl.drop_exec || (u_acqctl.cancel_exec && !cancelled_q[k])));
   end
 
   // No job leaves the queue ahead of an earlier flushed job

@@ -30,6 +30,7 @@ module mnm_acqctl_queue_chk
     input logic                        cancel_exec,
     input logic                        pop_end,
     input logic                        flush_strobe,
+    input logic                        capture_abort,
     input logic                        drop_exec,
     input logic                        record_push,
     input logic        [JOB_TAG_W-1:0] record_tag,
@@ -70,6 +71,7 @@ module mnm_acqctl_queue_chk
   logic                     next_full_q;
   logic                     run_flushed_q;
   logic                     next_flushed_q;
+  logic                     next_lost_q;
   logic     [         31:0] fresh_seen_q;
   logic     [         31:0] head_wait_q;
   logic                     head_found;
@@ -153,6 +155,7 @@ module mnm_acqctl_queue_chk
       next_full_q    = 1'b0;
       run_flushed_q  = 1'b0;
       next_flushed_q = 1'b0;
+      next_lost_q    = 1'b0;
       fresh_seen_q   = '0;
     end else begin
       // Jobs pushed in the cycle of a flush are kept
@@ -161,6 +164,12 @@ module mnm_acqctl_queue_chk
           queued_q[index].flushed = 1'b1;
         end
         next_flushed_q = next_full_q;
+      end
+
+      // A capture abort ends the job taken for the next search, which names
+      // the aborted snapshot
+      if (capture_abort && next_full_q && !promote) begin
+        next_lost_q = 1'b1;
       end
 
       if (queue_pop && head_found) begin
@@ -188,6 +197,7 @@ module mnm_acqctl_queue_chk
 
       if (prefetch) begin
         next_full_q = 1'b1;
+        next_lost_q = 1'b0;
       end else if (promote || cancel_exec) begin
         next_full_q = 1'b0;
       end
@@ -252,8 +262,14 @@ module mnm_acqctl_queue_chk
     $error("%m: job tag 0x%02h queued at a flush ends with status %0d", record_tag, record_status);
 
   a_flush_keeps :
-  assert property (@(posedge clk) disable iff (!rst_n) drop_exec || cancel_exec |-> end_flushed)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_exec || (cancel_exec && !next_lost_q) |-> end_flushed)
   else $error("%m: job tag 0x%02h pushed after a flush is dropped by it", end_tag);
+
+  a_lost_aborts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cancel_exec && next_lost_q |-> record_push && record_status == ACQ_ABORTED)
+  else $error("%m: job taken next on an aborted capture ends with status %0d", record_status);
 
   a_stop_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -298,6 +314,7 @@ bind mnm_acqctl mnm_acqctl_queue_chk u_acqctl_queue_chk (
     .cancel_exec          (cancel_exec),
     .pop_end              (drop_exec || dispatch_reject),
     .flush_strobe         (flush_strobe_q),
+    .capture_abort        (capture_abort),
     .drop_exec            (drop_exec),
     .record_push          (record_push),
     .record_tag           (push_result.tag),

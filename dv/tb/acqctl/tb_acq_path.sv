@@ -510,6 +510,7 @@ module tb_acq_path;
   logic                          host_abort;
   logic                          host_flush;
   logic                          host_capture;
+  logic                          host_capture_abort;
   snap_cfg_t                     snap_cfg;
   logic                          capture_refuse;
   acq_status_t                   status;
@@ -594,7 +595,7 @@ module tb_acq_path;
       .host_acq_abort           (host_abort),
       .host_acq_flush           (host_flush),
       .host_acq_capture         (host_capture),
-      .host_acq_capture_abort   (1'b0),
+      .host_acq_capture_abort   (host_capture_abort),
       .host_snap_cfg            (snap_cfg),
       .acq_host_capture_refuse  (capture_refuse),
       .acq_host_status          (status),
@@ -746,7 +747,9 @@ module tb_acq_path;
     host_push <= 1'b1;
     @(posedge clk);
     host_push <= 1'b0;
-    wait (snapshot_base.exists(int'(snapshot)));
+    if (!aborted) begin
+      wait (snapshot_base.exists(int'(snapshot)));
+    end
     check_body[job.tag] = !aborted;
     least_cycles[job.tag] = job.mode != ACQ_MODE_EXHAUSTIVE ? 0
         : longint'(job.bin_count) * 8 * job.segment_length * job.segment_count;
@@ -834,10 +837,84 @@ module tb_acq_path;
     $finish;
   endtask
 
+  // Capture aborts on the real snapshot unit: a timed capture far ahead and
+  // a capture in mid-write, each with a job waiting on it, and fresh
+  // captures numbered after the aborted ones
+  task automatic pulse_capture_abort();
+    @(posedge clk);
+    host_capture_abort <= 1'b1;
+    @(posedge clk);
+    host_capture_abort <= 1'b0;
+    @(negedge clk);
+    if (status.capturing || status.snapshot_valid) begin
+      fail("capture still shown after the abort");
+    end
+  endtask
+
+  task automatic run_capture_abort();
+    acq_job_t job;
+    @(posedge clk);
+    snap_cfg.retain          <= 1'b1;
+    snap_cfg.capture_at_time <= 1'b1;
+    snap_cfg.capture_time    <= rxtime + 48'd100000;
+    host_capture             <= 1'b1;
+    @(posedge clk);
+    host_capture <= 1'b0;
+    push_job(make_job(21, 2, 256, 1, 0, 1), 8'd1, 1'b1);
+    wait (status.busy);
+    wait_cycles(100);
+    if (!status.capturing || snap_status.valid) begin
+      fail("timed capture not waiting");
+    end
+    pulse_capture_abort();
+    if (status.snapshot_id != 8'd0) begin
+      fail($sformatf("snapshot %0d shown after a dropped capture", status.snapshot_id));
+    end
+    wait (expected.size() == 0);
+    wait_cycles(50);
+    if (snapshot_base.exists(1)) begin
+      fail("capture record for the dropped capture");
+    end
+
+    snap_cfg.capture_at_time <= 1'b0;
+    job = make_job(22, 1, 300, 1, 0, 0);
+    job.fresh_capture = 1'b1;
+    push_job(job, 8'd2, 1'b0);
+    wait (expected.size() == 0);
+
+    job = make_job(23, 2, 400, 2, 0, 3);
+    job.fresh_capture = 1'b1;
+    push_job(job, 8'd3, 1'b1);
+    wait (snap_status.valid && snap_status.snapshot_id == 8'd3);
+    wait_cycles(3000);
+    if (!status.busy || !status.capturing) begin
+      fail("job or capture over before the abort");
+    end
+    pulse_capture_abort();
+    if (status.snapshot_id != 8'd3) begin
+      fail($sformatf("snapshot %0d shown after a stopped capture", status.snapshot_id));
+    end
+    wait (expected.size() == 0);
+
+    job = make_job(24, 1, 300, 1, 0, 2);
+    job.fresh_capture = 1'b1;
+    push_job(job, 8'd4, 1'b0);
+    wait (expected.size() == 0);
+    wait_cycles(50);
+    $display("ACQ records %0d", acq_records);
+    if (errors == 0 && acq_records == 4) begin
+      $display("TEST PASSED acq_path_capture_abort");
+    end else begin
+      $display("TEST FAILED acq_path_capture_abort: %0d errors, %0d records", errors, acq_records);
+    end
+    $finish;
+  endtask
+
   initial begin
     acq_job_t job;
     host_job = '0;
     host_push = 1'b0;
+    host_capture_abort = 1'b0;
     host_abort = 1'b0;
     host_flush = 1'b0;
     host_capture = 1'b0;
@@ -845,6 +922,9 @@ module tb_acq_path;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     wait_cycles(20);
+    if ($test$plusargs("capture_abort")) begin
+      run_capture_abort();
+    end
 
     // Capture at once, with the jobs searching while it is written
     @(posedge clk);
