@@ -190,10 +190,13 @@ task automatic run_capture_abort();
   push_job(job, ACQ_DETECTED);
   first_tag = tag_of_last_push();
   wait (status.busy);
-  @(posedge u_dut.u_step.test_q);
+  @(negedge clk);
+  while (!u_dut.u_step.test_q) begin
+    @(negedge clk);
+  end
   expect_aborted(first_tag);
   host_abort <= 1'b1;
-  @(posedge clk);
+  @(negedge clk);
   host_abort <= 1'b0;
   wait_all_records();
 endtask

@@ -515,7 +515,10 @@ module tb_snap;
     // banks, so SNAP power is released at once.
     $display("[%0d] abort of a waiting capture", cycle);
     hold <= 1'b0;
-    wait_cycles(10);
+    wait_cycles(100);
+    if (pwr_want || pwr_ready) begin
+      fail("SNAP power not released before the timed capture");
+    end
     events_before = events;
     request_capture(1'b1, tbase_rxtime + 200_000);
     wait (pwr_ready);
