@@ -82,7 +82,11 @@ fresh-capture job behind them, a running capture with the next job taken,
 a capture with no job and a capture request in the first access after it,
 an abort with no capture, an abort with FLUSH in the same write, and a
 waiting capture at the sleep entry stop. Each job must end with the status
-and record form that the specification gives.
+and record form that the specification gives. ``acq_path_capture_abort``
+runs the real snapshot unit with the control and the correlator: a timed
+capture far ahead and a capture in mid-write are aborted with a job
+waiting on each, and the fresh captures after them must take the next
+snapshot numbers and search their own samples.
 
 Receiver time, epochs, PPS and timemarks across sleep are checked in
 ``tb_tbase_sleep`` against bench models of the power and tracking sides
