@@ -20,6 +20,7 @@ module mnm_acq_queue_fv
     input logic [1:0] env_register,
     input logic       env_abort,
     input logic       env_flush,
+    input logic       env_capture,
     input logic [1:0] env_mode,
     input logic       env_fresh,
     input logic [1:0] env_host_watch,
@@ -69,6 +70,7 @@ module mnm_acq_queue_fv
   logic               host_acq_abort;
   logic               host_acq_flush;
   logic               host_acq_capture;
+  logic               host_acq_capture_abort;
   logic         [1:0] host_mode_q;
   logic               host_fresh_q;
   logic         [1:0] host_watch_q;
@@ -84,17 +86,19 @@ module mnm_acq_queue_fv
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_q          <= 1'b0;
-      host_acq_push    <= 1'b0;
-      host_acq_abort   <= 1'b0;
-      host_acq_flush   <= 1'b0;
-      host_acq_capture <= 1'b0;
+      write_q                <= 1'b0;
+      host_acq_push          <= 1'b0;
+      host_acq_abort         <= 1'b0;
+      host_acq_flush         <= 1'b0;
+      host_acq_capture       <= 1'b0;
+      host_acq_capture_abort <= 1'b0;
     end else begin
       write_q <= env_write;
       host_acq_push <= env_write && env_register == WRITE_PUSH && !acq_host_full && !env_stop;
       host_acq_abort <= env_write && env_register == WRITE_ABORT && env_abort;
       host_acq_flush <= env_write && env_register == WRITE_ABORT && env_flush;
       host_acq_capture <= env_write && env_register == WRITE_CAPTURE && !acq_host_capture_refuse && !env_stop;
+      host_acq_capture_abort <= env_write && env_register == WRITE_ABORT && env_capture;
     end
   end
 
@@ -146,6 +150,7 @@ module mnm_acq_queue_fv
   logic                acqctl_acqcorr_abort;
   logic         [15:0] acqctl_acqcorr_abort_mask;
   capture_req_t        acqctl_snap_capture;
+  logic                acqctl_snap_abort;
   replay_req_t         acqctl_snap_replay;
   logic                acqctl_snap_flush;
   logic                acqctl_snap_hold;
@@ -164,6 +169,7 @@ module mnm_acq_queue_fv
       .host_acq_abort           (host_acq_abort),
       .host_acq_flush           (host_acq_flush),
       .host_acq_capture         (host_acq_capture),
+      .host_acq_capture_abort   (host_acq_capture_abort),
       .host_snap_cfg            ('0),
       .acq_host_capture_refuse  (acq_host_capture_refuse),
       .acq_host_status          (acq_host_status),
@@ -174,6 +180,7 @@ module mnm_acq_queue_fv
       .acqcorr_acqctl_drain     (acqcorr_acqctl_drain),
       .acqcorr_acqctl_idle      (env_acq_idle),
       .acqctl_snap_capture      (acqctl_snap_capture),
+      .acqctl_snap_abort        (acqctl_snap_abort),
       .snap_acqctl_status       (snap_acqctl_status),
       .acqctl_snap_replay       (acqctl_snap_replay),
       .snap_acqctl_replay_ready (env_replay_ready),
@@ -240,6 +247,7 @@ module mnm_acq_queue_fv
   logic   [        1:0] position_q    [2];
   logic                 captured_q;
   logic   [        1:0] flushed_q;
+  logic   [        1:0] cancelled_q;
   logic   [        1:0] watch_next;
   logic   [  AGE_W-1:0] gap_q;
   logic   [  AGE_W-1:0] run_age_q;
@@ -280,6 +288,7 @@ module mnm_acq_queue_fv
       position_q[1] <= '0;
       captured_q    <= 1'b0;
       flushed_q     <= '0;
+      cancelled_q   <= '0;
       gap_q         <= '0;
       run_age_q     <= '0;
       busy_run_q    <= '0;
@@ -327,10 +336,14 @@ module mnm_acq_queue_fv
         end
       end
 
-      // Jobs queued or taken for the next search when a flush acts
+      // Jobs queued or taken for the next search when a flush acts, and jobs
+      // taken for the next search when a capture abort acts
       for (int k = 0; k < 2; k++) begin
         if (u_acqctl.flush_strobe_q && (stage_q[k] == WATCH_QUEUED || watch_next[k])) begin
           flushed_q[k] <= 1'b1;
+        end
+        if (u_acqctl.capture_abort && watch_next[k] && !u_acqctl.promote) begin
+          cancelled_q[k] <= 1'b1;
         end
       end
 
@@ -509,7 +522,8 @@ module mnm_acq_queue_fv
 
 `ifdef FV_FLUSH
   // A job queued or taken for the next search when a flush acts ends aborted,
-  // and a job pushed later is never dropped or cancelled by it
+  // and a job pushed later is never dropped or cancelled by it. A capture
+  // abort also cancels the job taken for the next search.
   logic [1:0] flushed_now;
 
   for (genvar k = 0; k < 2; k++) begin : g_flush
@@ -522,7 +536,7 @@ module mnm_acq_queue_fv
 
     a_flush_keeps :
     assert property (@(posedge clk) !rst_n || !end_watch[k] || flushed_now[k]
-                     || !(u_acqctl.drop_exec || u_acqctl.cancel_exec));
+                     || !(u_acqctl.drop_exec || (u_acqctl.cancel_exec && !cancelled_q[k])));
   end
 
   // No job leaves the queue ahead of an earlier flushed job

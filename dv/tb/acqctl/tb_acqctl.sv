@@ -430,6 +430,8 @@ module tb_acqctl;
   logic                host_abort;
   logic                host_flush;
   logic                host_capture;
+  logic                host_capture_abort;
+  logic                snap_abort;
   snap_cfg_t           snap_cfg;
   logic                capture_refuse;
   acq_status_t         status;
@@ -463,6 +465,7 @@ module tb_acqctl;
       .host_acq_abort           (host_abort),
       .host_acq_flush           (host_flush),
       .host_acq_capture         (host_capture),
+      .host_acq_capture_abort   (host_capture_abort),
       .host_snap_cfg            (snap_cfg),
       .acq_host_capture_refuse  (capture_refuse),
       .acq_host_status          (status),
@@ -473,6 +476,7 @@ module tb_acqctl;
       .acqcorr_acqctl_drain     (drain),
       .acqcorr_acqctl_idle      (corr_idle),
       .acqctl_snap_capture      (capture_req),
+      .acqctl_snap_abort        (snap_abort),
       .snap_acqctl_status       (snap_status),
       .acqctl_snap_replay       (replay_req),
       .snap_acqctl_replay_ready (replay_ready),
@@ -541,8 +545,16 @@ module tb_acqctl;
       end
       replay_ready <= $urandom_range(99, 0) < replay_ready_percent && requests.size() < 2;
 
-      // Capture
-      if (capture_req.valid) begin
+      // Capture. An abort wins over a request in the same cycle.
+      if (snap_abort && !snap_status.capturing && !capture_req.valid) begin
+        fail("capture abort with no capture requested or running");
+      end
+      if (snap_abort) begin
+        snap_status.capturing <= 1'b0;
+        snap_status.valid     <= 1'b0;
+        snap_status.written   <= '0;
+        capture_countdown     <= 0;
+      end else if (capture_req.valid) begin
         captures_seen <= captures_seen + 1;
         if (capture_req.snapshot_id != expected_capture_id || capture_req.at_time != expected_capture_at_time) begin
           fail($sformatf(
@@ -1047,6 +1059,7 @@ module tb_acqctl;
     host_abort = 1'b0;
     host_flush = 1'b0;
     host_capture = 1'b0;
+    host_capture_abort = 1'b0;
     snap_cfg = '0;
     expected_capture_id = '0;
     expected_capture_at_time = 1'b0;
@@ -1061,6 +1074,11 @@ module tb_acqctl;
     end
     if ($test$plusargs("stop")) begin
       run_stop();
+      finish_test();
+      @(posedge clk);
+    end
+    if ($test$plusargs("capture_abort")) begin
+      run_capture_abort();
       finish_test();
       @(posedge clk);
     end
@@ -1683,5 +1701,7 @@ module tb_acqctl;
       wait_all_records();
     end
   endtask
+
+  `include "tb_acqctl_capture_abort.svh"
 
 endmodule

@@ -311,6 +311,7 @@ module tb_mnm_host;
   logic                           acq_host_full = 1'b0;
   logic                           host_acq_abort;
   logic                           host_acq_flush;
+  logic                           host_acq_capture_abort;
   logic                           host_acq_capture;
   snap_cfg_t                      host_snap_cfg;
   logic                           acq_host_capture_refuse = 1'b0;
@@ -370,6 +371,7 @@ module tb_mnm_host;
       .acq_host_full          (acq_host_full),
       .host_acq_abort         (host_acq_abort),
       .host_acq_flush         (host_acq_flush),
+      .host_acq_capture_abort (host_acq_capture_abort),
       .host_acq_capture       (host_acq_capture),
       .host_snap_cfg          (host_snap_cfg),
       .acq_host_capture_refuse(acq_host_capture_refuse),
@@ -473,6 +475,7 @@ module tb_mnm_host;
   int push_count = 0;
   int abort_count = 0;
   int flush_count = 0;
+  int capture_abort_count = 0;
   int capture_count = 0;
   int agc_restart_count = 0;
   int count_clear_count = 0;
@@ -487,6 +490,7 @@ module tb_mnm_host;
     end
     if (host_acq_abort) abort_count++;
     if (host_acq_flush) flush_count++;
+    if (host_acq_capture_abort) capture_abort_count++;
     if (host_acq_capture) capture_count++;
     if (host_fe_cfg.agc_restart) agc_restart_count++;
     if (host_pwr_cfg.count_clear) count_clear_count++;
@@ -765,6 +769,7 @@ module tb_mnm_host;
     expect_eq("pushes after reset", push_count, 0);
     expect_eq("aborts after reset", abort_count, 0);
     expect_eq("flushes after reset", flush_count, 0);
+    expect_eq("capture aborts after reset", capture_abort_count, 0);
     expect_eq("captures after reset", capture_count, 0);
     expect_eq("commits after reset", commit_count, 0);
     foreach (reset_table[index]) begin
@@ -1028,6 +1033,7 @@ module tb_mnm_host;
     int aborts;
     int flushes;
     int captures;
+    int capture_aborts;
     int restarts;
     int clears;
     test_name = "strobes";
@@ -1051,13 +1057,17 @@ module tb_mnm_host;
     settle();
     expect_eq("job pushes after a full queue", push_count - pushes, 1);
 
+    capture_aborts = capture_abort_count;
     reg_write(ACQ_ABORT, 32'h1);
     reg_write(ACQ_ABORT, 32'h3);
     reg_write(ACQ_ABORT, 32'h0);
+    reg_write(ACQ_ABORT, 32'h4);
+    reg_write(ACQ_ABORT, 32'h7);
     reg_check(ACQ_ABORT, 0);
     settle();
-    expect_eq("aborts", abort_count - aborts, 2);
-    expect_eq("flushes", flush_count - flushes, 1);
+    expect_eq("aborts", abort_count - aborts, 3);
+    expect_eq("flushes", flush_count - flushes, 2);
+    expect_eq("capture aborts", capture_abort_count - capture_aborts, 2);
 
     acq_host_capture_refuse <= 1'b1;
     reg_write(SNAP_CTRL, 32'h5, 1'b1);
