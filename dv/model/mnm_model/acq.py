@@ -1206,10 +1206,10 @@ def last_pass(queue, where):
 
 def flush_end(queue, before, records_before):
     """Records made once every job of the last flush has ended, or -1."""
-    flushed = sum(not item.running for item in queue.ended[before:]) + len(queue.deferred)
+    flushed = sum(not item.running for item in queue.ended[before:]) + len(queue.flushing)
     if not flushed:
         return -1
-    return records_before + len(queue.ended) + (1 + len(queue.deferred) if queue.deferred else 0)
+    return records_before + len(queue.ended) + (1 + len(queue.flushing) if queue.flushing else 0)
 
 
 def command_order(args):
@@ -1324,8 +1324,8 @@ def command_order(args):
                 if not timed:
                     script.append(["abort", strobe_flush, strobe_abort, running, records, queued, passes])
                     before = len(queue.ended)
-                    queue.abort(strobe_flush, strobe_abort, late)
-                    script[-1].append(flush_end(queue, before, records_before))
+                    held = queue.abort(strobe_flush, strobe_abort, late)
+                    script[-1] += [flush_end(queue, before, records_before), held]
                     expected_lines.extend(ended_lines(queue, seen))
                     seen = len(queue.ended)
                     continue
@@ -1348,12 +1348,12 @@ def command_order(args):
                         raise ValueError(f"{timed_where}: the queue refuses this offer before the flush")
                     push(source, timed_fields, timed_where)
                     before = len(queue.ended)
-                    queue.abort(strobe_flush, strobe_abort, late)
-                    timed_line.append(flush_end(queue, before, records_before))
+                    held = queue.abort(strobe_flush, strobe_abort, late)
+                    timed_line += [flush_end(queue, before, records_before), held]
                 else:
                     before = len(queue.ended)
-                    queue.abort(strobe_flush, strobe_abort, late)
-                    timed_line.append(flush_end(queue, before, records_before))
+                    held = queue.abort(strobe_flush, strobe_abort, late)
+                    timed_line += [flush_end(queue, before, records_before), held]
                     push(source, timed_fields, timed_where)
             elif kind == "timed":
                 raise ValueError(f"{where}: a timed push must follow a flush or abort line")

@@ -5,6 +5,8 @@
 import dataclasses
 
 MODE_EXHAUSTIVE = 0
+QUEUE_PLACES = 8
+LOOP_PLACES = 4
 
 HOST = 0
 LOOP = 1
@@ -41,6 +43,10 @@ class JobQueue:
     snapshot, or else the first waiting job, whose capture then starts.
     Nothing ends between calls except as a call says, so a caller must
     only push while the order it assumes cannot yet have been decided.
+
+    A flushed job keeps its place until its record is made. By default
+    the flushed jobs end as soon as they may, and with hold they end one
+    by one through end_flushed.
     """
 
     def __init__(self):
@@ -51,7 +57,9 @@ class JobQueue:
         self.running = None
         self.ended = []
         self.pushed = 0
-        self.deferred = []
+        self.flushing = []
+        self.flush_waits = False
+        self.hold = False
 
     # Snapshot numbers
     def capture(self):
@@ -77,6 +85,24 @@ class JobQueue:
             self.start_next()
         return entry
 
+    # Pushes that the queue may refuse
+    def offer(self, job, source):
+        """Push unless refused, and return the entry or None."""
+        if source == HOST:
+            refused = self.full()
+        else:
+            loop_jobs = sum(entry.source == LOOP for entry in self.waiting)
+            refused = bool(self.flushing) or self.level() > QUEUE_PLACES - 2 or loop_jobs >= LOOP_PLACES
+        return None if refused else self.push(job, source)
+
+    # Places in use, which a job taken for the next search and every flushed
+    # job without its record still hold
+    def level(self):
+        return len(self.waiting) + len(self.flushing)
+
+    def full(self):
+        return self.level() >= QUEUE_PLACES
+
     # Order
     def pick(self):
         for position, entry in enumerate(self.waiting):
@@ -88,7 +114,7 @@ class JobQueue:
         return 0
 
     def start_next(self):
-        if self.running is not None or not self.waiting:
+        if self.running is not None or not self.waiting or self.flushing:
             return
         entry = self.waiting.pop(self.pick())
         if entry.fresh:
@@ -99,8 +125,18 @@ class JobQueue:
     def end_running(self, how):
         self.ended.append(Ended(self.running, how, True))
         self.running = None
-        self.ended.extend(self.deferred)
-        self.deferred = []
+        if self.flush_waits:
+            self.flush_waits = False
+            if not self.hold:
+                self.end_flushed(len(self.flushing))
+        self.start_next()
+
+    def end_flushed(self, count=1):
+        """End the next flushed jobs in their order, each freeing its place."""
+        if self.flush_waits:
+            raise ValueError("the flushed jobs wait for the running job")
+        for _ in range(min(count, len(self.flushing))):
+            self.ended.append(self.flushing.pop(0))
         self.start_next()
 
     def run_until_started(self, snapshot):
@@ -142,8 +178,11 @@ class JobQueue:
     # withdrawn, so the next capture takes the number after the current one.
     # A late flush comes after the running job has offered its last pass.
     # Without ABORT the flushed jobs then end after the running job if one
-    # of them has been taken, and otherwise at once.
-    def abort(self, flush, abort=True, late=False):
+    # of them has been taken, and otherwise at once. The call returns the
+    # number of flushed jobs, which hold their places until they end.
+    def abort(self, flush, abort=True, late=False, hold=False):
+        if self.flushing:
+            raise ValueError("an abort while flushed jobs remain is not modelled")
         flushed = []
         taken = None
         if flush:
@@ -159,8 +198,11 @@ class JobQueue:
         if abort and self.running is not None:
             self.ended.append(Ended(self.running, ENDED_ABORTED, True))
             self.running = None
-        if self.running is not None and taken is not None:
-            self.deferred = flushed
-        else:
-            self.ended.extend(flushed)
+        held = len(flushed)
+        self.flushing = flushed
+        self.flush_waits = bool(flushed) and self.running is not None and taken is not None
+        self.hold = hold
+        if not hold and not self.flush_waits:
+            self.end_flushed(held)
         self.start_next()
+        return held

@@ -172,7 +172,80 @@ def check_started_capture():
     expect(tags == [1, 2, 0x85, 3, 0x86], "the job of the started snapshot passes the next capture", f"{tags}")
 
 
+def full_queue():
+    queue = jobqueue.JobQueue()
+    queue.capture()
+    queue.push(job(1), HOST)
+    for tag in range(2, 7):
+        queue.push(job(tag), HOST)
+    queue.push(job(0x85), LOOP)
+    queue.push(job(0x86), LOOP)
+    queue.push(job(7), HOST)
+    return queue
+
+
+def check_flushed_places():
+    queue = full_queue()
+    expect(queue.level() == 8 and queue.full(), "eight jobs queued behind the running job", f"{queue.level()}")
+    expect(queue.offer(job(8), HOST) is None, "a push against a full queue is refused")
+    held = queue.abort(flush=True, hold=True)
+    aborted = jobqueue.ENDED_ABORTED
+    expect(held == 8 and ended(queue) == [(1, 1, aborted)], "the running job ends, eight flushed jobs hold places",
+           f"{held} {ended(queue)}")
+    expect(queue.offer(job(8), HOST) is None, "a queue still full of flushed jobs refuses a push")
+
+    # Each flushed record frees one place, and a kept job waits for the last
+    levels = []
+    refused = []
+    for record in range(held):
+        queue.end_flushed()
+        levels.append(queue.level())
+        if record == 0:
+            expect(queue.offer(job(8), HOST) is not None, "the first flushed record frees a place for a push")
+        refused.append(queue.offer(job(0x87), LOOP) is None)
+        if record < held - 1:
+            expect(queue.running is None, f"no job starts with {held - 1 - record} flushed jobs left")
+    expect(levels == [7, 7, 6, 5, 4, 3, 2, 0], "the level after each flushed record", f"{levels}")
+    expect(refused[:-1] == [True] * (held - 1) and not refused[-1],
+           "reacquisition jobs refused until the last flushed job has ended", f"{refused}")
+    tags = [tag for tag, _, _ in ended(queue)]
+    expect(tags == [1, 2, 3, 4, 5, 6, 0x85, 0x86, 7], "flushed jobs end in queue order", f"{tags}")
+    expect(queue.running is not None and queue.running.job.tag == 8, "the kept job runs after the flush")
+
+    # Held and immediate flushes end the same jobs in the same order
+    at_once = full_queue()
+    expect(at_once.abort(flush=True) == held, "an immediate flush reports the places it held")
+    expect(ended(at_once) == ended(queue)[:9], "a held flush ends as an immediate one")
+
+
+def check_flushed_places_waiting():
+    queue = jobqueue.JobQueue()
+    queue.capture()
+    queue.push(job(1), HOST)
+    queue.push(job(2), HOST)
+    queue.push(job(0x85), LOOP)
+    held = queue.abort(flush=True, abort=False, late=True, hold=True)
+    expect(held == 2 and queue.level() == 2 and ended(queue) == [],
+           "flushed jobs behind a taken job hold their places while the running job runs",
+           f"{held} {queue.level()} {ended(queue)}")
+    try:
+        queue.end_flushed()
+        early = True
+    except ValueError:
+        early = False
+    expect(not early, "no flushed job ends before the running job")
+    queue.end_running(jobqueue.ENDED_FULL)
+    expect(queue.level() == 2, "the running job's record frees no place", f"{queue.level()}")
+    queue.end_flushed()
+    expect(queue.level() == 1, "the taken job's record frees its place", f"{queue.level()}")
+    queue.end_flushed()
+    expect(queue.level() == 0 and queue.running is None, "the last flushed record frees the last place")
+    want = [(1, 1, jobqueue.ENDED_FULL), (2, 1, jobqueue.ENDED_ABORTED), (0x85, 2, jobqueue.ENDED_ABORTED)]
+    expect(ended(queue) == want, "running job, taken job, then the queued job", f"{ended(queue)}")
+
+
 if __name__ == "__main__":
     run([check_overtaking, check_many_passing, check_flush, check_flush_order, check_flush_taken,
-         check_flush_without_abort, check_not_taken, check_abort_idle, check_started_capture])
+         check_flush_without_abort, check_not_taken, check_abort_idle, check_started_capture,
+         check_flushed_places, check_flushed_places_waiting])
     finish()

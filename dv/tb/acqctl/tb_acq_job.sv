@@ -1037,6 +1037,81 @@ module tb_acq_job;
     else if (pass.valid && pass_ready) order_passes <= order_passes + 1;
   end
 
+  // ---------------------------------------------------------------------------
+  // Queue places held by flushed jobs
+  // ---------------------------------------------------------------------------
+  // From the cycle in which a flush acts, QUEUE_LEVEL must be the flushed
+  // jobs still without a record plus the jobs taken since, so each flushed
+  // record frees exactly one place, in the first cycle in which it is
+  // valid at the record port. A push counts from the cycle after its strobe.
+  int              places_left = 0;
+  int              places_held = 0;
+  int              places_kept = 0;
+  int              places_freed = 0;
+  int              places_shown = 0;
+  int              places_taken = 0;
+  longint unsigned places_from = 0;
+  bit              places_on = 1'b0;
+  int unsigned     places_checked = 0;
+  int unsigned     places_wrong = 0;
+  int unsigned     places_flushes = 0;
+  int unsigned     places_freed_total = 0;
+
+  function automatic void places_start(input longint unsigned from, input int held);
+    check(!places_on, "a flush while flushed jobs of the last one remain");
+    places_from  = from;
+    places_held  = held;
+    places_left  = held;
+    places_kept  = 0;
+    places_freed = 0;
+    places_on    = held > 0;
+    if (held > 0) places_flushes++;
+  endfunction
+
+  function automatic void places_end(input string when);
+    check(!places_on, $sformatf("%s: %0d of %0d flushed jobs without a record", when, places_left,
+                                places_held));
+    places_on = 1'b0;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      places_shown <= 0;
+      places_taken <= 0;
+    end else begin
+      int index;
+      int expected_level;
+      index = round_expected + places_taken;
+      if (places_on && cycle >= places_from) begin
+        if (record.valid && places_taken >= places_shown && index < order_expected.size()
+            && (order_expected[index].kind == KIND_FLUSHED || order_expected[index].kind == KIND_TAKEN)) begin
+          places_left--;
+          places_freed++;
+          places_freed_total++;
+        end
+        expected_level = places_left + places_kept;
+        places_checked++;
+        if (int'(status.queue_level) != expected_level) begin
+          places_wrong++;
+          if (places_wrong <= 8)
+            check(1'b0, $sformatf(
+                  "QUEUE_LEVEL %0d, expected %0d: %0d of %0d flushed jobs without a record, %0d taken since",
+                  status.queue_level,
+                  expected_level,
+                  places_left,
+                  places_held,
+                  places_kept
+                  ));
+        end
+        if (places_left == 0) places_on = 1'b0;
+        if (host_push && !host_full) places_kept++;
+        if (post_job.valid && post_ready) places_kept++;
+      end
+      if (record.valid && places_taken >= places_shown) places_shown <= places_taken + 1;
+      if (record.valid && record_ready) places_taken <= places_taken + 1;
+    end
+  end
+
   // Records of this round, counted as the model counts them from the start
   function automatic int order_seen();
     return round_expected + records_seen.size() - round_seen;
@@ -1172,8 +1247,8 @@ module tb_acq_job;
   // A late flush waits until the running job has offered its last pass.
   task automatic order_abort(input bit flush, input bit abort_running, input bit running,
                              input int records, input int queued, input int passes, input int ended,
-                             input bit timed, input int shift, input bit reacq, input bit refused,
-                             input acq_job_t job, input int index);
+                             input int held, input bit timed, input int shift, input bit reacq,
+                             input bit refused, input acq_job_t job, input int index);
     longint unsigned base;
     longint unsigned seen;
     bit              taken;
@@ -1194,6 +1269,7 @@ module tb_acq_job;
     flush_queue = flush;
     flush_abort = abort_running;
     flush_at    = base;
+    places_start(base + 2, flush ? held : 0);
     $display("[%0d] ACQ_ABORT%s%s%s", base + 1, abort_running ? " with ABORT" : "",
              flush ? " with FLUSH" : "", timed ? $sformatf
              (", %s %0d cycles after it", reacq ? "reacquisition offer" : "host push", shift) : "");
@@ -1298,6 +1374,7 @@ module tb_acq_job;
       if (word == "reset") begin
         fields = $sscanf(line, "%s %d", word, values[0]);
         if (round_number >= 0) order_compare(values[0]);
+        places_end($sformatf("round %0d", round_number));
         round_number++;
         order_reset();
         round_seen     = records_seen.size();
@@ -1329,7 +1406,7 @@ module tb_acq_job;
       end else if (word == "abort") begin
         fields = $sscanf(
             line,
-            "%s %d %d %d %d %d %d %d",
+            "%s %d %d %d %d %d %d %d %d",
             word,
             values[0],
             values[1],
@@ -1337,18 +1414,19 @@ module tb_acq_job;
             values[3],
             values[4],
             values[5],
-            values[6]
+            values[6],
+            values[7]
         );
-        if (fields != 8) mnm_tb_pkg::fail({"bad abort line: ", line});
+        if (fields != 9) mnm_tb_pkg::fail({"bad abort line: ", line});
         order_abort(values[0] != 0, values[1] != 0, values[2] != 0, values[3], values[4], values[5],
-                    values[6], 1'b0, 0, 1'b0, 1'b0, '0, -1);
+                    values[6], values[7], 1'b0, 0, 1'b0, 1'b0, '0, -1);
       end else if (word == "timed") begin
         string push_line;
         string push_word;
         int    index;
         fields = $sscanf(
             line,
-            "%s %d %d %d %d %d %d %d %d %d",
+            "%s %d %d %d %d %d %d %d %d %d %d",
             word,
             values[0],
             values[1],
@@ -1358,9 +1436,10 @@ module tb_acq_job;
             values[5],
             values[6],
             values[7],
-            values[8]
+            values[8],
+            values[9]
         );
-        if (fields != 10) mnm_tb_pkg::fail({"bad timed line: ", line});
+        if (fields != 11) mnm_tb_pkg::fail({"bad timed line: ", line});
         if ($fgets(push_line, fd) == 0) mnm_tb_pkg::fail("timed step without its push");
         fields = $sscanf(
             push_line,
@@ -1379,8 +1458,8 @@ module tb_acq_job;
         if (fields != 10 || (push_word != "host" && push_word != "reacq"))
           mnm_tb_pkg::fail({"bad timed push: ", push_line});
         order_abort(values[1] != 0, values[2] != 0, values[3] != 0, values[4], values[6], values[7],
-                    values[8], 1'b1, values[0], push_word == "reacq", values[5] != 0, job_from(words
-                    ), index);
+                    values[8], values[9], 1'b1, values[0], push_word == "reacq", values[5] != 0,
+                    job_from(words), index);
       end else if (word == "started") begin
         fields = $sscanf(line, "%s %d %d", word, values[0], values[1]);
         order_wait_capture(values[0], values[1]);
@@ -1393,8 +1472,12 @@ module tb_acq_job;
     end
     $fclose(fd);
     order_compare(order_expected.size());
+    places_end($sformatf("round %0d", round_number));
     $display("%0d rounds, %0d of them with a mismatch, %0d records", round_number + 1,
              rounds_failed, records_seen.size());
+    $display("%0d flushed records freed a place, queue level checked in %0d cycles, %0d of them wrong",
+             places_freed_total, places_checked, places_wrong);
+    check(places_flushes == 0 || places_freed_total != 0, "no flushed record seen to free a place");
     check(round_number >= 0 && records_seen.size() != 0, "order steps run");
   endtask
 
