@@ -9,6 +9,7 @@
 `include "tests_hwloop.svh"
 `include "tests_sleep.svh"
 `include "tests_sleep_gaps.svh"
+`include "tests_snap_abort.svh"
 
 // Each area task sets known when it owns the name.
 task automatic run_test(input string name, output bit known);
@@ -20,4 +21,5 @@ task automatic run_test(input string name, output bit known);
   if (!known) run_hwloop_test(name, known);
   if (!known) run_sleep_test(name, known);
   if (!known) run_sleep_gaps_test(name, known);
+  if (!known) run_snap_abort_test(name, known);
 endtask
