@@ -228,6 +228,18 @@ flushed after it was taken for the   every field but the cycle count
 next search
 ==================================== ==========================================
 
+From the cycle in which a flush acts until its last flushed job has
+ended, the bench compares QUEUE_LEVEL on the unit's status port with the
+flushed jobs still without a record plus the jobs taken since the flush,
+in every cycle. Each record of a flushed job, including one taken for the
+next search, must therefore free exactly one place, in the first cycle in
+which it is valid at the record port. A push counts from the cycle after
+its strobe. The model's ``order`` command gives the number of places that
+each flush holds, and ``make model`` steps a flush record by record: a
+push is refused while the queue is still full of flushed jobs and taken
+after the first flushed record, and reacquisition jobs are refused until
+the last flushed job has ended.
+
 A flush acts before the running job has offered its last pass, so no job
 has been taken for the next search. A late flush is the exception. The
 bench then waits until every pass of the round up to the last pass of the
@@ -462,10 +474,9 @@ write, so the check also accepts the DISABLE before the channel's partial
 BITS record when that record was made before the write.
 ``top_sleep_commits_entry`` has not been run since its check was changed.
 
-The job-order tests of ``tb_acq_job`` (``acqorder_*``) wait for room after
-a flush of a full queue but do not check that each flushed record frees
-one place, mask the cycle count of a flushed job that was taken for the
-next search, and place a flush late in a job by counting pass handshakes.
+The job-order tests of ``tb_acq_job`` (``acqorder_*``) mask the cycle count
+of a flushed job that was taken for the next search, and place a flush
+late in a job by counting pass handshakes.
 A host push and a reacquisition offer in the same cycle around a flush are
 driven by the intake bench (``acq_intake``) only. That bench reads two
 internal signals of the intake to aim its stimulus.
@@ -486,6 +497,15 @@ The generation of a channel after reset is not specified, so
 ``top_sbas_bits`` compares the GEN field of its BITS records with the
 generation of the channel's dumps and MEAS records, not with a value
 counted from reset.
+
+The cycle in which the snapshot unit stores a sample is not seen at the
+pins, and the specification does not give its delay after the sample path.
+``top_snap_abort_start`` therefore accepts either outcome of a capture
+abort near sample 0 (Section 1.12). The capture-abort tests do not check
+the 64-cycle limit on the aborted job's record, because records reach
+memory through the host FIFO and the AXI port. They do not drive an abort
+against the last sample of a capture, CAPTURE together with ABORT or FLUSH
+in one write, or an abort in the cycle in which the running job ends.
 
 1.11 DISABLE against a dump in flight
 -------------------------------------
@@ -537,6 +557,53 @@ after a FULL commit gives no dump and the next comes at least 63 blocks
 later, so a DISABLE within six blocks of the FULL commit finds no dump of
 its channel.
 
+1.12 Capture abort
+------------------
+
+The capture-abort tests run on ``tb_top`` and write ACQ_ABORT with
+CAPTURE = 1. The first access after each abort reads ACQ_STATUS, then
+SNAP_T0 is read, and both must hold the entries of Section 8.10.1 of the
+specification for a dropped or a stopped capture. The EVENT CAPTURE
+records in the ring must be exactly those of the captures that started,
+and a capture requested after an aborted one must take the number after
+it. The ACQ record of a job on the aborted snapshot must be rejected, with
+only the status, tag and snapshot number set. The running job's record
+must be aborted with STEP, FACTOR and SEGMENTS at 0, and every searched
+job's record must equal the model's on the snapshot it names. The SNAP
+power request is watched on the pins. It may fall only after its
+acknowledge, and with RETAIN = 0 the bench waits 1,000 cycles for it.
+
+The tests are listed below.
+
+============================ ============================================================
+Test                         Steps
+============================ ============================================================
+``top_snap_abort_wait``      an abort with no capture, then timed captures 4 ms ahead
+                             dropped with SNAP power on, while the power-up is under way
+                             and with RETAIN, a job of FRESH = 0 that names the last of
+                             them and is rejected, and nothing started after the capture
+                             time
+``top_snap_abort_running``   a capture stopped 4 ms in while a 41-bin job searches it, a
+                             job of FRESH = 0 waits on it, and a fresh job and a job on
+                             the fresh snapshot wait behind them
+``top_snap_abort_start``     the action cycle placed from 4 cycles before to 6 cycles
+                             after the cycle in which sample 0 of a timed capture leaves
+                             the sample path
+``top_snap_abort_sleep``     a sleep requested with a timed capture 50 ms ahead and a job
+                             on it, then one requested with a capture running, which an
+                             ACQ_ABORT write stops in ACQ_STOP
+``top_snap_abort_recapture`` a capture now written in the first access after the abort,
+                             once after a dropped capture and run to its end, once after
+                             a stopped one, each searched by two jobs
+============================ ============================================================
+
+In ``top_snap_abort_start`` the cycle of sample 0 is predicted one sample
+period (40 cycles) after the sample before it leaves the sample path, and
+the prediction is checked afterwards. Sample 0 may be stored in any later
+cycle, so each point may drop or stop the capture. The outcome must change
+once across the points, from dropped to stopped, and the test prints the
+first point that stops it.
+
 2 Test Lists
 ============
 
@@ -550,8 +617,8 @@ List                  Contents
 ``units.list``        unit testbenches
 ``sample.list``       sample streams, receiver time, PPS, timemark and power at
                       the top level
-``acq.list``          correlator, acquisition jobs of every mode and the
-                      top-level searches
+``acq.list``          correlator, acquisition jobs of every mode, the
+                      top-level searches and capture aborts
 ``trk.list``          engines and code generators, top-level tracking
 ``trk_path.list``     tracking path with the hardware loops closed
 ``hwloop.list``       loss of lock, reacquisition offers refused by a full
@@ -667,6 +734,15 @@ Cover point                               Checker                Observes       
 ``c_coarse_extension``                    ``mnm_acqctl_chk``     a passing coarse test extended upwards         ``acqjob_two_step``
 ``c_extension_second_bin``                ``mnm_acqctl_chk``     an extension bin followed by another           ``tb_acqctl_steps``
 ``c_replay_behind_capture``               ``mnm_snap_chk``       a replay read while the capture runs           ``top_acq_queue``
+``c_capture_abort_idle``                  ``mnm_snap_chk``       a capture abort with no capture waiting or     ``top_snap_abort_wait``
+                                                                 running
+``c_capture_abort_waiting``               ``mnm_snap_chk``       a waiting capture dropped by an abort          ``top_snap_abort_wait``
+``c_capture_abort_running``               ``mnm_snap_chk``       a running capture stopped by an abort          ``top_snap_abort_running``
+``c_capture_abort_at_start``              ``mnm_snap_chk``       a capture abort against a first sample stored  ``top_snap_abort_start``
+                                                                 in the action cycle
+``c_capture_abort_job``                   ``mnm_acqctl_chk``     a capture abort with a job running on its      ``top_snap_abort_running``
+                                                                 snapshot
+``c_capture_abort_stop``                  ``mnm_acqctl_chk``     a waiting capture aborted in ACQ_STOP          ``top_snap_abort_sleep``
 ``c_full_commit_disabled``                ``mnm_trkeng_chk``     a FULL commit to a disabled channel            ``trkeng_commits``
 ``c_disable_commit_disabled``             ``mnm_trkeng_chk``     a DISABLE commit to a disabled channel         ``trkeng_commits``
 ``c_update_dropped_disabled``             ``mnm_trkeng_chk``     a loop update for a disabled channel, or one   ``trkeng_random``
