@@ -13,6 +13,7 @@ LOOP = 1
 
 ENDED_FULL = 0
 ENDED_ABORTED = 1
+ENDED_REJECTED = 2
 
 
 @dataclasses.dataclass
@@ -47,6 +48,9 @@ class JobQueue:
     A flushed job keeps its place until its record is made. By default
     the flushed jobs end as soon as they may, and with hold they end one
     by one through end_flushed.
+
+    A capture abort leaves its snapshot current but never valid again, so
+    a job that names it is rejected when it reaches the head.
     """
 
     def __init__(self):
@@ -57,6 +61,7 @@ class JobQueue:
         self.running = None
         self.ended = []
         self.pushed = 0
+        self.dropped = set()
         self.flushing = []
         self.flush_waits = False
         self.hold = False
@@ -114,13 +119,15 @@ class JobQueue:
         return 0
 
     def start_next(self):
-        if self.running is not None or not self.waiting or self.flushing:
-            return
-        entry = self.waiting.pop(self.pick())
-        if entry.fresh:
-            self.current = entry.snapshot
-            self.host_newest = max(self.host_newest, entry.snapshot)
-        self.running = entry
+        while self.running is None and self.waiting and not self.flushing:
+            entry = self.waiting.pop(self.pick())
+            if entry.fresh:
+                self.current = entry.snapshot
+                self.host_newest = max(self.host_newest, entry.snapshot)
+            if entry.snapshot in self.dropped:
+                self.ended.append(Ended(entry, ENDED_REJECTED, False))
+            else:
+                self.running = entry
 
     def end_running(self, how):
         self.ended.append(Ended(self.running, how, True))
@@ -174,19 +181,30 @@ class JobQueue:
             return None
         return position
 
-    # Abort and flush of Section 8.10. Requests of flushed fresh jobs are
+    # Abort, flush and capture abort of Section 8.10 in one ACQ_ABORT write.
+    # A capture abort is made only while the current snapshot's capture
+    # waits or runs, and then a running job names that snapshot. It ends the
+    # running job aborted, and a job taken for the next search after it in
+    # the form of a flushed taken job. Requests of flushed fresh jobs are
     # withdrawn, so the next capture takes the number after the current one.
     # A late flush comes after the running job has offered its last pass.
     # Without ABORT the flushed jobs then end after the running job if one
     # of them has been taken, and otherwise at once. The call returns the
     # number of flushed jobs, which hold their places until they end.
-    def abort(self, flush, abort=True, late=False, hold=False):
+    def abort(self, flush, abort=True, late=False, hold=False, capture=False):
         if self.flushing:
             raise ValueError("an abort while flushed jobs remain is not modelled")
         flushed = []
-        taken = None
+        taken = self.taken_position() if late else None
+        dropped_taken = None
+        if capture:
+            if self.running is not None and self.running.snapshot != self.current:
+                raise ValueError("a capture waits or runs only for the running job's snapshot")
+            self.dropped.add(self.current)
+            abort = abort or self.running is not None
+            if not flush and taken is not None:
+                dropped_taken = Ended(self.waiting.pop(taken), ENDED_ABORTED, False, True)
         if flush:
-            taken = self.taken_position() if late else None
             order = list(self.waiting)
             if taken is not None:
                 order.insert(0, order.pop(taken))
@@ -198,6 +216,8 @@ class JobQueue:
         if abort and self.running is not None:
             self.ended.append(Ended(self.running, ENDED_ABORTED, True))
             self.running = None
+        if dropped_taken is not None:
+            self.ended.append(dropped_taken)
         held = len(flushed)
         self.flushing = flushed
         self.flush_waits = bool(flushed) and self.running is not None and taken is not None

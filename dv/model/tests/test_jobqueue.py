@@ -244,8 +244,64 @@ def check_flushed_places_waiting():
     expect(ended(queue) == want, "running job, taken job, then the queued job", f"{ended(queue)}")
 
 
+def check_capture_abort():
+    full = jobqueue.ENDED_FULL
+    aborted = jobqueue.ENDED_ABORTED
+    rejected = jobqueue.ENDED_REJECTED
+    queue = jobqueue.JobQueue()
+    queue.capture()
+    queue.push(job(1), HOST)
+    queue.push(job(2), HOST)
+    queue.push(job(3, fresh=True), HOST)
+    queue.push(job(4), HOST)
+    queue.push(job(0x85), LOOP)
+    queue.abort(flush=False, abort=False, capture=True)
+    expect(ended(queue) == [(1, 1, aborted), (2, 1, rejected)],
+           "the running job is aborted and a queued job on the aborted snapshot rejected", f"{ended(queue)}")
+    expect(queue.running is not None and queue.running.job.tag == 3 and queue.current == 2,
+           "the fresh job then takes the number after the aborted snapshot")
+    queue.run_all()
+    want = [(1, 1, aborted), (2, 1, rejected), (3, 2, full), (4, 2, full), (0x85, 3, full)]
+    expect(ended(queue) == want, "later jobs run on their own snapshots", f"{ended(queue)}")
+
+    # Nothing running, then pushes that name the aborted snapshot or ask again
+    queue = jobqueue.JobQueue()
+    queue.capture()
+    queue.abort(flush=False, abort=False, capture=True)
+    late = queue.push(job(1), HOST)
+    fresh = queue.push(job(2, fresh=True), HOST)
+    queue.run_all()
+    expect(late.snapshot == 1 and fresh.snapshot == 2, "the aborted number is not given again",
+           f"{late.snapshot} {fresh.snapshot}")
+    expect(ended(queue) == [(1, 1, rejected), (2, 2, full)], "a later job of FRESH = 0 is rejected",
+           f"{ended(queue)}")
+
+    # A job taken for the next search ends after the running job
+    queue = jobqueue.JobQueue()
+    queue.capture()
+    queue.push(job(1), HOST)
+    queue.push(job(2), HOST)
+    queue.push(job(3), HOST)
+    queue.abort(flush=False, abort=False, late=True, capture=True)
+    expect(ended(queue) == [(1, 1, aborted), (2, 1, aborted), (3, 1, rejected)],
+           "running job, taken job, then the queued job rejected", f"{ended(queue)}")
+    expect([item.taken for item in queue.ended] == [False, True, False], "the second record is the taken form")
+
+    # With FLUSH in the same write the queued jobs are flushed, not rejected
+    queue = jobqueue.JobQueue()
+    queue.capture()
+    queue.push(job(1), HOST)
+    queue.push(job(2), HOST)
+    queue.push(job(3, fresh=True), HOST)
+    queue.abort(flush=True, abort=False, capture=True)
+    expect(ended(queue) == [(1, 1, aborted), (2, 1, aborted), (3, 2, aborted)],
+           "a flush in the same write ends the queued jobs aborted", f"{ended(queue)}")
+    fresh = queue.push(job(4, fresh=True), HOST)
+    expect(fresh.snapshot == 2, "the flushed request is withdrawn, the aborted number is kept", f"{fresh.snapshot}")
+
+
 if __name__ == "__main__":
     run([check_overtaking, check_many_passing, check_flush, check_flush_order, check_flush_taken,
          check_flush_without_abort, check_not_taken, check_abort_idle, check_started_capture,
-         check_flushed_places, check_flushed_places_waiting])
+         check_flushed_places, check_flushed_places_waiting, check_capture_abort])
     finish()
