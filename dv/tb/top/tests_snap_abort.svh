@@ -5,31 +5,30 @@
 // ---------------------------------------------------------------------------
 // Registers and fields
 // ---------------------------------------------------------------------------
-localparam logic [11:0] CAB_PWR_STATUS    = 12'h0C4;
-localparam logic [11:0] CAB_SLEEP_REQ     = 12'h0E4;
-localparam logic [11:0] CAB_SLEEP_TICKS   = 12'h0E8;
-localparam logic [11:0] CAB_SLEEP_STATUS  = 12'h0F0;
-localparam logic [11:0] CAB_SLEEP_COUNT   = 12'h0F4;
-localparam logic [11:0] CAB_SNAP_TIME_LO  = 12'h12C;
-localparam logic [11:0] CAB_SNAP_TIME_HI  = 12'h130;
+localparam logic [11:0] CAB_PWR_STATUS        = 12'h0C4;
+localparam logic [11:0] CAB_SLEEP_REQ         = 12'h0E4;
+localparam logic [11:0] CAB_SLEEP_TICKS       = 12'h0E8;
+localparam logic [11:0] CAB_SLEEP_STATUS      = 12'h0F0;
+localparam logic [11:0] CAB_SLEEP_COUNT       = 12'h0F4;
+localparam logic [11:0] CAB_SNAP_TIME_LO      = 12'h12C;
+localparam logic [11:0] CAB_SNAP_TIME_HI      = 12'h130;
 
-localparam logic [31:0] CAB_ABORT_CAPTURE = 32'h4;
-localparam logic [31:0] CAB_SNAP_NOW      = 32'h1;
-localparam logic [31:0] CAB_SNAP_AT_TIME  = 32'h3;
-localparam logic [31:0] CAB_SNAP_RETAIN   = 32'h4;
+localparam logic [31:0] CAB_ABORT_CAPTURE     = 32'h4;
+localparam logic [31:0] CAB_SNAP_NOW          = 32'h1;
+localparam logic [31:0] CAB_SNAP_AT_TIME      = 32'h3;
+localparam logic [31:0] CAB_SNAP_RETAIN       = 32'h4;
 
-localparam int unsigned CAB_SLOTS_PER_SAMPLE = 8;
+localparam int unsigned CAB_SLOTS_PER_SAMPLE  = 8;
 localparam int unsigned CAB_CYCLES_PER_SAMPLE = 40;
-localparam int unsigned CAB_SLOTS_PER_MS = 16368;
-localparam int unsigned CAB_ACQ_STOP = 1;
+localparam int unsigned CAB_SLOTS_PER_MS      = 16368;
+localparam int unsigned CAB_ACQ_STOP          = 1;
 localparam int unsigned CAB_SLEEP_TICKS_SHORT = 40;
-localparam int unsigned CAB_POWER_LIMIT = 1000;
+localparam int unsigned CAB_POWER_LIMIT       = 1000;
 
 // ---------------------------------------------------------------------------
 // SNAP power request, counted from a mark
 // ---------------------------------------------------------------------------
 int unsigned     cab_snap_rises = 0;
-int unsigned     cab_snap_falls = 0;
 longint unsigned cab_snap_fall_cycle = 0;
 longint unsigned cab_snap_ack_cycle = 0;
 logic            cab_snap_req_q = 1'b0;
@@ -40,7 +39,6 @@ always @(posedge core_clk) begin
   if (core_rst_n === 1'b1) begin
     if (snap_pwr_req && !cab_snap_req_q) cab_snap_rises++;
     if (!snap_pwr_req && cab_snap_req_q) begin
-      cab_snap_falls++;
       cab_snap_fall_cycle = cycle;
       if (!cab_snap_ack_q) cab_fall_before_ack = 1'b1;
     end
@@ -52,7 +50,6 @@ end
 
 function automatic void cab_power_mark();
   cab_snap_rises      = 0;
-  cab_snap_falls      = 0;
   cab_fall_before_ack = 1'b0;
 endfunction
 
@@ -60,8 +57,8 @@ endfunction
 // First sample of a capture at the sample path output
 // ---------------------------------------------------------------------------
 // The cycle of each watched index is noted as the sample leaves the sample
-// path. The snapshot unit stores it a fixed number of cycles later, which
-// the specification does not give.
+// path. The snapshot unit stores it later, by a delay that the
+// specification does not give.
 longint unsigned cab_watch_index = '1;
 longint unsigned cab_watch_cycle = 0;
 longint unsigned cab_first_index = '1;
@@ -124,8 +121,7 @@ function automatic int cab_event_count();
   return total;
 endfunction
 
-// A rejected or flushed record holds only its status, tag and snapshot
-// number, and a flushed job taken for the next search also its cycles.
+// A rejected record holds only its status, tag and snapshot number.
 task automatic cab_check_bare(input int unsigned tag, input int unsigned status, input int unsigned snapshot,
                               input string what);
   int found;
@@ -224,6 +220,7 @@ task automatic test_top_snap_abort_wait();
   while (!under_way && attempts < 4) begin
     cab_power_mark();
     reg_write(ACQ_SNAP_CTRL, CAB_SNAP_AT_TIME);
+    for (int wait_cycles = 0; wait_cycles < 100 && snap_pwr_req !== 1'b1; wait_cycles++) core_cycles(1);
     reg_write(ACQ_ABORT, CAB_ABORT_CAPTURE);
     under_way = snap_pwr_req === 1'b1 && snap_pwr_ack === 1'b0;
     attempts++;
@@ -394,7 +391,6 @@ task automatic test_top_snap_abort_start();
     check_eq(cycle, action - 2, {what, ": setup cycle of the write"});
     reg_write(ACQ_ABORT, CAB_ABORT_CAPTURE);
     cab_snapshot(status, t0_seen);
-    check_eq(cab_first_cycle, predicted, {what, ": sample 0 one sample period after the one before"});
 
     stopped.push_back(status[15:8] == number);
     if (stopped[$]) begin
@@ -409,6 +405,7 @@ task automatic test_top_snap_abort_start();
     check_eq(status[5], 0, {what, ": CAPTURING"});
     core_cycles(ACQ_POLL_CYCLES);
     acq_collect();
+    check_eq(cab_first_cycle, predicted, {what, ": sample 0 one sample period after the one before"});
     check_eq(cab_capture_events(number), stopped[$], {what, ": EVENT CAPTURE records of its snapshot"});
     $display("%s: capture %s", what, stopped[$] ? "stopped" : "dropped");
   end
