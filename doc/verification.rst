@@ -599,7 +599,9 @@ Test                         Steps
 
 In ``top_snap_abort_start`` the cycle of sample 0 is predicted one sample
 period (40 cycles) after the sample before it leaves the sample path, and
-the prediction is checked afterwards. Sample 0 may be stored in any later
+the prediction is checked afterwards. The bench reads the sample-path
+output inside ``mnm_top`` for this, as the acquisition tests do for their
+snapshot samples. Sample 0 may be stored in any later
 cycle, so each point may drop or stop the capture. The outcome must change
 once across the points, from dropped to stopped, and the test prints the
 first point that stops it.
