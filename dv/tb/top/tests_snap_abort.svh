@@ -13,6 +13,7 @@ localparam logic [11:0] CAB_SLEEP_COUNT       = 12'h0F4;
 localparam logic [11:0] CAB_SNAP_TIME_LO      = 12'h12C;
 localparam logic [11:0] CAB_SNAP_TIME_HI      = 12'h130;
 
+localparam logic [31:0] CAB_ABORT_FLUSH       = 32'h2;
 localparam logic [31:0] CAB_ABORT_CAPTURE     = 32'h4;
 localparam logic [31:0] CAB_SNAP_NOW          = 32'h1;
 localparam logic [31:0] CAB_SNAP_AT_TIME      = 32'h3;
@@ -340,6 +341,78 @@ task automatic test_top_snap_abort_running();
 endtask
 
 // ---------------------------------------------------------------------------
+// Capture abort and flush in one write
+// ---------------------------------------------------------------------------
+// The jobs of the running case are queued as before, and one ACQ_ABORT write
+// with CAPTURE and FLUSH stops snapshot 1. The queued jobs are flushed
+// rather than rejected, so their records come after the action cycle and a
+// capture in the next access is refused. Without ABORT the flushed jobs do
+// not wait for the running job, so only their own order is checked.
+// Snapshot 2 is given again.
+task automatic test_top_snap_abort_flush();
+  longint unsigned write_cycle;
+  longint unsigned t0_first;
+  longint unsigned t0_second;
+  int unsigned     first;
+  int unsigned     second;
+  int unsigned     level;
+  bit              busy;
+  bit              refused;
+  int              order[$];
+  int              found;
+
+  acq_prepare("top_snap_abort_flush");
+  check_eq(acq_jobs.size(), 4, "jobs in the case");
+  acq_start_front_end();
+  sample_power_on = 1'b1;
+  acq_capture(CAB_SNAP_NOW, write_cycle, first, t0_first);
+  for (int index = 0; index < 4; index++) acq_push_ok(index);
+  for (int poll = 0; poll < 100; poll++) begin
+    acq_queue_status(level, busy);
+    if (busy) break;
+    core_cycles(20);
+  end
+  check(busy && level == 3, $sformatf("J0 runs and three jobs wait (busy %0d, level %0d)", busy, level));
+
+  cab_wait_time(t0_first + 2 * CAB_SLOTS_PER_MS);
+  reg_write(ACQ_ABORT, CAB_ABORT_CAPTURE | CAB_ABORT_FLUSH);
+  apb_write(ACQ_SNAP_CTRL, CAB_SNAP_NOW, refused);
+  check(refused, "capture in the first access after an abort that found jobs queued");
+  acq_wait_records(4, 200_000);
+  core_cycles(ACQ_POLL_CYCLES);
+  acq_queue_status(level, busy);
+  check(level == 0 && !busy, $sformatf("queue empty after the flush (busy %0d, level %0d)", busy, level));
+  cab_expect_after("running snapshot 1 stopped with a flush", first, t0_first);
+
+  // Every job ends aborted, the queued ones in the flushed form.
+  found = acq_find_record(acq_job_tag(0));
+  check(found >= 0, "J0: exactly one ACQ record");
+  if (found >= 0) begin
+    check_eq(acq_records[found][0][15:13], ACQ_STATUS_ABORTED, "J0 status");
+    check_eq(acq_records[found][1][31:19], 0, "J0 FACTOR, STEP and SEGMENTS");
+    check_eq(acq_records[found][2][7:0], first, "J0 snapshot");
+  end
+  cab_check_bare(acq_job_tag(1), ACQ_STATUS_ABORTED, first, "J1 flushed");
+  cab_check_bare(acq_job_tag(2), ACQ_STATUS_ABORTED, first + 1, "J2 flushed before its capture");
+  cab_check_bare(acq_job_tag(3), ACQ_STATUS_ABORTED, first + 1, "J3 flushed");
+  foreach (acq_records[i]) begin
+    if (acq_records[i][0][7:0] == 8'h05 && acq_records[i][0][23:16] != acq_job_tag(0))
+      order.push_back(acq_records[i][0][23:16]);
+  end
+  check_eq(order.size(), 3, "ACQ records of the flushed jobs");
+  foreach (order[i]) if (i < 3) check_eq(order[i], acq_job_tag(i + 1), "flushed records in push order");
+  check_eq(acq_count(8'h05), 4, "ACQ records");
+
+  // The flushed request of J2 is withdrawn, so its number is given again.
+  acq_capture(CAB_SNAP_NOW, write_cycle, second, t0_second);
+  check_eq(second, first + 1, "capture after the flush");
+  cab_finish();
+  acq_check_capture_event(first, t0_first);
+  acq_check_capture_event(second, t0_second);
+  check_eq(cab_event_count(), 2, "EVENT CAPTURE records");
+endtask
+
+// ---------------------------------------------------------------------------
 // Abort against the first sample of a capture
 // ---------------------------------------------------------------------------
 // The action cycle is swept across the cycle in which sample 0 leaves the
@@ -602,6 +675,7 @@ task automatic run_snap_abort_test(input string name, output bit known);
   case (name)
     "top_snap_abort_wait":      test_top_snap_abort_wait();
     "top_snap_abort_running":   test_top_snap_abort_running();
+    "top_snap_abort_flush":     test_top_snap_abort_flush();
     "top_snap_abort_start":     test_top_snap_abort_start();
     "top_snap_abort_sleep":     test_top_snap_abort_sleep();
     "top_snap_abort_recapture": test_top_snap_abort_recapture();
