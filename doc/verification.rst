@@ -504,8 +504,9 @@ pins, and the specification does not give its delay after the sample path.
 abort near sample 0 (Section 1.12). The capture-abort tests do not check
 the 64-cycle limit on the aborted job's record, because records reach
 memory through the host FIFO and the AXI port. They do not drive an abort
-against the last sample of a capture, CAPTURE together with ABORT or FLUSH
-in one write, or an abort in the cycle in which the running job ends.
+against the last sample of a capture, CAPTURE together with ABORT in one
+write, an abort with a job taken for the next search, or an abort in the
+cycle in which the running job ends.
 
 1.11 DISABLE against a dump in flight
 -------------------------------------
@@ -586,6 +587,10 @@ Test                         Steps
 ``top_snap_abort_running``   a capture stopped 4 ms in while a 41-bin job searches it, a
                              job of FRESH = 0 waits on it, and a fresh job and a job on
                              the fresh snapshot wait behind them
+``top_snap_abort_flush``     the jobs of ``top_snap_abort_running`` ended by one write
+                             with CAPTURE and FLUSH 2 ms into the capture, a capture in
+                             the next access refused, and the flushed fresh job's number
+                             given to the next capture
 ``top_snap_abort_start``     the action cycle placed from 4 cycles before to 6 cycles
                              after the cycle in which sample 0 of a timed capture leaves
                              the sample path
