@@ -1047,7 +1047,6 @@ module tb_acq_job;
   int              places_left = 0;
   int              places_held = 0;
   int              places_kept = 0;
-  int              places_freed = 0;
   int              places_shown = 0;
   int              places_taken = 0;
   longint unsigned places_from = 0;
@@ -1055,7 +1054,7 @@ module tb_acq_job;
   int unsigned     places_checked = 0;
   int unsigned     places_wrong = 0;
   int unsigned     places_flushes = 0;
-  int unsigned     places_freed_total = 0;
+  int unsigned     places_freed = 0;
 
   function automatic void places_start(input longint unsigned from, input int held);
     check(!places_on, "a flush while flushed jobs of the last one remain");
@@ -1063,7 +1062,6 @@ module tb_acq_job;
     places_held  = held;
     places_left  = held;
     places_kept  = 0;
-    places_freed = 0;
     places_on    = held > 0;
     if (held > 0) places_flushes++;
   endfunction
@@ -1087,7 +1085,6 @@ module tb_acq_job;
             && (order_expected[index].kind == KIND_FLUSHED || order_expected[index].kind == KIND_TAKEN)) begin
           places_left--;
           places_freed++;
-          places_freed_total++;
         end
         expected_level = places_left + places_kept;
         places_checked++;
@@ -1476,8 +1473,8 @@ module tb_acq_job;
     $display("%0d rounds, %0d of them with a mismatch, %0d records", round_number + 1,
              rounds_failed, records_seen.size());
     $display("%0d flushed records freed a place, queue level checked in %0d cycles, %0d of them wrong",
-             places_freed_total, places_checked, places_wrong);
-    check(places_flushes == 0 || places_freed_total != 0, "no flushed record seen to free a place");
+             places_freed, places_checked, places_wrong);
+    check(places_flushes == 0 || places_freed != 0, "no flushed record seen to free a place");
     check(round_number >= 0 && records_seen.size() != 0, "order steps run");
   endtask
 
