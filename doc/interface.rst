@@ -792,8 +792,8 @@ except in the pull-in.
 =================================== ======================================
 Stimulus                            Response
 =================================== ======================================
-150 Hz frequency step with the FLL  phase lock held from 327 ms, carrier
-                                    within 1 Hz from 394 ms
+150 Hz frequency step with the FLL  phase lock held from 548 ms, carrier
+                                    within 1 Hz from 578 ms
 5 Hz frequency step                 peak phase error 32.5 degrees, within
                                     1 degree from 489 ms, frequency
                                     overshoot 1.8 Hz

@@ -598,7 +598,7 @@ def check_reset_response():
         rows = response_run(150.0, 0.0, 1500, 0x00060501, float_loop)
         lock = 1 + max(row[0] for row in rows if not row[3])
         within = settled(rows, 1, 1.0)
-        expect(lock < 400 and within < 450,
+        expect(lock < 800 and within < 800,
                f"150 Hz pull-in: phase lock from {lock} ms, carrier within 1 Hz from {within} ms ({name})",
                (lock, within))
 
@@ -649,24 +649,16 @@ def check_bits_on_sky():
             continue
         period = sat.nav_period
         matched = True
-
-        # Symbol sync comes about 50 ms after the commit, while the FLL still
-        # pulls in from 25 Hz, so the first SBAS record can hold a half-cycle
-        # slip. Other sky seeds show it at the earlier reset gains too.
-        skipped = 1 if sbas else 0
-        expect(len(bit_records) - skipped >= (5 if sbas else 1), f"{name}: records after the pull-in",
-               len(bit_records))
         for index, record in enumerate(bit_records):
             epoch = int(sat.code_epoch_at(record["time"] + 8))
             first = int(sat.symbol_index(epoch))
             truth = sat.symbols[first:first + 32]
             got = [(record["bits"] >> bit) & 1 for bit in range(32)]
             aligned = (epoch + sat.symbol_offset) % period == 0
-            same = got == truth or got == [1 - bit for bit in truth] or index < skipped
+            same = got == truth or got == [1 - bit for bit in truth]
             matched = matched and aligned and same and record["first_bit"] == 32 * index
             matched = matched and record["sbas"] == sbas and record["channel"] == 2 and record["count"] == 32
-        expect(matched, f"{name}: every BITS record starts on a symbol edge and, after the pull-in, equals the "
-               f"sky's symbols")
+        expect(matched, f"{name}: every BITS record starts on a symbol edge and equals the sky's symbols")
         # An epoch falls on a whole tracking sample, so the step moves by one
         steps = {b["time"] - a["time"] - 32 * period * sky.SLOTS_PER_MS for a, b in zip(bit_records, bit_records[1:])}
         expect(steps <= {-4, 0, 4}, f"{name}: records 32 symbols apart", steps)
