@@ -88,7 +88,7 @@ package mnm_loop_pkg;
   localparam int unsigned PHASE_LOCK_BIT = 16;
   localparam int unsigned CODE_LOCK_BIT = 17;
   localparam int unsigned LOG_SCALE = 771;
-  localparam int unsigned CN0_OFFSET = 7680;
+  localparam int unsigned CN0_OFFSET = 8128;
 
   typedef logic signed [FILTER_W-1:0] filter_t;
   typedef logic [REG_W-1:0] reg_index_t;

@@ -261,9 +261,9 @@ module mnm_loop_rom
       8'd86:  uop.filter = step(F_MUL, COND_ALWAYS, R11, R5, R5, 6'd0);
       8'd87:  uop.filter = step(F_ADD, COND_ALWAYS, R12, R6, R7, 6'd0);
       8'd88:  uop.filter = step(F_SUB, COND_ALWAYS, R13, R6, R7, 6'd0);
-      8'd89:  uop.filter = step(F_ADD, COND_ALWAYS, R8, R8, R9, 6'd0);
-      8'd90:  uop.filter = step(F_ADD, COND_ALWAYS, R10, R10, R11, 6'd0);
-      8'd91:  uop.filter = step(F_ADD, COND_ALWAYS, R8, R8, R10, 6'd0);
+      8'd89:  uop.filter = step(F_ADD, COND_ALWAYS, R9, R9, R11, 6'd0);
+      8'd90:  uop.filter = step(F_ADD, COND_ALWAYS, R10, R8, R10, 6'd0);
+      8'd91:  uop.filter = step(F_ADD, COND_ALWAYS, R8, R9, R10, 6'd0);
       8'd92:  uop.filter = step(F_SHR, COND_ALWAYS, R12, R12, R0, 6'd12);
       8'd93:  uop.filter = step(F_SHR, COND_ALWAYS, R13, R13, R0, 6'd12);
       8'd94:  uop.filter = step(F_SHR, COND_ALWAYS, R8, R8, R0, 6'd13);
@@ -296,7 +296,7 @@ module mnm_loop_rom
       8'd121: uop.filter = step(F_SHR, COND_ALWAYS, R7, R2, R0, 6'd8);
       8'd122: uop.filter = step(F_MUL, COND_ALWAYS, R7, R7, R6, 6'd0);
       8'd123: uop.filter = step(F_GE, COND_ALWAYS, R0, R1, R5, FLAG_PHASE_LOCK);
-      8'd124: uop.filter = step(F_NOP, COND_ALWAYS, R0, R0, R0, 6'd0);
+      8'd124: uop.filter = step(F_SHR, COND_ALWAYS, R14, R9, R0, 6'd12);
       8'd125: uop.filter = step(F_GE, COND_ALWAYS, R0, R0, R7, FLAG_CODE_LOCK);
       8'd126: uop.filter = step(F_LDWU, COND_ALWAYS, R4, R0, R0, WORD_SUM_POWER);
       8'd127: uop.filter = step(F_LDWU, COND_ALWAYS, R5, R0, R0, WORD_SUM_NOISE);
@@ -306,7 +306,7 @@ module mnm_loop_rom
       8'd131: uop.filter = step(F_LD, COND_FIRST, R6, R0, R0, SRC_ZERO);
       8'd132: uop.filter = step(F_LD, COND_FIRST, R3, R0, R0, SRC_ZERO);
       8'd133: uop.filter = step(F_ADD, COND_ALWAYS, R4, R4, R12, 6'd0);
-      8'd134: uop.filter = step(F_ADD, COND_ALWAYS, R5, R5, R8, 6'd0);
+      8'd134: uop.filter = step(F_ADD, COND_ALWAYS, R5, R5, R14, 6'd0);
       8'd135: uop.filter = step(F_LD, COND_ALWAYS, R7, R0, R0, SRC_ONE);
       8'd136: uop.filter = step(F_ADD, COND_ALWAYS, R6, R6, R7, 6'd0);
       8'd137: uop.filter = step(F_LD, COND_ALWAYS, R9, R0, R0, SRC_WINDOW);

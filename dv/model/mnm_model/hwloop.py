@@ -47,7 +47,7 @@ LOOP_REGISTERS = {
 LOG_TABLE = (6, 17, 28, 38, 49, 59, 68, 78, 87, 96, 105, 113, 122, 130, 138, 146,
              154, 161, 169, 176, 183, 190, 197, 203, 210, 216, 223, 229, 235, 241, 247, 253)
 CN0_LOG2_SCALE = 771
-CN0_PERIOD_OFFSET = 7680
+CN0_OFFSET = 8128
 CN0_MAX = 65535
 
 GPS_BIT_DUMPS = 20
@@ -281,7 +281,7 @@ def cn0_estimate(sum_p, sum_n):
     total = sum_p - sum_n
     if total <= 0 or sum_n == 0:
         return 0
-    value = (((log_value(total) - log_value(sum_n)) * CN0_LOG2_SCALE) >> 8) + CN0_PERIOD_OFFSET
+    value = (((log_value(total) - log_value(sum_n)) * CN0_LOG2_SCALE) >> 8) + CN0_OFFSET
     return min(CN0_MAX, max(0, value))
 
 
@@ -290,6 +290,12 @@ def lock_powers(dump):
     q = (dump["p_i"] ** 2 - dump["p_q"] ** 2) >> 12
     n = (dump["ve_i"] ** 2 + dump["ve_q"] ** 2 + dump["vl_i"] ** 2 + dump["vl_q"] ** 2) >> 13
     return p, q, n
+
+
+def cn0_noise(dump):
+    # Quadrature arms only, because in phase lock the code sidelobes put the
+    # signal on the in-phase arm of the very early and very late correlators
+    return (dump["ve_q"] ** 2 + dump["vl_q"] ** 2) >> 12
 
 
 def round_shift(value, shift):
@@ -527,9 +533,9 @@ class LoopUnit:
             state.code_lock = not state.p_f < code_level * config.clock_off
 
     def cn0_step(self, state, dump, result):
-        p, _, n = lock_powers(dump)
+        p = lock_powers(dump)[0]
         state.cn0_sum_p += p
-        state.cn0_sum_n += n
+        state.cn0_sum_n += cn0_noise(dump)
         state.cn0_count += 1
         if state.cn0_count >= 1 << self.config.cn0_log:
             state.cn0 = cn0_estimate(state.cn0_sum_p, state.cn0_sum_n)
@@ -932,14 +938,14 @@ class FloatLoop(LoopUnit):
             state.code_lock = not state.p_f < state.n_f * config.clock_off / 256.0
 
     def cn0_step(self, state, dump, result):
-        p, _, n = self.powers(dump)
+        p = self.powers(dump)[0]
         state.cn0_sum_p += p
-        state.cn0_sum_n += n
+        state.cn0_sum_n += (float(dump["ve_q"]) ** 2 + float(dump["vl_q"]) ** 2) / 4096.0
         state.cn0_count += 1
         if state.cn0_count >= 1 << self.config.cn0_log:
             total = state.cn0_sum_p - state.cn0_sum_n
             if total > 0 and state.cn0_sum_n > 0:
-                state.cn0 = (10.0 * math.log10(total / state.cn0_sum_n) + 30.0) * 256.0
+                state.cn0 = 10.0 * math.log10(total / state.cn0_sum_n) * 256.0 + CN0_OFFSET
             else:
                 state.cn0 = 0.0
             state.cn0_sum_p = state.cn0_sum_n = 0.0

@@ -353,9 +353,9 @@ package mnm_loop_model_pkg;
       st.code_lock = st.power >= (st.noise >>> 8) * (code_before ? settings.code_off
                                                                  : settings.code_on);
 
-      // C/N0 window
+      // C/N0 window, with the noise of the quadrature arms only
       st.sum_power += p;
-      st.sum_noise += n;
+      st.sum_noise += (sums.ve_q * sums.ve_q + sums.vl_q * sums.vl_q) >>> 12;
       st.count++;
       window        = longint'(1) << settings.cn0_log;
       out.cn0_valid = longint'(st.count) >= window;
@@ -364,7 +364,7 @@ package mnm_loop_model_pkg;
         if (signal <= 0 || st.sum_noise == 0) begin
           cn0 = 0;
         end else begin
-          cn0 = (((log_value(signal) - log_value(st.sum_noise)) * 771) >>> 8) + 7680;
+          cn0 = (((log_value(signal) - log_value(st.sum_noise)) * 771) >>> 8) + 8128;
           if (cn0 < 0) cn0 = 0;
           if (cn0 > 65535) cn0 = 65535;
         end
