@@ -22,7 +22,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl/
 SLANG_LINT     = slang --quiet --top $(TOP) -Wunassigned-variable -Wundriven-port -Werror \
                  -f rtl/lint/slang.f
 
-.PHONY: all lint elab model test test-long accuracy thresholds coverage ci mutants formal synth pnr gl clean
+.PHONY: all lint elab model test test-long accuracy cn0 thresholds coverage ci mutants formal synth pnr gl clean
 
 all: ci
 
@@ -71,6 +71,10 @@ model:
 # RTL tracking error against the floating-point loop, outside CI
 accuracy:
 	$(PYTHON) dv/tb/trk_path/accuracy.py $(if $(JOBS),--jobs $(JOBS))
+
+# C/N0 estimate of the hardware loops against the sky in the model, outside CI
+cn0:
+	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.cn0 $(if $(JOBS),--jobs $(JOBS))
 
 # False alarms of the reset thresholds on noise, the model's detection
 # rates at the thresholds before and after, and the reacquisition job's

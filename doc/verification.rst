@@ -31,8 +31,9 @@ state after each sleep. ``make model`` checks the model itself against
 physics and hand-worked values.
 
 The model's own checks (``make model``) compare it with physics: loop
-pull-in, fixed against floating point, C/N0 within 1 dB at 35 and
-45 dB-Hz, bits equal to the sky's, loss of lock when the signal is
+pull-in, fixed against floating point, C/N0 of exact correlations at 35
+and 45 dB-Hz and of the hardware loops on skies of 30 and 50 dB-Hz within
+1 dB, bits equal to the sky's, loss of lock when the signal is
 removed, and every search surface against an FFT correlation. They also
 compare propagation with the engine model stepped sample by sample, the
 Gold jumps with single steps, the bits across a sleep with a reference of

@@ -9,9 +9,10 @@ import numpy as np
 
 from check import expect, finish, run
 import synthetic
-from mnm_model import fe, hwloop, records, sky, tbase, trk
+from mnm_model import cn0, fe, hwloop, records, sky, tbase, trk
 
 RATE = 0.4
+SAMPLE_PATH_LOSS_DB = 1.75
 SEED_BITS = [int(bit) for bit in np.random.default_rng(71).integers(0, 2, size=400)]
 
 
@@ -59,7 +60,8 @@ def check_log_and_cn0():
     expect(hwloop.cn0_estimate(1000, 1000) == 0 and hwloop.cn0_estimate(10, 0) == 0,
            "C/N0 is 0 for S <= 0 or S_n = 0")
     value = hwloop.cn0_estimate(64 * 100 * 11, 64 * 100)
-    expect(abs(value / 256 - 40.0) < 0.15, "signal to noise ratio of 10 per ms gives 40 dB-Hz", value / 256)
+    expect(abs(value / 256 - 41.75) < 0.15, "signal to noise ratio of 10 per ms gives 40 dB-Hz and the 1.75 dB loss",
+           value / 256)
     expect(hwloop.cn0_estimate(1 << 80, 1) == 65535, "C/N0 saturates at 65535")
 
 
@@ -115,7 +117,9 @@ def check_first_steps():
     q_f = (p << 8) + ((((-20000 ** 2) >> 12) << 8) - (p << 8) >> 5)
     expect(second.cn0_valid and state.q_f == q_f and second.phase_lock,
            "second dump filters with h = 5 and completes a window of two", (state.q_f, q_f))
-    expect(second.cn0 == hwloop.cn0_estimate(2 * p - 2 * n, 2 * n), "window C/N0 from S_p and S_n")
+    noise = (200 ** 2 + 50 ** 2) >> 12
+    expect(second.cn0 == hwloop.cn0_estimate(2 * p, 2 * noise), "window C/N0 from S_p and the quadrature S_n",
+           (second.cn0, hwloop.cn0_estimate(2 * p, 2 * noise)))
     kinds = [records.Record(words).type for _, words in second.records]
     expect(kinds == [records.DUMP, records.DISC] and second.update is None, "host-loop dump gives DUMP and DISC only")
     floating = hwloop.FloatLoop()
@@ -429,9 +433,28 @@ def check_cn0_estimate():
             if result.cn0_valid:
                 estimates.append(result.cn0 / 256.0)
         # The NCO error makes the prompt lose a little power, so the window
-        # after pull-in is used.
+        # after pull-in is used. These dumps carry none of the loss of the
+        # sample path, so the estimate reads the loss correction above.
         mean = float(np.mean(estimates[4:]))
-        expect(abs(mean - cn0) < 1.0, f"C/N0 estimate within 1 dB at {cn0:.0f} dB-Hz", (mean, estimates[:6]))
+        expect(abs(mean - cn0 - SAMPLE_PATH_LOSS_DB) < 1.0,
+               f"C/N0 estimate of exact correlations within 1 dB of {cn0:.0f} dB-Hz and the loss correction",
+               (mean, estimates[:6]))
+
+
+def check_cn0_on_sky():
+    # Small hand-over errors let the loops settle in 300 ms. At 30 dB-Hz one
+    # window spreads by 2 dB, so four channels are pooled there.
+    for cn0_db, count, size in ((30.0, 4, 64), (50.0, 1, 32)):
+        run = cn0.measure(cn0_db, f"hwloop_cn0_{cn0_db:g}", 1000.0, count=count, settle_ms=300.0,
+                          doppler_error=2.0, code_error=0.02)
+        values = [value for value in run.estimates[size] if value > 0]
+        mean = float(np.mean(values))
+        expect(len(values) >= 20 and abs(mean - cn0_db) <= cn0.ACCURACY_DB,
+               f"sky at {cn0_db:.0f} dB-Hz: mean of {len(values)} windows of {size} dumps within 1 dB",
+               (mean, float(np.std(values))))
+        whole = float(np.mean(run.whole))
+        expect(abs(whole - cn0_db) <= cn0.ACCURACY_DB,
+               f"sky at {cn0_db:.0f} dB-Hz: estimate over all settled dumps within 1 dB", run.whole)
 
 
 def check_loss_of_lock():
@@ -609,7 +632,9 @@ def check_loss_on_sky():
     program = trk.program_from_truth(made, sat, 20, 0, 0, host_loop=False)
     program.reacq_enable = True
     commits = [trk.Commit(block=20, channel=9, kind=trk.FULL, program=program)]
-    config = hwloop.LoopConfig.from_registers({"LOSS_CFG": (50 << 16) | 0x1900})
+    # CN0_MIN is 26.75 dB-Hz, because a window of noise alone reads 25 dB-Hz
+    # or more in about one case in eight
+    config = hwloop.LoopConfig.from_registers({"LOSS_CFG": (50 << 16) | 0x1AC0})
     out = hwloop.run_closed_loop(stream, commits, tracking.size // trk.BLOCK - 1, config=config)
     events = [(index, result) for index, result in enumerate(out.results) if result.loss_of_lock]
     cut_block = cut // trk.BLOCK
@@ -676,6 +701,7 @@ def check_disable_write():
 if __name__ == "__main__":
     run([check_registers, check_log_and_cn0, check_first_steps, check_update_application, check_bit_sync_rules, check_loss_rules,
          check_bits_with_loss, check_meas_status, check_pull_in, check_float_agreement, check_cn0_estimate,
+         check_cn0_on_sky,
          check_loss_of_lock, check_bit_update, check_bits_on_sky, check_accuracy_on_sky, check_expected_records,
          check_loss_on_sky, check_disable_write])
     sys.exit(finish())
