@@ -798,20 +798,27 @@ lock the code at a power ratio of 3.0 (about 33 dB-Hz) and release it at
 7.7 C/N0
 --------
 
-The estimator sums p and n of Section 7.6 over a window of W =
-2^LOOP_CTRL.CN0_LOG dumps into S_p and S_n. The window starts empty at
-the first dump of a generation, which is its first member, and starts
-empty again after each estimate. At the dump that completes a window,
-with S = S_p - S_n,
+The estimator sums the prompt power p of Section 7.6 and the quadrature
+noise power
 
-    cn0 = min(65535, max(0, (((L(S) - L(S_n)) x 771) >>> 8) + 7680)),
+    m = (VE_Q^2 + VL_Q^2) >>> 12
+
+over a window of W = 2^LOOP_CTRL.CN0_LOG dumps into S_p and S_n. The
+window starts empty at the first dump of a generation, which is its first
+member, and starts empty again after each estimate. At the dump that
+completes a window, with S = S_p - S_n,
+
+    cn0 = min(65535, max(0, (((L(S) - L(S_n)) x 771) >>> 8) + 8128)),
 
 or cn0 = 0 if S <= 0 or S_n = 0. The result is in units of 2^-8 dB-Hz,
-771 is 256 x 10 log10(2) rounded and 7680 adds the 30 dB of the 1 ms
-period. L(x), for x >= 1, is 256 x e + TL[f], where e is the position of
-the leading one of x and f is the five bits below it (bits e - 1 to
-e - 5, with bits below bit 0 taken as 0). The table TL[f] =
-round(256 x log2(1 + (f + 0.5) / 32)) is:
+and 771 is 256 x 10 log10(2) rounded. The offset 8128 is 256 x 31.75 and
+adds 30 dB for the 1 ms period and 1.75 dB for the signal-to-noise ratio
+that the sample path loses before the correlators (the 2-bit samples,
+their requantization after decimation, the carrier table and a replica of
+four samples per chip). L(x), for x >= 1, is 256 x e + TL[f], where e is
+the position of the leading one of x and f is the five bits below it
+(bits e - 1 to e - 5, with bits below bit 0 taken as 0). The table TL[f]
+= round(256 x log2(1 + (f + 0.5) / 32)) is:
 
 ===== === === === === === === === === === === === === === === === ===
 f     0   1   2   3   4   5   6   7   8   9   10  11  12  13  14  15
@@ -823,6 +830,54 @@ TL    154 161 169 176 183 190 197 203 210 216 223 229 235 241 247 253
 The dump that completes a window reports the new value with cn0_valid.
 The channel's C/N0 keeps the last value, and is 0 until the first window
 of a generation completes.
+
+The noise is taken from the quadrature arms alone. The code sidelobes and
+the shaping of the sample path leave a copy of the prompt signal in the
+very early and very late correlators, and in phase lock that copy lies on
+their in-phase arms. Counted as noise, it would lower the estimate at
+50 dB-Hz by 1 to 4 dB, depending on the PRN. Note that the lock detector
+of Section 7.6 still uses all four arms.
+
+The accuracy is specified for a channel whose carrier phase is tracked
+by the PLL, from 1 s after the FULL commit that started it, with 2-bit
+samples whose magnitude bit is set in about
+32 % of samples (a threshold of 1 sigma, as AGC_I_MAG and AGC_Q_MAG
+show), FE_CTRL.DEC4_THR at its reset value, and CH_SPACING.VERY_EARLY of
+0x100 or more. The mean of the estimates then lies within 1 dB of the
+C/N0 of the signal from 30 to 50 dB-Hz, for windows of 32 dumps or more
+(CN0_LOG of 5 to 8). An estimate of 0 marks a window with S <= 0, in
+which no signal could be measured, and is left out of the mean. At
+30 dB-Hz about 1.7 % of windows of 32 dumps give 0, and counting them
+would lower the mean by a further 0.5 dB. Below 30 dB-Hz, with shorter
+windows, or with 1-bit samples the estimate is not specified.
+
+For Gaussian noise the standard deviation of one estimate follows from
+the prompt signal-to-noise ratio of one dump, rho = 10^((C/N0 - 31.75) /
+10), as
+
+    sigma = 4.34 x sqrt((rho^2 + 4 rho + 2) / W) / rho dB,
+
+where sigma is below about 2 dB. The standard deviations of nonzero
+estimates are listed below, the 30 dB-Hz row taken from the exact
+distribution.
+
+=============== ============= ============= ==============
+C/N0 (dB-Hz)    sigma, W = 32 sigma, W = 64 sigma, W = 256
+=============== ============= ============= ==============
+30              3.2 dB        2.1 dB        0.95 dB
+35              1.4 dB        1.0 dB        0.50 dB
+40              1.0 dB        0.70 dB       0.35 dB
+45              0.84 dB       0.59 dB       0.30 dB
+50              0.79 dB       0.56 dB       0.28 dB
+=============== ============= ============= ==============
+
+The signals of other satellites reach the correlators through their
+cross-correlation with the replica and are counted as noise. The estimate
+then approaches C / (N0 + I0), where I0 is the total power of the other
+signals divided by 1.023 MHz. Three other satellites of 50 dB-Hz lower
+the estimate of a fourth at 50 dB-Hz by about 1 dB. Outside phase lock
+(the FLL assisting, or a host loop without a PLL) the copy of the prompt
+signal turns between the arms, and S_n carries about half of it.
 
 7.7.1 Status and results
 ^^^^^^^^^^^^^^^^^^^^^^^^
