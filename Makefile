@@ -12,6 +12,7 @@ FLOW_HOME  ?= /opt/orfs/flow
 TESTS      ?=
 TEST_LISTS ?=
 JOBS       ?=
+CN0_ARGS   ?=
 
 export PDK_ROOT
 
@@ -74,7 +75,7 @@ accuracy:
 
 # C/N0 estimate of the hardware loops against the sky in the model, outside CI
 cn0:
-	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.cn0 $(if $(JOBS),--jobs $(JOBS))
+	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.cn0 $(if $(JOBS),--jobs $(JOBS)) $(CN0_ARGS)
 
 # False alarms of the reset thresholds on noise, the model's detection
 # rates at the thresholds before and after, and the reacquisition job's

@@ -835,8 +835,8 @@ The noise is taken from the quadrature arms alone. The code sidelobes and
 the shaping of the sample path leave a copy of the prompt signal in the
 very early and very late correlators, and in phase lock that copy lies on
 their in-phase arms. Counted as noise, it would lower the estimate at
-50 dB-Hz by 1 to 4 dB, depending on the PRN. Note that the lock detector
-of Section 7.6 still uses all four arms.
+50 dB-Hz by about 0.7 to 2.4 dB, depending on the PRN. Note that the
+lock detector of Section 7.6 still uses all four arms.
 
 The accuracy is specified for a channel whose carrier phase is tracked
 by the PLL, from 1 s after the FULL commit that started it, with 2-bit
@@ -847,8 +847,8 @@ show), FE_CTRL.DEC4_THR at its reset value, and CH_SPACING.VERY_EARLY of
 C/N0 of the signal from 30 to 50 dB-Hz, for windows of 32 dumps or more
 (CN0_LOG of 5 to 8). An estimate of 0 marks a window with S <= 0, in
 which no signal could be measured, and is left out of the mean. At
-30 dB-Hz about 1.7 % of windows of 32 dumps give 0, and counting them
-would lower the mean by a further 0.5 dB. Below 30 dB-Hz, with shorter
+30 dB-Hz about 2 % of windows of 32 dumps give 0, and counting them would
+lower the mean by a further 0.5 dB. Below 30 dB-Hz, with shorter
 windows, or with 1-bit samples the estimate is not specified.
 
 For Gaussian noise the standard deviation of one estimate follows from
@@ -859,7 +859,8 @@ the prompt signal-to-noise ratio of one dump, rho = 10^((C/N0 - 31.75) /
 
 where sigma is below about 2 dB. The standard deviations of nonzero
 estimates are listed below, the 30 dB-Hz row taken from the exact
-distribution.
+distribution. With the loops closed, and across satellites, they are
+about 0.1 dB wider.
 
 =============== ============= ============= ==============
 C/N0 (dB-Hz)    sigma, W = 32 sigma, W = 64 sigma, W = 256
@@ -875,9 +876,9 @@ The signals of other satellites reach the correlators through their
 cross-correlation with the replica and are counted as noise. The estimate
 then approaches C / (N0 + I0), where I0 is the total power of the other
 signals divided by 1.023 MHz. Three other satellites of 50 dB-Hz lower
-the estimate of a fourth at 50 dB-Hz by about 1 dB. Outside phase lock
-(the FLL assisting, or a host loop without a PLL) the copy of the prompt
-signal turns between the arms, and S_n carries about half of it.
+the estimate of a fourth at 50 dB-Hz by up to about 1 dB. Outside phase
+lock (the FLL assisting, or a host loop without a PLL) the copy of the
+prompt signal turns between the arms, and S_n carries about half of it.
 
 7.7.1 Status and results
 ^^^^^^^^^^^^^^^^^^^^^^^^

@@ -527,10 +527,55 @@ reset PLL gains, bit-period updates (LOOP_CTRL.BIT_UPDATE) give a loop
 product B x N x T of 0.3, which is likely unstable, and nothing in
 hardware stops software from setting it.
 
-The MEAS C/N0 reads 1.5 to 5 dB below the C/N0 of the sky, in the model
-and the RTL alike, and no accuracy of the estimate is specified. The
-top-level tests accept 5 dB below (6 dB for windows of eight dumps) to
-2 dB above.
+The C/N0 estimate was measured against the sky with ``make cn0``, which
+closes the fixed-point loops of the model on skies of one GPS satellite
+(8 skies of 3 s per point, random PRN, Doppler and carrier phase). The
+channel is handed over with errors of 20 Hz and 0.1 chip, the FLL and
+loss of lock are off, and the first second after the FULL commit is left
+out. The table below gives the mean of the nonzero estimates less the
+sky's C/N0, the standard deviation of one estimate and the windows that
+gave 0, for three window sizes, and the estimate over all 2,000 settled
+dumps of each sky.
+
+========== ========= ============ ============ ============ ========== ========== ===========
+C/N0       All dumps W = 32 mean  W = 32 std   W = 32 zeros W = 64     W = 64 std W = 256
+(dB-Hz)    (dB)      (dB)         (dB)         (of 488)     mean (dB)  (dB)       mean, std
+========== ========= ============ ============ ============ ========== ========== ===========
+30         -0.08     -0.49        3.11         11           -0.38      2.31       -0.07, 0.99
+35         -0.14     -0.21        1.52         0            -0.19      1.05       -0.19, 0.58
+40         -0.07     -0.07        1.05         0            -0.09      0.73       -0.13, 0.34
+45         -0.05     +0.05        0.93         0            +0.02      0.68       -0.00, 0.34
+50         +0.05     +0.08        0.90         0            +0.05      0.66       +0.04, 0.36
+========== ========= ============ ============ ============ ========== ========== ===========
+
+Every mean lies within the 1 dB of Section 7.7 of the specification.
+Counting the 11 estimates of 0, the mean for windows of 32 dumps at
+30 dB-Hz is -1.16 dB. Four satellites at 50 dB-Hz on each sky (``make cn0
+CN0_ARGS="--satellites 4 --points 50 --runs 2"``, 8 channels) read
+-0.49 dB over all dumps, the cross-correlation of the other three.
+
+Before the change the estimate read 1.5 to 5 dB low, for two reasons.
+The noise reference took all four arms of the very early and very late
+correlators, and their in-phase arms hold a copy of the prompt signal
+that the code sidelobe at one chip and the shaping of the sample path
+leave there. ``make cn0`` finds it from the excess of the in-phase arms
+over the quadrature arms, whose noise is the same. At 50 dB-Hz it was
+0.26 to 1.15 % of the prompt power per correlator over the 8 skies, and
+with the noise of all four arms the estimate over all dumps read
+-1.40 dB, against +0.05 dB with the quadrature arms. Below 45 dB-Hz the
+copy is too small to measure in these runs. The sample path (2-bit samples, requantization after
+decimation, the carrier table and four replica samples per chip) also
+lowers the signal-to-noise ratio of the sums by 1.75 dB at every C/N0,
+which the offset now restores. The log table, the truncation of p and m
+and the loop jitter at 30 dB-Hz add less than 0.15 dB, as the all-dumps
+column shows.
+
+With the correction, windows of noise alone read 25 dB-Hz or more more
+often than before. For Gaussian noise that is about one window of 64
+dumps in seven, against one in thirty, so the reset LOSS_CFG.CN0_MIN of
+25 dB-Hz now lies closer to what noise gives. The model's check of loss of lock after a signal is removed uses a
+CN0_MIN of 26.75 dB-Hz for this reason. The top-level tests still accept
+5 dB below (6 dB for windows of eight dumps) to 2 dB above the sky.
 
 The tracking proof (``top_trk_track4``) searches a snapshot of 4 ms at
 1.5 times the fifth peak, which does not detect 42 dB-Hz, so its weakest

@@ -35,6 +35,8 @@ class Run:
     seed: str
     estimates: dict
     whole: list
+    four_arms: list
+    copy: list
 
 
 def sky_of(cn0, seed, ms, count=1):
@@ -72,6 +74,8 @@ def measure(cn0, seed, ms, count=1, settle_ms=SETTLE_MS, doppler_error=20.0, cod
     settle_block = int(settle_ms * sky.SLOTS_PER_MS / (trk.BLOCK * fe.SLOTS_PER_TRACKING)) + START_BLOCK
     estimates = {size: [] for size in WINDOWS}
     whole = []
+    four_arms = []
+    copy = []
     for channel in range(len(made.satellites)):
         dumps = [dump for dump in closed.dumps if dump["channel"] == channel]
         results = closed.results_of(channel)
@@ -85,7 +89,18 @@ def measure(cn0, seed, ms, count=1, settle_ms=SETTLE_MS, doppler_error=20.0, cod
         sum_p = sum(hwloop.lock_powers(dump)[0] for dump in settled)
         sum_n = sum(hwloop.cn0_noise(dump) for dump in settled)
         whole.append(hwloop.cn0_estimate(sum_p, sum_n) / 256.0)
-    return Run(cn0=cn0, seed=seed, estimates=estimates, whole=whole)
+
+        # Noise of all four arms, as the lock detector takes it
+        sum_all = sum(hwloop.lock_powers(dump)[2] for dump in settled)
+        four_arms.append(hwloop.cn0_estimate(sum_p, sum_all) / 256.0)
+
+        # Noise is balanced between the arms, so the in-phase excess is the
+        # copy of the prompt signal, here per correlator
+        in_phase = sum(dump["ve_i"] ** 2 + dump["vl_i"] ** 2 for dump in settled)
+        quadrature = sum(dump["ve_q"] ** 2 + dump["vl_q"] ** 2 for dump in settled)
+        prompt = sum(dump["p_i"] ** 2 + dump["p_q"] ** 2 for dump in settled)
+        copy.append((in_phase - quadrature) / (2.0 * (prompt - quadrature)))
+    return Run(cn0=cn0, seed=seed, estimates=estimates, whole=whole, four_arms=four_arms, copy=copy)
 
 
 def main(argv=None):
@@ -106,7 +121,7 @@ def main(argv=None):
     settled_ms = args.ms - SETTLE_MS - START_BLOCK * trk.BLOCK / 4092.0
     print(f"C/N0 estimate against the sky, {args.runs} skies x {args.satellites} channels x {settled_ms:.0f} ms "
           f"per point after {SETTLE_MS:.0f} ms of pull-in, limit {ACCURACY_DB:g} dB on the mean")
-    header = f"{'sky dB-Hz':>9} {'all dumps':>9}"
+    header = f"{'sky dB-Hz':>9} {'all dumps':>9} {'4 arms':>6} {'copy %':>13}"
     for size in WINDOWS:
         header += f" {f'W={size} mean':>11} {'std':>5} {'n':>5} {'zeros':>5}"
     print(header + "  result")
@@ -114,7 +129,9 @@ def main(argv=None):
     for cn0 in points:
         mine = [run for run in runs if run.cn0 == cn0]
         whole = np.mean([value for run in mine for value in run.whole])
-        line = f"{cn0:9.1f} {whole - cn0:+9.2f}"
+        four_arms = np.mean([value for run in mine for value in run.four_arms])
+        copy = 100.0 * np.array([value for run in mine for value in run.copy])
+        line = f"{cn0:9.1f} {whole - cn0:+9.2f} {four_arms - cn0:+6.2f} {copy.min():6.2f}-{copy.max():<6.2f}"
         good = True
         for size in WINDOWS:
             values = np.array([value for run in mine for value in run.estimates[size]])
@@ -125,7 +142,9 @@ def main(argv=None):
         failed = failed or not good
         print(f"{line}  {'PASS' if good else 'FAIL'}", flush=True)
     print("Means are those of the nonzero estimates less the sky's C/N0 in dB, std the deviation of one of them,")
-    print("n the windows and zeros the windows with S <= 0.")
+    print("n the windows and zeros the windows with S <= 0. All dumps and 4 arms are the estimates over every")
+    print("settled dump with the quadrature noise and with the noise of all four arms, and copy the range over")
+    print("the channels of the in-phase signal copy per very early or very late correlator, in % of the prompt.")
     return 1 if failed else 0
 
 
