@@ -632,8 +632,8 @@ def check_loss_on_sky():
     program = trk.program_from_truth(made, sat, 20, 0, 0, host_loop=False)
     program.reacq_enable = True
     commits = [trk.Commit(block=20, channel=9, kind=trk.FULL, program=program)]
-    # CN0_MIN is 26.75 dB-Hz, because a window of noise alone reads 25 dB-Hz
-    # or more in about one case in eight
+    # CN0_MIN is 26.75 dB-Hz, because about one window of 64 dumps of noise
+    # alone in seven reads 25 dB-Hz or more
     config = hwloop.LoopConfig.from_registers({"LOSS_CFG": (50 << 16) | 0x1AC0})
     out = hwloop.run_closed_loop(stream, commits, tracking.size // trk.BLOCK - 1, config=config)
     events = [(index, result) for index, result in enumerate(out.results) if result.loss_of_lock]
