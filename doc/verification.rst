@@ -33,10 +33,11 @@ physics and hand-worked values.
 The model's own checks (``make model``) compare it with physics: loop
 pull-in, the time to phase lock of Section 7.4.1 of the specification at
 35 and 45 dB-Hz with PLL gains from 5 Hz to the reset bandwidth, the FLL
-hold after a loss of phase lock, fixed against floating point, C/N0
-within 1 dB at 35 and
-45 dB-Hz, bits equal to the sky's, loss of lock when the signal is
-removed, and every search surface against an FFT correlation. They also
+hold after a loss of phase lock, fixed against floating point, C/N0 of
+exact correlations at 35 and 45 dB-Hz and of the hardware loops on skies
+of 30 and 50 dB-Hz within 1 dB, bits equal to the sky's, loss of lock
+when the signal is removed, and every search surface against an FFT
+correlation. They also
 compare propagation with the engine model stepped sample by sample, the
 Gold jumps with single steps, the bits across a sleep with a reference of
 the bit rules, and the propagated code and carrier with the sky's truth
