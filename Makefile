@@ -12,6 +12,7 @@ FLOW_HOME  ?= /opt/orfs/flow
 TESTS      ?=
 TEST_LISTS ?=
 JOBS       ?=
+CN0_ARGS   ?=
 
 export PDK_ROOT
 
@@ -22,7 +23,7 @@ VERILATOR_LINT = verilator --lint-only -Wall --top-module $(TOP) $(wildcard rtl/
 SLANG_LINT     = slang --quiet --top $(TOP) -Wunassigned-variable -Wundriven-port -Werror \
                  -f rtl/lint/slang.f
 
-.PHONY: all lint elab model test test-long accuracy wake-sweep thresholds coverage ci mutants formal synth pnr gl clean
+.PHONY: all lint elab model test test-long accuracy cn0 wake-sweep thresholds coverage ci mutants formal synth pnr gl clean
 
 all: ci
 
@@ -71,6 +72,10 @@ model:
 # RTL tracking error against the floating-point loop, outside CI
 accuracy:
 	$(PYTHON) dv/tb/trk_path/accuracy.py $(if $(JOBS),--jobs $(JOBS))
+
+# C/N0 estimate of the hardware loops against the sky in the model, outside CI
+cn0:
+	PYTHONPATH=dv/model $(PYTHON) -m mnm_model.cn0 $(if $(JOBS),--jobs $(JOBS)) $(CN0_ARGS)
 
 # Wake periods of the duty cycle at the reset loop gains on the model, outside CI
 WAKE_MS    ?= 70,100,120,150

@@ -261,9 +261,9 @@ module mnm_loop_rom
       8'd86:  uop.filter = step(F_MUL, COND_ALWAYS, R11, R5, R5, 6'd0);
       8'd87:  uop.filter = step(F_ADD, COND_ALWAYS, R12, R6, R7, 6'd0);
       8'd88:  uop.filter = step(F_SUB, COND_ALWAYS, R13, R6, R7, 6'd0);
-      8'd89:  uop.filter = step(F_ADD, COND_ALWAYS, R8, R8, R9, 6'd0);
-      8'd90:  uop.filter = step(F_ADD, COND_ALWAYS, R10, R10, R11, 6'd0);
-      8'd91:  uop.filter = step(F_ADD, COND_ALWAYS, R8, R8, R10, 6'd0);
+      8'd89:  uop.filter = step(F_ADD, COND_ALWAYS, R14, R9, R11, 6'd0);
+      8'd90:  uop.filter = step(F_ADD, COND_ALWAYS, R10, R8, R10, 6'd0);
+      8'd91:  uop.filter = step(F_ADD, COND_ALWAYS, R8, R14, R10, 6'd0);
       8'd92:  uop.filter = step(F_SHR, COND_ALWAYS, R12, R12, R0, 6'd12);
       8'd93:  uop.filter = step(F_SHR, COND_ALWAYS, R13, R13, R0, 6'd12);
       8'd94:  uop.filter = step(F_SHR, COND_ALWAYS, R8, R8, R0, 6'd13);
@@ -307,14 +307,16 @@ module mnm_loop_rom
       8'd132: uop.filter = step(F_LD, COND_FIRST, R5, R0, R0, SRC_ZERO);
       8'd133: uop.filter = step(F_LD, COND_FIRST, R6, R0, R0, SRC_ZERO);
       8'd134: uop.filter = step(F_LD, COND_FIRST, R3, R0, R0, SRC_ZERO);
-      8'd135: uop.filter = step(F_ADD, COND_ALWAYS, R4, R4, R12, 6'd0);
-      8'd136: uop.filter = step(F_ADD, COND_ALWAYS, R5, R5, R8, 6'd0);
-      8'd137: uop.filter = step(F_LD, COND_ALWAYS, R7, R0, R0, SRC_ONE);
-      8'd138: uop.filter = step(F_ADD, COND_ALWAYS, R6, R6, R7, 6'd0);
-      8'd139: uop.filter = step(F_LD, COND_ALWAYS, R9, R0, R0, SRC_WINDOW);
-      8'd140: uop.filter = step(F_GE, COND_ALWAYS, R0, R6, R9, FLAG_WINDOW_END);
-      8'd141: uop.filter = step(F_SUB, COND_ALWAYS, R9, R4, R5, 6'd0);
-      8'd142: uop.filter = step(F_GE, COND_ALWAYS, R0, R5, R7, FLAG_NOISE);
+      // The quadrature noise has waited in R14 since pc 89, because R9 takes
+      // the hold count at pc 99
+      8'd135: uop.filter = step(F_SHR, COND_ALWAYS, R14, R14, R0, 6'd12);
+      8'd136: uop.filter = step(F_ADD, COND_ALWAYS, R4, R4, R12, 6'd0);
+      8'd137: uop.filter = step(F_ADD, COND_ALWAYS, R5, R5, R14, 6'd0);
+      8'd138: uop.filter = step(F_LD, COND_ALWAYS, R7, R0, R0, SRC_ONE);
+      8'd139: uop.filter = step(F_ADD, COND_ALWAYS, R6, R6, R7, 6'd0);
+      8'd140: uop.filter = step(F_LD, COND_ALWAYS, R9, R0, R0, SRC_WINDOW);
+      8'd141: uop.filter = step(F_GE, COND_ALWAYS, R0, R6, R9, FLAG_WINDOW_END);
+      8'd142: uop.filter = step(F_SUB, COND_ALWAYS, R9, R4, R5, 6'd0);
       8'd143: uop.filter = step(F_GE, COND_ALWAYS, R0, R9, R7, FLAG_SIGNAL);
       8'd144: uop.filter = step(F_LOG, COND_WINDOW_END, R10, R9, R0, 6'd0);
       8'd145: uop.filter = step(F_LOG, COND_WINDOW_END, R11, R5, R0, 6'd0);
@@ -322,7 +324,9 @@ module mnm_loop_rom
       8'd147: uop.filter = step(F_LD, COND_ALWAYS, R11, R0, R0, SRC_LOG_SCALE);
       8'd148: uop.filter = step(F_MUL, COND_WINDOW_END, R10, R10, R11, 6'd0);
       8'd149: uop.filter = step(F_LD, COND_ALWAYS, R11, R0, R0, SRC_CN0_OFFSET);
-      8'd150: uop.filter = step(F_NOP, COND_ALWAYS, R0, R0, R0, 6'd0);
+      // The noise check waits here for the product, because R5 and R7 are
+      // unchanged until pc 157 and the flag is first read at pc 154
+      8'd150: uop.filter = step(F_GE, COND_ALWAYS, R0, R5, R7, FLAG_NOISE);
       8'd151: uop.filter = step(F_SHR, COND_WINDOW_END, R10, R10, R0, 6'd8);
       8'd152: uop.filter = step(F_ADD, COND_WINDOW_END, R10, R10, R11, 6'd0);
       8'd153: uop.filter = step(F_LIMIT, COND_WINDOW_END, R10, R10, R0, 6'd0);
