@@ -1134,10 +1134,16 @@ Tree                                           Cells     Buffers   Flops    SRAM
 Before hierarchical mapping, flat              576,472   306,446   36,205   11          ``make synth``
 An earlier tree, modules mapped separately     369,153   39,890    51,744   12          ``make synth``
 An earlier tree, with sleep and wake           410,272   48,780    55,148   12          ``make synth``
-This tree                                      393,733   45,608    50,903   13          ``make synth``
+Tree ``9cce774``                               393,733   45,608    50,903   13          ``make synth``
+Tree ``de0ed6a``                               394,431   45,698    51,122   13          ``make synth``
 ============================================== ========= ========= ======== =========== ===============
 
-``make synth`` of this tree took 1,177 s with one layout run beside it.
+``make synth`` took 1,177 s on tree ``9cce774`` with one layout run beside
+it, and 1,888 s on tree ``de0ed6a`` beside four layout runs. Tree
+``de0ed6a`` carries the reset loop gains, the bit-interval gains, the FLL
+handover, the capture abort and the scan control of the sample FIFO
+reset synchronizers, and precedes the C/N0 change of the loop
+microprogram.
 
 8 Layout
 ========
@@ -1275,6 +1281,32 @@ layout of ``mnm_tbase`` with the floorplan of Section 8.2 and the units
 without a result were started or queued on tree ``c507218``. Units laid
 out alone do not cover the paths between units.
 
+This tree adds a hold target at the SRAM inputs for the repair after
+global routing (``syn/sram_hold_add.tcl``). Before that repair every SRAM
+clock pin gets a hold uncertainty of 0.6 ns, so the repair aims 0.6 ns
+above the hold margin at the macro inputs, and
+``syn/sram_hold_remove.tcl`` takes it off before the SDC of the stage is
+written, so detailed routing and the final checks see
+``syn/constraint.sdc`` alone. The value covers the 0.58 ns that the
+context RAM inputs of ``mnm_trkeng`` lost between the global-route and the
+detailed-route parasitics. No timing check is relaxed by it.
+
+On tree ``acb6de9`` ``mnm_trkeng``, ``mnm_loop`` and the 16-lane
+``mnm_acqcorr`` ran with ``PNR_CORES=3`` side by side, beside eight other
+jobs at a load average of 25 to 57 on 8 cores, and ``mnm_snap`` joined
+them after 74 minutes. The hold repair after global routing found 187
+endpoints in ``mnm_trkeng`` and inserted 292 hold buffers (105 at 140
+endpoints before the SRAM target), 320 in ``mnm_loop`` and 5 in
+``mnm_acqcorr``. After that repair the worst setup slack at the slow
+corner with global-route parasitics was +0.20 ns for ``mnm_trkeng``,
++0.13 ns for ``mnm_loop`` and -0.00 ns for ``mnm_acqcorr``. The three
+were still in the first iteration of detailed routing after 3 hours 12
+minutes (``mnm_acqcorr`` 70 % through it with 9,362 violations,
+``mnm_trkeng`` 40 % through it with 8,189) and were stopped there, so
+they have no result, and whether the SRAM target mends the hold failure
+of ``mnm_trkeng`` is not known. ``mnm_tbase``, ``mnm_host`` and
+``mnm_loop_post`` were not started.
+
 8.4 Reduced Correlator
 ----------------------
 
@@ -1313,7 +1345,7 @@ reset value, and the test ``gl_top_regs`` then reads 28 registers against
 their reset values, writes and reads back five, checks four refusals, and
 sends a timemark as an EVENT record to the measurement ring, whose burst,
 eight words, write pointer and interrupt are checked against the
-specification. It passed on the netlist of ``make synth`` of this tree
-(503 core cycles, 45 s to compile and simulate), with the caveat of
-Section 7.1. It runs with zero delays and an ``aon_clk`` of 32 core
+specification. It passed on the netlist of ``make synth`` of tree
+``de0ed6a`` (506 core cycles, 115 s to compile and simulate beside other
+runs), and earlier on that of tree ``9cce774`` (503 core cycles). It runs with zero delays and an ``aon_clk`` of 32 core
 periods, not on a routed netlist.

@@ -42,12 +42,12 @@ verification plan, [doc/verification.rst](doc/verification.rst).
 | `mnm_fe`      | fe_clk to core_clk sample FIFO with refill and gap samples, fs/4 mix, pulse blanking, AGC statistics, boxcar decimation by 4 and 8 locked to receiver time, front-end disable in sleep, FIFO flush at a receiver time jump |
 | `mnm_tbase`   | 48-bit receiver time, measurement epochs with an atomic latch across channels, PPS, timemark, receiver time set at wake, epochs and PPS moved past a sleep with a SKIPPED record |
 | `mnm_pwr`     | engine, acquisition and loop clock-gate enables, ACQ and SNAP power handshakes with an ACQ domain reset, 32.768 kHz tick counter, clock calibration, sleep and wake sequence, always-on sleep timer, elapsed slots, duty cycle |
-| `mnm_snap`    | 20 ms snapshot in five 1024 x 32 SRAM banks, capture at a receiver time or at once, replay at one sample per cycle behind the capture |
+| `mnm_snap`    | 20 ms snapshot in five 1024 x 32 SRAM banks, capture at a receiver time or at once, abort of a waiting or running capture, replay at one sample per cycle behind the capture |
 | `mnm_acqcorr` | 256-lane systolic correlator with shared wipeoff or a fold of two or four carrier NCOs summed before the delay line, two code lines loaded at a code block or at any half-chip centre, pipelined drain into a 256 x 32 noncoherent SRAM |
-| `mnm_acqctl`  | eight-job queue for host and reacquisition jobs with snapshot tagging and overtaking, exhaustive search, two-step search with early decision at checkpoints over search factors 8, 6, 4 and 2 and a fine step, fold search with group resolution, top-five peak list with neighbour merging, abort and flush, result records |
+| `mnm_acqctl`  | eight-job queue for host and reacquisition jobs with snapshot tagging and overtaking, exhaustive search, two-step search with early decision at checkpoints over search factors 8, 6, 4 and 2 and a fine step, fold search with group resolution, top-five peak list with neighbour merging, abort and flush, capture abort that ends the jobs on its snapshot, result records |
 | `mnm_codegen` | C/A Gold generator from a software G2 state, code NCO, five replicas with programmable spacing, jump by stored LFSR matrix powers |
 | `mnm_trkeng`  | two engines at one sample per cycle, shared context RAM, alternating schedule, FULL, RATE and DISABLE commits, latch split, block reports, stop at a block boundary, context propagation at wake |
-| `mnm_loop`    | dump store with a channel queue in epoch order, microcoded CORDIC, divider, MAC and 48-bit filter ALU computing the discriminators, the FLL-assisted third-order PLL, the carrier-aided DLL, phase and code lock detectors and C/N0, with NCO updates applied ten blocks after the epoch, carrier and code propagation over a sleep |
+| `mnm_loop`    | dump store with a channel queue in epoch order, microcoded CORDIC, divider, MAC and 48-bit filter ALU computing the discriminators, the FLL-assisted third-order PLL with a separate FLL step and a hold after loss of lock, a second coefficient set for bit intervals, the carrier-aided DLL, phase and code lock detectors and C/N0 on the quadrature arms of the very early and very late correlators, with NCO updates applied ten blocks after the epoch, carrier and code propagation over a sleep |
 | `mnm_loop_post` | bit sync histograms, bit and symbol extraction into BITS records, loss-of-lock events and interrupt, reacquisition jobs into the acquisition queue, bit phase and bit count advanced over a sleep |
 | `mnm_host`    | APB registers with shadow-and-commit channel programming, two record rings over AXI4 with drop counting and error stop, coalesced interrupts |
 
@@ -126,10 +126,10 @@ the verification plan (Sections 1.9 and 3).
 
 The table gives one row per target of the requirements and per sign-off
 check, with the make target that measured it and the tree it ran on. A
-figure from the previous tree was measured before the flush and
-push-order changes of the acquisition job queue and the register refusals
-of Sections 9.3 and 10.2 of the specification, which change no search,
-tracking or loop logic. The method, the further figures and the run
+figure from an earlier tree was measured before the present reset loop
+gains, the FLL handover rule, the bit-interval gains, the C/N0 estimator,
+the capture abort and the DISABLE bounds of Sections 6.1 to 6.5, 7.4,
+7.7 and 8.10.1 of the specification. The method, the further figures and the run
 times are in [doc/results.rst](doc/results.rst), and the coverage, proofs
 and mutants in [doc/verification.rst](doc/verification.rst).
 
@@ -138,8 +138,12 @@ and mutants in [doc/verification.rst](doc/verification.rst).
 | Exhaustive cold search, 32 PRNs, 41 bins, 1 ms dwell | at most 24,000,000 cycles | 21,555,033 cycles | `make test-long` (`top_acq_budget`) | an earlier tree, after the simulation-speed changes |
 | Detection rate against the floating-point model, 200 snapshots per C/N0 point | within 5 points, false alarms at most 1 % on absent PRNs | met: at most 1.5 points apart, at most 1 false alarm in 200 per row (limit 2), all 4,800 records equal to the fixed-point model | `make detection DETECT_RUNS=8` | the previous tree (RTL and acquisition model) |
 | False alarms in the default search space (41 bins of 500 Hz), 200 skies per point | at most 1 % (2 of 200 per row) | met in the fixed-point model: one two-step false alarm at 42 dB-Hz, none in any other row. The RTL's 240 records on 10 of those skies per point equal the model's. | `make detection-model`, `make detection DETECT_SPACE=default DETECT_SNAPSHOTS=10` | not recorded |
-| Carrier and code error standard deviation in steady tracking, against the floating-point loop | within 10 % | ratios of 0.977 (carrier) and 0.977 (code) at 30 dB-Hz, 1.005 and 1.001 at 40 dB-Hz | `make accuracy` | an earlier merge of the loop branches |
+| Carrier and code error standard deviation in steady tracking, against the floating-point loop | within 10 % | ratios of 0.977 (carrier) and 0.977 (code) at 30 dB-Hz, 1.005 and 1.001 at 40 dB-Hz, at the earlier reset gains, and not measured at the present ones (see known issues) | `make accuracy` | an earlier merge of the loop branches |
 | Engine clock-enable fraction with eight satellites tracked, snapshot SRAM powered down | at most 25 % per engine | 20.2 % on each engine, and 18.6 % with duty cycling, SNAP request and acknowledge low | `make test TESTS=top_trk_enable8`, `make test TESTS=top_sleep_enable8` | the previous tree, final run of `.ci/run` |
+| FLL-to-PLL handover from a 150 Hz residual, PLL bandwidths from 5 Hz to the reset value, reset FLL | phase lock by the time of Section 7.4.1 of the specification | met in the fixed-point model: phase lock held at every dump from 800 ms at 45 dB-Hz, set after 100 ms and held at 1.6 s at 35 dB-Hz, one seed per setting | `make model` (`test_handover`) | this tree |
+| C/N0 estimate against the sky, 30 to 50 dB-Hz, windows of 32 dumps or more | mean within 1 dB (Section 7.7) | met in the fixed-point model: mean -0.49 to +0.08 dB for 32-dump windows, 8 skies per point | `make cn0` | the C/N0 change alone, before the reset gain and handover changes were merged |
+| Bit-period intervals at the reset registers, 45 and 35 dB-Hz | phase lock kept and the carrier error bounded for 1 s (Section 7.4) | phase lock in every block, carrier phase error at most 0.021 cycle (floating-point loop 0.021) | `make test-long` (`trk_path_bit_update`) | the reset-gain change alone, without the FLL handover and C/N0 changes |
+| Shortest wake period of the duty cycle at the reset values | stated in the specification (Section 9.6.5) | 150 ms for channels at 40 dB-Hz or above, in the model on 1 to 3 skies per point, and no period from 70 to 150 ms at 35 dB-Hz | `make wake-sweep` | a merge of the loop changes in the model |
 | Lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passed | `make lint` | `781cd08`, final `.ci/run` |
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | passed | `make elab` | `781cd08`, final `.ci/run` |
 | Coverage | 90 % of lines and branches, every cover point of the plan | lines 1393/1414 (98.5 %), branches 1565/1584 (98.8 %), all 42 cover points hit, over 150 tests | `make coverage` | `781cd08`, final `.ci/run` |
@@ -147,10 +151,10 @@ and mutants in [doc/verification.rst](doc/verification.rst).
 | Mutants | 30 drawn one-line faults, each killed or proved equivalent, at most two waived | 49 rows: 45 killed, 2 proved equivalent, 2 waived | `make mutants` | `781cd08`, final `.ci/run` |
 | Continuous integration | aims at half an hour | passed in 33 min 58 s on a fresh clone with empty caches, beside two layout runs (30 min 34 s on `9e2494e` on an idle machine) | `.ci/run` (`make ci`) | `781cd08`, before the last comment and document commits |
 | Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | `mnm_codegen`, `mnm_pwr`, `mnm_fe` and `mnm_acqctl` pass, `mnm_trkeng` fails on hold at its context RAM, `mnm_tbase` failed global routing before its new floorplan, the other units have no result (see below) | `make pnr` | see the layout table |
-| Synthesis of the full-size block | synthesized | 393,733 cells, 45,608 buffers, 50,903 flops, 13 SRAM macros | `make synth` | `9cce774` |
+| Synthesis of the full-size block | synthesized | 394,431 cells, 45,698 buffers, 51,122 flops, 13 SRAM macros | `make synth` (1,888 s beside four layout runs) | `de0ed6a`, before the C/N0 microprogram change |
 | Block timing at 81.84 MHz after repair | no negative slack | no path fails, worst register to register 2.435 ns | `make synth-sta` | `9cce774` |
-| Gate-level simulation from X | one top-level test passes, every control output known after reset | `gl_top_regs` passed (503 core cycles) | `make gl` | `9cce774` |
-| Release proofs | tracking from the rings, hardware loops, phase continuity across sleep | all passed with the figures of the results, Section 2 | `make test-long` | an earlier tree for `top_trk_track4`, the previous tree for `top_trk_hwloop4` and `top_sleep_proof` |
+| Gate-level simulation from X | one top-level test passes, every control output known after reset | `gl_top_regs` passed (506 core cycles) | `make gl` | `de0ed6a` |
+| Release proofs | tracking from the rings, hardware loops, phase continuity across sleep | all passed with the figures of the results, Section 2, at the earlier reset gains. `top_trk_hwloop4` and `top_sleep_proof` now run at the present reset registers and have not been run on this tree | `make test-long` | an earlier tree for `top_trk_track4`, the tree before this one for `top_trk_hwloop4` and `top_sleep_proof` |
 | Release proof run time | under 30 minutes each | `top_trk_track4` 26.4 min and `top_sleep_proof` 22.2 min (26.5 min beside the final `.ci/run`) meet it, `top_acq_budget` 32.6 min and `top_trk_hwloop4` 41.6 min miss | `make test-long` | the previous tree, and the 22.2 min run on its branch |
 
 ## Layout with `make pnr`
@@ -210,7 +214,8 @@ point is listed as a known miss, and no proof is marked `known` in
 [doc/results.rst](doc/results.rst) (results) and
 [doc/verification.rst](doc/verification.rst) (verification).
 
-- Duty cycling needs settled loops, because at the reset PLL gains, or with 50 ms wakes, the model loses phase lock after wake. The sleep proof uses Butterworth gains and 150 ms wakes, and the shortest wake period that keeps lock is not specified (results 4.1).
+- At 35 dB-Hz no wake period from 70 to 150 ms keeps phase lock after every wake at the reset values, so Section 9.6.5 of the specification asks for wakes of at least 150 ms for channels at 40 dB-Hz or above, a rule measured on one to three model skies per point and 300 ms sleeps (results 4.1).
+- `top_trk_hwloop4` and `top_sleep_proof` now run at the reset loop registers, and neither has been run against the RTL with the FLL handover and the C/N0 change, because each takes 40 to 60 minutes on a loaded machine (results 4.2).
 - Propagation runs on its own serial multiplier and divider in `mnm_loop` (about 400 flops), not on the microprogram's multiplier-accumulator and ALU, so the loop unit carries a second multiplier (results 4.1).
 - The wake-before-note path of `mnm_tbase` cannot be reached with the power unit's sequence, so it is tested in `tb_tbase_sleep` only (verification 1.10).
 - The sleep tests locate the sky-file slot after each wake by matching samples, because the refill phase of the sample FIFO is not visible at the pins (verification 1.10).
@@ -218,10 +223,12 @@ point is listed as a known miss, and no proof is marked `known` in
 - The tracking proof's 4 ms snapshot at 1.5 times the fifth peak does not detect 42 dB-Hz, so its weakest satellite is at 44 dB-Hz (results 4.2).
 - Two-step search saves cycles only on strong signals (117.1 % of the exhaustive cycles in 41 bins, 246.9 % in 5 bins) and detects less at 47 dB-Hz, because a job that finds nothing runs every coarse checkpoint. The savings are reported, not required (results 3.5).
 - The false alarms of the default search space were counted in the fixed-point model alone, on 200 skies per point, and the RTL ran only 10 of those skies per point, so no RTL figure decides that target (results 3.4).
-- The specified PLL (damping about 0.21) rings after pull-in, software must lower the FLL gains with the PLL gains, and BIT_UPDATE at the reset gains is likely unstable with nothing in hardware to stop it (results 4.2).
-- The MEAS C/N0 reads 1.5 to 5 dB below the sky in the model and the RTL alike, and no accuracy of the estimate is specified (results 4.2).
+- At 35 dB-Hz the phase lock flag can come and go for a second or more after a pull-in, and a first dump can declare phase lock from its own sums, which keeps the FLL idle for 64 dumps, so Section 7.4.1 bounds the first lock there and not every dump (results 4.2).
+- Bit sync does not wait for phase lock at reset (BSYNC_CFG.PLOCK_REQ = 0), so a channel with BIT_UPDATE set before it locks can enter bit intervals during the FLL pull-in and lose the carrier near 35 dB-Hz. Section 7.4 tells software to set PLOCK_REQ, and hardware does not hold bit intervals back until phase lock.
+- `make accuracy` has not been run at the new reset gains with the FLL handover. A run of one seed per point on the reset-gain tree without it gave a carrier ratio of 1.174 at 30 dB-Hz (0.994 at 40 dB-Hz), against 0.907 over the four seeds of the full run on the fixed-point model (results 4.2).
+- The C/N0 accuracy of Section 7.7 was measured in the model only (`make cn0`), before the Butterworth reset gains and the FLL handover were merged. Windows of 32 dumps at 30 dB-Hz give an estimate of 0 in about 2 % of cases, windows of eight dumps are held only within 6 dB in the top-level tests, and the reset CN0_MIN of 25 dB-Hz is now reached by about one window of noise alone in seven (results 4.2).
 - `tb_loop` and the two-step references of `tb_acqctl` were written with the RTL, so they are not independent checks (verification 1.10).
-- The DISABLE checks accept either outcome of a dump that Section 7.12 leaves open, but read Section 6.1 as a time limit and keep DISABLE offsets of 9 or more, because Section 6.5 does not bound the start of processing after a block's last sample, and `top_sleep_commits_entry` has not been run since its check changed (verification 1.10 and 1.11).
+- The DISABLE checks place each write by the bounds of Sections 6.1, 6.5 and 7.12 and accept either outcome of a dump left open. The handling bound of the bit and lock stage in Section 7.12 was derived from the RTL without an assertion, the model still accepts a FULL commit one block before its block of effect rather than at its commit cycle, and `top_sleep_commits_entry` matches all three of its allowed outcomes, so it does not tell them apart (verification 1.10 and 1.11).
 - 19 mutant rows are chosen by hand beside the 30 drawn, two equivalences are proved by SymbiYosys miters instead of eqy or mcy because they hold only from reset, and both waivers are used (verification 7).
 - `make pnr` has passed for `mnm_codegen`, `mnm_pwr`, `mnm_fe` and `mnm_acqctl` only, `mnm_trkeng` fails on hold at its context RAM input after detailed routing, `mnm_tbase` has no result with its new floorplan, five units have no result, and the paths between units and the correlator at 256 lanes are not covered by a layout, because the runs take one to two hours each on this machine (results 8).
 - `make gl` runs the synthesized netlist with zero delays, not a routed netlist, and `make synth`, `make synth-sta` and `make gl` ran on `9cce774`, before the RTL fixes of `mnm_fe`, `mnm_tbase`, `mnm_loop_post`, `mnm_host_axi` and `mnm_acqctl_step` that followed, because a whole-block synthesis could not run beside the layout runs (results 7.1 and 9).
@@ -232,11 +239,12 @@ point is listed as a known miss, and no proof is marked `known` in
 - The count table of `mnm_tbase` has no reset and is cleared by a 24-cycle sweep, so a propagation report in those cycles would be lost. A checker asserts that none comes (verification 1.10).
 - Coverage counters cost up to about 30 % more simulation time, and exclusions by line range are checked only for matching some point (verification 3.3 and 5.5).
 - The reset COARSE of REACQ_THRESHOLD was checked on receiver noise alone, because the cross-correlation of the satellites in view was not modelled (results 3.3).
-- The job-order tests do not check that each flushed record frees one place and aim a late flush by counting pass handshakes (verification 1.10).
+- The job-order tests aim a late flush by counting pass handshakes (verification 1.10).
 - A host job with FRESH = 0 pushed after a flush can be rejected, as Section 8.2 of the specification allows, so software must hold the snapshot with SNAP_CTRL.RETAIN (verification 1.10).
-- Section 6.5 lets a commit written within 12 core cycles after the strobe of a block's final slot take effect at that block or the next, because the block boundary follows the delivery of the block's last sample, whose delay Section 4.6 bounds but does not fix. The engine testbench checks the block of effect with two cycles of slack, so the boundary cycle itself is not checked.
-- A capture with AT_TIME = 1 waiting for a distant SNAP_TIME holds sleep entry until 20 ms after that time (Section 9.5.2), because the snapshot unit has no abort, so software must not request sleep with such a capture pending.
+- Section 6.5 lets a commit whose access phase falls in the strobe cycle of a block's final slot, or up to 7 core cycles after it, take effect at that block or the next, because Section 4.6 bounds the sample delivery delay but does not fix it. The engine testbench checks the block of effect with two cycles of slack, so the boundary cycle itself is not checked.
+- The capture-abort tests accept either outcome of an abort near sample 0, do not check the 64-cycle record limit at the top level, and do not drive an abort against the last sample, with ABORT in the same write, with a job taken for the next search or at the end of the running job. The job-queue proofs model the snapshot unit as a free input that does not clear its capturing flag after an abort (verification 1.10 and 6.3).
+- The unit tests of the capture abort in `tb_acqctl` and `tb_acq_path` (`tb_acqctl_capture_abort`, `acq_path_capture_abort`), and the fix of an abort lost during a failing coarse test (DR27 of the design review), were first run in the final `.ci/run`, because the benches did not finish compiling on the loaded machine before.
+- A SNAP power-up already under way at a capture abort completes before the power request falls (Section 8.10.1).
 - A write to AGC_WINDOW can end the running window one slot early and raise an AGC interrupt for the short window (Section 4.5), because the window restarts at the first slot strobed two cycles after the write.
-- The reset synchronizers inside `mnm_async_fifo` tie their scan enable to 0, so their flops are not under tester control during scan shift, unlike the three domain synchronizers.
 - `top_records_lost` needs at least one timemark lost outside a sleep, which depends on how long EVENT records wait behind the epoch records of 24 channels, a wait the specification does not give (verification 1.10).
 - `top_sbas_bits` compares the GEN field of BITS records with the generation of the channel's dumps and MEAS records, because the generation after reset is not specified (verification 1.10).
