@@ -4,7 +4,8 @@
 
 # repair_design leaves nets driven by a macro alone, so an SRAM output that
 # fans out stays over its 0.064 pF limit. A buffer is put behind each one, and
-# repair then builds the tree from that buffer.
+# repair then builds the tree from that buffer. The buffer is kept out of the
+# buffer removal at placement, which took every one of them out before.
 set count 0
 foreach cell [get_cells -hierarchical *] {
   if {![string match "RM_IHPSG13_*" [get_property $cell ref_name]]} {
@@ -20,6 +21,7 @@ foreach cell [get_cells -hierarchical *] {
     }
     insert_buffer -buffer_cell sg13g2_buf_4 -net $net -buffer_name sram_out_buffer_$count \
       -net_name sram_out_net_$count
+    set_dont_touch [get_cells sram_out_buffer_$count]
     incr count
   }
 }
