@@ -935,30 +935,30 @@ slow corner (1.08 V, 125 C) against ``syn/constraint.sdc`` at 12.219 ns
 reports the netlist as synthesized, and again after its buffers are
 removed and ``repair_design`` has buffered every net to the Liberty
 limits, as the flow does before placement. The second figure is the one
-that must be met. The netlist timed is that of ``make synth`` on this
-tree. Synthesis took 1,177 s and the timing 252 s, with one layout run
-beside them.
+that must be met. The netlist timed is that of ``make synth`` on tree
+``de0ed6a`` (Section 7.3). Synthesis took 1,888 s and the timing 749 s,
+beside four layout runs.
 
 The worst setup slack of each path class is given below.
 
 ===================== ========================== ==============================================
 Path class            Worst setup slack (ns)     Path
 ===================== ========================== ==============================================
-Register to register  2.435                      ``u_acqctl/u_step`` threshold product to
-                                                 ``u_acqcorr`` sample count, 64 cells
-Input to register     4.320                      ``paddr`` to a channel carrier register of
-                                                 ``u_host``
-Register to output    5.087                      ``u_acqctl`` queue level to ``pslverr``
-Input to output       2.491                      ``paddr`` to ``prdata``
-Recovery              10.711                     core reset synchronizer to a ``u_acqcorr``
-                                                 lane flop
+Register to register  3.264                      ``u_acqctl/u_step`` threshold product to
+                                                 ``u_acqcorr`` sample count, 65 cells
+Input to register     4.547                      ``paddr`` to a job register of ``u_host``
+Register to output    5.240                      ``u_pwr`` calibration tick to ``fe_enable``
+Input to output       2.733                      ``paddr`` to ``prdata``
+Recovery              10.615                     core reset synchronizer to a ``u_fe`` sample
+                                                 FIFO pointer flop
 ===================== ========================== ==============================================
 
-No path fails at 81.84 MHz. The netlist has 393,733 cells (45,608 of them
-buffers), 50,903 flops and 13 SRAM macros as synthesized, and 403,219
-cells after repair. As synthesized the worst path has -286.9 ns, because
+No path fails at 81.84 MHz. The netlist has 394,431 cells (45,698 of them
+buffers), 51,122 flops and 13 SRAM macros as synthesized, and 403,696
+cells after repair. As synthesized the worst path has -290.5 ns, because
 every module is buffered on its own and the reset nets are not buffered
-at all before placement.
+at all before placement. On tree ``9cce774`` the same run gave 2.435 ns
+register to register and 2.491 ns input to output.
 
 The table below gives the cells and flops of each instance as
 synthesized, with the cells after repair.
@@ -966,26 +966,22 @@ synthesized, with the cells after repair.
 ====================================================== ================ ============ ========== =========== ===================
 Instance                                               Cells            Buffers      Flops      SRAM macros Cells after repair
 ====================================================== ================ ============ ========== =========== ===================
-``u_acqcorr``                                          200,432          21,256       19,625     1           207,517
-``u_acqctl``                                           40,752           5,328        5,256      0           40,075
-``u_loop``                                             37,775           4,909        4,933      2           37,475
-``u_trkeng``                                           35,883           4,474        8,055      1           35,276
-``u_tbase``                                            23,671           2,797        3,995      1           23,755
-``u_loop_post``                                        18,397           2,516        3,809      1           18,105
-``u_host``                                             14,637           1,770        2,170      2           14,817
-``u_pwr``                                              9,474            1,125        1,200      0           9,555
-``u_fe``                                               4,537            384          809        0           4,812
-``u_snap``                                             3,261            509          651        5           3,352
-``u_codegen0``, ``u_codegen1``                         2,256 and 2,264  250 and 255  197 each   0           2,250 each
-Top level, clock gates and reset synchronizers         394              35           6          0           3,923
+``u_acqcorr``                                          200,233          21,180       19,625     1           207,286
+``u_acqctl``                                           40,902           5,429        5,256      0           40,152
+``u_loop``                                             38,288           4,990        5,046      2           37,983
+``u_trkeng``                                           35,822           4,430        8,055      1           35,143
+``u_tbase``                                            23,747           2,815        3,995      1           23,767
+``u_loop_post``                                        18,470           2,534        3,809      1           18,186
+``u_host``                                             14,605           1,716        2,276      2           14,739
+``u_pwr``                                              9,606            1,142        1,200      0           9,679
+``u_fe``                                               4,562            414          809        0           4,799
+``u_snap``                                             3,263            507          651        5           3,360
+``u_codegen0``, ``u_codegen1``                         2,256 and 2,283  250 and 256  197 each   0           2,249 and 2,274
+Top level, clock gates and reset synchronizers         394              35           6          0           4,080
 ====================================================== ================ ============ ========== =========== ===================
 
-``make synth``, ``make synth-sta``, ``make gl`` and the layouts of this
-tree in Section 8 ran before the drop count of ``mnm_fe`` took the sample
-FIFO's write-side reset in place of a second synchronizer of its own, so
-the netlist held two more flops in ``u_fe`` than this tree gives.
-``make synth``, ``make synth-sta`` and ``make gl`` also ran before this
-tree's last README commits.
+Tree ``de0ed6a`` precedes the C/N0 change of the loop microprogram, which
+is a constant table, and the README and layout-flow commits that followed.
 
 7.2 Unit Timing
 ---------------

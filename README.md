@@ -152,7 +152,7 @@ and mutants in [doc/verification.rst](doc/verification.rst).
 | Continuous integration | aims at half an hour | passed in 33 min 58 s on a fresh clone with empty caches, beside two layout runs (30 min 34 s on `9e2494e` on an idle machine) | `.ci/run` (`make ci`) | `781cd08`, before the last comment and document commits |
 | Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | `mnm_codegen`, `mnm_pwr`, `mnm_fe` and `mnm_acqctl` pass, `mnm_trkeng` fails on hold at its context RAM, `mnm_tbase` failed global routing before its new floorplan, the other units have no result (see below) | `make pnr` | see the layout table |
 | Synthesis of the full-size block | synthesized | 394,431 cells, 45,698 buffers, 51,122 flops, 13 SRAM macros | `make synth` (1,888 s beside four layout runs) | `de0ed6a`, before the C/N0 microprogram change |
-| Block timing at 81.84 MHz after repair | no negative slack | no path fails, worst register to register 2.435 ns | `make synth-sta` | `9cce774` |
+| Block timing at 81.84 MHz after repair | no negative slack | no path fails, worst register to register 3.264 ns, worst path 2.733 ns (`paddr` to `prdata`) | `make synth-sta` | `de0ed6a` |
 | Gate-level simulation from X | one top-level test passes, every control output known after reset | `gl_top_regs` passed (506 core cycles) | `make gl` | `de0ed6a` |
 | Release proofs | tracking from the rings, hardware loops, phase continuity across sleep | all passed with the figures of the results, Section 2, at the earlier reset gains. `top_trk_hwloop4` and `top_sleep_proof` now run at the present reset registers and have not been run on this tree | `make test-long` | an earlier tree for `top_trk_track4`, the tree before this one for `top_trk_hwloop4` and `top_sleep_proof` |
 | Release proof run time | under 30 minutes each | `top_trk_track4` 26.4 min and `top_sleep_proof` 22.2 min (26.5 min beside the final `.ci/run`) meet it, `top_acq_budget` 32.6 min and `top_trk_hwloop4` 41.6 min miss | `make test-long` | the previous tree, and the 22.2 min run on its branch |
