@@ -977,7 +977,7 @@ Instance                                               Cells            Buffers 
 ``u_fe``                                               4,562            414          809        0           4,799
 ``u_snap``                                             3,263            507          651        5           3,360
 ``u_codegen0``, ``u_codegen1``                         2,256 and 2,283  250 and 256  197 each   0           2,249 and 2,274
-Top level, clock gates and reset synchronizers         394              35           6          0           4,080
+Top level, clock gates and reset synchronizers         394              35           6          0           4,079
 ====================================================== ================ ============ ========== =========== ===================
 
 Tree ``de0ed6a`` precedes the C/N0 change of the loop microprogram, which
