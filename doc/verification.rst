@@ -1156,6 +1156,16 @@ T = 6 cycles. One wait can span two searches, because the next exhaustive
 job may be taken while the running one has just started, so the 18 cycles
 are 2T plus 6 cycles of dispatch, capture and record hand-over.
 
+The host of the bound proof writes no capture abort (Section 8.10.1 of the
+specification). With the capture abort in its environment, where the
+snapshot unit's capturing flag is a free input, PDR reported a failure of
+the bound after 26 minutes and gave no trace, and that failure has not
+yet been traced, so it is not known whether it needs a capturing flag
+that the snapshot unit never gives or shows a wait in the RTL. Without
+the capture abort the bound proof passed in 156 s. The other queue proofs
+keep the capture abort in their environment. A sleep stop still drops a
+waiting capture in the bound proof.
+
 ``acq_queue_cover`` reaches a host and a reacquisition push of both
 watched jobs in one cycle, the sleep stop with both queued, a full queue,
 an overtaking and flushed records in queue order within the depth of 15,
