@@ -21,8 +21,18 @@ foreach cell [get_cells -hierarchical *] {
     }
     insert_buffer -buffer_cell sg13g2_buf_4 -net $net -buffer_name sram_out_buffer_$count \
       -net_name sram_out_net_$count
-    set_dont_touch [get_cells sram_out_buffer_$count]
     incr count
   }
 }
-puts "sram_buffers: $count SRAM outputs buffered"
+
+# The buffer takes the hierarchy of its net and a unique suffix, so it is
+# found by pattern
+set kept 0
+foreach buffer [get_cells -quiet -hierarchical *sram_out_buffer_*] {
+  set_dont_touch $buffer
+  incr kept
+}
+puts "sram_buffers: $count SRAM outputs buffered, $kept buffers kept"
+if {$kept != $count} {
+  error "sram_buffers: $kept of $count buffers found"
+}
