@@ -1159,10 +1159,13 @@ are 2T plus 6 cycles of dispatch, capture and record hand-over.
 The host of the bound proof writes no capture abort (Section 8.10.1 of the
 specification). With the capture abort in its environment, where the
 snapshot unit's capturing flag is a free input, PDR reported a failure of
-the bound after 26 minutes and gave no trace, and that failure has not
-yet been traced, so it is not known whether it needs a capturing flag
-that the snapshot unit never gives or shows a wait in the RTL. Without
-the capture abort the bound proof passed in 156 s. The other queue proofs
+the bound after 26 minutes and gave no trace. A bounded run of the same
+task (SymbiYosys ``mode bmc``, ``smtbmc yices``, depth 40) then failed
+``a_pop_gap`` in a trace of 29 cycles, in which that flag is high while
+no capture has been requested. The trace has not been analysed further,
+so it is not known whether the failure needs a capturing flag that the
+snapshot unit never gives or shows a wait in the RTL. Without the
+capture abort the bound proof passed in 156 s. The other queue proofs
 keep the capture abort in their environment. A sleep stop still drops a
 waiting capture in the bound proof.
 

@@ -234,7 +234,7 @@ point is listed as a known miss, and no proof is marked `known` in
 - `make gl` runs the synthesized netlist with zero delays, not a routed netlist, and `make synth`, `make synth-sta` and `make gl` ran on `9cce774`, before the RTL fixes of `mnm_fe`, `mnm_tbase`, `mnm_loop_post`, `mnm_host_axi` and `mnm_acqctl_step` that followed, because a whole-block synthesis could not run beside the layout runs (results 7.1 and 9).
 - The host record proofs are bounded (depths 10 to 23) with a reduced environment, because PDR did not close them in 15 minutes (verification 6.2).
 - The sample FIFO proofs do not cover the decimators or the blanking decision, the overflow proof is bounded, and a sample lost within five core cycles before an fe reset is never counted in FE_OVERFLOWS (verification 6.4).
-- The bound proof of the job queue (`acq_queue_bound`) leaves host capture aborts out of its environment, because with them PDR reported a failure without a trace that has not been traced yet, so it is not known whether a job can wait without bound after a capture abort (verification 6.3).
+- The bound proof of the job queue (`acq_queue_bound`) leaves host capture aborts out of its environment, because with them the bound fails (PDR, and `a_pop_gap` in a 29-cycle bounded trace whose free capturing flag is high with no capture requested), and that trace has not been analysed, so it is not known whether a job can wait without bound after a capture abort (verification 6.3).
 - The job queue proofs cut the search out at a queue of 3 places, the invariants of the bound proof on the state of `mnm_acqctl` have no SVA copy in simulation yet, and a failing PDR queue proof ends in ERROR because its trace cannot be converted (verification 6.3).
 - `trkeng_prove` runs at 4 channels, and the tracking proofs leave out a core reset after the first cycle and the clock gates and assume the block spacing (verification 6.5).
 - The count table of `mnm_tbase` has no reset and is cleared by a 24-cycle sweep, so a propagation report in those cycles would be lost. A checker asserts that none comes (verification 1.10).
