@@ -99,8 +99,9 @@ endif
 
 # The SRAM outputs allow only 0.064 pF, and repair does not buffer a net
 # driven by a macro, so each loaded output gets one buffer after the
-# floorplan, marked so that the buffer removal at placement keeps it.
-# Repair aims 20 % below every capacitance limit.
+# floorplan. The buffer removal at the start of placement takes these
+# buffers out again in a layout, so they serve the timing of make sta
+# only. Repair aims 20 % below every capacitance limit.
 export POST_FLOORPLAN_TCL = $(MNM_ROOT)/syn/sram_buffers.tcl
 export CAP_MARGIN         = 20
 

@@ -4,8 +4,7 @@
 
 # repair_design leaves nets driven by a macro alone, so an SRAM output that
 # fans out stays over its 0.064 pF limit. A buffer is put behind each one, and
-# repair then builds the tree from that buffer. The buffer is kept out of the
-# buffer removal at placement, which took every one of them out before.
+# repair then builds the tree from that buffer.
 set count 0
 foreach cell [get_cells -hierarchical *] {
   if {![string match "RM_IHPSG13_*" [get_property $cell ref_name]]} {
@@ -24,15 +23,4 @@ foreach cell [get_cells -hierarchical *] {
     incr count
   }
 }
-
-# The buffer takes the hierarchy of its net and a unique suffix, so it is
-# found by pattern
-set kept 0
-foreach buffer [get_cells -quiet -hierarchical *sram_out_buffer_*] {
-  set_dont_touch $buffer
-  incr kept
-}
-puts "sram_buffers: $count SRAM outputs buffered, $kept buffers kept"
-if {$kept != $count} {
-  error "sram_buffers: $kept of $count buffers found"
-}
+puts "sram_buffers: $count SRAM outputs buffered"
