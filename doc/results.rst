@@ -1303,6 +1303,19 @@ they have no result, and whether the SRAM target mends the hold failure
 of ``mnm_trkeng`` is not known. ``mnm_tbase``, ``mnm_host`` and
 ``mnm_loop_post`` were not started.
 
+``mnm_snap`` routed with no DRC violation and positive setup and hold
+slack at both corners (README layout table) in 7,459 s, and failed on
+three ``A_DOUT`` pins of one bank at 0.07 to 0.08 pF against their
+0.064 pF limit, with four slew violations. The 160 buffers that
+``syn/sram_buffers.tcl`` puts behind the loaded SRAM outputs after the
+floorplan were all taken out by the buffer removal at the start of
+timing-driven global placement, and repair does not buffer a net driven
+by a macro. Marking the buffers as not to be touched kept them, but
+global placement then stopped, because repair could not insert a buffer
+before the loads of such a buffer (RSZ-3006), so that change was
+withdrawn. Buffering the SRAM outputs after global placement has not
+been tried.
+
 8.4 Reduced Correlator
 ----------------------
 

@@ -150,7 +150,7 @@ and mutants in [doc/verification.rst](doc/verification.rst).
 | Formal | every proof passes, a bounded proof states its depth | passed (807 s beside two layout runs), the bounded proofs with their depths in the verification plan, Section 6 | `make formal` | `781cd08`, final `.ci/run` |
 | Mutants | 30 drawn one-line faults, each killed or proved equivalent, at most two waived | 49 rows: 45 killed, 2 proved equivalent, 2 waived | `make mutants` | `781cd08`, final `.ci/run` |
 | Continuous integration | aims at half an hour | passed in 33 min 58 s on a fresh clone with empty caches, beside two layout runs (30 min 34 s on `9e2494e` on an idle machine) | `.ci/run` (`make ci`) | `781cd08`, before the last comment and document commits |
-| Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | `mnm_codegen`, `mnm_pwr`, `mnm_fe` and `mnm_acqctl` pass, `mnm_trkeng` fails on hold at its context RAM, `mnm_tbase` failed global routing before its new floorplan, the other units have no result (see below) | `make pnr` | see the layout table |
+| Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | `mnm_codegen`, `mnm_pwr`, `mnm_fe` and `mnm_acqctl` pass, `mnm_snap` fails on three SRAM output capacitances, `mnm_trkeng` fails on hold at its context RAM, `mnm_tbase` failed global routing before its new floorplan, the other units have no result (see below) | `make pnr` | see the layout table |
 | Synthesis of the full-size block | synthesized | 394,431 cells, 45,698 buffers, 51,122 flops, 13 SRAM macros | `make synth` (1,888 s beside four layout runs) | `de0ed6a`, before the C/N0 microprogram change |
 | Block timing at 81.84 MHz after repair | no negative slack | no path fails, worst register to register 3.264 ns, worst path 2.733 ns (`paddr` to `prdata`) | `make synth-sta` | `de0ed6a` |
 | Gate-level simulation from X | one top-level test passes, every control output known after reset | `gl_top_regs` passed (506 core cycles) | `make gl` | `de0ed6a` |
@@ -187,6 +187,7 @@ average of 12 to 23 on 8 cores.
 | `mnm_fe` | `9e2494e` | 5,764 | 93,389 um2, 39.8 % | yes, 0 | 3.681 / 4.758 | 0.330 / 0.191 | 843 s, 4 threads | pass |
 | `mnm_acqctl` | `9e2494e` | 47,842 | 743,229 um2, 39.0 % | yes, 0 | 0.582 / 3.149 | 0.430 / 0.192 | 6,283 s, 4 threads | pass |
 | `mnm_trkeng` | `9e2494e` | 52,034 | 1,099,924 um2, 42.4 % | yes, 0 | 0.109 / 3.293 | -0.174 / -0.022 | 8,155 s, 4 threads | fail, one attempt: hold at the context RAM data input, one hold buffer at 0.34 pF over its 0.30 pF limit |
+| `mnm_snap` | `acb6de9` | 6,263 | 799,967 um2, 36.7 % | yes, 0 | 0.814 / 3.543 | 0.471 / 0.194 | 7,459 s, 3 threads, load average 25 to 57 | fail, first attempt: three SRAM data outputs at 0.07 to 0.08 pF over their 0.064 pF limit, and four slew violations |
 | `mnm_tbase` | `5611719` and `5d0b3ba` | | | global routing overflow 2,924, then 232 with TopMetal1 | | | 20 and 16 min of global routing | fail, two attempts before the floorplan of `syn/tbase_floorplan.tcl` |
 
 `mnm_acqctl` and `mnm_trkeng` are above the 40,000 cells to which the
@@ -200,10 +201,19 @@ violation appeared only after detailed routing, where the flow has no
 repair step. The changes since `9e2494e` touch `mnm_acqctl` (the all-zero
 peak list), so its row predates that change.
 
-`mnm_tbase` with the new floorplan, `mnm_loop`, `mnm_snap`,
-`mnm_loop_post`, `mnm_host` and the 16-lane `mnm_acqcorr` were running or
-queued on tree `c507218` when this tree was submitted, so they have no
-result here.
+The SRAM outputs of `mnm_snap` fail because the buffer that
+`syn/sram_buffers.tcl` puts behind each loaded output is taken out again
+by the buffer removal at placement, and repair does not buffer a net that
+a macro drives. Keeping those buffers (marked as not to be touched) made
+the timing-driven placement stop, because repair could then not buffer
+their loads (RSZ-3006), so that change was withdrawn. On tree `acb6de9`
+`mnm_trkeng`, `mnm_loop` and the 16-lane `mnm_acqcorr` ran with a hold
+target at the SRAM inputs for the repair after global routing
+(`syn/sram_hold_add.tcl`) and were stopped in their first pass of
+detailed routing after 3 hours 12 minutes, so they have no result, and
+whether that target mends the hold failure of `mnm_trkeng` is not known.
+`mnm_tbase` with its floorplan, `mnm_host` and `mnm_loop_post` were not
+started (results 8.3).
 
 ## Known issues
 
@@ -230,7 +240,7 @@ point is listed as a known miss, and no proof is marked `known` in
 - `tb_loop` and the two-step references of `tb_acqctl` were written with the RTL, so they are not independent checks (verification 1.10).
 - The DISABLE checks place each write by the bounds of Sections 6.1, 6.5 and 7.12 and accept either outcome of a dump left open. The handling bound of the bit and lock stage in Section 7.12 was derived from the RTL without an assertion, the model still accepts a FULL commit one block before its block of effect rather than at its commit cycle, and `top_sleep_commits_entry` matches all three of its allowed outcomes, so it does not tell them apart (verification 1.10 and 1.11).
 - 19 mutant rows are chosen by hand beside the 30 drawn, two equivalences are proved by SymbiYosys miters instead of eqy or mcy because they hold only from reset, and both waivers are used (verification 7).
-- `make pnr` has passed for `mnm_codegen`, `mnm_pwr`, `mnm_fe` and `mnm_acqctl` only, `mnm_trkeng` fails on hold at its context RAM input after detailed routing, `mnm_tbase` has no result with its new floorplan, five units have no result, and the paths between units and the correlator at 256 lanes are not covered by a layout, because the runs take one to two hours each on this machine (results 8).
+- `mnm_snap` fails `make pnr` on three SRAM outputs over their capacitance limit, because the SRAM output buffers do not survive placement. `make pnr` has passed for `mnm_codegen`, `mnm_pwr`, `mnm_fe` and `mnm_acqctl` only, `mnm_trkeng` failed on hold at its context RAM input after detailed routing and its second attempt (with the SRAM hold target) was stopped in detailed routing, `mnm_loop` and the 16-lane `mnm_acqcorr` were stopped in detailed routing, `mnm_tbase` has no result with its new floorplan, `mnm_host` and `mnm_loop_post` have never run, and the paths between units and the correlator at 256 lanes are not covered by a layout, because the large units take two to four hours each on this machine beside other work (results 8).
 - `make gl` runs the synthesized netlist with zero delays, not a routed netlist, and `make synth`, `make synth-sta` and `make gl` ran on `9cce774`, before the RTL fixes of `mnm_fe`, `mnm_tbase`, `mnm_loop_post`, `mnm_host_axi` and `mnm_acqctl_step` that followed, because a whole-block synthesis could not run beside the layout runs (results 7.1 and 9).
 - The host record proofs are bounded (depths 10 to 23) with a reduced environment, because PDR did not close them in 15 minutes (verification 6.2).
 - The sample FIFO proofs do not cover the decimators or the blanking decision, the overflow proof is bounded, and a sample lost within five core cycles before an fe reset is never counted in FE_OVERFLOWS (verification 6.4).
