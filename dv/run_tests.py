@@ -389,8 +389,11 @@ def main():
         else:
             failed += 1
     if args.results:
-        args.results.write_text("".join(f"{test['name']}\t{results[test['name']][0]}\n"
-                                        for test in tests))
+        # A listed known failure is written as such, so the coverage report
+        # does not count it as a new failure
+        args.results.write_text("".join(
+            f"{test['name']}\t{'known' if test['known'] and results[test['name']][0] != 'pass' else results[test['name']][0]}\n"
+            for test in tests))
     print(f"{passed} passed, {failed} failed in {time.monotonic() - started:.0f} s with {jobs} jobs")
     build_failed = any(binaries[name] is None for name in needed)
     sys.exit(1 if failed or build_failed else 0)

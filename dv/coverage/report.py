@@ -181,7 +181,9 @@ def main():
         else:
             for line in results.read_text().splitlines():
                 name, _, status = line.partition("\t")
-                if status != "pass":
+                if status == "known":
+                    print(f"known failure, listed in its test list: {name}")
+                elif status != "pass":
                     problems.append(f"test {name}: {status}")
                 elif not (args.data / f"{name}.dat").exists():
                     problems.append(f"test {name}: no coverage data file")
