@@ -95,6 +95,8 @@ make formal    # the SymbiYosys proofs
 make mutants   # the mutant table, each row on its own copy of the tree
 make test-long # the cold-search budget, the tracking, hardware-loop and sleep proofs, GPS bits
 make accuracy  # RTL tracking error against the floating-point loop
+make cn0       # C/N0 estimate of the model's hardware loops against the sky
+make wake-sweep # the phase-continuity proof on the model over wake periods
 make detection # detection and false-alarm rates of the acquisition units
 make detection-model # false alarms of the default search space in the model
 make thresholds # false alarms of the reset thresholds on noise, in the model
