@@ -150,8 +150,8 @@ and mutants in [doc/verification.rst](doc/verification.rst).
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | passed | `make elab` | `0c0316b`, `.ci/run` |
 | Coverage | 90 % of lines and branches, every cover point of the plan | lines 1428/1445 (98.8 %), branches 1587/1606 (98.8 %), all 48 cover points hit, over 163 tests, three of which failed and are now listed `known` | `make coverage` | `0c0316b`, `.ci/run` |
 | Formal | every proof passes, a bounded proof states its depth | every proof passed but `acq_queue_bound`, which failed with the capture abort in its environment. Without it the bound proof passed in 156 s and its cover task in 68 s, each run alone. Depths in the verification plan, Section 6 | `make formal`, SymbiYosys on `acq_queue.sby` | `0c0316b`, and `b3bf4d2` for the bound proof |
-| Mutants | 30 drawn one-line faults, each killed or proved equivalent, at most two waived | 49 rows: 45 killed, 2 proved equivalent, 2 waived. Two rows whose lines had moved were not applied in `.ci/run` and were killed after their lines were followed | `make mutants`, `dv/mutants/run.sh` on those two rows | `0c0316b`, and `01e80d5` for the two rows |
-| Continuous integration | aims at half an hour | failed on `0c0316b` after 71 minutes beside a layout run, on the three unit tests, the bound proof and the two moved mutant rows, all mended since. The whole run was not repeated on the final tree (30 min 34 s on `9e2494e` on an idle machine) | `.ci/run` (`make ci`) | `0c0316b` |
+| Mutants | 30 drawn one-line faults, each killed or proved equivalent, at most two waived | 49 rows: 45 killed, 1 proved equivalent, 2 waived, and the equivalence proof of one row (`pwr_cal_reset.sby`, on the unchanged `mnm_pwr_cal`, proved in earlier runs) still running after 25 minutes when this was written. Two rows whose lines had moved were not applied in `.ci/run` and were killed after their lines were followed | `make mutants`, `dv/mutants/run.sh` on those two rows | `0c0316b`, and `01e80d5` for the two rows |
+| Continuous integration | aims at half an hour | failed on `0c0316b`, still running after 78 minutes beside a layout run, on the three unit tests, the bound proof and the two moved mutant rows, all mended since. The whole run was not repeated on the final tree (30 min 34 s on `9e2494e` on an idle machine) | `.ci/run` (`make ci`) | `0c0316b` |
 | Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | `mnm_codegen`, `mnm_pwr`, `mnm_fe` and `mnm_acqctl` pass, `mnm_snap` fails on three SRAM output capacitances, `mnm_trkeng` fails on hold at its context RAM, `mnm_tbase` failed global routing before its new floorplan, the other units have no result (see below) | `make pnr` | see the layout table |
 | Synthesis of the full-size block | synthesized | 394,431 cells, 45,698 buffers, 51,122 flops, 13 SRAM macros | `make synth` (1,888 s beside four layout runs) | `de0ed6a`, before the C/N0 microprogram change |
 | Block timing at 81.84 MHz after repair | no negative slack | no path fails, worst register to register 3.264 ns, worst path 2.733 ns (`paddr` to `prdata`) | `make synth-sta` | `de0ed6a` |
