@@ -39,31 +39,7 @@ WRITE_MARGIN = 8
 MAX_ALTERNATIVES = 64
 
 # Loop registers by name, with their offsets and reset values
-REGISTERS = {
-    "LOOP_CTRL":       (0x400, 0x00060501),
-    "PLL_K1":          (0x404, 0x000DC3E1),
-    "PLL_K2":          (0x408, 0x0006AA09),
-    "PLL_K3":          (0x40C, 0x0000939A),
-    "FLL_K1":          (0x410, 0x0007BAD4),
-    "FLL_K2":          (0x414, 0x0001DACE),
-    "DLL_K1":          (0x418, 0x00038333),
-    "DLL_K2":          (0x41C, 0x000EEF24),
-    "CODE_AID":        (0x420, 0x000AAA39),
-    "PLOCK_THR":       (0x424, 0x004D0080),
-    "CLOCK_THR":       (0x428, 0x019A0300),
-    "PLL_BIT_K1":      (0x42C, 0x0012E828),
-    "PLL_BIT_K2":      (0x430, 0x00099724),
-    "PLL_BIT_K3":      (0x434, 0x0002C4CD),
-    "FLL_BIT_K1":      (0x438, 0x000CEF24),
-    "FLL_BIT_K2":      (0x43C, 0x0003AF0B),
-    "BSYNC_CFG":       (0x440, 0x00000408),
-    "LOSS_CFG":        (0x444, 0x00641900),
-    "REACQ_STEP":      (0x448, 0x00100400),
-    "REACQ_BINS":      (0x44C, 0x00000005),
-    "REACQ_SEGMENT":   (0x450, 0x000107FE),
-    "REACQ_CONTROL":   (0x454, 0x00000000),
-    "REACQ_THRESHOLD": (0x458, 0x02000200),
-}
+REGISTERS = hwloop.LOOP_REGISTERS
 
 MODE_REACQ = 4
 
