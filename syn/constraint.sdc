@@ -5,10 +5,9 @@
 set core_period  12.219
 set fe_period    61.095
 set aon_period   30517.578
-set max_fraction 0.30
+set port_share   0.50
 set port_latency 0.30
-set input_min    0.10
-set output_min   0.00
+set port_min     0.10
 
 proc present {names} {
   set found {}
@@ -62,10 +61,16 @@ set clock_ports  [present {core_clk acq_clk eng_clk eng0_clk eng1_clk loop_clk f
 set fe_inputs    [present {fe_i_sign fe_i_mag fe_q_sign fe_q_mag fe_valid}]
 set aon_inputs   [present {aon_wake_req}]
 set async_inputs [present {timemark acq_pwr_ack snap_pwr_ack core_clk_ack scan_en cg_test_en}]
-foreach port [get_ports -quiet *rst_n] {
-  if {[get_property $port direction] eq "input"} {
-    lappend async_inputs [get_name $port]
-  }
+
+# Only the block's own reset pins are asynchronous. A unit's reset ports carry
+# the outputs of the block's reset synchronizers and of the ACQ domain reset
+# flop, so they are timed like any other input of their domain, and recovery
+# and removal are checked at every flop behind them.
+if {[current_design] eq "mnm_top"} {
+  set async_inputs [concat $async_inputs [present {core_rst_n fe_rst_n aon_rst_n}]]
+} else {
+  set fe_inputs  [concat $fe_inputs [present fe_rst_n]]
+  set aon_inputs [concat $aon_inputs [present aon_rst_n]]
 }
 
 set core_inputs {}
@@ -80,15 +85,17 @@ foreach port [all_inputs] {
 # -----------------------------------------------------------------------------
 # Port delays
 # -----------------------------------------------------------------------------
-# Maximum delays leave the neighbour 30 % of its period. Minimum delays are
-# the neighbour's clock-to-Q at the fast corner on inputs and its hold time,
-# which the library gives as negative and is taken as zero, on outputs.
-# Ports without a clock of their own are given the core clock.
+# A path between two units is split at the port. The driving unit must
+# settle it within half the period after the virtual clock edge, and the
+# receiving unit gets the other half, so the two layouts together fit one
+# period. At the short end the port is taken to change no earlier than a
+# clock-to-Q at the fast corner after that edge, which the driving unit must
+# also meet. Ports without a clock of their own are given the core clock.
 proc constrain_inputs {clock period ports} {
-  global max_fraction input_min
+  global port_share port_min
   if {[llength $ports] != 0} {
-    set_input_delay -clock $clock -max [expr {$period * $max_fraction}] [get_ports $ports]
-    set_input_delay -clock $clock -min $input_min [get_ports $ports]
+    set_input_delay -clock $clock -max [expr {$period * $port_share}] [get_ports $ports]
+    set_input_delay -clock $clock -min $port_min [get_ports $ports]
   }
 }
 
@@ -98,10 +105,10 @@ constrain_inputs core_port $core_period $core_inputs
 constrain_inputs core_port $core_period $async_inputs
 
 proc constrain_outputs {clock period ports} {
-  global max_fraction output_min
+  global port_share port_min
   if {[llength $ports] != 0} {
-    set_output_delay -clock $clock -max [expr {$period * $max_fraction}] [get_ports $ports]
-    set_output_delay -clock $clock -min [expr {-$output_min}] [get_ports $ports]
+    set_output_delay -clock $clock -max [expr {$period * (1.0 - $port_share)}] [get_ports $ports]
+    set_output_delay -clock $clock -min [expr {-$port_min}] [get_ports $ports]
   }
 }
 
@@ -123,9 +130,9 @@ constrain_outputs core_port $core_period $core_outputs
 # -----------------------------------------------------------------------------
 # Exceptions
 # -----------------------------------------------------------------------------
-# Resets assert asynchronously and leave through reset synchronizers, the
-# timemark and the power acknowledges pass through two-flop synchronizers,
-# and the test inputs are static in functional mode
+# The block's resets assert asynchronously and leave through reset
+# synchronizers, the timemark and the power acknowledges pass through
+# two-flop synchronizers, and the test inputs are static in functional mode
 if {[llength $async_inputs] != 0} {
   set_false_path -from [get_ports $async_inputs]
 }

@@ -64,6 +64,26 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Recovery and removal behind the reset ports, and the unit boundary on its
+# own, each given as none where no path is timed
+proc path_slack {corner delay args} {
+  set paths [find_timing_paths -corner $corner -path_delay $delay \
+    -group_path_count 1 -endpoint_path_count 1 {*}$args]
+  if {[llength $paths] == 0} {
+    return none
+  }
+  return [format %.3f [get_property [lindex $paths 0] slack]]
+}
+
+foreach corner $::env(CORNERS) {
+  puts $report "${corner}_recovery_slack [path_slack $corner max -path_group asynchronous]"
+  puts $report "${corner}_removal_slack [path_slack $corner min -path_group asynchronous]"
+  foreach {check delay} {setup max hold min} {
+    puts $report "${corner}_input_${check}_slack [path_slack $corner $delay -from [all_inputs -no_clocks]]"
+    puts $report "${corner}_output_${check}_slack [path_slack $corner $delay -to [all_outputs]]"
+  }
+}
+
 # -----------------------------------------------------------------------------
 # Electrical rules
 # -----------------------------------------------------------------------------

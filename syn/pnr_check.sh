@@ -75,10 +75,10 @@ done
 [[ $max_slew != "?" ]] || fail "unparsed slew count in $checks"
 
 for corner in slow fast; do
-  for check in setup hold; do
+  for check in setup hold recovery removal input_setup input_hold output_setup output_hold; do
     slack=$(value "${corner}_${check}_slack")
     printf '%-14s %s\n' "${corner}_${check}" "$slack"
-    # A slack beyond a second means that no path was timed
+    # A slack beyond a second, or none, means that no path was timed
     if [[ $slack == "?" ]] || awk -v slack="$slack" 'BEGIN { exit !(slack < 0 || slack > 1e6) }'; then
       fail "$corner $check slack $slack ns"
     fi
