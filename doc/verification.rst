@@ -94,11 +94,12 @@ snapshot numbers and search their own samples.
 
 Receiver time, epochs, PPS and timemarks across sleep are checked in
 ``tb_tbase_sleep`` against bench models of the power and tracking sides
-(set forwards and backwards, epochs and pulses moved and counted in
-SKIPPED records, propagation counts in later MEAS records, timemarks lost
-during sleep and behind four waiting records). The sample path across the
-front-end disable and every phase of a receiver time jump is checked in
-``tb_fe_sleep``.
+(set forwards and backwards, a resume strobe before the slot strobe of t1
+with a timemark on either side of that strobe, epochs and pulses moved and
+counted in SKIPPED records, propagation counts in later MEAS records,
+timemarks lost during sleep and behind four waiting records). The sample
+path across the front-end disable and every phase of a receiver time jump
+is checked in ``tb_fe_sleep``.
 
 1.3 Top level
 -------------

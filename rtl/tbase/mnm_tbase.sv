@@ -65,10 +65,12 @@ module mnm_tbase
         set_seen_q <= 1'b0;
       end
 
-      // Receiver time is known again from the first slot after the set
+      // Receiver time is known again from the slot that carries t1. With no
+      // channel to propagate the resume strobe can come before that slot, so
+      // it clears the flags only for a wake that has no set waiting.
       if (set_q) begin
         set_slot_q <= 1'b1;
-      end else if ((slot_q && set_slot_q) || pwr_tbase_sleep.resume) begin
+      end else if ((slot_q && set_slot_q) || (pwr_tbase_sleep.resume && !set_slot_q)) begin
         set_slot_q <= 1'b0;
         stale_q    <= 1'b0;
       end

@@ -122,6 +122,34 @@ module mnm_tbase_chk
   assert property (@(posedge clk) disable iff (!rst_n) event_wr_valid |-> event_wr_ready)
   else $error("%m: the EVENT queue refused a record");
 
+  // Receiver time is unknown from the cycle after the note until the first
+  // slot strobe at least two cycles after the set, whenever the resume comes
+  logic t1_due_q;
+  logic unknown_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t1_due_q  <= 1'b0;
+      unknown_q <= 1'b0;
+    end else begin
+      if (set_after_q) begin
+        t1_due_q <= 1'b1;
+      end else if (tbase_slot) begin
+        t1_due_q <= 1'b0;
+      end
+
+      if (sleep_note) begin
+        unknown_q <= 1'b1;
+      end else if (tbase_slot && t1_due_q) begin
+        unknown_q <= 1'b0;
+      end
+    end
+  end
+
+  a_stale_until_t1 :
+  assert property (@(posedge clk) disable iff (!rst_n) stale == (unknown_q && !(tbase_slot && t1_due_q)))
+  else $error("%m: timemark staleness differs from the window between the note and t1");
+
   a_stale_not_stored :
   assert property (@(posedge clk) disable iff (!rst_n) stale |=> !mark_event)
   else $error("%m: a timemark was stored while receiver time was stale");

@@ -176,10 +176,30 @@ module tb_tbase;
   int unsigned lost_total = 0;
   int unsigned lost_flags_checked = 0;
 
+  // The SKIPPED record and a timemark taken just after the set may be
+  // queued in either order, because the specification gives the SKIPPED
+  // record only a deadline. The expected record of the same code is then
+  // brought to the front before its fields are compared.
+  bit          event_order_free = 1'b0;
+
+  function automatic void take_event_first(logic [7:0] code);
+    record_t words;
+    if (expected_records.size() == 0 || expected_records[0][32+:8] == code) return;
+    foreach (expected_records[index]) begin
+      if (expected_records[index][7:0] == REC_EVENT && expected_records[index][32+:8] == code) begin
+        words = expected_records[index];
+        expected_records.delete(index);
+        expected_records.push_front(words);
+        return;
+      end
+    end
+  endfunction
+
   always @(posedge core_clk) begin
     if (core_rst_n && record.valid && !record_valid_before && record.record[7:0] == REC_EVENT) begin
       if (events_waiting == 0) fail("EVENT record formed with none waiting in the model");
       else events_waiting--;
+      if (event_order_free) take_event_first(record.record[32+:8]);
       if (expected_records.size() != 0 && expected_records[0][7:0] == REC_EVENT) begin
         expected_records[0][32+8] = lost_since != 0;
         expected_records[0][32+16+:8] = 8'(lost_since > 255 ? 255 : lost_since);
@@ -720,24 +740,8 @@ module tb_tbase;
     skipped_records++;
   endtask
 
-  // Note, sleep, set, propagation and resume. A negative elapsed gives a
-  // t1 before the running receiver time, which is loaded all the same.
-  task automatic sleep_once(longint unsigned stop_block, longint signed elapsed, bit mark,
-                            string phase);
-    longint unsigned note_position;
-    longint unsigned set_position;
-    longint unsigned t0;
-    longint unsigned t1;
-    longint unsigned running;
-    longint unsigned resume_block;
-    longint unsigned limit;
-    longint unsigned epochs;
-    longint unsigned pulses;
-    longint unsigned slot_position;
-
-    enter_sleep(stop_block, phase);
-
-    // Note at a tick edge
+  // Note at a tick edge
+  task automatic note_time(output longint unsigned note_position);
     wait_cycles($urandom_range(40, 3));
     sleep_ctrl.note <= 1'b1;
     @(posedge core_clk);
@@ -745,7 +749,64 @@ module tb_tbase;
     note_position     = sampled_position();
     pps_note_position = note_position;
     pps_paused        = 1'b1;
-    t0                = rxtime_at(note_position);
+  endtask
+
+  // Set in the current cycle, with the moves and the SKIPPED record that the
+  // model predicts. Returns in the middle of the cycle after the set. A
+  // negative elapsed gives a t1 before the running receiver time, which is
+  // loaded all the same.
+  longint unsigned        wake_t1 = 0;
+  logic            [31:0] wake_skip_count = '0;
+
+  task automatic set_time(longint unsigned note_position, longint signed elapsed, string phase,
+                          output longint unsigned set_position,
+                          output longint unsigned resume_block);
+    longint unsigned t0;
+    longint unsigned running;
+    longint unsigned limit;
+    longint unsigned epochs;
+    longint unsigned pulses;
+    longint unsigned slot_position;
+
+    t0 = rxtime_at(note_position);
+    sleep_ctrl.set <= 1'b1;
+    sleep_ctrl.elapsed <= 48'(elapsed < 0 ? (current_position() - note_position) / 5 + elapsed : elapsed);
+    @(posedge core_clk);
+    sleep_ctrl.set <= 1'b0;
+    set_position = sampled_position();
+    wake_t1 = 48'(t0 + sleep_ctrl.elapsed);
+
+    // The power unit takes R from the running time when t1 is behind it
+    @(negedge core_clk);
+    running = tbase_rxtime;
+    slot_position = (set_position + 2 + 4) / 5 * 5;
+    set_base(slot_position, wake_t1);
+    resume_block    = (wake_t1 > running ? wake_t1 : running) / 256 + RESUME_BLOCKS;
+    limit           = resume_block * 256;
+    epochs          = meas_enabled ? move_count(next_epoch, period_slots, limit) : 0;
+    pulses          = cfg.pps_enable ? move_count(pps_target, pps_period, limit) : 0;
+    wake_skip_count = {16'(pulses), 16'(epochs)};
+    pps_paused      = 1'b0;
+    push_skipped(t0, wake_t1, epochs, pulses);
+    $display("tb_tbase: %-24s t0 %0d t1 %0d resume block %0d, %0d epochs and %0d pulses skipped",
+             phase, t0, wake_t1, resume_block, epochs, pulses);
+  endtask
+
+  task automatic check_wake_status(string phase);
+    if (status.skip_count != wake_skip_count || status.wake_time != 48'(wake_t1)) begin
+      fail($sformatf("%s: SKIP_COUNT %h WAKE_T1 %0d", phase, status.skip_count, status.wake_time));
+    end
+  endtask
+
+  // Note, sleep, set, propagation and resume
+  task automatic sleep_once(longint unsigned stop_block, longint signed elapsed, bit mark,
+                            string phase);
+    longint unsigned note_position;
+    longint unsigned set_position;
+    longint unsigned resume_block;
+
+    enter_sleep(stop_block, phase);
+    note_time(note_position);
 
     // Clock stopped and started again. Receiver time runs on for the two to
     // three ticks before the stop and the tick or two after the start, which
@@ -754,32 +815,9 @@ module tb_tbase;
     if (mark) pulse_timemark_lost($urandom_range(11000, 500));
     wait_cycles($urandom_range(14000, 9000));
 
-    // Set at the next tick edge
-    sleep_ctrl.set <= 1'b1;
-    sleep_ctrl.elapsed <= 48'(elapsed < 0 ? (current_position() - note_position) / 5 + elapsed : elapsed);
-    @(posedge core_clk);
-    sleep_ctrl.set <= 1'b0;
-    set_position = sampled_position();
-    t1 = 48'(t0 + sleep_ctrl.elapsed);
-
-    // The power unit takes R from the running time when t1 is behind it
-    @(negedge core_clk);
-    running = tbase_rxtime;
-    slot_position = (set_position + 2 + 4) / 5 * 5;
-    set_base(slot_position, t1);
-    resume_block = (t1 > running ? t1 : running) / 256 + RESUME_BLOCKS;
-    limit        = resume_block * 256;
-    epochs       = meas_enabled ? move_count(next_epoch, period_slots, limit) : 0;
-    pulses       = cfg.pps_enable ? move_count(pps_target, pps_period, limit) : 0;
-    pps_paused   = 1'b0;
-    push_skipped(t0, t1, epochs, pulses);
-    $display("tb_tbase: %-24s t0 %0d t1 %0d resume block %0d, %0d epochs and %0d pulses skipped",
-             phase, t0, t1, resume_block, epochs, pulses);
-
+    set_time(note_position, elapsed, phase, set_position, resume_block);
     wait_cycles(200);
-    if (status.skip_count != {16'(pulses), 16'(epochs)} || status.wake_time != 48'(t1)) begin
-      fail($sformatf("%s: SKIP_COUNT %h WAKE_T1 %0d", phase, status.skip_count, status.wake_time));
-    end
+    check_wake_status(phase);
 
     // Propagation, then tracking resumes at block R
     propagate_channels();
@@ -811,6 +849,63 @@ module tb_tbase;
     epochs = meas_enabled ? move_count(next_epoch, period_slots, resume_block * 256) : 0;
     push_skipped(resume_time, resume_time, epochs, 0);
     $display("tb_tbase: %-24s resume block %0d, %0d epochs skipped", phase, resume_block, epochs);
+  endtask
+
+  // A wake with no channel to propagate. The set falls in the last cycle of
+  // a slot, so t1 takes effect at the slot strobe six cycles later, and the
+  // resume strobe comes before that strobe. One timemark is detected in the
+  // cycle before the strobe, where it is lost, or in the cycle of the
+  // strobe, where it is taken against t1.
+  task automatic sleep_short(int unsigned resume_delay, bit mark_known, string phase);
+    longint unsigned note_position;
+    longint unsigned set_position;
+    longint unsigned resume_block;
+    longint unsigned t1_position;
+
+    enter_sleep(tbase_rxtime / 256 + 2, phase);
+    note_time(note_position);
+    wait_cycles($urandom_range(600, 300));
+    while (current_position() % 5 != 4) @(posedge core_clk);
+    set_time(note_position, $urandom_range(5000, 2000), phase, set_position, resume_block);
+    t1_position = set_position + 6;
+
+    // The pin rises three cycles before the timemark is detected
+    fork
+      begin
+        if (mark_known) begin
+          @(posedge core_clk);
+          pulse_timemark($urandom_range(11000, 500));
+        end else begin
+          pulse_timemark_lost($urandom_range(11000, 500));
+        end
+      end
+    join_none
+
+    repeat (resume_delay - 1) @(posedge core_clk);
+    resume_from = resume_block;
+    sleep_ctrl.resume       <= 1'b1;
+    sleep_ctrl.resume_block <= 40'(resume_block);
+    sleep_ctrl.asleep       <= 1'b0;
+    @(posedge core_clk);
+    sleep_ctrl.resume <= 1'b0;
+    if (sampled_position() != set_position + resume_delay) begin
+      fail($sformatf("%s: resume not %0d cycles after the set", phase, resume_delay));
+    end
+
+    while (sampled_position() < t1_position) @(posedge core_clk);
+    if (!tbase_slot || tbase_rxtime != 48'(wake_t1)) begin
+      fail($sformatf(
+           "%s: slot %0b receiver time %0d six cycles after the set, expected t1 %0d",
+           phase,
+           tbase_slot,
+           tbase_rxtime,
+           wake_t1
+           ));
+    end
+
+    wait_cycles(200);
+    check_wake_status(phase);
+    wait_for_epochs(epochs_expected + 1, phase);
   endtask
 
   task automatic start_pps_by_time(longint unsigned first_from_now, longint unsigned period,
@@ -886,13 +981,21 @@ module tb_tbase;
     wait_cycles(2000);
     sleep_once(tbase_rxtime / 256 + 2, 0, 1'b0, "elapsed time lost");
     wait_for_epochs(epochs_expected + 2, "after elapsed time lost");
+
+    // Resume before the slot strobe of t1
+    event_order_free = 1'b1;
+    sleep_short(5, 1'b1, "resume at set + 5");
+    sleep_short(2, 1'b0, "resume at set + 2");
+    sleep_short(4, 1'b0, "resume at set + 4");
+    sleep_short(3, 1'b1, "resume at set + 3");
+    event_order_free = 1'b0;
     cfg.meas_enable <= 1'b0;
     wait_cycles(2000);
 
     if (status.timemark_lost != 32'(lost_total)) begin
       fail($sformatf("TMARK_LOST %0d, expected %0d", status.timemark_lost, lost_total));
     end
-    if (skipped_records != 5 || lost_flags_checked < 2 || props_sent != 4 * NUM_CHANNELS ||
+    if (skipped_records != 9 || lost_flags_checked < 4 || props_sent != 4 * NUM_CHANNELS ||
         meas_checked < 200 || pps_rises < 10) begin
       fail($sformatf(
            "too few checks: skipped %0d lost flags %0d props %0d meas %0d pps %0d",
