@@ -2335,9 +2335,9 @@ cycles with every answer taking 256). Block R is processed from the strobe
 of its last sample, slot 256R + 255. Receiver time t1 is at most
 256 floor(t1 / 256) + 255, and R = floor(t1 / 256) + 8, so that slot lies
 at least 2048 slots, or 10,240 cycles, after the slot strobe of t1. The
-power unit sends ``start`` in the cycle after the ``set`` strobe, before
-that slot strobe (Sections 9.5.4 and 9.7.1), so the margin is at least
-10,240 - 7,058 = 3,182 cycles.
+power unit sends ``start`` two cycles after the ``set`` strobe, no later
+than the slot strobe of t1 (Sections 9.5.4 and 9.7.1), so the margin is at
+least 10,240 - 7,058 = 3,182 cycles.
 
 9.6.5 Wake period
 ^^^^^^^^^^^^^^^^^
