@@ -97,12 +97,14 @@ Reset          Effect
                restarts at 0, every channel is disabled, the job queue and
                the rings are emptied. The FIFO write side is held in reset
                by a synchronized copy of the core reset. ``pready``,
-               ``awvalid`` and ``wvalid`` are low while it is asserted.
+               ``awvalid`` and ``wvalid`` are low while it is asserted. A
+               core reset must be applied together with a reset of the AXI
+               slave port, and bursts in flight are lost.
 ``aon_rst_n``  The tick counter restarts at 0 and ``core_clk_req`` is
                asserted. Core logic sees the tick count jump, and a running
                calibration window is discarded (Section 9.3). A sleep in
-               progress ends with receiver time marked unknown (Section
-               9.5.6).
+               progress before receiver time is set at wake ends with
+               receiver time marked unknown (Section 9.5.6).
 ============== ===============================================================
 
 No port accepts a transfer while the logic behind it is in reset. The
@@ -2088,9 +2090,10 @@ R, in the first cycle of RESUME. The four levels of entry are already
 low in that cycle, so tracking resumes with block R and the records are
 unblocked. In RESUME the core withdraws its request from the AON domain
 and waits until the AON domain has closed the sleep, which takes two to
-four ticks. The state then returns to AWAKE. In the first cycle of AWAKE
-SLEEP_COUNT has advanced, SLEEP_ELAPSED holds E and SLEEP_RESUME holds
-R[31:0], and the WAKE interrupt cause is set in the cycle after.
+four ticks, or a few cycles after an AON reset in the sleep. The state
+then returns to AWAKE. In the first cycle of AWAKE SLEEP_COUNT has
+advanced, SLEEP_ELAPSED holds E and SLEEP_RESUME holds R[31:0], and the
+WAKE interrupt cause is set in the cycle after.
 
 9.5.5 Duty cycle
 ^^^^^^^^^^^^^^^^
@@ -3326,6 +3329,6 @@ SLEEP_REQ during a sleep          refused with ``pslverr``
 core reset while core clock is    ``core_clk_req`` rises within three ticks,
 stopped                           the core leaves reset awake with
                                   TIME_UNKNOWN set
-AON reset during a sleep          the sleep ends, t1 = t0 and TIME_UNKNOWN
-                                  is set
+AON reset during a sleep, before  the sleep ends, t1 = t0 and TIME_UNKNOWN
+receiver time is set at wake      is set
 ================================= ===========================================
