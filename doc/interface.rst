@@ -260,6 +260,12 @@ BLANK_CFG.HOLD is 0 to 65535. A trigger during a hold restarts the hold. A
 blanked slot has I and Q values of 0 and is counted in FE_BLANKED. Gap
 slots are never counted as blanked.
 
+A write of FE_CTRL or BLANK_CFG applies from the first slot strobed after
+its access phase. The slot strobed in the access phase or in the two
+cycles before it can use the old or the new value of each field. A hold
+already running keeps its length, and blanking that is switched on starts
+with no hold.
+
 4.5 AGC statistics
 ------------------
 
@@ -269,27 +275,29 @@ AGC_WINDOW slots, four events on the mixed and blanked samples: I value
 A window starts at the first slot whose strobe comes at least two core
 cycles after the AGC_WINDOW write, and restarts at the slot after each
 window ends. A slot strobed in the cycle after the write still counts in
-the old window, which ends there if its count reaches the new AGC_WINDOW.
+the old window, which ends there if its count equals the new AGC_WINDOW
+and otherwise ends without a result.
 At the end of a window the four counts are copied into AGC_I_MAG,
 AGC_I_POS, AGC_Q_MAG and AGC_Q_POS and the AGC interrupt cause is set.
 
 4.6 Decimation
 --------------
 
-Tracking sample *n* is formed from slots 4n to 4n+3 and snapshot sample *m*
-from slots 8m to 8m+7, so the decimator phase follows receiver time. The I
-values (after mix and blanking) of the slots are summed, and likewise Q.
-Each sum is requantized to 2-bit sign and magnitude as follows:
+Tracking sample *n* is formed from slots 4n to 4n+3, and a snapshot sample
+from slots s to s+7 with *s* a multiple of 8, so the decimator phase
+follows receiver time. The I values (after mix and blanking) of the slots
+are summed, and likewise Q. Each sum is requantized to 2-bit sign and
+magnitude as follows:
 
 * sign is 1 if the sum is negative, 0 if it is positive, and equal to the
-  lowest bit of the sample index (*n* or *m*) if the sum is 0, so that
-  gaps and zero sums carry no DC;
+  lowest bit of *n*, or of s / 8 for the first slot *s* of the snapshot
+  sample, if the sum is 0, so that gaps and zero sums carry no DC;
 * magnitude is 1 if the absolute value of the sum is at least the
   threshold (FE_CTRL.DEC4_THR for tracking, DEC8_THR for snapshot).
 
 Sample *n* is delivered to the tracking engines within 8 core cycles after
-the slot 4n+3 strobe, and sample *m* to the snapshot within 8 cycles after
-the slot 8m+7 strobe.
+the slot 4n+3 strobe, and a snapshot sample to the snapshot within 8 cycles
+after the slot s+7 strobe.
 
 5 Receiver Time and Measurements
 ================================
@@ -2421,13 +2429,13 @@ entry written after the FIFO was found empty, is the sample of slot
 FE_START + k.
 
 The decimators restart at the jump. Tracking sample n = floor(t1 / 4) is
-the sum of slots t1 to 4n+3 alone, snapshot sample m = floor(t1 / 8) the
-sum of slots t1 to 8m+7, and the sample in progress before the jump is not
-delivered. Later samples follow Section 4.6 and their indices follow
-receiver time. The engines are held from entry step 2 until block R, so no
-engine processes a sample made between the stop block and block R. Block R
-starts at least seven blocks after the jump, so it holds samples made after
-the jump alone.
+the sum of slots t1 to 4n+3 alone, the snapshot sample that holds slot t1
+the sum of slots t1 to 8 floor(t1 / 8) + 7, and the sample in progress
+before the jump is not delivered. Later samples follow Section 4.6 and
+their indices follow receiver time. The engines are held from entry step 2
+until block R, so no engine processes a sample made between the stop block
+and block R. Block R starts at least seven blocks after the jump, so it
+holds samples made after the jump alone.
 
 9.7.3 Measurement epochs
 ^^^^^^^^^^^^^^^^^^^^^^^^
