@@ -310,7 +310,9 @@ advances by one every five ``core_clk`` cycles. The *slot strobe* of slot
 *t* is the core cycle in which receiver time becomes *t*. The strobe of
 slot 0 comes in the first cycle after the core reset is released. Reading
 RXTIME_LO returns bits 31:0 and copies bits 47:32 of the same value into
-RXTIME_HI, so a read of RXTIME_LO followed by RXTIME_HI is atomic.
+RXTIME_HI, so a read of RXTIME_LO followed by RXTIME_HI is atomic. A read
+returns the receiver time of its access cycle, so a read in the strobe
+cycle of slot *t* returns *t*.
 
 5.2 Measurement epochs
 ----------------------
@@ -340,11 +342,14 @@ after reset), and MEAS_COUNT advances once the epoch's last record has been
 taken. If a channel has not reported the latch block by the time receiver
 time is three blocks past it (for example because it was disabled), the
 epoch is closed with the channels that did report. Clearing MEAS_EN
-cancels an epoch that is not yet complete. Across a sleep the three-block
-rule is suspended for an epoch whose latch block has not started, and that
-epoch is moved past the resume block (Section 9.7.3). Records of
-epoch *e* are all written before any record of epoch *e* + 1. The counts of
-a channel are set to 0 when a full commit takes effect (Section 6.5).
+cancels an epoch that is not yet complete, that is, one whose scheduled
+channels have not all reported the latch block and that the three-block
+rule has not closed. A complete epoch writes its records whatever MEAS_EN
+does. Across a sleep the three-block rule is suspended for an epoch whose
+latch block has not started, and that epoch is moved past the resume block
+(Section 9.7.3). Records of epoch *e* are all written before any record of
+epoch *e* + 1. The counts of a channel are set to 0 when a full commit
+takes effect (Section 6.5).
 
 For channel *c* at latch sample L the record gives:
 
@@ -367,11 +372,13 @@ after the slot strobe of slot PPS_TIME and stays high for PPS_CTRL.WIDTH
 slots (0 is taken as 1). With PPS_PERIOD not 0 it repeats at PPS_TIME +
 k x PPS_PERIOD. A pulse whose slot has passed before it becomes due, for
 example because EN was set late, is skipped, and the next one is due one
-period later. PPS_TIME is loaded while EN is 0, so a PPS_TIME written
-while EN is 1 takes effect only after EN is cleared and set again. A
-PPS_PERIOD write sets the distance from the next pulse due to the one after
-it. A sleep ends the pulse in progress and moves the next pulse past the
-resume block (Section 9.7.4).
+period later. Passed pulses are skipped at one per slot, so the pulse at
+PPS_TIME + k x PPS_PERIOD can be skipped as well if it is due within k
+slots of the EN write. PPS_TIME is loaded while EN is 0, so a PPS_TIME
+written while EN is 1 takes effect only after EN is cleared and set again.
+A PPS_PERIOD write sets the distance from the next pulse due to the one
+after it. A sleep ends the pulse in progress and moves the next pulse past
+the resume block (Section 9.7.4).
 
 5.4 Timemark
 ------------
@@ -3324,9 +3331,9 @@ AXI error response                ring stopped at the failed record,
                                   ERROR set, error cause raised
 TMARK_HI read against a new       VALID stays set for the new timemark
 timemark
-RXTIME_LO read against its        the read returns the value before the
-increment                         increment and RXTIME_HI is latched from
-                                  the same value
+RXTIME_LO read against its        the read returns the receiver time of its
+increment                         access cycle (Section 5.1) and RXTIME_HI
+                                  is latched from the same value
 wake request during sleep entry   the sleep completes with the shortest
                                   sleep if the request is still high when
                                   the AON domain accepts the sleep, and has

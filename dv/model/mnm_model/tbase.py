@@ -145,6 +145,9 @@ def pps_pulses(pps_time, period, width, offset, enable_time, last_slot):
     """Pulses due after EN was set at receiver time enable_time.
 
     A pulse whose slot is at or before enable_time has passed and is skipped.
+    Passed pulses are stepped over at one per slot, so the pulse at
+    pps_time + k x period can be skipped as well when it is due within k
+    slots of enable_time. Such a pulse is returned here as made.
     """
     width = width or 1
     pulses = []
