@@ -505,9 +505,9 @@ Kind         Effect when it takes effect at the start of block *b*
 ============ ================================================================
 FULL (0)     Sets every channel field from the shadow registers, enables the
              channel, clears the accumulators and the first-epoch state,
-             increments the generation modulo 256, and sets the channel's
-             measurement counts to 0. Sample 64b is processed with the
-             shadow values, without an epoch or a wrap.
+             increments the generation modulo 256 (0 after a core reset),
+             and sets the channel's measurement counts to 0. Sample 64b is
+             processed with the shadow values, without an epoch or a wrap.
 RATE (1)     Sets F and V only. Phases, accumulators, Gold state and
              generation continue, so no dump is cut short.
 DISABLE (2)  Removes the channel from the schedule, so an epoch at sample
@@ -517,7 +517,10 @@ DISABLE (2)  Removes the channel from the schedule, so an epoch at sample
              settled when the commit is accepted (Section 7.12).
 ============ ================================================================
 
-A commit is *pending* from the CH_COMMIT write until it takes effect. The
+A commit is *pending* from the CH_COMMIT write until it takes effect.
+CH_STATUS.PENDING falls at the block boundary of block *b* for a DISABLE
+commit, and for a FULL or RATE commit when the channel's context is
+fetched for block *b*, at the start of its processing (Section 6.1). The
 engines and the bit and lock stage see the commit in the *commit cycle*,
 the cycle after the access phase of the write. A FULL or RATE commit, and
 a DISABLE commit of an enabled channel, take effect at the first block
@@ -542,7 +545,9 @@ the bit and lock stage in its commit cycle for an enabled and a disabled
 channel alike (Section 7.12), which is before the block boundary at which
 the engines leave the channel out. CH_COMMIT_BLOCK gives the low 32 bits
 of the block at which the last commit took effect. A pending commit
-completes within 2 x 1280 core cycles.
+completes within 2 x 1280 core cycles. Across a sleep the limit holds from
+the block boundary of the resume block R, for every commit written before
+it (Section 9.6.1).
 
 6.6 Block reports
 -----------------
@@ -2228,8 +2233,7 @@ that has already been propagated is not allowed.
 
 A commit follows the rule of Section 6.5 with the stop in place. A commit
 that would take effect at S or later therefore stays pending, and takes
-effect at block R. The cases are given below for a commit written during
-entry or sleep.
+effect at block R. The cases are given below for such a commit.
 
 =============================== ===========================================
 Commit                          Effect
@@ -2247,8 +2251,9 @@ DISABLE of an enabled channel   the channel is propagated and reported to
 DISABLE of a disabled channel   completes at once
 =============================== ===========================================
 
-CH_STATUS.PENDING stays set through the sleep, so the limit of 2 x 1280
-cycles of Section 6.5 does not hold for such a commit.
+CH_STATUS.PENDING stays set until block R, and the limit of 2 x 1280
+cycles of Section 6.5 is counted from the block boundary of R, also for a
+commit written after wake while the state is AWAKE.
 
 9.6.2 Propagation sequence
 ^^^^^^^^^^^^^^^^^^^^^^^^^^

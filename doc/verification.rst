@@ -528,10 +528,9 @@ if no timemark of its three bursts is lost, so a design that writes an
 epoch's records sooner would fail it without breaking the specification.
 It lost 60 of 961 timemarks in ``make test TESTS=top_records_lost``.
 
-The generation of a channel after reset is not specified, so
 ``top_sbas_bits`` compares the GEN field of its BITS records with the
-generation of the channel's dumps and MEAS records, not with a value
-counted from reset.
+generation of the channel's dumps and MEAS records, not with the value
+counted from reset that Section 6.5 of the specification gives.
 
 The cycle in which the snapshot unit stores a sample is not seen at the
 pins, and the specification does not give its delay after the sample path.

@@ -260,4 +260,4 @@ marked `known` in `dv/formal/proofs.list`. The sections named are those of
 - A SNAP power-up already under way at a capture abort completes before the power request falls (Section 8.10.1).
 - A write to AGC_WINDOW can end the running window one slot early and raise an AGC interrupt for the short window (Section 4.5), because the window restarts at the first slot strobed two cycles after the write.
 - `top_records_lost` needs at least one timemark lost outside a sleep, which depends on how long EVENT records wait behind the epoch records of 24 channels, a wait the specification does not give (verification 1.10).
-- `top_sbas_bits` compares the GEN field of BITS records with the generation of the channel's dumps and MEAS records, because the generation after reset is not specified (verification 1.10).
+- `top_sbas_bits` compares the GEN field of BITS records with the generation of the channel's dumps and MEAS records, not with the value counted from reset that Section 6.5 of the specification gives (verification 1.10).
