@@ -115,13 +115,21 @@ Signal                           Rule
 ``snap_acqctl_replay_ready``
 ``acqctl_snap_flush``            strobe, drop queued replays and prefetch
 ``acqctl_snap_hold``             snapshot still needed by a job
-``snap_acqcorr_sample``,         valid/ready, one sample per cycle
-``acqcorr_snap_ready``
+``snap_acqcorr_sample``,         valid/ready, one sample per cycle; the
+``acqcorr_snap_ready``           samples are 0 to segment_length x
+                                 segment_count - 1 of each accepted pass in
+                                 the order of acceptance, and after an
+                                 abort the source drops the rest of the
+                                 samples of the flushed passes
 ``acqctl_acqcorr_pass``,         valid/ready, one descriptor per pass,
 ``acqcorr_acqctl_pass_ready``    accepted before the previous pass ends;
                                  lane j tests phase code_base + j modulo
-                                 2046, code_block 7 masks lanes 254 and
-                                 255, and fold + 1 NCOs at doppler +
+                                 2046; code_block is k for a block pass of
+                                 block k (code_base 256k) and 0 for a
+                                 centred pass, and block 7 masks lanes 254
+                                 and 255; new_code selects the other of the
+                                 two code registers and changes only
+                                 timing; fold + 1 NCOs at doppler +
                                  l x fold_step wipe each sample
 ``acqctl_acqcorr_abort``,        strobe, flush lanes whose pass tag bit is
 ``acqctl_acqcorr_abort_mask``    set in the mask; the mask names every pass
@@ -242,3 +250,10 @@ holds ``LANES`` words, in flip-flops up to 128 lanes and in a 256 x 32
 SRAM macro at 256. The pass descriptor and the drain record keep their
 formats, and a pass still ends its samples, one cycle per lane and the
 pipeline depth after its first sample.
+
+5 RAM Wrappers
+==============
+
+``mnm_ram_1p`` gives the word of a read (``ram_en`` high and ``ram_we``
+low at a clock edge) on ``ram_rdata`` from that edge on, holds it until the
+next read and leaves it unchanged on a write.
