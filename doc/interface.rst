@@ -97,12 +97,14 @@ Reset          Effect
                restarts at 0, every channel is disabled, the job queue and
                the rings are emptied. The FIFO write side is held in reset
                by a synchronized copy of the core reset. ``pready``,
-               ``awvalid`` and ``wvalid`` are low while it is asserted.
+               ``awvalid`` and ``wvalid`` are low while it is asserted. A
+               core reset must be applied together with a reset of the AXI
+               slave port, and bursts in flight are lost.
 ``aon_rst_n``  The tick counter restarts at 0 and ``core_clk_req`` is
                asserted. Core logic sees the tick count jump, and a running
                calibration window is discarded (Section 9.3). A sleep in
-               progress ends with receiver time marked unknown (Section
-               9.5.6).
+               progress before receiver time is set at wake ends with
+               receiver time marked unknown (Section 9.5.6).
 ============== ===============================================================
 
 No port accepts a transfer while the logic behind it is in reset. The
@@ -258,6 +260,12 @@ BLANK_CFG.HOLD is 0 to 65535. A trigger during a hold restarts the hold. A
 blanked slot has I and Q values of 0 and is counted in FE_BLANKED. Gap
 slots are never counted as blanked.
 
+A write of FE_CTRL or BLANK_CFG applies from the first slot strobed after
+its access phase. The slot strobed in the access phase or in the two
+cycles before it can use the old or the new value of each field. A hold
+already running keeps its length, and blanking that is switched on starts
+with no hold.
+
 4.5 AGC statistics
 ------------------
 
@@ -267,27 +275,29 @@ AGC_WINDOW slots, four events on the mixed and blanked samples: I value
 A window starts at the first slot whose strobe comes at least two core
 cycles after the AGC_WINDOW write, and restarts at the slot after each
 window ends. A slot strobed in the cycle after the write still counts in
-the old window, which ends there if its count reaches the new AGC_WINDOW.
+the old window, which ends there if its count equals the new AGC_WINDOW
+and otherwise ends without a result.
 At the end of a window the four counts are copied into AGC_I_MAG,
 AGC_I_POS, AGC_Q_MAG and AGC_Q_POS and the AGC interrupt cause is set.
 
 4.6 Decimation
 --------------
 
-Tracking sample *n* is formed from slots 4n to 4n+3 and snapshot sample *m*
-from slots 8m to 8m+7, so the decimator phase follows receiver time. The I
-values (after mix and blanking) of the slots are summed, and likewise Q.
-Each sum is requantized to 2-bit sign and magnitude as follows:
+Tracking sample *n* is formed from slots 4n to 4n+3, and a snapshot sample
+from slots s to s+7 with *s* a multiple of 8, so the decimator phase
+follows receiver time. The I values (after mix and blanking) of the slots
+are summed, and likewise Q. Each sum is requantized to 2-bit sign and
+magnitude as follows:
 
 * sign is 1 if the sum is negative, 0 if it is positive, and equal to the
-  lowest bit of the sample index (*n* or *m*) if the sum is 0, so that
-  gaps and zero sums carry no DC;
+  lowest bit of *n*, or of s / 8 for the first slot *s* of the snapshot
+  sample, if the sum is 0, so that gaps and zero sums carry no DC;
 * magnitude is 1 if the absolute value of the sum is at least the
   threshold (FE_CTRL.DEC4_THR for tracking, DEC8_THR for snapshot).
 
 Sample *n* is delivered to the tracking engines within 8 core cycles after
-the slot 4n+3 strobe, and sample *m* to the snapshot within 8 cycles after
-the slot 8m+7 strobe.
+the slot 4n+3 strobe, and a snapshot sample to the snapshot within 8 cycles
+after the slot s+7 strobe.
 
 5 Receiver Time and Measurements
 ================================
@@ -300,7 +310,9 @@ advances by one every five ``core_clk`` cycles. The *slot strobe* of slot
 *t* is the core cycle in which receiver time becomes *t*. The strobe of
 slot 0 comes in the first cycle after the core reset is released. Reading
 RXTIME_LO returns bits 31:0 and copies bits 47:32 of the same value into
-RXTIME_HI, so a read of RXTIME_LO followed by RXTIME_HI is atomic.
+RXTIME_HI, so a read of RXTIME_LO followed by RXTIME_HI is atomic. A read
+returns the receiver time of its access cycle, so a read in the strobe
+cycle of slot *t* returns *t*.
 
 5.2 Measurement epochs
 ----------------------
@@ -330,11 +342,14 @@ after reset), and MEAS_COUNT advances once the epoch's last record has been
 taken. If a channel has not reported the latch block by the time receiver
 time is three blocks past it (for example because it was disabled), the
 epoch is closed with the channels that did report. Clearing MEAS_EN
-cancels an epoch that is not yet complete. Across a sleep the three-block
-rule is suspended for an epoch whose latch block has not started, and that
-epoch is moved past the resume block (Section 9.7.3). Records of
-epoch *e* are all written before any record of epoch *e* + 1. The counts of
-a channel are set to 0 when a full commit takes effect (Section 6.5).
+cancels an epoch that is not yet complete, that is, one whose scheduled
+channels have not all reported the latch block and that the three-block
+rule has not closed. A complete epoch writes its records whatever MEAS_EN
+does. Across a sleep the three-block rule is suspended for an epoch whose
+latch block has not started, and that epoch is moved past the resume block
+(Section 9.7.3). Records of epoch *e* are all written before any record of
+epoch *e* + 1. The counts of a channel are set to 0 when a full commit
+takes effect (Section 6.5).
 
 For channel *c* at latch sample L the record gives:
 
@@ -357,11 +372,13 @@ after the slot strobe of slot PPS_TIME and stays high for PPS_CTRL.WIDTH
 slots (0 is taken as 1). With PPS_PERIOD not 0 it repeats at PPS_TIME +
 k x PPS_PERIOD. A pulse whose slot has passed before it becomes due, for
 example because EN was set late, is skipped, and the next one is due one
-period later. PPS_TIME is loaded while EN is 0, so a PPS_TIME written
-while EN is 1 takes effect only after EN is cleared and set again. A
-PPS_PERIOD write sets the distance from the next pulse due to the one after
-it. A sleep ends the pulse in progress and moves the next pulse past the
-resume block (Section 9.7.4).
+period later. Passed pulses are skipped at one per slot, so the pulse at
+PPS_TIME + k x PPS_PERIOD can be skipped as well if it is due within k
+slots of the EN write. PPS_TIME is loaded while EN is 0, so a PPS_TIME
+written while EN is 1 takes effect only after EN is cleared and set again.
+A PPS_PERIOD write sets the distance from the next pulse due to the one
+after it. A sleep ends the pulse in progress and moves the next pulse past
+the resume block (Section 9.7.4).
 
 5.4 Timemark
 ------------
@@ -488,9 +505,9 @@ Kind         Effect when it takes effect at the start of block *b*
 ============ ================================================================
 FULL (0)     Sets every channel field from the shadow registers, enables the
              channel, clears the accumulators and the first-epoch state,
-             increments the generation modulo 256, and sets the channel's
-             measurement counts to 0. Sample 64b is processed with the
-             shadow values, without an epoch or a wrap.
+             increments the generation modulo 256 (0 after a core reset),
+             and sets the channel's measurement counts to 0. Sample 64b is
+             processed with the shadow values, without an epoch or a wrap.
 RATE (1)     Sets F and V only. Phases, accumulators, Gold state and
              generation continue, so no dump is cut short.
 DISABLE (2)  Removes the channel from the schedule, so an epoch at sample
@@ -500,7 +517,10 @@ DISABLE (2)  Removes the channel from the schedule, so an epoch at sample
              settled when the commit is accepted (Section 7.12).
 ============ ================================================================
 
-A commit is *pending* from the CH_COMMIT write until it takes effect. The
+A commit is *pending* from the CH_COMMIT write until it takes effect.
+CH_STATUS.PENDING falls at the block boundary of block *b* for a DISABLE
+commit, and for a FULL or RATE commit when the channel's context is
+fetched for block *b*, at the start of its processing (Section 6.1). The
 engines and the bit and lock stage see the commit in the *commit cycle*,
 the cycle after the access phase of the write. A FULL or RATE commit, and
 a DISABLE commit of an enabled channel, take effect at the first block
@@ -525,7 +545,9 @@ the bit and lock stage in its commit cycle for an enabled and a disabled
 channel alike (Section 7.12), which is before the block boundary at which
 the engines leave the channel out. CH_COMMIT_BLOCK gives the low 32 bits
 of the block at which the last commit took effect. A pending commit
-completes within 2 x 1280 core cycles.
+completes within 2 x 1280 core cycles. Across a sleep the limit holds from
+the block boundary of the resume block R, for every commit written before
+it (Section 9.6.1).
 
 6.6 Block reports
 -----------------
@@ -2088,9 +2110,10 @@ R, in the first cycle of RESUME. The four levels of entry are already
 low in that cycle, so tracking resumes with block R and the records are
 unblocked. In RESUME the core withdraws its request from the AON domain
 and waits until the AON domain has closed the sleep, which takes two to
-four ticks. The state then returns to AWAKE. In the first cycle of AWAKE
-SLEEP_COUNT has advanced, SLEEP_ELAPSED holds E and SLEEP_RESUME holds
-R[31:0], and the WAKE interrupt cause is set in the cycle after.
+four ticks, or a few cycles after an AON reset in the sleep. The state
+then returns to AWAKE. In the first cycle of AWAKE SLEEP_COUNT has
+advanced, SLEEP_ELAPSED holds E and SLEEP_RESUME holds R[31:0], and the
+WAKE interrupt cause is set in the cycle after.
 
 9.5.5 Duty cycle
 ^^^^^^^^^^^^^^^^
@@ -2210,8 +2233,7 @@ that has already been propagated is not allowed.
 
 A commit follows the rule of Section 6.5 with the stop in place. A commit
 that would take effect at S or later therefore stays pending, and takes
-effect at block R. The cases are given below for a commit written during
-entry or sleep.
+effect at block R. The cases are given below for such a commit.
 
 =============================== ===========================================
 Commit                          Effect
@@ -2229,8 +2251,9 @@ DISABLE of an enabled channel   the channel is propagated and reported to
 DISABLE of a disabled channel   completes at once
 =============================== ===========================================
 
-CH_STATUS.PENDING stays set through the sleep, so the limit of 2 x 1280
-cycles of Section 6.5 does not hold for such a commit.
+CH_STATUS.PENDING stays set until block R, and the limit of 2 x 1280
+cycles of Section 6.5 is counted from the block boundary of R, also for a
+commit written after wake while the state is AWAKE.
 
 9.6.2 Propagation sequence
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2418,13 +2441,13 @@ entry written after the FIFO was found empty, is the sample of slot
 FE_START + k.
 
 The decimators restart at the jump. Tracking sample n = floor(t1 / 4) is
-the sum of slots t1 to 4n+3 alone, snapshot sample m = floor(t1 / 8) the
-sum of slots t1 to 8m+7, and the sample in progress before the jump is not
-delivered. Later samples follow Section 4.6 and their indices follow
-receiver time. The engines are held from entry step 2 until block R, so no
-engine processes a sample made between the stop block and block R. Block R
-starts at least seven blocks after the jump, so it holds samples made after
-the jump alone.
+the sum of slots t1 to 4n+3 alone, the snapshot sample that holds slot t1
+the sum of slots t1 to 8 floor(t1 / 8) + 7, and the sample in progress
+before the jump is not delivered. Later samples follow Section 4.6 and
+their indices follow receiver time. The engines are held from entry step 2
+until block R, so no engine processes a sample made between the stop block
+and block R. Block R starts at least seven blocks after the jump, so it
+holds samples made after the jump alone.
 
 9.7.3 Measurement epochs
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -3313,9 +3336,9 @@ AXI error response                ring stopped at the failed record,
                                   ERROR set, error cause raised
 TMARK_HI read against a new       VALID stays set for the new timemark
 timemark
-RXTIME_LO read against its        the read returns the value before the
-increment                         increment and RXTIME_HI is latched from
-                                  the same value
+RXTIME_LO read against its        the read returns the receiver time of its
+increment                         access cycle (Section 5.1) and RXTIME_HI
+                                  is latched from the same value
 wake request during sleep entry   the sleep completes with the shortest
                                   sleep if the request is still high when
                                   the AON domain accepts the sleep, and has
@@ -3326,6 +3349,6 @@ SLEEP_REQ during a sleep          refused with ``pslverr``
 core reset while core clock is    ``core_clk_req`` rises within three ticks,
 stopped                           the core leaves reset awake with
                                   TIME_UNKNOWN set
-AON reset during a sleep          the sleep ends, t1 = t0 and TIME_UNKNOWN
-                                  is set
+AON reset during a sleep, before  the sleep ends, t1 = t0 and TIME_UNKNOWN
+receiver time is set at wake      is set
 ================================= ===========================================
