@@ -159,7 +159,7 @@ gl:
 # Synthesis timing, outside CI
 # -----------------------------------------------------------------------------
 STA_UNITS ?= mnm_fe mnm_tbase mnm_pwr mnm_snap mnm_acqcorr mnm_acqctl mnm_trkeng mnm_codegen \
-             mnm_loop mnm_host
+             mnm_loop mnm_loop_post mnm_host
 
 .PHONY: sta
 sta:

@@ -60,7 +60,8 @@ if {[llength $groups] > 2} {
 set clock_ports  [present {core_clk acq_clk eng_clk eng0_clk eng1_clk loop_clk fe_clk aon_clk}]
 set fe_inputs    [present {fe_i_sign fe_i_mag fe_q_sign fe_q_mag fe_valid}]
 set aon_inputs   [present {aon_wake_req}]
-set async_inputs [present {timemark acq_pwr_ack snap_pwr_ack core_clk_ack scan_en cg_test_en}]
+set async_inputs [present {timemark acq_pwr_ack snap_pwr_ack core_clk_ack}]
+set test_inputs  [present {scan_en cg_test_en}]
 
 # Only the block's own reset pins are asynchronous. A unit's reset ports carry
 # the outputs of the block's reset synchronizers and of the ACQ domain reset
@@ -74,7 +75,7 @@ if {[current_design] eq "mnm_top"} {
 }
 
 set core_inputs {}
-set other_inputs [concat $clock_ports $fe_inputs $aon_inputs $async_inputs]
+set other_inputs [concat $clock_ports $fe_inputs $aon_inputs $async_inputs $test_inputs]
 foreach port [all_inputs] {
   set name [get_name $port]
   if {[lsearch -exact $other_inputs $name] < 0} {
@@ -131,8 +132,24 @@ constrain_outputs core_port $core_period $core_outputs
 # Exceptions
 # -----------------------------------------------------------------------------
 # The block's resets assert asynchronously and leave through reset
-# synchronizers, the timemark and the power acknowledges pass through
-# two-flop synchronizers, and the test inputs are static in functional mode
+# synchronizers, and the timemark and the power acknowledges pass through
+# two-flop synchronizers
 if {[llength $async_inputs] != 0} {
   set_false_path -from [get_ports $async_inputs]
+}
+
+# Functional mode
+if {[llength $test_inputs] != 0} {
+  set_case_analysis 0 [get_ports $test_inputs]
+}
+
+# APB holds the address, direction, select and write data from the setup
+# phase to the end of the access phase, so the read data and the error that
+# decode them have two cycles. Only the unit that owns the APB slave sees
+# these ports, and there they are the block's own pins.
+set apb_request [present {psel paddr pwrite pwdata}]
+set apb_reply   [present {prdata pslverr}]
+if {[llength $apb_request] != 0 && [llength $apb_reply] != 0} {
+  set_multicycle_path 2 -setup -from [get_ports $apb_request] -to [get_ports $apb_reply]
+  set_multicycle_path 1 -hold -from [get_ports $apb_request] -to [get_ports $apb_reply]
 }

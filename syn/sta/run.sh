@@ -34,6 +34,7 @@ case $unit in
   mnm_acqctl)               list=acq/acqctl.f ;;
   mnm_trkeng | mnm_codegen) list=trk/trk.f ;;
   mnm_loop)                 list=loop/loop.f ;;
+  mnm_loop_post)            list=loop/loop_post.f ;;
   mnm_host)                 list=host/host.f ;;
   mnm_top)                  list=mnm_top.f ;;
   *) echo "run.sh: unknown unit $unit" >&2; exit 1 ;;
