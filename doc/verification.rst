@@ -426,7 +426,16 @@ and take effect at block R (``top_sleep_commits_entry``,
 ends the sleep with t1 = t0 and TIME_UNKNOWN set before a normal sleep
 (``top_sleep_aon_reset``), and a timemark after t1 that finds four EVENT
 records waiting is lost and flagged in the next one
-(``top_sleep_tmark``).
+(``top_sleep_tmark``). Eleven sleeps of 4 to 10 ticks with no channel
+enabled end with a propagation that has nothing to do, so RESUME can come
+before the slot strobe that carries t1. The SoC model holds each restart
+of ``core_clk`` back by 0 to 4 core cycles, chosen so that the set falls
+in every phase of the slot divider, most often in the last cycle before
+a slot strobe. Receiver time and SLEEP_STATUS are read every six cycles
+from the request to the return to AWAKE, except while the clock can
+stop, and are checked against t0 of the SKIPPED record and t1 from the
+model, together with WAKE_T1, SLEEP_RESUME, SLEEP_ELAPSED and the slot
+strobe of t1 (``top_sleep_fast_wake``).
 
 1.9 Test runner
 ---------------

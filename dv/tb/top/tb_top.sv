@@ -196,8 +196,13 @@ module tb_top;
   );
 
   // The SoC starts and stops core_clk on request, acknowledged on aon_clk.
+  // A test may hold each restart back by tb_restart_delay after that edge.
+  longint unsigned tb_restart_delay = 0;
+
   always @(posedge aon_clk or negedge tb_rst_n) begin
     if (!tb_rst_n) core_clk_ack <= 1'b1;
+    else if (core_clk_req === 1'b1 && core_clk_ack === 1'b0 && tb_restart_delay != 0)
+      core_clk_ack <= #(tb_restart_delay) 1'b1;
     else core_clk_ack <= core_clk_req;
   end
 

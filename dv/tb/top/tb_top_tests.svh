@@ -9,6 +9,7 @@
 `include "tests_hwloop.svh"
 `include "tests_sleep.svh"
 `include "tests_sleep_gaps.svh"
+`include "tests_sleep_fast.svh"
 `include "tests_snap_abort.svh"
 
 // Each area task sets known when it owns the name.
@@ -21,5 +22,6 @@ task automatic run_test(input string name, output bit known);
   if (!known) run_hwloop_test(name, known);
   if (!known) run_sleep_test(name, known);
   if (!known) run_sleep_gaps_test(name, known);
+  if (!known) run_sleep_fast_test(name, known);
   if (!known) run_snap_abort_test(name, known);
 endtask
