@@ -64,8 +64,11 @@ reference of its specification in ``loop_post`` and ``loop_post_stall``:
 bit sync, BITS and EVENT records, a dump that completes a BITS record and
 declares loss of lock, a DISABLE of a lost, synchronized channel with
 dumps still in flight and a new FULL commit after it, reacquisition
-offers, counts and the record buffer under a stalled host. The two job
-sources of the acquisition queue are checked in ``acq_intake``:
+offers, counts and the record buffer under a stalled host. In
+``loop_post_sleep_off`` a sleep of 40,000 blocks follows the last dump of a
+disabled channel, which is not propagated, and the MEAS sync flag of that
+dump must be taken at the first block after the sleep. The two job sources
+of the acquisition queue are checked in ``acq_intake``:
 overtaking, snapshot numbers, free places, refusals during a host capture
 and a flush, flushed jobs of both sources, a host push and a
 reacquisition offer in every cycle of an ACQ_ABORT with FLUSH, and a
@@ -371,7 +374,9 @@ tolerance is named:
   independent implementation of the loop equations in the bench, with the
   reset coefficients and with random ones, bit-period intervals of GPS and
   SBAS channels with bit sync lost and found, and the loop status and
-  update deadline with 24 epochs in one block (``tb_loop``);
+  update deadline with 24 epochs in one block (``tb_loop``), and the status
+  of channels left out of a propagation, taken at the first block after a
+  sleep 200 blocks past its target (``tb_loop_sleep_gap``);
 * registers, every refusal, ring wrap, full and error handling, AXI
   stalls, interrupt coalescing and each reset alone in mid-traffic
   (``top_ring_*``, ``top_axi_*``, ``top_irq_*``, ``top_reset_*``), all with

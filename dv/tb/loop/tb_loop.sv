@@ -760,6 +760,61 @@ module tb_loop;
     end
   endtask
 
+  // A channel disabled before the stop is not propagated, and the value of
+  // its last dump still waits at the sleep. It is taken at the first block
+  // after the sleep all the same, here 200 blocks past its target.
+  task automatic status_unpropagated_sleep();
+    longint    epoch_block;
+    bit        new_phase[NUM_CHANNELS];
+    bit        new_code[NUM_CHANNELS];
+    longint    new_cn0[NUM_CHANNELS];
+    loop_out_t last_out[NUM_CHANNELS];
+    bit        old_phase[NUM_CHANNELS];
+    bit        old_code[NUM_CHANNELS];
+    longint    old_cn0[NUM_CHANNELS];
+    int        changed;
+
+    epoch_block = 7000;
+    start_block(epoch_block);
+    status_snapshot(old_phase, old_code, old_cn0);
+    foreach (channel_gen[c]) begin
+      channel_gen[c] = (channel_gen[c] + 1) % 256;
+    end
+    for (int k = 0; k < NUM_CHANNELS / 2; k++) begin
+      send(2 * k, random_sums(), 2 * k + 1, strong_sums(), epoch_block);
+      idle(62);
+    end
+    wait_drained(cycle, "status before sleep");
+    last_out = last_expected;
+    start_block(epoch_block + 1);
+
+    // The stop block is the next one, and only the even channels are
+    // propagated
+    for (int c = 0; c < NUM_CHANNELS; c += 2) begin
+      propagate_one(random_prop(c));
+    end
+    start_block(epoch_block + UPDATE_DELAY_BLOCKS + 200);
+    status_snapshot(new_phase, new_code, new_cn0);
+    changed = 0;
+    foreach (new_phase[c]) begin
+      if (c % 2 == 1 && (old_phase[c] != last_out[c].phase_lock
+          || old_code[c] != last_out[c].code_lock || old_cn0[c] != last_out[c].cn0)) begin
+        changed++;
+      end
+      if (new_phase[c] != last_out[c].phase_lock || new_code[c] != last_out[c].code_lock
+          || new_cn0[c] != last_out[c].cn0) begin
+        errors++;
+        $error("channel %0d status after sleep, %0s: %0b%0b %0d, expected %0b%0b %0d", c,
+               c % 2 == 0 ? "propagated" : "not propagated", new_phase[c], new_code[c],
+               new_cn0[c], last_out[c].phase_lock, last_out[c].code_lock, last_out[c].cn0);
+      end
+    end
+    if (changed < NUM_CHANNELS / 4) begin
+      errors++;
+      $error("only %0d channels not propagated changed their status across the sleep", changed);
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Bit-period intervals on a GPS and an SBAS channel
   // ---------------------------------------------------------------------------
@@ -1266,6 +1321,18 @@ module tb_loop;
     channel_gen[0] = 9;
     send(0, random_sums(), -1, random_sums(), 5);
     wait_drained(cycle, "first");
+
+    // Status of channels left out of a propagation, alone
+    if ($test$plusargs("sleep_gap")) begin
+      string name;
+      status_unpropagated_sleep();
+      if (errors != 0) begin
+        $fatal(1, "tb_loop: FAIL, %0d errors", errors);
+      end
+      void'($value$plusargs("test=%s", name));
+      $display("TEST PASSED %s", name);
+      $finish;
+    end
 
     clock_before = clock_on_cycles;
     dumps_before = dumps_sent;

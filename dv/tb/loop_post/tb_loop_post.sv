@@ -146,6 +146,7 @@ module tb_loop_post;
   longint           ignored_dumps = 0;
   longint           ignored_stale = 0;
   longint           disabled_sleeps = 0;
+  longint           off_waiting_sleeps = 0;
   longint           bits_with_loss = 0;
   longint           pending_losses = 0;
   bit               stall = 1'b0;
@@ -669,6 +670,8 @@ module tb_loop_post;
   bit     sleep_due;
   bit     restarted = 1'b0;
   bit     full_due;
+  bit     off_sleep_due = 1'b0;
+  bit     off_slept = 1'b0;
 
   function automatic int filling_channels();
     int total;
@@ -792,6 +795,8 @@ module tb_loop_post;
       if (index == OFF_SOURCE && source_off) begin
         inflight_left = 0;
         disabled_sleeps++;
+        off_waiting_sleeps += longint'(sync_due[channel] && sync_target[channel] >= stop_block &&
+                                       resume_block - sync_target[channel] >= 32768);
         continue;
       end
 
@@ -1028,13 +1033,15 @@ module tb_loop_post;
           (partial_full == 0 && packed_somewhere(31));
       if ($test$plusargs(
               "sleep"
-          ) && (sleep_due || restarted) && sources[next_index].epoch / 64 > mask_block &&
-              !stall) begin
+          ) && (sleep_due || restarted || off_sleep_due) &&
+              sources[next_index].epoch / 64 > mask_block && !stall) begin
         if ($urandom_range(3) == 0) begin
           cancelled_stop();
         end
-        sleep_and_wake(sources[next_index].epoch / 64, restarted ? LONG_SLEEP : sleep_blocks(),
-                       full_due);
+        sleep_and_wake(sources[next_index].epoch / 64,
+                       restarted || off_sleep_due ? LONG_SLEEP : sleep_blocks(), full_due);
+        off_slept = off_slept || off_sleep_due;
+        off_sleep_due = 1'b0;
 
         // A second sleep asked for before block R stops at R and finds every
         // record empty
@@ -1068,6 +1075,12 @@ module tb_loop_post;
       check_state();
 
       restarted = next_index == 1 && step > restart_at + 2000 && sources[1].first;
+
+      // With +off_sleep a long sleep follows the dump of the disabled
+      // channel that was still in flight, while the value of that dump for
+      // the MEAS records waits for its block
+      off_sleep_due = off_sleep_due || ($test$plusargs("off_sleep") && !off_slept && source_off &&
+          next_index == OFF_SOURCE);
 
       // Each outage of the repeated loss ends with one good dump
       if (next_index == REPEAT_SOURCE && repeat_phase inside {1, 2} &&
@@ -1153,6 +1166,10 @@ module tb_loop_post;
               partial_drops >= 1 && second_sleeps >= 1 && cancelled_stops >= 1 &&
               disabled_sleeps >= 1,
           "partial record cases not all reached");
+      if ($test$plusargs("off_sleep")) begin
+        mnm_tb_pkg::check(off_waiting_sleeps >= 1,
+                          "no sleep past half the target range with the disabled channel's value waiting");
+      end
     end
 
     // Counters clear
