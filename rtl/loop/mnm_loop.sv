@@ -154,12 +154,11 @@ module mnm_loop
   // Channel status
   // ---------------------------------------------------------------------------
   mnm_loop_status u_status (
-      .core_clk      (core_clk),
-      .core_rst_n    (core_rst_n),
-      .result        (loop_post_result),
-      .trk_loop_mask (trk_loop_mask),
-      .loop_post_prop(loop_post_prop),
-      .loop_status   (loop_status)
+      .core_clk     (core_clk),
+      .core_rst_n   (core_rst_n),
+      .result       (loop_post_result),
+      .trk_loop_mask(trk_loop_mask),
+      .loop_status  (loop_status)
   );
 
   // ---------------------------------------------------------------------------

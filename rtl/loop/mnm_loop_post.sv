@@ -85,7 +85,7 @@ module mnm_loop_post
   logic          [      CHIP_W-1:0] g2_init_q       [NUM_CHANNELS];
   logic          [       GEN_W-1:0] g2_generation_q [NUM_CHANNELS];
   channel_mask_t                    sync_due_q;
-  channel_mask_t                    sync_overdue_q;
+  block_t                           mask_block_q;
   channel_mask_t                    sync_value_q;
   logic          [    TARGET_W-1:0] sync_target_q   [NUM_CHANNELS];
   channel_mask_t                    sync_status_q;
@@ -606,33 +606,39 @@ module mnm_loop_post
   endfunction
 
   // Sync flag for the MEAS records, taken at the start of block k_e + D as
-  // the loop takes its lock flags. The resume block may lie any distance
-  // past the target, so a flag still waiting at the wake is taken at the
-  // next mask strobe. An ignored dump gives a flag of 0, because the loop
-  // still takes its lock flags.
+  // the loop takes its lock flags. A flag still waiting at a sleep is taken
+  // at the first block start after it, as in the loop, since blocks start
+  // one after another except across a sleep. An ignored dump gives a flag
+  // of 0, because the loop still takes its lock flags.
+  logic after_sleep;
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      sync_due_q     <= '0;
-      sync_overdue_q <= '0;
-      sync_value_q   <= '0;
-      sync_status_q  <= '0;
+      mask_block_q <= '0;
+    end else if (trk_post_mask.valid) begin
+      mask_block_q <= trk_post_mask.block;
+    end
+  end
+
+  assign after_sleep = trk_post_mask.block != mask_block_q + 1'b1;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      sync_due_q    <= '0;
+      sync_value_q  <= '0;
+      sync_status_q <= '0;
     end else begin
       for (int unsigned index = 0; index < NUM_CHANNELS; index++) begin
-        if (trk_post_mask.valid && sync_due_q[index] && (sync_overdue_q[index] || !before_target(
+        if (trk_post_mask.valid && sync_due_q[index] && (after_sleep || !before_target(
                 trk_post_mask.block[TARGET_W-1:0], sync_target_q[index]
             ))) begin
-          sync_status_q[index]  <= sync_value_q[index];
-          sync_due_q[index]     <= 1'b0;
-          sync_overdue_q[index] <= 1'b0;
+          sync_status_q[index] <= sync_value_q[index];
+          sync_due_q[index]    <= 1'b0;
         end
       end
       if (apply_dump) begin
-        sync_due_q[channel]     <= 1'b1;
-        sync_overdue_q[channel] <= 1'b0;
-        sync_value_q[channel]   <= !shut && (was_synced || sync_now);
-      end
-      if (apply_prop) begin
-        sync_overdue_q[channel] <= sync_due_q[channel];
+        sync_due_q[channel]   <= 1'b1;
+        sync_value_q[channel] <= !shut && (was_synced || sync_now);
       end
     end
   end

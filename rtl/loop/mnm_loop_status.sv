@@ -10,7 +10,6 @@ module mnm_loop_status
     input  logic         core_rst_n,
     input  loop_result_t result,
     input  block_mask_t  trk_loop_mask,
-    input  prop_post_t   loop_post_prop,
     output loop_status_t loop_status
 );
 
@@ -21,7 +20,6 @@ module mnm_loop_status
   typedef logic [TARGET_W-1:0] target_t;
 
   logic         [NUM_CHANNELS-1:0] pending_q;
-  logic         [NUM_CHANNELS-1:0] overdue_q;
   target_t                         target_q          [NUM_CHANNELS];
   logic         [NUM_CHANNELS-1:0] phase_lock_q;
   logic         [NUM_CHANNELS-1:0] code_lock_q;
@@ -31,8 +29,26 @@ module mnm_loop_status
   cn0_t                            next_cn0_q        [NUM_CHANNELS];
   loop_status_t                    status_q;
   target_t                         result_target;
+  block_t                          mask_block_q;
+  logic                            after_sleep;
 
   assign result_target = result.block[TARGET_W-1:0] + TARGET_W'(UPDATE_DELAY);
+
+  // ---------------------------------------------------------------------------
+  // First block after a sleep
+  // ---------------------------------------------------------------------------
+  // Blocks start one after another except across a sleep, which skips at
+  // least eight. A value still waiting at the stop is taken at the first
+  // block start after it, whether or not its channel was propagated.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      mask_block_q <= '0;
+    end else if (trk_loop_mask.valid) begin
+      mask_block_q <= trk_loop_mask.block;
+    end
+  end
+
+  assign after_sleep = trk_loop_mask.block != mask_block_q + 1'b1;
 
   // ---------------------------------------------------------------------------
   // Pending values
@@ -40,11 +56,9 @@ module mnm_loop_status
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
     logic take;
     logic due;
-    logic resume;
 
     assign take = result.valid && result.channel == channel_t'(c);
-    assign resume = loop_post_prop.valid && loop_post_prop.channel == channel_t'(c);
-    assign due = trk_loop_mask.valid && pending_q[c] && (overdue_q[c] || $signed(
+    assign due = trk_loop_mask.valid && pending_q[c] && (after_sleep || $signed(
         trk_loop_mask.block[TARGET_W-1:0] - target_q[c]
     ) >= 0);
 
@@ -61,7 +75,6 @@ module mnm_loop_status
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
         pending_q[c]    <= 1'b0;
-        overdue_q[c]    <= 1'b0;
         phase_lock_q[c] <= 1'b0;
         code_lock_q[c]  <= 1'b0;
         cn0_q[c]        <= '0;
@@ -70,14 +83,6 @@ module mnm_loop_status
           pending_q[c] <= 1'b1;
         end else if (due) begin
           pending_q[c] <= 1'b0;
-        end
-
-        // The resume block may lie any distance past the target, so a value
-        // still waiting at the wake is taken at the next mask strobe
-        if (take || due) begin
-          overdue_q[c] <= 1'b0;
-        end else if (resume) begin
-          overdue_q[c] <= pending_q[c];
         end
         if (due) begin
           phase_lock_q[c] <= next_phase_lock_q[c];
@@ -107,9 +112,7 @@ module mnm_loop_status
     result.p_q,
     result.cn0_valid,
     result.carr_freq,
-    trk_loop_mask.block[BLOCK_W-1:TARGET_W],
-    trk_loop_mask.channels,
-    loop_post_prop.epochs
+    trk_loop_mask.channels
   };
 
 endmodule
