@@ -2635,8 +2635,9 @@ C/N0 window, S_p, S_n, C/N0     kept, so a window open at the sleep is
                                 completed by the dumps after wake
 loop status (Section 7.7.1)     kept, and a value still waiting for its
 and MEAS bit sync flag          block k_e + D is taken at the first
-                                ``trk_loop_mask`` strobe after the
-                                propagation of its channel, that of block R
+                                ``trk_loop_mask`` strobe after the sleep,
+                                that of block R, whether or not its channel
+                                was propagated
 bad-dump count, LOST_STATUS     kept
 pending reacquisition job       kept, and offered at the first dump after
                                 wake as at any later dump (Section 7.11)
