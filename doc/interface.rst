@@ -1991,8 +1991,8 @@ Each state is held for at least one cycle. ``pwr_acq_stop`` and
 ``pwr_trk_sleep.hold`` are high from the first cycle of ACQ_STOP and
 TRK_STOP respectively, ``pwr_tbase_sleep.asleep`` from the first cycle of
 TIME_STOP and ``pwr_host_drain`` from the first cycle of DRAIN, and all
-four are high until the end of PROPAGATE. ``pwr_fe_disable`` is high from
-the note cycle to the end of ASLEEP.
+four are high until the end of PROPAGATE. ``pwr_fe_disable`` is high in
+every cycle of ASLEEP and in no other.
 
 From DRAIN to the end of PROPAGATE the ACQ domain is released unless
 SLEEP_CTRL.ACQ_RETAIN is 1, whatever PWR_CTRL.ACQ_KEEP says. The SNAP
@@ -2040,10 +2040,11 @@ TICK_COUNT differs from its value in the cycle before. It is a *step* if
 the new value is the old one plus one. In NOTE, the first step gives the
 note cycle. In that cycle ``pwr_tbase_sleep.note`` is high, t0 is the
 receiver time (``tbase_rxtime``) of the cycle and T0 is TICK_COUNT of the
-cycle, ``pwr_fe_disable`` rises, and the sleep request with M goes to the
-AON domain. M is the value of SLEEP_TICKS in the note cycle. FE_EN keeps
-its register value and ``fe_enable`` is FE_EN and not
-``pwr_fe_disable``.
+cycle. In the next cycle, the first of ASLEEP, ``pwr_fe_disable`` rises
+and the sleep request with M goes to the AON domain. M is the value of
+SLEEP_TICKS in the note cycle. FE_EN keeps its register value, and
+``fe_enable`` falls one cycle after ``pwr_fe_disable`` rises (Section
+9.7.2).
 
 9.5.3 Always-on sequence
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2077,9 +2078,10 @@ is accepted has no effect beyond PWR_STATUS.WAKE_REQ.
 9.5.4 Wake
 ^^^^^^^^^^
 
-When the core sees the wake report, ``pwr_fe_disable`` falls and the state
-is WAKE_TIME. The core takes the next tick step a and computes the
-arithmetic below for the edge after it, which takes at most 128 cycles.
+When the core sees the wake report, the state becomes WAKE_TIME, and
+``pwr_fe_disable`` is low from the first cycle of WAKE_TIME. The core
+takes the next tick step a and computes the arithmetic below for the edge
+after it, which takes at most 128 cycles.
 At the next tick step b, if TICK_COUNT(b) = TICK_COUNT(a) + 1 and the
 arithmetic is done, ``pwr_tbase_sleep.set`` is high with ``elapsed`` = Δ,
 and receiver time becomes t1 = (t0 + Δ) modulo 2^48. Otherwise b is taken
@@ -2422,13 +2424,16 @@ TMARK_LOST    timemarks lost since reset, saturating (Section 9.7.6)
 9.7.2 Sample path
 ^^^^^^^^^^^^^^^^^
 
-``fe_enable`` is FE_EN and not ``pwr_fe_disable``. While ``pwr_fe_disable``
-is high, the write side stores no entry in the FIFO and counts no overflow.
-It sees the level through a two-flop synchronizer on ``fe_clk``, so it
-stops and starts writing two to three ``fe_clk`` edges after the level
-changes. The core side meanwhile empties the FIFO at its slots and refills
-as in Section 4.1, so every slot is a gap until four entries written after
-the front end was enabled again are present.
+``fe_enable`` is driven from a flop. In each cycle it is FE_EN and not
+``pwr_fe_disable`` of the cycle before, so it follows a change of either
+one cycle later. With FE_EN = 1 it is low from the second cycle of ASLEEP
+to the first cycle of WAKE_TIME, both included. While ``pwr_fe_disable``
+is high, the write side stores no entry in the FIFO and counts no
+overflow. It sees the level through a two-flop synchronizer on
+``fe_clk``, so it stops and starts writing two to three ``fe_clk`` edges
+after the level changes. The core side meanwhile empties the FIFO at its
+slots and refills as in Section 4.1, so every slot is a gap until four
+entries written after the front end was enabled again are present.
 
 A slot whose receiver time is not one more than that of the slot before is
 a *jump*, forwards or backwards, and only the ``set`` makes one. From the jump the core side pops

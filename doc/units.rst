@@ -198,10 +198,11 @@ bit and lock stage               makes its partial BITS records, once
                                  = t1 - t0; ``resume`` strobe with
                                  ``resume_block``
 ``tbase_pwr_idle``               no measurement epoch waits for records
-``pwr_fe_disable``               level from entry step 5 until wake step 1;
-                                 ``fe_enable`` is FE_EN and not this; it is
-                                 driven from a flop, because the front end
-                                 synchronizes it to ``fe_clk``
+``pwr_fe_disable``               level, high in every cycle of ASLEEP (from
+                                 the cycle after the note) and driven from a
+                                 flop, because the front end synchronizes it
+                                 to ``fe_clk``; ``fe_enable`` is FE_EN and
+                                 not this, registered
 ``pwr_host_drain``,              drain level from entry step 4 until
 ``host_pwr_drained``             records are unblocked; drained is high
                                  while the record FIFO of every running

@@ -500,9 +500,23 @@ module mnm_fe
   );
 
   // ---------------------------------------------------------------------------
+  // Front-end enable
+  // ---------------------------------------------------------------------------
+  logic fe_enable_q;
+
+  // The pin leaves the block to the front end, so it is driven from a flop
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      fe_enable_q <= 1'b0;
+    end else begin
+      fe_enable_q <= host_fe_cfg.enable && !pwr_fe_disable;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
-  assign fe_enable                     = host_fe_cfg.enable && !pwr_fe_disable;
+  assign fe_enable                     = fe_enable_q;
   assign fe_host_status.gap_count      = gap_count_q;
   assign fe_host_status.overflow_count = overflow_count_q;
   assign fe_host_status.blank_count    = blank_count_q;

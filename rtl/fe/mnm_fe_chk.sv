@@ -562,8 +562,16 @@ module mnm_fe_chk
   else $error("%m: a saturating counter went backwards");
 
   a_enable_follows :
-  assert property (@(posedge clk) fe_enable == (fe_enable_cfg && !pwr_fe_disable))
-  else $error("%m: fe_enable differs from FE_EN and not the sleep disable");
+  assert property (@(posedge clk) rst_n && $past(
+      rst_n
+  ) |-> fe_enable == $past(
+      fe_enable_cfg && !pwr_fe_disable
+  ))
+  else $error("%m: fe_enable differs from FE_EN and not the sleep disable of the cycle before");
+
+  a_enable_reset :
+  assert property (@(posedge clk) !rst_n |-> !fe_enable)
+  else $error("%m: fe_enable high in core reset");
 
   // ---------------------------------------------------------------------------
   // Cover points

@@ -123,6 +123,8 @@ module mnm_pwr_sleep
   rxtime_t                     duty_period;
   rxtime_t                     duty_end_q;
 
+  logic                        fe_disable_q;
+
   logic                        time_unknown_q;
   logic                        nominal_q;
   logic    [             31:0] sleep_count_q;
@@ -403,12 +405,25 @@ module mnm_pwr_sleep
   end
 
   // ---------------------------------------------------------------------------
+  // Front-end disable
+  // ---------------------------------------------------------------------------
+  // The front end synchronizes the disable to fe_clk, so it comes from a flop
+  // that is high in every cycle of ASLEEP and never from the state decode.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_disable_q <= 1'b0;
+    end else begin
+      fe_disable_q <= state_next == ASLEEP;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
   assign pwr_acq_stop = state_q inside {ACQ_STOP, TRK_STOP, TIME_STOP, DRAIN, NOTE, ASLEEP, WAKE_TIME,
                                         PROPAGATE};
   assign pwr_host_drain = state_q inside {DRAIN, NOTE, ASLEEP, WAKE_TIME, PROPAGATE};
-  assign pwr_fe_disable = note || state_q == ASLEEP;
+  assign pwr_fe_disable = fe_disable_q;
   assign acq_release = pwr_host_drain && !acq_retain;
 
   // Calibration restarts only after the set, because the first change of the

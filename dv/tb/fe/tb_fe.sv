@@ -561,10 +561,20 @@ module tb_fe;
     disabled_edges = pwr_fe_disable ? disabled_edges + 1 : 0;
   end
 
+  // fe_enable is registered, so each falling edge shows FE_EN and not the
+  // sleep disable as they stood at the falling edge before
+  logic fe_enable_expected = 1'b0;
+  logic fe_enable_known = 1'b0;
+
   always @(negedge core_clk) begin
-    if (core_rst_n && fe_enable !== (cfg.enable && !pwr_fe_disable)) begin
-      fail("fe_enable is not FE_EN and not the sleep disable");
+    if (!core_rst_n && fe_enable !== 1'b0) begin
+      fail("fe_enable high in core reset");
     end
+    if (core_rst_n && fe_enable_known && fe_enable !== fe_enable_expected) begin
+      fail("fe_enable is not FE_EN and not the sleep disable of the cycle before");
+    end
+    fe_enable_expected = cfg.enable && !pwr_fe_disable;
+    fe_enable_known    = core_rst_n;
   end
 
   // ---------------------------------------------------------------------------
@@ -626,7 +636,7 @@ module tb_fe;
 
     // Entry: the disable rises, the FIFO runs empty and every slot is a gap
     @(posedge core_clk);
-    pwr_fe_disable = 1'b1;
+    pwr_fe_disable <= 1'b1;
     overflow_before = status.overflow_count;
     wait_slots(200);
     gaps_before = gaps;
@@ -640,7 +650,7 @@ module tb_fe;
 
     // Wake: the front end comes back, the FIFO refills, then the set
     @(posedge core_clk);
-    pwr_fe_disable = 1'b0;
+    pwr_fe_disable <= 1'b0;
     wait_slots(awake_slots);
     request_jump(tbase_rxtime + advance);
     wait_slots(300);
@@ -678,9 +688,9 @@ module tb_fe;
     sleep_cycle(7_777_778, 60, "sleep, mix -fs/4");
 
     // FE_EN low stays low across the disable
-    cfg.enable = 1'b0;
+    cfg.enable <= 1'b0;
     sleep_cycle(1_000_003, 40, "sleep, FE_EN low");
-    cfg.enable = 1'b1;
+    cfg.enable <= 1'b1;
 
     // A set with the front end running and no sleep before it
     request_jump(tbase_rxtime + 123_457);

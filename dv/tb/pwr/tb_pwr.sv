@@ -540,7 +540,6 @@ module tb_pwr;
         if (status.tick_count != last_tick + 1) fail("note not at a tick step");
         if (!drain || !trk_ctrl.hold || !acq_stop || !tbase_ctrl.asleep || !drained)
           fail("note before entry done");
-        if (!fe_disable) fail("front end still enabled at the note");
       end
 
       if (tbase_ctrl.set) begin
@@ -573,8 +572,8 @@ module tb_pwr;
       if (trk_done && rxtime >= rxtime_t'(wake_block) * 256)
         fail("propagation past the resume block");
 
-      if (fe_disable != (tbase_ctrl.note || status.sleep_state == ASLEEP)) begin
-        fail("front-end disable outside the note and ASLEEP");
+      if (fe_disable != (status.sleep_state == ASLEEP)) begin
+        fail("front-end disable outside ASLEEP");
       end
 
       // Completion of a sleep
