@@ -125,10 +125,11 @@ module mnm_pwr
       .ready        (pwr_acq_ready)
   );
 
-  // Scan shifts need the domain reset under tester control. Otherwise the
-  // core reset also holds the domain reset directly, so the domain is in
-  // reset from the first instant of a core reset, before any clock edge.
-  assign pwr_acq_rst_n = scan_en ? core_rst_n : acq_domain_rst_n && core_rst_n;
+  // Scan shifts need the domain reset under tester control. In use the
+  // domain reset comes straight from its flop, which the core reset clears
+  // asynchronously, so the domain is in reset from the first instant of a
+  // core reset without a path from core_rst_n to the port.
+  assign pwr_acq_rst_n = scan_en ? core_rst_n : acq_domain_rst_n;
 
   // ---------------------------------------------------------------------------
   // SNAP domain

@@ -119,6 +119,10 @@ module mnm_pwr_sleep
   block_t                      resume_q;
 
   logic                        duty_enable_q;
+  logic                        duty_start;
+  logic                        duty_restart;
+  logic                        duty_add_q;
+  logic    [    WAKE_MS_W-1:0] duty_wake_ms_q;
   logic                        duty_due;
   rxtime_t                     duty_period;
   rxtime_t                     duty_end_q;
@@ -356,19 +360,33 @@ module mnm_pwr_sleep
   // ---------------------------------------------------------------------------
   // Duty cycle
   // ---------------------------------------------------------------------------
-  assign duty_period = RXTIME_W'(wake_ms) * RXTIME_W'(SLOTS_PER_MS);
-  assign duty_due = duty_enable_q && duty_enable && tbase_slot && tbase_rxtime >= duty_end_q;
+  // The end of the wake period is loaded with its start and WAKE_MS of the
+  // same cycle, and the period is added in the next cycle, to keep the
+  // multiply off the register inputs. No sleep is due in the add cycle.
+  assign duty_start = duty_enable && !duty_enable_q;
+  assign duty_restart = state_q == PROPAGATE && state_next == RESUME;
+  assign duty_period = RXTIME_W'(duty_wake_ms_q) * RXTIME_W'(SLOTS_PER_MS);
+  assign duty_due = duty_enable_q && duty_enable && !duty_add_q && tbase_slot
+      && tbase_rxtime >= duty_end_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      duty_enable_q <= 1'b0;
-      duty_end_q    <= '0;
+      duty_enable_q  <= 1'b0;
+      duty_add_q     <= 1'b0;
+      duty_wake_ms_q <= '0;
+      duty_end_q     <= '0;
     end else begin
       duty_enable_q <= duty_enable;
-      if (duty_enable && !duty_enable_q) begin
-        duty_end_q <= tbase_rxtime + duty_period;
-      end else if (state_q == PROPAGATE && state_next == RESUME) begin
-        duty_end_q <= {resume_q, BLOCK_SLOT_SHIFT'(0)} + duty_period;
+      duty_add_q    <= duty_start || duty_restart;
+      if (duty_start || duty_restart) begin
+        duty_wake_ms_q <= wake_ms;
+      end
+      if (duty_start) begin
+        duty_end_q <= tbase_rxtime;
+      end else if (duty_restart) begin
+        duty_end_q <= {resume_q, BLOCK_SLOT_SHIFT'(0)};
+      end else if (duty_add_q) begin
+        duty_end_q <= duty_end_q + duty_period;
       end
     end
   end
