@@ -99,7 +99,10 @@ with a timemark on either side of that strobe, epochs and pulses moved and
 counted in SKIPPED records, propagation counts in later MEAS records,
 timemarks lost during sleep and behind four waiting records). The sample
 path across the front-end disable and every phase of a receiver time jump
-is checked in ``tb_fe_sleep``.
+is checked in ``tb_fe_sleep``. ``tb_pwr_duty`` checks that each sleep of
+the duty cycle starts at the slot the specification gives, and that
+DUTY_EN set at each of the five phases of a slot starts no sleep before
+its wake period has run.
 
 1.3 Top level
 -------------

@@ -945,6 +945,18 @@ module tb_pwr;
     cfg.duty_enable <= 1'b0;
     wait_state(AWAKE, 40 * 2600, "duty cycle end");
     wait_free(300_000);
+
+    // DUTY_EN set at each phase of the slot starts no sleep before its
+    // wake period has run
+    for (int phase = 0; phase < 5; phase++) begin
+      @(posedge core_clk);
+      while (slot_phase != phase) @(posedge core_clk);
+      cfg.duty_enable <= 1'b1;
+      wait_cycles(40);
+      cfg.duty_enable <= 1'b0;
+      wait_cycles(10);
+    end
+
     if (wakes_seen != wakes_before + 3) fail("sleep after the duty cycle ended");
     if (duty_starts != 3) fail($sformatf("%0d duty-cycle sleeps", duty_starts));
     expect_duty = 1'b0;
