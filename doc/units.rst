@@ -6,8 +6,10 @@ Menominee-GNSS Unit Interfaces
 =============
 
 Signals between units are named source_destination_meaning and carry the
-packed types of ``mnm_pkg``. Every unit runs on ``core_clk`` or on a gated
-copy of it, so no unit-to-unit signal crosses a clock domain. A strobe
+packed types of ``mnm_pkg``. Every unit-to-unit signal is launched and
+taken on ``core_clk`` or on a gated copy of it. ``pwr_fe_disable`` is also
+synchronized to ``fe_clk`` inside ``mnm_fe``, so it is driven from a flop.
+A strobe
 marked *valid* without a ready is taken by the consumer in the cycle it is
 high and is never held back. A valid/ready pair follows the AXI rule: the
 source holds valid and data until ready is seen.
