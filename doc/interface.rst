@@ -2525,8 +2525,9 @@ receiver time is not known then. It changes neither TMARK_LO nor TMARK_HI, sets 
 interrupt cause and makes no record. A pulse on ``timemark`` that starts
 and ends while ``core_clk`` is stopped is not seen at all, and one still
 high when the clock runs again is detected then and lost. A timemark before
-the note or after the set is recorded against receiver time as in
-Section 5.4, and its record waits while records are blocked.
+the note, or from the slot strobe at which t1 takes effect, is recorded
+against receiver time as in Section 5.4, and its record waits while records
+are blocked.
 
 The unit queues up to five EVENT records. A timemark finds a place only
 while fewer than four are waiting, and the SKIPPED record always finds one.

@@ -361,8 +361,9 @@ module mnm_pwr_sleep
   // Duty cycle
   // ---------------------------------------------------------------------------
   // The end of the wake period is loaded with its start and WAKE_MS of the
-  // same cycle, and the period is added in the next cycle, to keep the
-  // multiply off the register inputs. No sleep is due in the add cycle.
+  // same cycle, and the period is added in the next cycle, so that neither
+  // the register inputs nor receiver time feed the multiply. No sleep is due
+  // in the add cycle.
   assign duty_start = duty_enable && !duty_enable_q;
   assign duty_restart = state_q == PROPAGATE && state_next == RESUME;
   assign duty_period = RXTIME_W'(duty_wake_ms_q) * RXTIME_W'(SLOTS_PER_MS);
