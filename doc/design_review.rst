@@ -23,7 +23,10 @@ DR25 were found in a reading of the specification against the RTL, and
 the RTL was changed to remove them. DR26 was found in the same way against
 Section 2 of the specification, and DR27 in a reading of the job abort
 logic against Section 8.10 while the capture abort was added. The RTL
-was changed to remove both.
+was changed to remove both. DR28 to DR32 were found in a reading of the
+wake sequence, the clock-domain crossings and the layout constraints
+against Sections 2 and 9 of the specification, and the RTL and the
+constraints were changed to remove them.
 
 2 Findings
 ==========
@@ -320,6 +323,62 @@ and the test or run that covers it.
        takes effect, and it waits for the test otherwise.
      - ``tb_acqctl_capture_abort`` (abort in the cycle of a failing
        coarse test)
+   * - DR28
+     - A wake with no channel to propagate puts the ``set`` strobe in the
+       last cycle before a slot strobe. The resume strobe comes before the
+       slot that carries t1 and cleared the set-slot and stale flags, so
+       the checker stopped the design at that slot and a timemark in the
+       cycles before it was recorded against a stale receiver time.
+     - high
+     - The resume strobe clears the flags only when no set waits for its
+       slot, so both stay until the slot of t1.
+     - ``tb_tbase_sleep`` (set in divider phase 4, resume two to five
+       cycles after it), ``top_sleep_fast_wake`` (eleven wakes with the
+       set swept over the divider phases)
+   * - DR29
+     - ``pwr_fe_disable`` was decoded from the sleep state and a tick
+       compare, and ``fe_enable`` was formed from it and FE_EN with no
+       flop. A state change that passes through ASLEEP or NOTE while the
+       flops settle gives a runt pulse at the ``fe_clk`` synchronizer and
+       a runt low pulse on the pin.
+     - medium
+     - Both come from flops. The disable is high in exactly the cycles of
+       ASLEEP, and the pin follows FE_EN and the disable one cycle later.
+     - ``tb_pwr_sleep`` (disable exactly in ASLEEP), ``tb_fe``,
+       ``tb_fe_sleep`` (``a_enable_follows``, ``a_enable_reset``),
+       ``make synth-sta`` crossing report
+   * - DR30
+     - The SDC made every ``*rst_n`` port a false path. In a unit those
+       ports carry the outputs of the block's reset synchronizers and of
+       the ACQ domain reset flop, so no layout timed recovery or removal
+       behind them.
+     - medium
+     - Only the block's own reset pins are false paths. A unit's reset
+       ports are inputs of their domain, and every layout reports
+       recovery and removal slack at both corners.
+     - ``make pnr`` (``syn/pnr_check.sh`` fails on negative or missing
+       recovery and removal slack), ``make synth-sta``
+   * - DR31
+     - Every unit port had 30 % of the period outside the unit, so each
+       side of a boundary kept 70 % and a path between two units could
+       take 1.4 periods while both layouts passed.
+     - medium
+     - A port splits the period in half between the unit that drives it
+       and the unit that takes it. A combinational path from an input to
+       an output of one unit has no budget under this rule and is
+       removed in the RTL.
+     - ``make sta`` (input-to-output pairs of each unit), ``make pnr``
+       (input and output slack at both corners)
+   * - DR32
+     - A lock flag, C/N0 value or MEAS sync flag waiting for block
+       k_e + D was taken at the wake only for a propagated channel. A
+       channel disabled before the stop kept it for up to 32,768 blocks,
+       because the block compare is truncated, so a MEAS record after it
+       was enabled again could miss its last dump.
+     - medium
+     - A value still waiting is taken at the first block start after a
+       sleep, found as a block that does not follow the previous one.
+     - ``tb_loop_sleep_gap``, ``loop_post_sleep_off``
    * - R1
      - The ACQ domain is powered up with no reset. Pass tags, valid bits
        and segment flags hold random values, so the first search after
