@@ -88,7 +88,9 @@ Signal                           Rule
                                  ``loss_event`` pulses once per declared
                                  loss of lock
 ``trk_pwr_eng_busy[e]``          high one cycle before engine e needs its
-                                 clock and until it no longer does
+                                 clock and until it no longer does, from
+                                 registered state only, so it stays high
+                                 for the whole of a code jump
 ``pwr_eng_clk_en[e]``            clock enable of engine e, registered
 ``loop_pwr_busy``                loop datapath needs its clock next cycle
 ``acqctl_pwr_acq_want``          ACQ domain needed

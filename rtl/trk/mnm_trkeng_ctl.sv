@@ -402,10 +402,10 @@ module mnm_trkeng_ctl
   end
 
   // The gated clock follows busy one cycle late, so busy leads every cycle in
-  // which an engine register must take a new value.
-  assign trk_pwr_eng_busy = start_q || issuing_q || s0_valid_q ||
-      jump_state_q == JUMP_WAKE || jump_state_q == JUMP_REQUEST ||
-      (jump_state_q == JUMP_WAIT && codegen_trkeng_out.jump_busy);
+  // which an engine register must take a new value. Busy stays high for the
+  // whole jump wait, capture cycle included, so that it never depends on the
+  // jump busy input.
+  assign trk_pwr_eng_busy = start_q || issuing_q || s0_valid_q || jump_state_q != JUMP_IDLE;
 
   // No channel left in the block and the last write-back finished
   assign ctl_prop_idle = remaining_q == '0 && fetch_state_q == FETCH_IDLE &&
