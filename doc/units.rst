@@ -92,7 +92,8 @@ Signal                           Rule
                                  registered state only, so it stays high
                                  for the whole of a code jump
 ``pwr_eng_clk_en[e]``            clock enable of engine e, registered
-``loop_pwr_busy``                loop datapath needs its clock next cycle
+``loop_pwr_busy``                loop datapath needs its clock next cycle,
+                                 from registered state only
 ``acqctl_pwr_acq_want``          ACQ domain needed
 ``pwr_acq_ready``                ACQ domain powered, out of reset and open
 ``snap_pwr_want``,               SNAP domain needed, powered and open
@@ -180,11 +181,15 @@ bit and lock stage               makes its partial BITS records, once
 ``loop_post_prop``,              strobe pair per propagated channel with
 ``post_loop_prop_done``          E = N + start_epoch; done comes within
                                  64 cycles, and ``loop_trk_prop`` follows
-``post_loop_idle``               level, the bit and lock stage part of
-                                 ``loop_pwr_idle``; low whenever
-                                 ``trk_pwr_sleep.held`` is high and the
-                                 partial BITS records of that stop are not
-                                 yet all made
+``post_loop_idle``               level from registered state, the bit and
+                                 lock stage part of ``loop_pwr_idle`` apart
+                                 from the partial records
+``post_loop_partial_done``       registered level, high from the cycle after
+                                 the partial BITS records of a fixed stop
+                                 are all made until the cycle after
+                                 ``held`` falls; the loop unit counts the
+                                 stage as busy while ``held`` is high and
+                                 this is low
 ``loop_post_drained``            registered, high in the cycle after no dump
                                  strobe, stored dump, queued channel, running
                                  microprogram, update or result was left in

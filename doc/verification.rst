@@ -371,8 +371,9 @@ tolerance is named:
 * every loop update, lock flag and C/N0 value of ``mnm_loop`` against an
   independent implementation of the loop equations in the bench, with the
   reset coefficients and with random ones, bit-period intervals of GPS and
-  SBAS channels with bit sync lost and found, and the loop status and
-  update deadline with 24 epochs in one block (``tb_loop``);
+  SBAS channels with bit sync lost and found, the loop status and update
+  deadline with 24 epochs in one block, and the idle level at a fixed stop
+  before and after the partial records (``tb_loop``);
 * registers, every refusal, ring wrap, full and error handling, AXI
   stalls, interrupt coalescing and each reset alone in mid-traffic
   (``top_ring_*``, ``top_axi_*``, ``top_irq_*``, ``top_reset_*``), all with

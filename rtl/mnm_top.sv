@@ -201,6 +201,7 @@ module mnm_top
   logic                      post_loop_prop_done;
   prop_post_t                loop_post_prop;
   logic                      post_loop_idle;
+  logic                      post_loop_partial_done;
   logic                      loop_post_drained;
 
   mnm_trk_pkg::codegen_ctrl_t trkeng_codegen_ctrl[NUM_ENGINES];
@@ -514,6 +515,8 @@ module mnm_top
     .loop_post_prop        (loop_post_prop),
     .post_loop_prop_done   (post_loop_prop_done),
     .post_loop_idle        (post_loop_idle),
+    .post_loop_partial_done(post_loop_partial_done),
+    .trk_pwr_sleep         (trk_pwr_sleep),
     .loop_post_drained     (loop_post_drained),
     .loop_pwr_idle         (loop_pwr_idle)
   );
@@ -536,7 +539,8 @@ module mnm_top
     .post_loop_prop_done   (post_loop_prop_done),
     .trk_pwr_sleep         (trk_pwr_sleep),
     .loop_post_drained     (loop_post_drained),
-    .post_loop_idle        (post_loop_idle)
+    .post_loop_idle        (post_loop_idle),
+    .post_loop_partial_done(post_loop_partial_done)
   );
 
   // ---------------------------------------------------------------------------

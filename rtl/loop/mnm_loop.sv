@@ -6,26 +6,28 @@ module mnm_loop
   import mnm_pkg::*;
   import mnm_loop_pkg::*;
 (
-    input  logic         core_clk,
-    input  logic         loop_clk,
-    input  logic         core_rst_n,
-    input  dump_t        trk_loop_dump         [NUM_ENGINES],
-    input  block_mask_t  trk_loop_mask,
-    output loop_update_t loop_trk_update,
-    input  loop_cfg_t    host_loop_cfg,
-    output loop_result_t loop_post_result,
-    input  bit_state_t   post_loop_bits,
-    output loop_status_t loop_status,
-    output logic         loop_pwr_busy,
-    output record_req_t  loop_host_record,
-    input  logic         host_loop_record_ready,
-    input  prop_req_t    trk_loop_prop,
-    output prop_rsp_t    loop_trk_prop,
-    output prop_post_t   loop_post_prop,
-    input  logic         post_loop_prop_done,
-    input  logic         post_loop_idle,
-    output logic         loop_post_drained,
-    output logic         loop_pwr_idle
+    input  logic              core_clk,
+    input  logic              loop_clk,
+    input  logic              core_rst_n,
+    input  dump_t             trk_loop_dump         [NUM_ENGINES],
+    input  block_mask_t       trk_loop_mask,
+    output loop_update_t      loop_trk_update,
+    input  loop_cfg_t         host_loop_cfg,
+    output loop_result_t      loop_post_result,
+    input  bit_state_t        post_loop_bits,
+    output loop_status_t      loop_status,
+    output logic              loop_pwr_busy,
+    output record_req_t       loop_host_record,
+    input  logic              host_loop_record_ready,
+    input  prop_req_t         trk_loop_prop,
+    output prop_rsp_t         loop_trk_prop,
+    output prop_post_t        loop_post_prop,
+    input  logic              post_loop_prop_done,
+    input  logic              post_loop_idle,
+    input  logic              post_loop_partial_done,
+    input  sleep_trk_status_t trk_pwr_sleep,
+    output logic              loop_post_drained,
+    output logic              loop_pwr_idle
 );
 
   logic                                     store_wr_en;
@@ -56,6 +58,7 @@ module mnm_loop
   logic                                     dump_strobe;
   logic                                     idle_q;
   logic                                     dumps_done;
+  logic                                     post_idle;
   logic                                     drained_q;
 
   dp_ctrl_t                                 dp_ctrl;
@@ -198,17 +201,24 @@ module mnm_loop
   assign dumps_done = !dump_strobe && !capture_busy && !queue_valid && !seq_busy &&
       !loop_trk_update.valid && !loop_post_result.valid;
 
+  // The partial records of a stop are due from the cycle held rises
+  assign post_idle = post_loop_idle && (!trk_pwr_sleep.held || post_loop_partial_done);
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       idle_q    <= 1'b0;
       drained_q <= 1'b0;
     end else begin
-      idle_q    <= dumps_done && !prop_busy && !trk_loop_prop.valid && post_loop_idle;
+      idle_q    <= dumps_done && !prop_busy && !trk_loop_prop.valid && post_idle;
       drained_q <= dumps_done;
     end
   end
 
   assign loop_pwr_idle     = idle_q;
   assign loop_post_drained = drained_q;
+
+  // Only held is needed
+  logic unused_sleep;
+  assign unused_sleep = ^{trk_pwr_sleep.stop_block, trk_pwr_sleep.done};
 
 endmodule

@@ -23,7 +23,8 @@ module mnm_loop_post
     output logic              post_loop_prop_done,
     input  sleep_trk_status_t trk_pwr_sleep,
     input  logic              loop_post_drained,
-    output logic              post_loop_idle
+    output logic              post_loop_idle,
+    output logic              post_loop_partial_done
 );
 
   localparam int unsigned ROW_ADDR_W = ROW_WORD_W + CHANNEL_W;
@@ -738,6 +739,8 @@ module mnm_loop_post
     post_host_status.loss_event      = loss_event;
   end
 
-  assign post_loop_idle = idle && out_idle && !partial_due;
+  // Held is combined with these in the loop unit, so both stay flop-driven
+  assign post_loop_idle         = idle && out_idle;
+  assign post_loop_partial_done = partial_made_q;
 
 endmodule

@@ -20,6 +20,9 @@ module mnm_loop_post_chk
     input prop_post_t    loop_post_prop,
     input logic          post_loop_prop_done,
     input logic          post_loop_idle,
+    input logic          post_loop_partial_done,
+    input logic          held,
+    input channel_mask_t filling,
     input logic          apply_partial,
     input logic          partial_due,
     input logic          loop_post_drained,
@@ -174,9 +177,10 @@ module mnm_loop_post_chk
       apply_partial |-> partial_due && loop_post_drained)
   else $error("%m: partial record without a fixed stop and a drained loop");
 
-  a_partial_idle :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) partial_due |-> !post_loop_idle)
-  else $error("%m: stage idle with partial records still to make");
+  a_partial_done :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      held && filling != '0 |-> !post_loop_partial_done)
+  else $error("%m: partial records done with a record still filling");
 
   a_partial_no_result :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
@@ -272,6 +276,9 @@ bind mnm_loop_post mnm_loop_post_chk u_loop_post_chk (
     .loop_post_prop        (loop_post_prop),
     .post_loop_prop_done   (post_loop_prop_done),
     .post_loop_idle        (post_loop_idle),
+    .post_loop_partial_done(post_loop_partial_done),
+    .held                  (trk_pwr_sleep.held),
+    .filling               (filling_q),
     .apply_partial         (apply_partial),
     .partial_due           (partial_due),
     .loop_post_drained     (loop_post_drained),

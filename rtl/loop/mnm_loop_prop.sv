@@ -39,6 +39,7 @@ module mnm_loop_prop
 
   typedef enum logic [3:0] {
     PROP_IDLE,
+    PROP_WAKE,
     PROP_READ,
     PROP_DIFF,
     PROP_AID,
@@ -136,9 +137,10 @@ module mnm_loop_prop
         PROP_IDLE: begin
           step_q <= '0;
           if (trk_loop_prop.valid) begin
-            state_q <= PROP_READ;
+            state_q <= PROP_WAKE;
           end
         end
+        PROP_WAKE: state_q <= PROP_READ;
         PROP_READ: begin
           step_q <= step_q + STEP_W'(1);
           if (step_q == STEP_W'(READS - 1)) begin
@@ -222,8 +224,9 @@ module mnm_loop_prop
   // Loop state reads
   // ---------------------------------------------------------------------------
   // The state RAM runs on the loop clock, which is requested one cycle ahead
-  // of each read. The microprogram is idle during a propagation, so the port
-  // is free; the checker asserts it.
+  // of each read. The wake cycle makes the first request from a register
+  // rather than from the request strobe. The microprogram is idle during a
+  // propagation, so the port is free; the checker asserts it.
   assign read_index = step_q[READ_INDEX_W-1:0];
 
   always_comb begin
@@ -239,8 +242,8 @@ module mnm_loop_prop
 
   assign state_read = state_q == PROP_READ && fetch_q;
   assign state_addr = {channel_q, read_word};
-  assign clock_request = (state_q == PROP_IDLE && trk_loop_prop.valid && fetch)
-      || (state_read && read_index != READ_INDEX_W'(READS - 1));
+  assign clock_request = (state_q == PROP_WAKE && fetch_q) ||
+      (state_read && read_index != READ_INDEX_W'(READS - 1));
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin

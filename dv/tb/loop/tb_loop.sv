@@ -22,29 +22,31 @@ module tb_loop;
   // ---------------------------------------------------------------------------
   // Clocks, power model and DUT
   // ---------------------------------------------------------------------------
-  logic         core_clk = 1'b0;
-  logic         core_rst_n = 1'b0;
-  logic         gate_enable = 1'b1;
-  logic         test_enable = 1'b0;
-  logic         loop_clk_en;
-  logic         loop_clk;
-  dump_t        dump             [NUM_ENGINES];
-  loop_update_t update;
-  block_mask_t  mask = '0;
-  loop_cfg_t    loop_cfg;
-  loop_result_t result;
-  loop_status_t status;
-  logic         busy;
-  record_req_t  record;
-  logic         ready = 1'b0;
-  bit           slow_host = 1'b0;
-  prop_req_t    prop_request = '0;
-  prop_rsp_t    prop_answer;
-  prop_post_t   post_prop;
-  logic         post_done = 1'b0;
-  logic         post_idle = 1'b1;
-  logic         loop_idle;
-  logic         loop_drained;
+  logic              core_clk = 1'b0;
+  logic              core_rst_n = 1'b0;
+  logic              gate_enable = 1'b1;
+  logic              test_enable = 1'b0;
+  logic              loop_clk_en;
+  logic              loop_clk;
+  dump_t             dump             [NUM_ENGINES];
+  loop_update_t      update;
+  block_mask_t       mask = '0;
+  loop_cfg_t         loop_cfg;
+  loop_result_t      result;
+  loop_status_t      status;
+  logic              busy;
+  record_req_t       record;
+  logic              ready = 1'b0;
+  bit                slow_host = 1'b0;
+  prop_req_t         prop_request = '0;
+  prop_rsp_t         prop_answer;
+  prop_post_t        post_prop;
+  logic              post_done = 1'b0;
+  logic              post_idle = 1'b1;
+  logic              partial_done = 1'b0;
+  sleep_trk_status_t sleep_status = '0;
+  logic              loop_idle;
+  logic              loop_drained;
 
   always #5 core_clk = !core_clk;
 
@@ -156,6 +158,8 @@ module tb_loop;
     .loop_post_prop        (post_prop),
     .post_loop_prop_done   (post_done),
     .post_loop_idle        (post_idle),
+    .post_loop_partial_done(partial_done),
+    .trk_pwr_sleep         (sleep_status),
     .loop_post_drained     (loop_drained),
     .loop_pwr_idle         (loop_idle)
   );
@@ -709,6 +713,31 @@ module tb_loop;
     wait_drained(cycle, "block timing");
   endtask
 
+  // Held rises at a fixed stop, and idle is low from the next cycle until
+  // the bit stage has made its partial records
+  task automatic fix_stop();
+    int waited;
+    waited = 0;
+    while (!loop_idle && waited < 20000) begin
+      @(negedge core_clk);
+      waited++;
+    end
+    sleep_status.held = 1'b1;
+    repeat (2 + $urandom_range(20)) begin
+      @(negedge core_clk);
+      if (loop_idle) begin
+        errors++;
+        $error("loop idle with the partial records of a fixed stop still due");
+      end
+    end
+    partial_done = 1'b1;
+    @(negedge core_clk);
+    if (!loop_idle) begin
+      errors++;
+      $error("loop not idle after the partial records were made");
+    end
+  endtask
+
   // Values still waiting at a sleep are taken at the first block after it,
   // however far the resume block lies past their target
   task automatic status_across_sleep();
@@ -735,9 +764,14 @@ module tb_loop;
     end
     wait_drained(cycle, "status before sleep");
     last_out = last_expected;
+    fix_stop();
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       propagate_one(random_prop(c));
     end
+    @(negedge core_clk);
+    sleep_status.held = 1'b0;
+    @(negedge core_clk);
+    partial_done = 1'b0;
     start_block(epoch_block + UPDATE_DELAY_BLOCKS + 200);
     status_snapshot(new_phase, new_code, new_cn0);
     changed = 0;

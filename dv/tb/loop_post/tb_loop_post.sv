@@ -39,6 +39,8 @@ module tb_loop_post;
   logic              job_ready;
   prop_post_t        prop;
   logic              prop_done;
+  logic              stage_idle;
+  logic              partial_done;
   logic              post_idle;
   sleep_trk_status_t held = '0;
   logic              drained = 1'b1;
@@ -68,8 +70,12 @@ module tb_loop_post;
       .post_loop_prop_done   (prop_done),
       .trk_pwr_sleep         (held),
       .loop_post_drained     (drained),
-      .post_loop_idle        (post_idle)
+      .post_loop_idle        (stage_idle),
+      .post_loop_partial_done(partial_done)
   );
+
+  // Stage part of the loop idle, as the loop unit combines it
+  assign post_idle = stage_idle && (!held.held || partial_done);
 
   // ---------------------------------------------------------------------------
   // Reference model of the specification

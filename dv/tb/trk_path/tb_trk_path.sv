@@ -59,6 +59,7 @@ module tb_trk_path;
   prop_post_t                             loop_post_prop;
   logic                                   post_loop_prop_done;
   logic                                   post_loop_idle;
+  logic                                   post_loop_partial_done;
   logic                                   loop_post_drained;
   sleep_trk_status_t                      trk_pwr_sleep;
   logic                                   loop_pwr_idle;
@@ -156,6 +157,8 @@ module tb_trk_path;
     .loop_post_prop        (loop_post_prop),
     .post_loop_prop_done   (post_loop_prop_done),
     .post_loop_idle        (post_loop_idle),
+    .post_loop_partial_done(post_loop_partial_done),
+    .trk_pwr_sleep         (trk_pwr_sleep),
     .loop_post_drained     (loop_post_drained),
     .loop_pwr_idle         (loop_pwr_idle)
   );
@@ -178,7 +181,8 @@ module tb_trk_path;
     .post_loop_prop_done   (post_loop_prop_done),
     .trk_pwr_sleep         (trk_pwr_sleep),
     .loop_post_drained     (loop_post_drained),
-    .post_loop_idle        (post_loop_idle)
+    .post_loop_idle        (post_loop_idle),
+    .post_loop_partial_done(post_loop_partial_done)
   );
 
   // ---------------------------------------------------------------------------
