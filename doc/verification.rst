@@ -377,9 +377,10 @@ tolerance is named:
 * every loop update, lock flag and C/N0 value of ``mnm_loop`` against an
   independent implementation of the loop equations in the bench, with the
   reset coefficients and with random ones, bit-period intervals of GPS and
-  SBAS channels with bit sync lost and found, and the loop status and
-  update deadline with 24 epochs in one block (``tb_loop``), and the status
-  of channels left out of a propagation, taken at the first block after a
+  SBAS channels with bit sync lost and found, the loop status and update
+  deadline with 24 epochs in one block and the idle level at a fixed stop
+  before and after the partial records (``tb_loop``), and the status of
+  channels left out of a propagation, taken at the first block after a
   sleep 200 blocks past its target (``tb_loop_sleep_gap``);
 * registers, every refusal, ring wrap, full and error handling, AXI
   stalls, interrupt coalescing and each reset alone in mid-traffic
