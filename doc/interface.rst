@@ -2021,12 +2021,14 @@ aborted as by ACQ_ABORT with FLUSH, reacquisition jobs are refused as if
 the queue were full, and JOB_PUSH and a capture through SNAP_CTRL are
 refused with ``pslverr``.
 
-While ``pwr_host_drain`` is high the host takes no new record from any
-source. A record offered then is held back by ready low and is taken after
-wake, so nothing is lost. ``host_pwr_drained`` is high while no burst
-awaits its response and the record FIFO of every running ring is empty. A
-ring that is not running (CTRL.EN = 0 or stopped by an error) keeps its
-records in its FIFO through the sleep, so it does not hold up entry.
+From the second cycle of ``pwr_host_drain`` until it falls the host
+takes no new record from any source. A record offered then is held back
+by ready low and is taken after wake, so nothing is lost. A record taken
+in the first cycle is written to memory before ``host_pwr_drained``
+rises. ``host_pwr_drained`` is high while no burst awaits its response
+and the record FIFO of every running ring is empty. A ring that is not
+running (CTRL.EN = 0 or stopped by an error) keeps its records in its
+FIFO through the sleep, so it does not hold up entry.
 
 When the sequence starts, the core raises an arm level to the AON
 domain, which clears the AON reset flag of Section 9.5.6 while it sees

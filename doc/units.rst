@@ -91,7 +91,9 @@ Signal                           Rule
                                  clock and until it no longer does
 ``pwr_eng_clk_en[e]``            clock enable of engine e, registered
 ``loop_pwr_busy``                loop datapath needs its clock next cycle
-``acqctl_pwr_acq_want``          ACQ domain needed
+``acqctl_pwr_acq_want``          ACQ domain needed, driven from flops; it
+                                 stays high for the cycle after the
+                                 correlator becomes idle
 ``pwr_acq_ready``                ACQ domain powered, out of reset and open
 ``snap_pwr_want``,               SNAP domain needed, powered and open
 ``pwr_snap_ready``
@@ -111,8 +113,10 @@ Signal                           Rule
                                  or start in the same cycle, and the
                                  status shows neither capturing nor a
                                  valid snapshot in the next cycle
-``acqctl_snap_replay``,          valid/ready, one request per pass
-``snap_acqctl_replay_ready``
+``acqctl_snap_replay``,          valid/ready, one request per pass; ready
+``snap_acqctl_replay_ready``     is driven from flops and is ignored in a
+                                 flush cycle, where the request offered
+                                 is dropped
 ``acqctl_snap_flush``            strobe, drop queued replays and prefetch
 ``acqctl_snap_hold``             snapshot still needed by a job
 ``snap_acqcorr_sample``,         valid/ready, one sample per cycle; the
@@ -146,8 +150,11 @@ Signal                           Rule
 ``acqctl_pwr_idle``              records are unblocked; idle is high while
                                  no job is queued or running, no capture
                                  is in progress and no ACQ record waits
-                                 for the host; the stop aborts a capture
-                                 that has not stored its first sample
+                                 for the host; it is driven from flops,
+                                 so it may rise a cycle late but never
+                                 early;
+                                 the stop aborts a capture that has not
+                                 stored its first sample
 ``pwr_trk_sleep``                ``hold`` level from entry step 2 until
                                  tracking resumes; ``start`` strobe in wake
                                  step 3 with ``resume_block``
@@ -208,11 +215,15 @@ bit and lock stage               makes its partial BITS records, once
                                  ring is empty and no AXI write awaits its
                                  response (a stopped ring keeps its
                                  records through the sleep)
-``*_host_record``,               valid/ready; the host takes a record from
-``host_*_record_ready``          every source within 48 cycles, and drops
-                                 it itself when its ring cannot take it;
-                                 word w of a record is bits 32w+31 to 32w
-                                 of ``record``
+``*_host_record``,               valid/ready; ready is registered and is
+``host_*_record_ready``          given only to a source whose valid was
+                                 high in the cycle before; the host takes
+                                 a record from every source within 48
+                                 cycles, takes none from the second cycle
+                                 of ``pwr_host_drain`` on, and drops a
+                                 record itself when its ring cannot take
+                                 it; word w of a record is bits 32w+31 to
+                                 32w of ``record``
 ================================ ===========================================
 
 3 Isolation

@@ -155,6 +155,10 @@ module mnm_acqctl
   logic                              unused_record_ready;
   logic                              unused_snap_written;
 
+  // Power
+  logic                              acqcorr_busy_q;
+  logic                              snap_capturing_q;
+
   // ---------------------------------------------------------------------------
   // Host requests
   // ---------------------------------------------------------------------------
@@ -545,9 +549,24 @@ module mnm_acqctl
     acqctl_snap_hold = taken_current || queue_uses_current || queue_flushing || pass_live != '0 || pass_pending;
   end
 
+  // The correlator and snapshot states are taken a cycle late, so that want
+  // and idle come from flops. The correlator leaves idle only by taking a
+  // pass, which is live from the next cycle, and a capture is counted in
+  // capture_sent until the snapshot reports it, so neither term is late
+  // where it starts.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      acqcorr_busy_q   <= 1'b0;
+      snap_capturing_q <= 1'b0;
+    end else begin
+      acqcorr_busy_q   <= !acqcorr_acqctl_idle;
+      snap_capturing_q <= snap_acqctl_status.capturing;
+    end
+  end
+
   assign acqctl_pwr_acq_want = run_valid_q || next_valid_q || host_valid || reacq_valid || pass_live != '0
       || pass_pending
-      || !acqcorr_acqctl_idle;
+      || acqcorr_busy_q;
 
   // ---------------------------------------------------------------------------
   // Sleep entry
@@ -557,10 +576,11 @@ module mnm_acqctl
   assign stop_abort = pwr_acq_stop && run_valid_q;
   assign stop_flush = pwr_acq_stop && jobs_waiting != '0 && !queue_blocked;
   assign acqctl_pwr_idle = !acqctl_pwr_acq_want && record_level == '0 && !queue_blocked
-      && !abort_pending_q && !capture_sent && !host_capture_q && !snap_acqctl_status.capturing;
+      && !abort_pending_q && !capture_sent && !host_capture_q && !snap_capturing_q;
 
-  assign acq_host_capture_refuse = host_valid || reacq_valid || run_valid_q || next_valid_q || host_acq_push
-      || reacq_push
+  // A push strobe never meets a SNAP_CTRL access, which comes two cycles
+  // after the push access at the earliest
+  assign acq_host_capture_refuse = host_valid || reacq_valid || run_valid_q || next_valid_q || reacq_push
       || host_capture_q
       || capture_sent || snap_acqctl_status.capturing;
 

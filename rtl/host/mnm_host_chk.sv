@@ -457,7 +457,7 @@ module mnm_host_chk
   // Sleep drain
   // ---------------------------------------------------------------------------
   a_no_record_while_blocked :
-  assert property (@(posedge clk) disable iff (!rst_n) pwr_host_drain |-> source_ready == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_host_drain && $past(pwr_host_drain) |-> source_ready == '0)
   else $error("%m: record taken while records are blocked");
 
   a_drained_no_response_due :

@@ -37,6 +37,9 @@ module mnm_host_rec_arb
   logic    [   SOURCE_W-1:0]      priority_q;
   logic    [   SOURCE_W-1:0]      grant;
   logic                           grant_valid;
+  logic    [NUM_SOURCES-1:0]      offer_q;
+  logic    [   SOURCE_W-1:0]      offer_source_q;
+  logic                           stage_free_next;
   logic                           take;
 
   logic                           stage_valid_q;
@@ -73,22 +76,33 @@ module mnm_host_rec_arb
     end
   end
 
-  // The stage takes a new record in the last cycle of the one it holds. While
-  // blocked for sleep it finishes the record it holds and takes no other, so
-  // the sources hold theirs.
-  assign take = grant_valid && !block && (!stage_valid_q || stage_done);
-  assign busy = stage_valid_q;
+  // Ready is an offer registered in the cycle before the stage frees, so it
+  // never depends on a valid of its own cycle. A record dropped at word 0
+  // leaves one idle cycle. An offer still open as the sleep block rises is
+  // honoured and counted in busy.
+  assign stage_free_next = !stage_valid_q || stage_done || (stage_write && stage_word_q == LAST_WORD - 1'b1);
+  assign take = (offer_q & source_valid) != '0;
+  assign busy = stage_valid_q || offer_q != '0;
+  assign source_ready = offer_q;
 
-  always_comb begin
-    source_ready = '0;
-    source_ready[grant] = take;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_q        <= '0;
+      offer_source_q <= '0;
+    end else begin
+      offer_q <= '0;
+      if (grant_valid && !block && !take && stage_free_next) begin
+        offer_q[grant] <= 1'b1;
+        offer_source_q <= grant;
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       priority_q <= '0;
     end else if (take) begin
-      priority_q <= grant == SOURCE_W'(NUM_SOURCES - 1) ? '0 : grant + 1'b1;
+      priority_q <= offer_source_q == SOURCE_W'(NUM_SOURCES - 1) ? '0 : offer_source_q + 1'b1;
     end
   end
 
@@ -97,7 +111,7 @@ module mnm_host_rec_arb
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (take) begin
-      stage_record_q <= source_record[grant].record;
+      stage_record_q <= source_record[offer_source_q].record;
     end
   end
 
@@ -109,7 +123,7 @@ module mnm_host_rec_arb
     end else begin
       if (take) begin
         stage_valid_q <= 1'b1;
-        stage_ring_q  <= source_record[grant].ring;
+        stage_ring_q  <= source_record[offer_source_q].ring;
       end else if (stage_done) begin
         stage_valid_q <= 1'b0;
       end

@@ -90,8 +90,8 @@ module mnm_snap_chk
   else $error("%m: replay request outside the snapshot");
 
   a_request_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) acqctl_snap_flush |-> !snap_acqctl_replay_ready)
-  else $error("%m: replay request taken in a flush cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) acqctl_snap_flush |=> !snap_acqctl_replay_ready)
+  else $error("%m: replay ready in the cycle after a flush");
 
   a_sample_held :
   assert property (@(posedge clk) disable iff (!rst_n)

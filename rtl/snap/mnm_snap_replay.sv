@@ -82,7 +82,9 @@ module mnm_snap_replay
   // ---------------------------------------------------------------------------
   // Request queue
   // ---------------------------------------------------------------------------
-  assign snap_acqctl_replay_ready = request_ready && !discard;
+  // Ready comes from flops only. A request offered with the flush is dropped
+  // whatever ready shows, as the source withdraws it after the flush.
+  assign snap_acqctl_replay_ready = request_ready && !flushing_q;
   assign request_push = acqctl_snap_replay.valid && !discard;
 
   mnm_sync_fifo #(
