@@ -1153,8 +1153,10 @@ run of the whole block had only reached the end of clock-tree synthesis
 after three hours). Every unit runs from ``syn/config.mk`` with the unit
 as ``TOP`` and from ``syn/constraint.sdc``. A unit fails on a missing or
 unreadable report, an unrouted net, a router DRC violation, a pin over
-its capacitance limit, or negative setup or hold slack at the slow
-(1.08 V, 125 C) or fast (1.32 V, -40 C) corner (``syn/pnr_check.sh``).
+its capacitance limit, or a negative or missing figure of setup, hold,
+recovery, removal, input setup and hold or output setup and hold slack at
+the slow (1.08 V, 125 C) or fast (1.32 V, -40 C) corner
+(``syn/pnr_check.sh``).
 
 The floorplan repair times data pins only, because the reset nets are
 buffered at placement, and every loaded SRAM output gets a buffer after
@@ -1171,14 +1173,24 @@ channel between two banks whose pin edges face each other.
 A port of a unit meets a flop of a neighbouring unit on the same clock
 tree, so the SDC takes every port delay from a virtual copy of the port's
 clock that carries an insertion delay of 0.30 ns, the tree latency of the
-smaller units at the fast corner. Maximum delays are 30 % of the period.
-Minimum delays are a neighbour's clock-to-Q at the fast corner (0.10 ns)
-on inputs and its hold time, which the library gives as negative and is
-taken as zero, on outputs. The earlier rule took minimum delays from the
-ideal edge. It put 337 hold buffers into ``mnm_codegen`` at its outputs,
-and the present rule 252, on input paths that reach a flop with no logic,
-which come from the 0.2 ns hold margin of the repair rather than from the
-port delays.
+smaller units at the fast corner. The two units share each period at the
+port. The driving unit must settle an output by half the period after the
+virtual edge, and the receiving unit has the other half. An input is taken
+to change no earlier than 0.10 ns after that edge, a neighbour's
+clock-to-Q at the fast corner, and an output must not change earlier
+either. A path from an input of a unit to one of its outputs therefore has
+no budget. The reset ports of a unit are timed inputs of their domain, so
+recovery and removal are checked behind them. The exceptions are the false
+paths from the block's own reset pins, ``timemark`` and the power and clock
+acknowledges, ``scan_en`` and ``cg_test_en`` held at 0, and two cycles from
+the APB request inputs to ``prdata`` and ``pslverr``.
+
+The hold buffer counts of Section 8 were measured under an earlier rule,
+with maximum delays of 30 % of the period and a minimum output delay of
+zero. Under it the hold repair put 252 hold buffers into ``mnm_codegen``,
+against 337 when minimum delays were taken from the ideal edge. They sit on
+input paths that reach a flop with no logic and come from the 0.2 ns hold
+margin of the repair rather than from the port delays.
 
 8.2 Flow Settings and Run History
 ---------------------------------
@@ -1228,9 +1240,9 @@ pass, 9 after its third and none after its fourth) and fill and reports
 settings differ only in threads and load. Against the 7,552 s run they
 also differ in the router passes that the wider core margin removed.
 ``mnm_pwr`` then took 1,198 s in the same way, 841 s of it in detailed
-routing and 137 s in global routing. On this tree the hold repair
-inserted 269 buffers in ``mnm_codegen`` and 362 in ``mnm_pwr``, against
-528 in ``mnm_pwr`` under the earlier rule for minimum port delays. A
+routing and 137 s in global routing. The hold repair inserted 269
+buffers in ``mnm_codegen`` and 362 in ``mnm_pwr``, against 528 in
+``mnm_pwr`` with minimum delays from the ideal edge. A
 layout run beside other work takes several times as long as on an idle
 machine.
 

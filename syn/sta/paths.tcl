@@ -67,12 +67,12 @@ proc count_units {} {
 }
 
 # -----------------------------------------------------------------------------
-# Setup summaries
+# Path classes
 # -----------------------------------------------------------------------------
 # Paths are sorted into classes by path groups, which one timing search
 # fills. A query with the register pins as -from and -to lists instead
 # searches again for every class and takes far longer on the full block.
-# Recovery and clock gating checks keep groups of their own.
+# Recovery, removal and clock gating checks keep groups of their own.
 set path_classes {
   reg_to_reg  "register to register"
   in_to_reg   "input to register"
@@ -95,16 +95,20 @@ proc define_classes {} {
   group_path -name in_to_out -from [all_inputs] -to [all_outputs]
 }
 
-proc report_classes {summary} {
+proc report_classes {summary corner} {
   global path_classes
-  puts $summary "worst setup slack per path class: slack (ns), depth, clock, start -> end"
-  set groups $path_classes
-  foreach clock [all_clocks] {
-    lappend groups [get_name $clock] "other [get_name $clock]"
+  puts $summary "worst slack per path class at the $corner corner: slack (ns), depth, clock, start -> end"
+  set groups {}
+  foreach {group title} $path_classes {
+    lappend groups $group $title max
   }
-  lappend groups asynchronous "recovery" {gated clock} "clock gating"
-  foreach {group title} $groups {
-    set paths [find_timing_paths -path_delay max -group_path_count 1 -path_group [list $group]]
+  foreach clock [all_clocks] {
+    lappend groups [get_name $clock] "other [get_name $clock]" max
+  }
+  lappend groups asynchronous recovery max asynchronous removal min {gated clock} "clock gating" max
+  foreach {group title delay} $groups {
+    set paths [find_timing_paths -corner $corner -path_delay $delay -group_path_count 1 \
+      -path_group [list $group]]
     if {[llength $paths] == 0} {
       puts $summary [format "  %-20s  no path" $title]
     } else {
@@ -114,12 +118,108 @@ proc report_classes {summary} {
   puts $summary ""
 }
 
-proc report_endpoints {summary count} {
-  puts $summary "$count worst setup endpoints: slack (ns), depth, clock, start -> end"
-  set paths [find_timing_paths -path_delay max -group_path_count $count -endpoint_path_count 1 \
-    -sort_by_slack]
+proc report_endpoints {summary corner count} {
+  puts $summary "$count worst setup endpoints at the $corner corner: slack (ns), depth, clock, start -> end"
+  set paths [find_timing_paths -corner $corner -path_delay max -group_path_count $count \
+    -endpoint_path_count 1 -sort_by_slack]
   foreach path [lrange $paths 0 [expr {$count - 1}]] {
     puts $summary "  [path_line $path]"
   }
   puts $summary ""
+}
+
+# -----------------------------------------------------------------------------
+# Pass and fail figures
+# -----------------------------------------------------------------------------
+# Worst slack of one check at one corner, or none where no path is timed
+proc worst_path_slack {corner delay args} {
+  set paths [find_timing_paths -corner $corner -path_delay $delay -group_path_count 1 \
+    -endpoint_path_count 1 -sort_by_slack {*}$args]
+  if {[llength $paths] == 0} {
+    return none
+  }
+  return [format %.3f [get_property [lindex $paths 0] slack]]
+}
+
+# Hold and removal are written but never fail, because before layout the
+# clocks are ideal and the tree that sets both is missing. A missing figure
+# fails, except that a unit is meant to have no input to output path.
+set figure_checks {
+  setup       max  {}                          fail
+  hold        min  {}                          report
+  recovery    max  {-path_group asynchronous}  fail
+  removal     min  {-path_group asynchronous}  report
+  in_to_reg   max  {-path_group in_to_reg}     fail
+  reg_to_out  max  {-path_group reg_to_out}    fail
+  in_to_out   max  {-path_group in_to_out}     fail_or_none
+}
+
+# One line per corner and check, then the failures and their count. The
+# shell scripts pass a run only when the count line reads zero.
+proc write_figures {file_name corners} {
+  global figure_checks
+  set figures [open $file_name w]
+  set failures {}
+  foreach corner $corners {
+    foreach {check delay options rule} $figure_checks {
+      set slack [worst_path_slack $corner $delay {*}$options]
+      puts $figures [format "%-24s %8s" ${corner}_${check}_slack $slack]
+      if {$slack eq "none"} {
+        if {$rule ne "fail_or_none"} {
+          lappend failures "$corner $check slack missing, no path timed"
+        }
+      } elseif {$slack < 0 && $rule ne "report"} {
+        lappend failures "$corner $check slack $slack ns"
+      }
+    }
+  }
+  foreach failure $failures {
+    puts $figures "FAIL $failure"
+  }
+  puts $figures "figure_failures [llength $failures]"
+  close $figures
+  return [llength $failures]
+}
+
+# -----------------------------------------------------------------------------
+# Feedthroughs
+# -----------------------------------------------------------------------------
+proc port_bus {name} {
+  regsub {\[[0-9]+\]$} $name {} bus
+  return $bus
+}
+
+# Every input port in the combinational fanin of an output port, per bus pair,
+# with the worst setup slack of the pair at the given corner. A pair that no
+# timing path covers (a false path) is given as untimed. An output driven by
+# a constant is its own startpoint and is left out.
+proc write_feedthroughs {file_name corner} {
+  set pairs [dict create]
+  foreach output [all_outputs] {
+    foreach start [get_fanin -to $output -flat -startpoints_only] {
+      if {![get_property $start is_port] || [get_property $start direction] ne "input"} {
+        continue
+      }
+      set key [list [port_bus [get_full_name $start]] [port_bus [get_full_name $output]]]
+      dict lappend pairs $key [list $start $output]
+    }
+  }
+
+  set handle [open $file_name w]
+  puts $handle "input -> output: bit pairs, worst setup slack (ns) at the $corner corner"
+  foreach key [lsort [dict keys $pairs]] {
+    set bits [dict get $pairs $key]
+    set paths [find_timing_paths -corner $corner -path_delay max -group_path_count 1 \
+      -sort_by_slack -from [lmap bit $bits {lindex $bit 0}] -to [lmap bit $bits {lindex $bit 1}]]
+    set slack untimed
+    if {[llength $paths] != 0} {
+      set slack [format %.3f [get_property [lindex $paths 0] slack]]
+    }
+    puts $handle [format "  %-32s -> %-32s %5d  %s" {*}$key [llength $bits] $slack]
+  }
+  if {[dict size $pairs] == 0} {
+    puts $handle "  none"
+  }
+  close $handle
+  return [dict size $pairs]
 }

@@ -41,6 +41,7 @@ case $unit in
 esac
 
 mkdir -p "$out"
+rm -f "$out/$unit".*.txt
 if [[ $unit == mnm_top ]]; then
   printf -- '-F %s\n' "$root/rtl/$list" > "$out/files.f"
 else
@@ -66,11 +67,18 @@ yosys -q -l "$out/yosys.log" -c "$root/syn/sta/unit_syn.tcl" > /dev/null \
 openroad -no_init -threads "${STA_THREADS:-2}" -exit "$root/syn/sta/unit_sta.tcl" \
   > "$out/sta.log" 2>&1 || { tail -20 "$out/sta.log"; exit 1; }
 
-cat "$out/$unit.sta.txt"
+for report in sta figures feedthrough; do
+  if [[ ! -s $out/$unit.$report.txt ]]; then
+    echo "run.sh: $unit: no $report report in $out" >&2
+    exit 1
+  fi
+done
+cat "$out/$unit.sta.txt" "$out/$unit.figures.txt"
+echo
+cat "$out/$unit.feedthrough.txt"
 
-# Negative setup slack fails the run
-worst=$(sed -n 's/^worst slack max //p' "$out/sta.log")
-if [[ -z $worst ]] || awk -v slack="$worst" 'BEGIN { exit !(slack < 0) }'; then
-  echo "run.sh: $unit worst setup slack ${worst:-unknown} ns" >&2
+# Negative setup or recovery slack, or a missing figure, fails the run
+if ! grep -qx 'figure_failures 0' "$out/$unit.figures.txt"; then
+  echo "run.sh: $unit fails its timing figures" >&2
   exit 2
 fi

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# synth_sta.sh : time the make synth netlist at the slow corner
+# synth_sta.sh : time the make synth netlist and check its crossings
 # =============================================================================
 
 set -euo pipefail
@@ -32,16 +32,25 @@ export RESULTS=$results OUT_DIR=$out SDC_FILE=$root/syn/constraint.sdc TOP=${TOP
 openroad -no_init -threads "${STA_THREADS:-2}" -exit "$root/syn/sta/synth_sta.tcl" \
   > "$out/sta.log" 2>&1 || { tail -20 "$out/sta.log"; exit 1; }
 
-if [[ ! -s $out/$TOP.sta.txt ]]; then
-  echo "synth_sta.sh: no report in $out" >&2
-  exit 1
-fi
-cat "$out/$TOP.sta.txt"
+for report in sta figures crossings; do
+  if [[ ! -s $out/$TOP.$report.txt ]]; then
+    echo "synth_sta.sh: no $report report in $out" >&2
+    exit 1
+  fi
+done
+cat "$out/$TOP.sta.txt" "$out/$TOP.figures.txt"
+echo
+grep -v '^PASS' "$out/$TOP.crossings.txt"
 
-# Negative setup slack after repair fails the run
-worst=$(sed -n 's/^worst slack max //p' "$out/sta.log")
-if [[ -z $worst ]] || ! awk -v slack="$worst" 'BEGIN { exit !(slack ~ /^-?[0-9.]+$/) }' \
-   || awk -v slack="$worst" 'BEGIN { exit !(slack < 0) }'; then
-  echo "synth_sta.sh: worst setup slack ${worst:-unknown} ns" >&2
-  exit 2
+# Negative setup or recovery slack at either corner, a missing figure and a
+# crossing through logic each fail the run
+status=0
+if ! grep -qx 'figure_failures 0' "$out/$TOP.figures.txt"; then
+  echo "synth_sta.sh: $TOP fails its timing figures" >&2
+  status=2
 fi
+if ! grep -qx 'crossing_failures 0' "$out/$TOP.crossings.txt"; then
+  echo "synth_sta.sh: $TOP fails its crossing check, see $out/$TOP.crossings.txt" >&2
+  status=2
+fi
+exit $status

@@ -1,5 +1,5 @@
 # =============================================================================
-# unit_sta.tcl : pre-placement buffering and setup report of one unit
+# unit_sta.tcl : pre-placement buffering and timing report of one unit
 # =============================================================================
 
 foreach name {TOP OUT_DIR PDK_ROOT SDC_FILE} {
@@ -23,9 +23,10 @@ read_lef $libs/sg13g2_stdcell/lef/sg13g2_stdcell.lef
 foreach lef [glob $libs/sg13g2_sram/lef/*.lef] {
   read_lef $lef
 }
-read_liberty $libs/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+define_corners slow
+read_liberty -corner slow $libs/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 foreach lib [glob $libs/sg13g2_sram/lib/*_slow_1p08V_125C.lib] {
-  read_liberty $lib
+  read_liberty -corner slow $lib
 }
 read_verilog $out_dir/$top.v
 link_design $top
@@ -65,9 +66,11 @@ puts $summary [format "slack            %.3f synthesized, %.3f after repair" \
   $raw_slack [worst_slack -max]]
 puts $summary ""
 
-report_classes $summary
-report_endpoints $summary 10
+report_classes $summary slow
+report_endpoints $summary slow 10
 close $summary
+set failures [write_figures $out_dir/$top.figures.txt slow]
+set feedthroughs [write_feedthroughs $out_dir/$top.feedthrough.txt slow]
 
 # -----------------------------------------------------------------------------
 # Full reports
@@ -76,4 +79,5 @@ report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 3 > $out_dir/$top.paths.txt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/$top.drv.txt
 check_setup -verbose > $out_dir/$top.check.txt
-puts "worst slack max [format %.3f [worst_slack -max]]"
+puts "feedthrough pairs $feedthroughs"
+puts "figure failures $failures"
