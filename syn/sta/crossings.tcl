@@ -134,7 +134,7 @@ proc reset_stage_verdict {cell} {
 }
 
 proc crossing_row {handle verdict kind clock endpoint note} {
-  puts $handle [format "%-4s  %-6s  %-10s  %-56s  %s" $verdict $kind $clock $endpoint $note]
+  puts $handle [format "%-4s  %-7s  %-10s  %-56s  %s" $verdict $kind $clock $endpoint $note]
 }
 
 # Every crossing with its verdict goes to the report, which ends in the
