@@ -121,7 +121,7 @@ module mnm_host_regs
   assign wr_accept   = access && pwrite && reg_mapped && !reg_read_only && !reg_refused;
   assign rd_accept   = access && !pwrite && reg_mapped;
   assign pslverr     = access && (!reg_mapped || (pwrite && (reg_read_only || reg_refused)));
-  assign prdata      = rd_accept ? read_value : '0;
+  assign prdata      = psel && !pwrite && reg_mapped ? read_value : '0;
 
   // ---------------------------------------------------------------------------
   // Read-back
