@@ -1328,6 +1328,41 @@ before the loads of such a buffer (RSZ-3006), so that change was
 withdrawn. Buffering the SRAM outputs after global placement has not
 been tried.
 
+On the present rule for port delays and reset ports (Section 8.1) the
+units were laid out again with ``PNR_CORES=2``, four at a time beside
+the simulation and synthesis runs of the same trees at a load average of
+10 to 28 on 8 cores. ``mnm_codegen`` (tree ``1b4b1e8``) and ``mnm_fe``
+(tree ``f48bdb8``, with the enable pin from a flop) passed with the
+figures below, from ``syn/pnr_check.sh``. Neither unit changed after
+those trees.
+
+=========================== ================== ==================
+Figure (ns)                 ``mnm_codegen``    ``mnm_fe``
+=========================== ================== ==================
+Setup slow / fast           1.424 / 4.184      0.672 / 3.948
+Hold slow / fast            0.473 / 0.193      0.466 / 0.192
+Recovery slow / fast        5.499 / 5.871      4.103 / 5.349
+Removal slow / fast         0.661 / 0.318      0.664 / 0.281
+Input setup slow / fast     5.499 / 5.871      4.103 / 5.349
+Output setup slow / fast    1.424 / 4.184      4.982 / 5.635
+Input hold slow / fast      0.661 / 0.318      0.664 / 0.281
+Output hold slow / fast     0.713 / 0.247      0.748 / 0.271
+Cells, flops                3,033, 197         5,725, 810
+Area, utilization           40,176 um2, 47.3 % 92,946 um2, 39.6 %
+Run time                    5,064 s            5,466 s
+=========================== ================== ==================
+
+``mnm_tbase`` (tree ``1b4b1e8``, with the floorplan of Section 8.2) went
+through global routing with no overflow for the first time (12.9 % of the
+routing resources used), with a worst setup slack of -0.00 ns at the slow
+corner after the repair of that stage, on an input path from
+``host_tbase_cfg`` to the PPS remainder. It was stopped in the first pass
+of detailed routing after about 70 minutes, so it has no result.
+``mnm_loop_post`` (tree ``c11ae04``) reached global routing with +0.05 ns
+after clock-tree synthesis and was stopped there, and ``mnm_pwr`` (tree
+``f48bdb8``) is given in the README layout table as it stood at
+submission. The other units were not run on these trees.
+
 8.4 Reduced Correlator
 ----------------------
 

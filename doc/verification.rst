@@ -1038,7 +1038,7 @@ which each runs.
      - every record reaches its FIFO as its source gave it, with SEQ, and
        leaves on W once, in order and unchanged
      - arbiter, two 2-slot FIFOs and the AXI master, 2 of 5 sources
-     - BMC, depth 23
+     - BMC, depth 24
    * - ``loop_capture_prove``
      - no dump is lost, and dumps are queued once, in arrival order, within
        24 cycles, after their slot is written
@@ -1145,7 +1145,7 @@ Cover runs show that the depths of the host record proofs reach four
 bursts outstanding, a WPTR wrap, a FULL_DROP, a burst after an error and a
 resume, and the second record of a ring on W.
 
-The host record proofs are bounded (depths 10 to 23), with a reduced
+The host record proofs are bounded (depths 10 to 24), with a reduced
 environment (2 of 5 sources, rings of up to 4 records, 2-slot FIFOs, a
 slave that may answer before the last W beat in the WPTR proof, RPTR
 moving only forward), because PDR did not close them in 15 minutes.

@@ -11,11 +11,11 @@ axi: depth 15
 wptr: mode bmc
 wptr: depth 10
 data: mode bmc
-data: depth 23
+data: depth 24
 cover: mode cover
 cover: depth 12
 cover_data: mode cover
-cover_data: depth 23
+cover_data: depth 24
 
 [engines]
 axi: abc bmc3

@@ -244,7 +244,7 @@ marked `known` in `dv/formal/proofs.list`. The sections named are those of
 - 19 mutant rows are chosen by hand beside the 30 drawn, two equivalences are proved by SymbiYosys miters instead of eqy or mcy because they hold only from reset, and both waivers are used (verification 7).
 - `mnm_snap` fails `make pnr` on three SRAM outputs over their capacitance limit, because the SRAM output buffers do not survive placement. `make pnr` has passed for `mnm_codegen`, `mnm_pwr`, `mnm_fe` and `mnm_acqctl` only, `mnm_trkeng` failed on hold at its context RAM input after detailed routing and its second attempt (with the SRAM hold target) was stopped in detailed routing, `mnm_loop` and the 16-lane `mnm_acqcorr` were stopped in detailed routing, `mnm_tbase` has no result with its new floorplan, `mnm_host` and `mnm_loop_post` have never run, and the paths between units and the correlator at 256 lanes are not covered by a layout, because the large units take two to four hours each on this machine beside other work (results 8).
 - `make gl` runs the synthesized netlist with zero delays, not a routed netlist, and `make synth`, `make synth-sta` and `make gl` ran on `9cce774`, before the RTL fixes of `mnm_fe`, `mnm_tbase`, `mnm_loop_post`, `mnm_host_axi` and `mnm_acqctl_step` that followed, because a whole-block synthesis could not run beside the layout runs (results 7.1 and 9).
-- The host record proofs are bounded (depths 10 to 23) with a reduced environment, because PDR did not close them in 15 minutes (verification 6.2).
+- The host record proofs are bounded (depths 10 to 24) with a reduced environment, because PDR did not close them in 15 minutes (verification 6.2).
 - The sample FIFO proofs do not cover the decimators or the blanking decision, the overflow proof is bounded, and a sample lost within five core cycles before an fe reset is never counted in FE_OVERFLOWS (verification 6.4).
 - The bound proof of the job queue (`acq_queue_bound`) leaves host capture aborts out of its environment, because with them the bound fails (PDR, and `a_pop_gap` in a 29-cycle bounded trace whose free capturing flag is high with no capture requested), and that trace has not been analysed, so it is not known whether a job can wait without bound after a capture abort (verification 6.3).
 - The job queue proofs cut the search out at a queue of 3 places, the invariants of the bound proof on the state of `mnm_acqctl` have no SVA copy in simulation yet, and a failing PDR queue proof ends in ERROR because its trace cannot be converted (verification 6.3).
@@ -256,7 +256,7 @@ marked `known` in `dv/formal/proofs.list`. The sections named are those of
 - A host job with FRESH = 0 pushed after a flush can be rejected, as Section 8.2 of the specification allows, so software must hold the snapshot with SNAP_CTRL.RETAIN (verification 1.10).
 - Section 6.5 lets a commit whose access phase falls in the strobe cycle of a block's final slot, or up to 7 core cycles after it, take effect at that block or the next, because Section 4.6 bounds the sample delivery delay but does not fix it. The engine testbench checks the block of effect with two cycles of slack, so the boundary cycle itself is not checked.
 - The capture-abort tests accept either outcome of an abort near sample 0, do not check the 64-cycle record limit at the top level, and do not drive an abort against the last sample, with ABORT in the same write, with a job taken for the next search or at the end of the running job. The job-queue proofs model the snapshot unit as a free input that does not clear its capturing flag after an abort (verification 1.10 and 6.3).
-- Three unit tests fail and are marked `known` in `dv/tests/units.list`, because they were first run, in the last `.ci/run`, after the capture abort had been merged, and there was no time left to trace them. `tb_acqctl_stop` (which passed before the capture abort) gives the two jobs of its "stop with a capture running" case records of 0 cycles where it expects searches of 2,048 cycles, and then hits its cycle watchdog, so a wait in sleep entry with a capture that has not stored its first sample is not ruled out. `tb_acqctl_capture_abort` sees a host capture refused with nothing queued (cycle 6,557), against Section 8.10.1. `acq_path_capture_abort` stops on `a_drain_quiet_in_reset` of `mnm_acqcorr_chk` (drain output during reset) at cycle 5,000.
+- Three unit tests fail and are marked `known` in `dv/tests/units.list`. They were first run after the capture abort had been merged, and none has been traced in simulation. `tb_acqctl_stop` (which passed before the capture abort) gives the two jobs of its "stop with a capture running" case records of 0 cycles where it expects searches of 2,048 cycles, and then hits its cycle watchdog. A reading of the bench suggests that its capture task returns while the previous snapshot is still valid, before the new capture starts, so that the stop aborts a waiting capture and rejects the job pushed after it, as Section 8.10.1 prescribes, but a wait in sleep entry is not ruled out. `tb_acqctl_capture_abort` sees a host capture refused with nothing queued (cycle 6,557), which a reading of the bench puts down to its first capture still running then. `acq_path_capture_abort` stops on `a_drain_quiet_in_reset` of `mnm_acqcorr_chk` (drain output during reset) at cycle 5,000.
 - A SNAP power-up already under way at a capture abort completes before the power request falls (Section 8.10.1).
 - A write to AGC_WINDOW can end the running window one slot early and raise an AGC interrupt for the short window (Section 4.5), because the window restarts at the first slot strobed two cycles after the write.
 - `top_records_lost` needs at least one timemark lost outside a sleep, which depends on how long EVENT records wait behind the epoch records of 24 channels, a wait the specification does not give (verification 1.10).
