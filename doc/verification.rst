@@ -672,6 +672,83 @@ cycle, so each point may drop or stop the capture. The outcome must change
 once across the points, from dropped to stopped, and the test prints the
 first point that stops it.
 
+1.13 Requests at the job queue
+------------------------------
+
+The collision tests run on ``tb_top`` and place two requests on the job
+queue in one cycle or in adjacent APB accesses, which are two cycles
+apart. Each expected outcome is taken from Sections 7.11, 8.2, 8.10,
+8.10.1, 9.5 and 11 of the specification: ``pslverr`` of each write,
+ACQ_STATUS, SNAP_T0, the REACQ counts and REACQ_PENDING, and the ACQ and
+EVENT records in the ring, in ring order. A job that is flushed or
+rejected while queued must have a record with only its status, tag and
+snapshot number set, and every searched job's record must equal the
+model's.
+
+The reacquisition tests commit one hardware-loop channel with REACQ_EN
+on receiver noise. LOSS_CFG.COUNT is 1 and CN0_MIN 0xFFFF,
+LOOP_CTRL.CN0_LOG is 0, so that every dump completes a C/N0 window, and
+both CLOCK_THR thresholds are 0xFFF. Every dump is then bad, and the
+channel is declared lost at its first dump. Its code rate of 0x3FF00000
+puts an epoch in every 64th block, and DLL_K1 and CODE_AID at 0 keep
+that rate, so a pending job is offered every 81,920 cycles. The
+bench holds seven host jobs and a running one, so that each offer is
+refused, learns the period from two offers, and aims the next request
+from the last offer. It reads the offer (``post_acq_job``,
+``acq_post_job_ready``) and the push strobe (``host_acq_push``) inside
+``mnm_top``, because Section 7.11 places the host push against the offer
+by their cycles at the intake. The offset that was reached is measured
+from them and decides the expected outcome, and each test requires the
+offsets it names to have been reached. A new generation is committed
+whenever no job is left pending.
+
+The tests are listed below.
+
+============================== ==========================================================
+Test                           Steps
+============================== ==========================================================
+``top_collide_capture_push``   a capture in the access after a capture, after a push of a
+                               job with FRESH = 1, and after a push that follows a
+                               capture, each refused with SNAP_CTRL unchanged, and the
+                               two pushed jobs searched on the snapshots they name
+``top_collide_flush``          two pushes in the accesses after the one that fills the
+                               queue, pushes from the access after ACQ_ABORT with ABORT
+                               and FLUSH refused until a flushed job has ended, a job
+                               pushed in the accesses before and after such a flush, and
+                               a push in the access after a flush without ABORT
+``top_collide_capture_abort``  a job of FRESH = 0 pushed 1 to 40 accesses before a
+                               capture abort of a timed capture, with ACQ_KEEP 0 and 1,
+                               with a capture or a second push in the next access, and a
+                               job of FRESH = 1 pushed 1 to 64 accesses before a capture
+                               abort
+``top_collide_sleep``          SLEEP_STATUS, JOB_PUSH and a capture in the accesses
+                               after SLEEP_REQ, then a push and a capture each in the
+                               access before SLEEP_REQ
+``top_collide_reacq_push``     the push strobe from 2 cycles before to 2 cycles after an
+                               offer with six jobs queued, and in the offer cycle with
+                               five queued
+``top_collide_reacq_flush``    the offer from 1 cycle before to 2 cycles after the access
+                               cycle of ACQ_ABORT with ABORT and FLUSH, and in and 1 cycle
+                               after that of a flush alone
+``top_collide_reacq_capture``  the offer from 2 cycles before to 3 cycles after the
+                               access cycle of a SNAP_CTRL capture, with nothing queued
+============================== ==========================================================
+
+In ``top_collide_reacq_capture`` a capture written in the cycle of an
+offer that the queue takes is expected to be accepted, because no job is
+queued or running before that cycle and Section 7.11 refuses only the
+offers after an accepted capture. The RTL refuses it, so the test is
+listed ``known``.
+
+The specification does not give the cycle in which a pushed job starts
+or requests its capture. ``top_collide_capture_abort`` therefore accepts
+either end of a job of FRESH = 0 (aborted while it runs, rejected while
+it waits) and each end of a job of FRESH = 1 (run, capture dropped,
+capture stopped), but the outcome may move only in that order as the
+push moves earlier. In ``top_collide_sleep`` the capture before
+SLEEP_REQ must find ``snap_pwr_ack`` low in the access cycle of
+SLEEP_REQ, so it still waits when entry starts.
+
 2 Test Lists
 ============
 
@@ -686,7 +763,8 @@ List                  Contents
 ``sample.list``       sample streams, receiver time, PPS, timemark and power at
                       the top level
 ``acq.list``          correlator, acquisition jobs of every mode, the
-                      top-level searches and capture aborts
+                      top-level searches, capture aborts and requests that
+                      meet at the job queue
 ``trk.list``          engines and code generators, top-level tracking
 ``trk_path.list``     tracking path with the hardware loops closed
 ``hwloop.list``       loss of lock, reacquisition offers refused by a full

@@ -11,6 +11,8 @@
 `include "tests_sleep_gaps.svh"
 `include "tests_sleep_fast.svh"
 `include "tests_snap_abort.svh"
+`include "tests_collide.svh"
+`include "tests_collide_reacq.svh"
 
 // Each area task sets known when it owns the name.
 task automatic run_test(input string name, output bit known);
@@ -24,4 +26,5 @@ task automatic run_test(input string name, output bit known);
   if (!known) run_sleep_gaps_test(name, known);
   if (!known) run_sleep_fast_test(name, known);
   if (!known) run_snap_abort_test(name, known);
+  if (!known) run_collide_test(name, known);
 endtask
