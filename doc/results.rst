@@ -929,6 +929,33 @@ test in 18 s, against 52 s from an empty cache.
 7.1 Block Timing
 ----------------
 
+On tree ``aadaa97`` ``make synth-sta`` times the netlist at the slow and
+the fast corner after repair (method in ``syn/sta/README.rst``). It fails
+on one path class, input to output, where ``penable`` reaches ``pslverr``
+through two cells with -0.335 ns slow and -0.142 ns fast, because the port
+rule of Section 8.1 leaves such a path no budget. The other figures are
+given below, with synthesis in 56 minutes beside two layout runs and
+``.ci/run``, and 395,265 cells, 46,018 buffers, 51,179 flops and 13 SRAM
+macros as synthesized (404,579 cells after repair). The crossing check
+found all 71 synchronizer inputs and outputs to other domains driven from
+a flop or a block input.
+
+===================== ============ ============
+Figure (ns)           Slow         Fast
+===================== ============ ============
+Input to register     2.115        4.260
+Register to output    2.894        4.919
+Input to output       -0.335       -0.142
+Recovery              10.673       11.567
+Removal               0.731        0.300
+Hold (ideal clocks)   -0.677       -0.303
+===================== ============ ============
+
+Hold before layout is reported and does not fail the run. Its worst paths
+are SRAM inputs with a 0.947 ns hold time and flop-to-pin outputs against
+the 0.30 ns latency of the port clock. The rest of this section gives the
+earlier run at the slow corner under the earlier port rule.
+
 ``make synth-sta`` times the netlist of ``make synth`` at the IHP SG13G2
 slow corner (1.08 V, 125 C) against ``syn/constraint.sdc`` at 12.219 ns
 (81.84 MHz), with ideal clocks and the Liberty default wire load. It
@@ -1357,11 +1384,14 @@ through global routing with no overflow for the first time (12.9 % of the
 routing resources used), with a worst setup slack of -0.00 ns at the slow
 corner after the repair of that stage, on an input path from
 ``host_tbase_cfg`` to the PPS remainder. It was stopped in the first pass
-of detailed routing after about 70 minutes, so it has no result.
+of detailed routing, 2.4 hours into its run, so it has no result.
 ``mnm_loop_post`` (tree ``c11ae04``) reached global routing with +0.05 ns
-after clock-tree synthesis and was stopped there, and ``mnm_pwr`` (tree
-``f48bdb8``) is given in the README layout table as it stood at
-submission. The other units were not run on these trees.
+after clock-tree synthesis and was stopped there. ``mnm_pwr`` (tree
+``f48bdb8``) passed in 8,169 s with 10,288 cells, setup 0.346 / 3.814 ns,
+hold 0.395 / 0.146 ns, recovery 3.462 / 5.088 ns and removal 0.909 /
+0.409 ns (slow / fast). Its output setup figure is that of
+``core_clk_req`` against the ``aon_clk`` period. The other units were not
+run on these trees.
 
 8.4 Reduced Correlator
 ----------------------

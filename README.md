@@ -101,7 +101,7 @@ make detection # detection and false-alarm rates of the acquisition units
 make detection-model # false alarms of the default search space in the model
 make thresholds # false alarms of the reset thresholds on noise, in the model
 make synth     # the whole block in the OpenROAD flow's synthesis
-make synth-sta # timing of the make synth netlist at the slow corner
+make synth-sta # timing and crossings of the make synth netlist at both corners
 make sta STA_UNITS=mnm_fe # synthesis and timing of single units
 make gl        # the synthesized netlist in Icarus from X (after make synth)
 make pnr       # layout unit by unit (outside CI)
@@ -146,16 +146,16 @@ and mutants in [doc/verification.rst](doc/verification.rst).
 | C/N0 estimate against the sky, 30 to 50 dB-Hz, windows of 32 dumps or more | mean within 1 dB (Section 7.7) | met in the fixed-point model: mean -0.49 to +0.08 dB for 32-dump windows, 8 skies per point | `make cn0` | the C/N0 change alone, before the reset gain and handover changes were merged |
 | Bit-period intervals at the reset registers, 45 and 35 dB-Hz | phase lock kept and the carrier error bounded for 1 s (Section 7.4) | phase lock in every block, carrier phase error at most 0.021 cycle (floating-point loop 0.021) | `make test-long` (`trk_path_bit_update`) | the reset-gain change alone, without the FLL handover and C/N0 changes |
 | Shortest wake period of the duty cycle at the reset values | stated in the specification (Section 9.6.5) | 150 ms for channels at 40 dB-Hz or above, in the model on 1 to 3 skies per point, and no period from 70 to 150 ms at 35 dB-Hz | `make wake-sweep` | a merge of the loop changes in the model |
-| Lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passed | `make lint` | `0c0316b`, `.ci/run` |
-| Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | passed | `make elab` | `0c0316b`, `.ci/run` |
-| Coverage | 90 % of lines and branches, every cover point of the plan | lines 1428/1445 (98.8 %), branches 1587/1606 (98.8 %), all 48 cover points hit, over 163 tests, three of which failed and are now listed `known` | `make coverage` | `0c0316b`, `.ci/run` |
-| Formal | every proof passes, a bounded proof states its depth | every proof passed but `acq_queue_bound`, which failed with the capture abort in its environment. Without it the bound proof passed in 156 s and its cover task in 68 s, each run alone. Depths in the verification plan, Section 6 | `make formal`, SymbiYosys on `acq_queue.sby` | `0c0316b`, and `b3bf4d2` for the bound proof |
-| Mutants | 30 drawn one-line faults, each killed or proved equivalent, at most two waived | 49 rows: 45 killed, 1 proved equivalent, 2 waived, and the equivalence proof of one row (`pwr_cal_reset.sby`, on the unchanged `mnm_pwr_cal`, proved in earlier runs) still running after 25 minutes when this was written. Two rows whose lines had moved were not applied in `.ci/run` and were killed after their lines were followed | `make mutants`, `dv/mutants/run.sh` on those two rows | `0c0316b`, and `01e80d5` for the two rows |
-| Continuous integration | aims at half an hour | failed on `0c0316b`, still running after 78 minutes beside a layout run, on the three unit tests, the bound proof and the two moved mutant rows, all mended since. The whole run was not repeated on the final tree (30 min 34 s on `9e2494e` on an idle machine) | `.ci/run` (`make ci`) | `0c0316b` |
-| Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | `mnm_codegen`, `mnm_pwr`, `mnm_fe` and `mnm_acqctl` pass, `mnm_snap` fails on three SRAM output capacitances, `mnm_trkeng` fails on hold at its context RAM, `mnm_tbase` failed global routing before its new floorplan, the other units have no result (see below) | `make pnr` | see the layout table |
-| Synthesis of the full-size block | synthesized | 394,431 cells, 45,698 buffers, 51,122 flops, 13 SRAM macros | `make synth` (1,888 s beside four layout runs) | `de0ed6a`, before the C/N0 microprogram change |
-| Block timing at 81.84 MHz after repair | no negative slack | no path fails, worst register to register 3.264 ns, worst path 2.733 ns (`paddr` to `prdata`) | `make synth-sta` | `de0ed6a` |
-| Gate-level simulation from X | one top-level test passes, every control output known after reset | `gl_top_regs` passed (506 core cycles) | `make gl` | `de0ed6a` |
+| Lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passed | `make lint` | `aadaa97`, `.ci/run` |
+| Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | passed | `make elab` | `aadaa97`, `.ci/run` |
+| Coverage | 90 % of lines and branches, every cover point of the plan | lines 1435/1453 (98.8 %), branches 1599/1618 (98.8 %), all 48 cover points hit, over 165 tests, three of them listed `known`. In `.ci/run` the report failed on one exclusion whose line had moved, and passed on the same data once the line was followed | `make coverage`, `dv/coverage/report.py` | `aadaa97`, `.ci/run`, and the next commit for the exclusion |
+| Formal | every proof passes, a bounded proof states its depth | every proof passed but the cover task `host_rec_cover_data` at depth 23, which no longer reached the second record on W after the record readies became registered. At depth 24 that task and the data proof `host_rec_data` passed, each run alone. Depths in the verification plan, Section 6 | `make formal`, SymbiYosys on `host_rec.sby` | `aadaa97`, `.ci/run`, and the next commits for depth 24 |
+| Mutants | 30 drawn one-line faults, each killed or proved equivalent, at most two waived | 49 rows: 45 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` | `aadaa97`, `.ci/run` |
+| Continuous integration | aims at half an hour | failed on `aadaa97` after 70 min 57 s beside two layout runs and a synthesis, on the coverage exclusion and the cover depth above, both mended since. The whole run was not repeated on the final tree | `.ci/run` (`make ci`) | `aadaa97` |
+| Layout | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners, with the ports split at half the period | `mnm_codegen`, `mnm_fe` and `mnm_pwr` pass on the present rule, `mnm_tbase` was stopped in detailed routing and `mnm_loop_post` in global routing, the other units have no result on it (see below) | `make pnr` | see the layout table |
+| Synthesis of the full-size block | synthesized | 395,265 cells, 46,018 buffers, 51,179 flops, 13 SRAM macros | `make synth` (about 56 min beside two layout runs and `.ci/run`) | `aadaa97` |
+| Block timing at 81.84 MHz after repair, both corners | no negative setup or recovery slack, every crossing from a flop | fails on one path, `penable` to `pslverr` through two cells (-0.335 ns slow, -0.142 ns fast), which the port rule gives no budget. Register to register, input to register (2.115 ns) and register to output (2.894 ns) met, recovery 10.673 ns, removal 0.731 ns, 71 crossings checked with none through logic | `make synth-sta` | `aadaa97` |
+| Gate-level simulation from X | one top-level test passes, every control output known after reset | `gl_top_regs` passed (507 core cycles) | `make gl` | `aadaa97` |
 | Release proofs | tracking from the rings, hardware loops, phase continuity across sleep | all passed with the figures of the results, Section 2, at the earlier reset gains. `top_trk_hwloop4` and `top_sleep_proof` now run at the present reset registers and have not been run on this tree | `make test-long` | an earlier tree for `top_trk_track4`, the tree before this one for `top_trk_hwloop4` and `top_sleep_proof` |
 | Release proof run time | under 30 minutes each | `top_trk_track4` 26.4 min and `top_sleep_proof` 22.2 min (26.5 min beside the final `.ci/run`) meet it, `top_acq_budget` 32.6 min and `top_trk_hwloop4` 41.6 min miss | `make test-long` | the previous tree, and the 22.2 min run on its branch |
 
@@ -165,9 +165,12 @@ and mutants in [doc/verification.rst](doc/verification.rst).
 because the whole block is far past what one layout run can take. Every
 unit runs from `syn/config.mk` with the unit as `TOP` and from
 `syn/constraint.sdc`, which gives every port a minimum and a maximum
-delay. `syn/pnr_check.sh` fails the unit on a missing or unreadable
-report, an unrouted net, a router DRC violation, a pin over its
-capacitance limit, or negative setup or hold slack at the slow (1.08 V,
+delay and splits each period at a unit port, half to the unit that drives
+it and half to the unit that takes it. A unit's reset ports are timed, so
+recovery and removal are checked behind them. `syn/pnr_check.sh` fails the
+unit on a missing or unreadable report, an unrouted net, a router DRC
+violation, a pin over its capacitance limit, or a negative or missing
+setup, hold, recovery, removal, input or output slack at the slow (1.08 V,
 125 C) or fast (1.32 V, -40 C) corner. The correlator, about 200,000 cells, is laid out
 at 16 of its 256 lanes through the module parameter `LANES`, while `make
 synth` and `make synth-sta` keep all 256 lanes in the whole block. `make
@@ -179,10 +182,19 @@ The table below gives each unit that `make pnr` has finished or failed on
 with these settings (`make pnr-<unit>`), with the tree it ran on. The area
 is that of the cells and macros, without fill. The runs of `9e2494e` used
 `PNR_CORES=4` beside one other layout run and other builds, at a load
-average of 12 to 23 on 8 cores.
+average of 12 to 23 on 8 cores. Only the rows marked "present rule" were
+laid out with the port split and the timed reset ports above. The earlier
+rows gave each port 30 % of the period outside the unit and made every
+reset port a false path, so they do not stand for the present constraints.
+The present-rule runs used `PNR_CORES=2`, four at a time beside a
+synthesis and `.ci/run`.
 
 | Unit | Tree | Cells placed | Area, utilization | Routed, DRC | Setup slow / fast (ns) | Hold slow / fast (ns) | Run time | Result |
 |---|---|---|---|---|---|---|---|---|
+| `mnm_codegen` | `1b4b1e8`, present rule | 3,033 | 40,176 um2, 47.3 % | yes, 0 | 1.424 / 4.184 | 0.473 / 0.193 | 5,064 s, 2 threads | pass, recovery 5.499 / 5.871, removal 0.661 / 0.318 |
+| `mnm_fe` | `f48bdb8`, present rule | 5,725 | 92,946 um2, 39.6 % | yes, 0 | 0.672 / 3.948 | 0.466 / 0.192 | 5,466 s, 2 threads | pass, recovery 4.103 / 5.349, removal 0.664 / 0.281 |
+| `mnm_pwr` | `f48bdb8`, present rule | 10,288 | 158,072 um2, 38.5 % | yes, 0 | 0.346 / 3.814 | 0.395 / 0.146 | 8,169 s, 2 threads | pass, recovery 3.462 / 5.088, removal 0.909 / 0.409 |
+| `mnm_tbase` | `1b4b1e8`, present rule | | | global routing with no overflow | -0.00 slow after the repair of global routing | | stopped in the first pass of detailed routing, 2.4 h into the run | no result |
 | `mnm_codegen` | `5611719`, routing to Metal5 | 3,000 | 39,656 um2, 46.7 % | yes, 0 | 3.908 / 6.663 | 0.470 / 0.192 | 3,471 s, 2 threads, load average about 30 | pass |
 | `mnm_codegen` | `9cce774` | 2,999 | 39,657 um2, 46.7 % | yes, 0 | 3.903 / 6.651 | 0.474 / 0.194 | 752 s, 6 threads | pass |
 | `mnm_pwr` | `9cce774` | 10,536 | 159,649 um2, 38.1 % | yes, 0 | 0.167 / 5.215 | 0.450 / 0.183 | 1,198 s, 6 threads | pass |
@@ -226,7 +238,7 @@ marked `known` in `dv/formal/proofs.list`. The sections named are those of
 [doc/results.rst](doc/results.rst) (results) and
 [doc/verification.rst](doc/verification.rst) (verification).
 
-- Three units keep paths from an input port to an output port, which have no budget under the port rule of `syn/constraint.sdc` (half the period on each side of a unit port), so `make sta` fails them before layout and their layouts would fail too: `mnm_acqctl` (14 port pairs, worst -0.727 ns at the slow corner), `mnm_host` (its status and record inputs to `prdata`, `penable` to `pslverr`, worst -1.610 ns) and `mnm_acqcorr` (the abort to the drain valid and the sample ready). Registering them moves by a cycle outcomes that the specification fixes: the refusal windows of reacquisition jobs (Section 7.11), refusals from the first cycle of ACQ_STOP (Section 9.5.2), a SNAP_CTRL write refused against a job taken in its access cycle, status read in the first access after an ACQ_ABORT (Section 8.10.1) and RXTIME_LO of the access cycle (Section 5.1). This is the first attempt at these units under the rule (results 7.2 and 8.1).
+- Three units keep paths from an input port to an output port, which have no budget under the port rule of `syn/constraint.sdc` (half the period on each side of a unit port), so `make sta` fails them before layout and their layouts would fail too: `mnm_acqctl` (14 port pairs, worst -0.727 ns at the slow corner), `mnm_host` (its status and record inputs to `prdata`, `penable` to `pslverr`, worst -1.610 ns) and `mnm_acqcorr` (the abort to the drain valid and the sample ready). Registering them moves by a cycle outcomes that the specification fixes: the refusal windows of reacquisition jobs (Section 7.11), refusals from the first cycle of ACQ_STOP (Section 9.5.2), a SNAP_CTRL write refused against a job taken in its access cycle, status read in the first access after an ACQ_ABORT (Section 8.10.1) and RXTIME_LO of the access cycle (Section 5.1). The same holds at the block pins, where `make synth-sta` fails on `penable` to `pslverr` (two cells, -0.335 ns slow, -0.142 ns fast), because a zero-wait APB refusal is decided in its access cycle. This is the first attempt at these paths under the rule (results 7.1, 7.2 and 8.1).
 - `make pnr` has not been run on the final tree for `mnm_tbase`, `mnm_snap`, `mnm_acqctl`, `mnm_trkeng`, `mnm_loop`, `mnm_loop_post`, `mnm_host` and the 16-lane `mnm_acqcorr` under the present port rule, so their recovery, removal and boundary timing after layout is not known. `mnm_tbase` passed global routing with no overflow and -0.00 ns setup slack after its repair and was stopped in detailed routing, and `mnm_loop_post` was stopped in global routing (results 8.3).
 - A reading of `mnm_pwr` (not simulated) suggests that an AON reset released after the sleep handshake but before the note (late DRAIN or NOTE) lets the AON domain accept the sleep again about three ticks after the note, after the core has already left ASLEEP on the lost flag. The core clock would then stop in PROPAGATE or RESUME with `fe_enable` high, the sample FIFO would overflow and receiver time would be offset by the stop, against Section 9.5.6. No test drives an AON reset in that window.
 - No assertion checks the duty-cycle rule of Section 9.5.5 (a cover point only), or that the loop status and the MEAS sync flag change only at a block start (Section 9.8.2).
@@ -246,8 +258,8 @@ marked `known` in `dv/formal/proofs.list`. The sections named are those of
 - `tb_loop` and the two-step references of `tb_acqctl` were written with the RTL, so they are not independent checks (verification 1.10).
 - The DISABLE checks place each write by the bounds of Sections 6.1, 6.5 and 7.12 and accept either outcome of a dump left open. The handling bound of the bit and lock stage in Section 7.12 was derived from the RTL without an assertion, the model still accepts a FULL commit one block before its block of effect rather than at its commit cycle, and `top_sleep_commits_entry` matches all three of its allowed outcomes, so it does not tell them apart (verification 1.10 and 1.11).
 - 19 mutant rows are chosen by hand beside the 30 drawn, two equivalences are proved by SymbiYosys miters instead of eqy or mcy because they hold only from reset, and both waivers are used (verification 7).
-- `mnm_snap` fails `make pnr` on three SRAM outputs over their capacitance limit, because the SRAM output buffers do not survive placement. `make pnr` has passed for `mnm_codegen`, `mnm_pwr`, `mnm_fe` and `mnm_acqctl` only, `mnm_trkeng` failed on hold at its context RAM input after detailed routing and its second attempt (with the SRAM hold target) was stopped in detailed routing, `mnm_loop` and the 16-lane `mnm_acqcorr` were stopped in detailed routing, `mnm_tbase` has no result with its new floorplan, `mnm_host` and `mnm_loop_post` have never run, and the paths between units and the correlator at 256 lanes are not covered by a layout, because the large units take two to four hours each on this machine beside other work (results 8).
-- `make gl` runs the synthesized netlist with zero delays, not a routed netlist, and `make synth`, `make synth-sta` and `make gl` ran on `9cce774`, before the RTL fixes of `mnm_fe`, `mnm_tbase`, `mnm_loop_post`, `mnm_host_axi` and `mnm_acqctl_step` that followed, because a whole-block synthesis could not run beside the layout runs (results 7.1 and 9).
+- Under the earlier port rule, `mnm_snap` fails `make pnr` on three SRAM outputs over their capacitance limit, because the SRAM output buffers do not survive placement. `make pnr` has passed for `mnm_codegen`, `mnm_pwr`, `mnm_fe` and `mnm_acqctl` only, `mnm_trkeng` failed on hold at its context RAM input after detailed routing and its second attempt (with the SRAM hold target) was stopped in detailed routing, `mnm_loop` and the 16-lane `mnm_acqcorr` were stopped in detailed routing, `mnm_tbase` has no result with its new floorplan, `mnm_host` and `mnm_loop_post` have never run, and the paths between units and the correlator at 256 lanes are not covered by a layout, because the large units take two to four hours each on this machine beside other work (results 8).
+- `make gl` runs the synthesized netlist with zero delays, not a routed netlist (results 9).
 - The host record proofs are bounded (depths 10 to 24) with a reduced environment, because PDR did not close them in 15 minutes (verification 6.2).
 - The sample FIFO proofs do not cover the decimators or the blanking decision, the overflow proof is bounded, and a sample lost within five core cycles before an fe reset is never counted in FE_OVERFLOWS (verification 6.4).
 - The bound proof of the job queue (`acq_queue_bound`) leaves host capture aborts out of its environment, because with them the bound fails (PDR, and `a_pop_gap` in a 29-cycle bounded trace whose free capturing flag is high with no capture requested), and that trace has not been analysed, so it is not known whether a job can wait without bound after a capture abort (verification 6.3).
