@@ -943,6 +943,7 @@ a flop or a block input.
 ===================== ============ ============
 Figure (ns)           Slow         Fast
 ===================== ============ ============
+Register to register  3.195        8.409
 Input to register     2.115        4.260
 Register to output    2.894        4.919
 Input to output       -0.335       -0.142
