@@ -758,6 +758,16 @@ module tb_tbase;
   longint unsigned        wake_t1 = 0;
   logic            [31:0] wake_skip_count = '0;
 
+  // Resume strobe for block R, from which tracking is expected again
+  task automatic resume_at(longint unsigned resume_block);
+    resume_from = resume_block;
+    sleep_ctrl.resume       <= 1'b1;
+    sleep_ctrl.resume_block <= 40'(resume_block);
+    sleep_ctrl.asleep       <= 1'b0;
+    @(posedge core_clk);
+    sleep_ctrl.resume <= 1'b0;
+  endtask
+
   task automatic set_time(longint unsigned note_position, longint signed elapsed, string phase,
                           output longint unsigned set_position,
                           output longint unsigned resume_block);
@@ -822,12 +832,7 @@ module tb_tbase;
     // Propagation, then tracking resumes at block R
     propagate_channels();
     while (tbase_rxtime / 256 + 3 < resume_block) @(posedge core_clk);
-    resume_from = resume_block;
-    sleep_ctrl.resume       <= 1'b1;
-    sleep_ctrl.resume_block <= 40'(resume_block);
-    sleep_ctrl.asleep       <= 1'b0;
-    @(posedge core_clk);
-    sleep_ctrl.resume <= 1'b0;
+    resume_at(resume_block);
   endtask
 
   // A wake before the note: only the epoch moves, and t0 and t1 are the
@@ -839,12 +844,7 @@ module tb_tbase;
     enter_sleep(stop_block, phase);
     wait_cycles(500);
     resume_block = tbase_rxtime / 256 + 4;
-    resume_from  = resume_block;
-    sleep_ctrl.resume       <= 1'b1;
-    sleep_ctrl.resume_block <= 40'(resume_block);
-    sleep_ctrl.asleep       <= 1'b0;
-    @(posedge core_clk);
-    sleep_ctrl.resume <= 1'b0;
+    resume_at(resume_block);
     resume_time = rxtime_at(sampled_position());
     epochs = meas_enabled ? move_count(next_epoch, period_slots, resume_block * 256) : 0;
     push_skipped(resume_time, resume_time, epochs, 0);
@@ -882,12 +882,7 @@ module tb_tbase;
     join_none
 
     repeat (resume_delay - 1) @(posedge core_clk);
-    resume_from = resume_block;
-    sleep_ctrl.resume       <= 1'b1;
-    sleep_ctrl.resume_block <= 40'(resume_block);
-    sleep_ctrl.asleep       <= 1'b0;
-    @(posedge core_clk);
-    sleep_ctrl.resume <= 1'b0;
+    resume_at(resume_block);
     if (sampled_position() != set_position + resume_delay) begin
       fail($sformatf("%s: resume not %0d cycles after the set", phase, resume_delay));
     end
