@@ -99,11 +99,12 @@ endif
 
 # The SRAM outputs allow only 0.064 pF, and repair does not buffer a net
 # driven by a macro, so each loaded output gets one buffer after the
-# floorplan. The buffer removal at the start of placement takes these
-# buffers out again in a layout, so they serve the timing of make sta
-# only. Repair aims 20 % below every capacitance limit.
-export POST_FLOORPLAN_TCL = $(MNM_ROOT)/syn/sram_buffers.tcl
-export CAP_MARGIN         = 20
+# floorplan (for make sta) and again after global placement, because the
+# buffer removal at the start of timing-driven placement takes out the
+# first ones. Repair aims 20 % below every capacitance limit.
+export POST_FLOORPLAN_TCL    = $(MNM_ROOT)/syn/sram_buffers.tcl
+export POST_GLOBAL_PLACE_TCL = $(MNM_ROOT)/syn/sram_buffers.tcl
+export CAP_MARGIN            = 20
 
 # Repair after global routing aims higher at the SRAM inputs, whose clock
 # tree loses less delay in detailed routing than the register tree, and the
