@@ -119,8 +119,10 @@ the following:
 * ``awaddr``, ``wdata`` and ``wlast``, which are not reset and are defined
   only while their valid is high.
 
-``pready`` and ``bready`` rise at the first ``core_clk`` edge after the
-release, which also starts the slot strobe of slot 0 (Section 5.1).
+``bready`` rises at the first ``core_clk`` edge after the release, which
+also starts the slot strobe of slot 0 (Section 5.1). ``pready`` is high
+only in the ready cycle of an APB access (Section 10.1), and the first
+access cycle can come in the second cycle after the release.
 ``core_clk_req`` is 1 while the AON reset is asserted.
 
 The ACQ power domain has its own reset, driven by ``mnm_pwr``
@@ -261,7 +263,7 @@ blanked slot has I and Q values of 0 and is counted in FE_BLANKED. Gap
 slots are never counted as blanked.
 
 A write of FE_CTRL or BLANK_CFG applies from the first slot strobed after
-its access phase. The slot strobed in the access phase or in the two
+its access cycle. The slot strobed in the access cycle or in the two
 cycles before it can use the old or the new value of each field. A hold
 already running keeps its length, and blanking that is switched on starts
 with no hold.
@@ -522,15 +524,15 @@ CH_STATUS.PENDING falls at the block boundary of block *b* for a DISABLE
 commit, and for a FULL or RATE commit when the channel's context is
 fetched for block *b*, at the start of its processing (Section 6.1). The
 engines and the bit and lock stage see the commit in the *commit cycle*,
-the cycle after the access phase of the write. A FULL or RATE commit, and
+the cycle after the access cycle of the write. A FULL or RATE commit, and
 a DISABLE commit of an enabled channel, take effect at the first block
 whose block boundary comes after the commit cycle. The boundary of block
 *b* comes 1 to 9 cycles after the strobe of slot 256b + 255 (Section 6.1),
-so the block of effect depends on the cycle of the access phase as given
+so the block of effect depends on the access cycle as given
 below.
 
 ======================================== ===================================
-Access phase of the CH_COMMIT write      Block of effect
+Access cycle of the CH_COMMIT write      Block of effect
 ======================================== ===================================
 8 or more cycles after the strobe of     *b*
 slot 256b - 1, and before the strobe of
@@ -1697,8 +1699,9 @@ stores no sample from the action cycle on, and the samples it has stored
 are not used. The abort wins over a capture start in the action cycle,
 so a first sample that would be stored in that cycle is not stored and
 the capture counts as waiting. The state seen after the abort is listed
-below. Every entry holds from the cycle after the action cycle, which is
-the first cycle in which an APB access can follow the ACQ_ABORT write.
+below. Every entry holds from the cycle after the action cycle, which
+comes before the access cycle of any access that follows the ACQ_ABORT
+write.
 
 ==================== ============================ ============================
 Item                 Waiting capture dropped      Running capture stopped
@@ -2751,10 +2754,17 @@ unit sees it low before the dump's effects are complete.
 10.1 APB
 --------
 
-The APB slave is zero wait state: ``pready`` is low during core reset and
-high from the first ``core_clk`` edge after it (Section 2). It has no
-``pprot`` or ``pstrb``, so a write always writes the whole register, and
-``paddr[1:0]`` are ignored. An access gets ``pslverr`` (and a write has no
+The APB slave adds one wait state to every access. The first cycle of
+the access phase is the *access cycle*. In it a write updates its
+register or makes its request, a read takes its value and makes its side
+effects, and the refusal of the access is decided. The second cycle is the
+*ready cycle*, in which ``pready`` is high and ``prdata`` and ``pslverr``
+give the outcome from flops. An access therefore takes three cycles, and
+the setup phase of the next one can follow its ready cycle at once.
+``pready`` is low in every other cycle and during core reset, and no
+access cycle falls in the first cycle after the core reset is released
+(Section 2). The slave has no ``pprot`` or ``pstrb``, so a write always
+writes the whole register, and ``paddr[1:0]`` are ignored. An access gets ``pslverr`` (and a write has no
 effect) if its address is not mapped, if it writes a read-only register,
 or for the refusals given with each register. A read of a write-only
 register returns 0.
@@ -2957,9 +2967,9 @@ and five reacquisition bins of 500 Hz with one segment of 2046 samples.
 The interrupt causes in IRQ_STATUS and IRQ_ENABLE are listed below.
 ``irq`` is registered, and is high in the cycle after one in which a bit
 is set in both IRQ_STATUS and IRQ_ENABLE. The bits that a write to
-IRQ_STATUS clears read as 0 from the second cycle after its access phase,
-and ``irq`` falls in the third cycle after the access that clears the last
-enabled cause.
+IRQ_STATUS clears read as 0 from the second cycle after its access cycle,
+and ``irq`` falls in the third cycle after the access cycle of the write
+that clears the last enabled cause.
 
 === ============ ============================================================
 Bit Name         Set when
@@ -3038,7 +3048,7 @@ Their data may already be in memory at WPTR and the slots after it, but
 WPTR never covers them and writing resumes over them. Each lost record is
 counted in DROPS when its response arrives, and it has taken its SEQ
 number. A burst issued before a BASE or SIZE write whose response comes
-after the access phase of the write is discarded, lost and counted in the
+after the access cycle of the write is discarded, lost and counted in the
 same way. Writing CTRL.EN = 0 stops the ring once its outstanding bursts
 have their responses. STATUS.RUN is 1 while the ring runs, that is, while no error
 has stopped it and either EN is 1 or bursts of the ring that are not
@@ -3323,7 +3333,7 @@ channel in flight                 leaves the engines in the commit cycle or
 bit and lock stage record buffer  record dropped and counted in POST_DROPS,
 full                              the loop never waits
 POST_CLEAR or COUNT_CLEAR against the clear acts in the cycle after the
-a count increment                 access phase and wins over an increment
+a count increment                 access cycle and wins over an increment
                                   in that cycle, so the count restarts
                                   from 0
 W1C clear of a bit against a new  an event from the cycle after the access
