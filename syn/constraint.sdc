@@ -128,6 +128,34 @@ foreach port [all_outputs] {
 constrain_outputs aon_port  $aon_period  $aon_outputs
 constrain_outputs core_port $core_period $core_outputs
 
+# The job queue answers the host's strobes, the sleep stop, the snapshot
+# status and the reacquisition offer in the cycle in which they arrive, so
+# these paths pass through mnm_acqctl from one unit into another and cross
+# two boundaries in one period. Their ports split the period in thirds
+# instead of halves: the driving unit, mnm_acqctl and the receiving unit
+# have a third each.
+set through_unit  mnm_acqctl
+set through_ports {host_acq_capture host_acq_capture_abort host_acq_flush host_acq_push
+                   post_acq_job pwr_acq_stop snap_acqctl_status acq_host_capture_refuse
+                   acq_host_status acq_post_job_ready acqctl_snap_abort}
+if {[current_design] eq $through_unit} {
+  set far_share [expr {1.0 / 3.0}]
+} else {
+  set far_share [expr {2.0 / 3.0}]
+}
+set through [present $through_ports]
+if {[llength $through] != 0} {
+  set far_delay [expr {$core_period * $far_share}]
+  set through_inputs  [get_ports -quiet $through -filter "direction == input"]
+  set through_outputs [get_ports -quiet $through -filter "direction == output"]
+  if {[llength $through_inputs] != 0} {
+    set_input_delay -clock core_port -max $far_delay $through_inputs
+  }
+  if {[llength $through_outputs] != 0} {
+    set_output_delay -clock core_port -max $far_delay $through_outputs
+  }
+}
+
 # -----------------------------------------------------------------------------
 # Exceptions
 # -----------------------------------------------------------------------------
