@@ -2997,8 +2997,9 @@ The refusals, each answered with ``pslverr`` and no effect, are:
 * CH_CODE_CHIP with a chip index (bits 9:0) above 1022;
 * JOB_PUSH with eight jobs queued;
 * SNAP_CTRL with CAPTURE = 1 while a job is queued or running or a capture
-  is requested or running (a capture aborted by ACQ_ABORT no longer counts
-  from the first access after that write, Section 8.10.1);
+  is requested or running, or when the queue takes a reacquisition job in
+  its access cycle (a capture aborted by ACQ_ABORT no longer counts from
+  the first access after that write, Section 8.10.1);
 * MEAS_CTRL with MEAS_EN = 1 while MEAS_EN is 1, or with PERIOD_MS = 0;
 * PPS_CTRL with OFFSET above 4;
 * xRING_BASE or xRING_SIZE while that ring's EN is 1, xRING_SIZE below 2
@@ -3257,6 +3258,9 @@ loop update of an old generation  dropped without effect or error at the
                                   if that block has passed
 host capture against replay       refused with ``pslverr`` while a job is
                                   queued or running
+host capture against a            refused with ``pslverr`` when the queue
+reacquisition job                 takes the job in the access cycle of the
+                                  SNAP_CTRL write, and the job is queued
 fresh-capture job against jobs    jobs of the current snapshot overtake the
 of the current snapshot           waiting job, and the capture starts when
                                   none of them remain
