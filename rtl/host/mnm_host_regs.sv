@@ -69,8 +69,12 @@ module mnm_host_regs
   localparam logic [2:0] MAX_PPS_OFFSET = 3'd4;
   localparam logic [4:0] MAX_CAL_WINDOW_LOG2 = 5'd20;
 
+  logic                                              reset_done_q;
   logic                                              pready_q;
+  logic                                              pslverr_q;
+  logic            [         31:0]                   prdata_q;
   logic                                              access;
+  logic                                              reply_error;
   logic            [         11:0]                   reg_addr;
   logic                                              ring_page;
   logic                                              loop_page;
@@ -99,16 +103,39 @@ module mnm_host_regs
   // ---------------------------------------------------------------------------
   // Access
   // ---------------------------------------------------------------------------
+  // One wait state. The reply comes from flops in the ready cycle, and no
+  // access cycle falls in the first cycle after reset.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pready_q <= 1'b0;
+      reset_done_q <= 1'b0;
     end else begin
-      pready_q <= 1'b1;
+      reset_done_q <= 1'b1;
+    end
+  end
+
+  assign access = psel && penable && !pready_q && reset_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+    end else begin
+      pready_q  <= access;
+      pslverr_q <= reply_error;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prdata_q <= '0;
+    end else if (access || pready_q) begin
+      prdata_q <= rd_accept ? read_value : '0;
     end
   end
 
   assign pready      = pready_q;
-  assign access      = psel && penable && pready_q;
+  assign pslverr     = pslverr_q;
+  assign prdata      = prdata_q;
   assign reg_addr    = {paddr[11:2], 2'b00};
   assign ring_page   = reg_addr[11:6] == RING_PAGE;
   assign ring_index  = reg_addr[5];
@@ -120,8 +147,7 @@ module mnm_host_regs
 
   assign wr_accept   = access && pwrite && reg_mapped && !reg_read_only && !reg_refused;
   assign rd_accept   = access && !pwrite && reg_mapped;
-  assign pslverr     = access && (!reg_mapped || (pwrite && (reg_read_only || reg_refused)));
-  assign prdata      = psel && !pwrite && reg_mapped ? read_value : '0;
+  assign reply_error = access && (!reg_mapped || (pwrite && (reg_read_only || reg_refused)));
 
   // ---------------------------------------------------------------------------
   // Read-back
