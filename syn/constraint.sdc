@@ -170,14 +170,3 @@ if {[llength $async_inputs] != 0} {
 if {[llength $test_inputs] != 0} {
   set_case_analysis 0 [get_ports $test_inputs]
 }
-
-# APB holds the address, direction, select and write data from the setup
-# phase to the end of the access phase, so the read data and the error that
-# decode them have two cycles. Only the unit that owns the APB slave sees
-# these ports, and there they are the block's own pins.
-set apb_request [present {psel paddr pwrite pwdata}]
-set apb_reply   [present {prdata pslverr}]
-if {[llength $apb_request] != 0 && [llength $apb_reply] != 0} {
-  set_multicycle_path 2 -setup -from [get_ports $apb_request] -to [get_ports $apb_reply]
-  set_multicycle_path 1 -hold -from [get_ports $apb_request] -to [get_ports $apb_reply]
-}
