@@ -145,9 +145,30 @@ module mnm_host_chk
   // ---------------------------------------------------------------------------
   // APB
   // ---------------------------------------------------------------------------
-  a_apb_zero_wait :
-  assert property (@(posedge clk) rst_n && $past(rst_n) |-> pready)
-  else $error("%m: pready low out of reset");
+  // An access cycle is a cycle of the access phase without pready, other
+  // than the first cycle after reset, and the ready cycle follows it
+  logic reset_done_q;
+  logic apb_access;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_done_q <= 1'b0;
+    end else begin
+      reset_done_q <= 1'b1;
+    end
+  end
+
+  assign apb_access = psel && penable && !pready && reset_done_q;
+
+  a_apb_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_access |=> pready)
+  else $error("%m: no ready cycle after the access cycle");
+
+  a_apb_ready_after_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable && $past(
+      apb_access
+  ))
+  else $error("%m: pready without an access cycle before it");
 
   a_apb_error_in_access :
   assert property (@(posedge clk) pslverr |-> psel && penable && pready)
@@ -177,8 +198,9 @@ module mnm_host_chk
   logic [NUM_RINGS-1:0] ring_refused;
   logic                 unused_fields;
 
-  assign apb_write = psel && penable && pready && pwrite;
-  assign access_refused = apb_write && pslverr;
+  // Refusals are decided in the access cycle and seen in the ready cycle
+  assign apb_write = apb_access && pwrite;
+  assign access_refused = pready && pwrite && pslverr;
   assign apb_reg = {paddr[11:2], 2'b00};
 
   // Fields behind each register that can refuse a write
@@ -216,13 +238,13 @@ module mnm_host_chk
   a_lock_threshold_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
       apb_write && ((apb_reg == REG_PLOCK_THR && pwdata[23:16] > pwdata[7:0]) ||
-                    (apb_reg == REG_CLOCK_THR && pwdata[27:16] > pwdata[11:0])) |-> pslverr)
+                    (apb_reg == REG_CLOCK_THR && pwdata[27:16] > pwdata[11:0])) |=> pslverr)
   else $error("%m: lock threshold 0x%08h with OFF above ON accepted", pwdata);
 
   a_cal_window_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
       apb_write && apb_reg == REG_PWR_CTRL &&
-      int'(pwdata[15:12]) + int'(pwdata[18:16]) > MAX_CAL_WINDOW_LOG2 |-> pslverr)
+      int'(pwdata[15:12]) + int'(pwdata[18:16]) > MAX_CAL_WINDOW_LOG2 |=> pslverr)
   else $error("%m: PWR_CTRL 0x%08h with CAL_K + CAL_AVG above 20 accepted", pwdata);
 
   // Stored values that no accepted write can leave
@@ -237,14 +259,13 @@ module mnm_host_chk
       int'(host_pwr_cfg.cal_k) + int'(host_pwr_cfg.cal_avg_log2) <= MAX_CAL_WINDOW_LOG2)
   else $error("%m: CAL_K %0d with CAL_AVG %0d", host_pwr_cfg.cal_k, host_pwr_cfg.cal_avg_log2);
 
-  // A refused write leaves every field it would have written. APB puts a
-  // setup phase between two accesses, so no accepted write can fall in the
-  // cycle that is compared.
+  // A refused write leaves every field it would have written, so each
+  // field in its ready cycle equals the field in its access cycle
   a_shadow_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
       access_refused && apb_reg inside {REG_CH_PRN, REG_CH_CODE_CHIP, REG_CH_CODE_FRAC,
       REG_CH_CODE_RATE, REG_CH_CARR_PHASE, REG_CH_CARR_FREQ, REG_CH_SPACING, REG_CH_MODE}
-      |=> $stable(
+      |-> $stable(
       host_trk_commit.shadow
   ))
   else $error("%m: shadow register changed by a refused write");
@@ -252,20 +273,20 @@ module mnm_host_chk
   a_commit_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
       access_refused && apb_reg == REG_CH_COMMIT
-      |=> !host_trk_commit.valid && $stable(
+      |-> !host_trk_commit.valid && $stable(
       commit_fields
   ))
   else $error("%m: commit made by a refused CH_COMMIT");
 
   a_job_push_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      access_refused && apb_reg == REG_JOB_PUSH |=> !host_acq_push)
+      access_refused && apb_reg == REG_JOB_PUSH |-> !host_acq_push)
   else $error("%m: job pushed by a refused JOB_PUSH");
 
   a_capture_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
       access_refused && apb_reg == REG_SNAP_CTRL
-      |=> !host_acq_capture && $stable(
+      |-> !host_acq_capture && $stable(
       snap_capture
   ) && $stable(
       host_snap_cfg
@@ -274,21 +295,21 @@ module mnm_host_chk
 
   a_meas_ctrl_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      access_refused && apb_reg == REG_MEAS_CTRL |=> $stable(
+      access_refused && apb_reg == REG_MEAS_CTRL |-> $stable(
       meas_ctrl_fields
   ))
   else $error("%m: MEAS_CTRL changed by a refused write");
 
   a_pps_ctrl_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      access_refused && apb_reg == REG_PPS_CTRL |=> $stable(
+      access_refused && apb_reg == REG_PPS_CTRL |-> $stable(
       pps_ctrl_fields
   ))
   else $error("%m: PPS_CTRL changed by a refused write");
 
   a_loop_ctrl_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      access_refused && apb_reg == REG_LOOP_CTRL |=> $stable(
+      access_refused && apb_reg == REG_LOOP_CTRL |-> $stable(
       loop_ctrl_fields
   ))
   else $error("%m: LOOP_CTRL changed by a refused write");
@@ -296,27 +317,27 @@ module mnm_host_chk
   a_lock_threshold_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
       access_refused && apb_reg inside {REG_PLOCK_THR, REG_CLOCK_THR}
-      |=> $stable(
+      |-> $stable(
       lock_threshold_fields
   ))
   else $error("%m: lock threshold changed by a refused write");
 
   a_pwr_ctrl_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      access_refused && apb_reg == REG_PWR_CTRL |=> $stable(
+      access_refused && apb_reg == REG_PWR_CTRL |-> $stable(
       pwr_ctrl_fields
   ))
   else $error("%m: PWR_CTRL changed by a refused write");
 
   a_sleep_request_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      access_refused && apb_reg == REG_SLEEP_REQ |=> !host_pwr_cfg.sleep_request)
+      access_refused && apb_reg == REG_SLEEP_REQ |-> !host_pwr_cfg.sleep_request)
   else $error("%m: sleep requested by a refused SLEEP_REQ");
 
   a_sleep_length_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
       access_refused && apb_reg inside {REG_SLEEP_TICKS, REG_WAKE_MS}
-      |=> $stable(
+      |-> $stable(
       sleep_length_fields
   ))
   else $error("%m: SLEEP_TICKS or WAKE_MS changed by a refused write");
@@ -331,7 +352,7 @@ module mnm_host_chk
 
     a_ring_size_refused :
     assert property (@(posedge clk) disable iff (!rst_n)
-        apb_write && apb_reg == SIZE_ADDR && pwdata[15:0] <= ring_cfg[ring].rptr |-> pslverr)
+        apb_write && apb_reg == SIZE_ADDR && pwdata[15:0] <= ring_cfg[ring].rptr |=> pslverr)
     else $error("%m: ring %0d SIZE %0d at or below RPTR accepted", ring, pwdata[15:0]);
 
     a_ring_rptr_below_size :
@@ -344,7 +365,7 @@ module mnm_host_chk
       );
 
     a_ring_kept :
-    assert property (@(posedge clk) disable iff (!rst_n) ring_refused[ring] |=> $stable(
+    assert property (@(posedge clk) disable iff (!rst_n) ring_refused[ring] |-> $stable(
         ring_cfg[ring]
     ) && !ring_restart[ring])
     else $error("%m: ring %0d configuration changed by a refused write", ring);

@@ -419,9 +419,14 @@ module tb_mnm_host;
   // APB driver
   // ---------------------------------------------------------------------------
   // Requests change on the falling edge and the response is sampled before
-  // the rising edge that ends the access
+  // the rising edge that ends the access. Every access has one wait state,
+  // and an access phase held through reset waits for the second cycle
+  // after the release.
+  int apb_waits = 1;
+
   task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
                      output logic [31:0] rdata, output logic error);
+    int waits;
     @(negedge clk);
     psel    = 1'b1;
     penable = 1'b0;
@@ -430,11 +435,14 @@ module tb_mnm_host;
     pwdata  = data;
     @(negedge clk);
     penable = 1'b1;
+    waits   = 0;
     #2;
     while (!pready) begin
+      waits++;
       @(negedge clk);
       #2;
     end
+    expect_eq($sformatf("wait states of 0x%03h", addr), 32'(waits), 32'(apb_waits));
     rdata = prdata;
     error = pslverr;
     @(posedge clk);
@@ -1157,6 +1165,52 @@ module tb_mnm_host;
     reg_check(IRQ_STATUS, 0);
   endtask
 
+  // Returns at the edge that ends the access cycle
+  task automatic end_of_access_cycle();
+    do begin
+      @(negedge clk);
+      #1;
+    end while (!(psel && penable));
+    @(posedge clk);
+  endtask
+
+  // A read takes its value and a write its refusal in the access cycle, so
+  // inputs that change at the edge that ends it are not seen
+  task automatic test_access_cycle();
+    logic [31:0] data;
+    int          pushes;
+    test_name = "access cycle";
+    fe_host_status.gap_count <= 32'h1111_0001;
+    fork
+      reg_read(FE_GAPS, data);
+      begin
+        end_of_access_cycle();
+        fe_host_status.gap_count <= 32'h2222_0002;
+      end
+    join
+    expect_eq("FE_GAPS of the access cycle", data, 32'h1111_0001);
+    reg_check(FE_GAPS, 32'h2222_0002);
+    fe_host_status.gap_count <= '0;
+
+    pushes = push_count;
+    fork
+      reg_write(JOB_PUSH, 0);
+      begin
+        end_of_access_cycle();
+        acq_host_full <= 1'b1;
+      end
+    join
+    fork
+      reg_write(JOB_PUSH, 0, 1'b1);
+      begin
+        end_of_access_cycle();
+        acq_host_full <= 1'b0;
+      end
+    join
+    settle();
+    expect_eq("pushes decided in the access cycle", 32'(push_count - pushes), 1);
+  endtask
+
   // Records written in handshake order, one ring, no drops
   task automatic test_ring_basic();
     logic [31:0] base;
@@ -1377,8 +1431,8 @@ module tb_mnm_host;
                   ));
   endtask
 
-  // Responses held until the access phase of a BASE write all arrive after
-  // the write, the first in the cycle after it, so all three are lost
+  // Responses held until the access cycle of a BASE write all arrive after
+  // it, the first in the cycle after it, so all three are lost
   task automatic test_rebase_response();
     logic [31:0] base;
     test_name = "responses after a BASE write";
@@ -1692,10 +1746,13 @@ module tb_mnm_host;
     @(posedge clk);
   endtask
 
-  // Drained must never be reported with a burst or a record still owed
-  int drained_checks = 0;
+  // Drained must never be reported with a burst or a record still owed. A
+  // record can still be taken in the first cycle of the drain request.
+  int   drained_checks = 0;
+  logic drain_q = 1'b0;
 
   always @(posedge clk) begin
+    drain_q <= pwr_host_drain;
     if (rst_n && host_pwr_drained) begin
       drained_checks++;
       if (aw_total != b_total || awvalid || wvalid || responses.size() != 0) begin
@@ -1708,7 +1765,7 @@ module tb_mnm_host;
         $display("[%0d] ERROR %s: drained with records in a running ring", cycle, test_name);
       end
     end
-    if (rst_n && pwr_host_drain) begin
+    if (rst_n && pwr_host_drain && drain_q) begin
       for (int source = 0; source < SOURCES; source++) begin
         if (source_ready[source]) begin
           failures++;
@@ -1794,7 +1851,7 @@ module tb_mnm_host;
     accepted.delete();
     memory.delete();
     burst_count = 0;
-    // An access in the first cycle after reset
+    // An access cycle in the second cycle after reset, the earliest allowed
     reg_check(ring_reg(MEAS, RING_CTRL), 0);
     reg_check(ring_reg(MEAS, RING_WPTR), 0);
     reg_check(IRQ_COAL, 32'h1);
@@ -1810,8 +1867,9 @@ module tb_mnm_host;
     end
   endtask
 
-  // Each write is the first access after a reset, its setup phase placed in
-  // reset so that the access phase ends at the first edge with pready high.
+  // Each write is the first access after a reset, and its access cycle is
+  // the second cycle after the release, the earliest allowed. Its access
+  // phase starts either in reset or in the first cycle after the release.
   // The refused values are the first past each limit from the reset state,
   // and the taken ones are the limits themselves.
   typedef struct {
@@ -1845,18 +1903,24 @@ module tb_mnm_host;
   };
 
   task automatic write_after_reset(input logic [11:0] addr, input logic [31:0] data,
-                                   input logic expect_error);
+                                   input logic expect_error, input bit access_in_reset = 1'b1);
     @(posedge clk);
     rst_n <= 1'b0;
     repeat (2) @(posedge clk);
+    apb_waits = access_in_reset ? 3 : 2;
     fork
       reg_write(addr, data, expect_error);
       begin
-        @(posedge penable);
+        if (access_in_reset) begin
+          @(posedge penable);
+        end else begin
+          @(posedge psel);
+        end
         @(posedge clk);
         rst_n <= 1'b1;
       end
     join
+    apb_waits = 1;
   endtask
 
   task automatic test_refusals_after_reset();
@@ -1864,7 +1928,7 @@ module tb_mnm_host;
     test_name = "refusals after reset";
     foreach (first_writes[index]) begin
       write_after_reset(first_writes[index].offset, first_writes[index].value,
-                        first_writes[index].refused);
+                        first_writes[index].refused, index % 3 != 0);
       reg_check(first_writes[index].offset, first_writes[index].stored);
     end
 
@@ -1902,6 +1966,7 @@ module tb_mnm_host;
     test_strobes();
     test_commits();
     test_time_registers();
+    test_access_cycle();
     test_ring_basic();
     test_ring_wrap();
     test_full_drop();
