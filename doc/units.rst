@@ -19,6 +19,10 @@ high for one cycle every five cycles, in the cycle in which
 ``tbase_rxtime`` takes the value of the new slot. ``tbase_rxtime`` then
 holds that value for five cycles.
 
+The APB slave in ``mnm_host`` drives ``prdata``, ``pslverr`` and
+``pready`` from flops, so every access has one wait state (Section 10.1
+of the specification) and no input of the unit reaches them.
+
 2 Signals
 =========
 
