@@ -1207,11 +1207,16 @@ virtual edge, and the receiving unit has the other half. An input is taken
 to change no earlier than 0.10 ns after that edge, a neighbour's
 clock-to-Q at the fast corner, and an output must not change earlier
 either. A path from an input of a unit to one of its outputs therefore has
-no budget. The reset ports of a unit are timed inputs of their domain, so
-recovery and removal are checked behind them. The exceptions are the false
-paths from the block's own reset pins, ``timemark`` and the power and clock
-acknowledges, ``scan_en`` and ``cg_test_en`` held at 0, and two cycles from
-the APB request inputs to ``prdata`` and ``pslverr``.
+no budget, with one exception. ``mnm_acqctl`` answers the host's strobes,
+the sleep stop, the snapshot status and the reacquisition offer in the
+cycle in which they arrive, and the ports of those paths share the period
+in thirds, so the driving unit, ``mnm_acqctl`` and the receiving unit get
+4.07 ns each (``syn/sta/README.rst``). The reset ports of a unit are timed
+inputs of their domain, so recovery and removal are checked behind them.
+The timing exceptions are the false paths from the block's own reset pins,
+``timemark`` and the power and clock acknowledges, and ``scan_en`` and
+``cg_test_en`` held at 0. The APB slave answers from flops after one wait
+state, so no path runs from an APB input to ``prdata`` or ``pslverr``.
 
 The hold buffer counts of Section 8 were measured under an earlier rule,
 with maximum delays of 30 % of the period and a minimum output delay of
