@@ -129,7 +129,10 @@ Signal                           Rule
                                  segment_count - 1 of each accepted pass in
                                  the order of acceptance, and after an
                                  abort the source drops the rest of the
-                                 samples of the flushed passes
+                                 samples of the flushed passes; ready is
+                                 driven from flops and is ignored in an
+                                 abort cycle, where no sample is
+                                 transferred
 ``acqctl_acqcorr_pass``,         valid/ready, one descriptor per pass,
 ``acqcorr_acqctl_pass_ready``    accepted before the previous pass ends;
                                  lane j tests phase code_base + j modulo
@@ -140,16 +143,19 @@ Signal                           Rule
                                  two code registers and changes only
                                  timing; fold + 1 NCOs at doppler +
                                  l x fold_step wipe each sample
-``acqctl_acqcorr_abort``,        strobe, flush lanes whose pass tag bit is
-``acqctl_acqcorr_abort_mask``    set in the mask; the mask names every pass
-                                 in flight and the descriptor being offered,
-                                 valid may stay high in the abort cycle and
-                                 ready is ignored then, and no sample is
-                                 transferred in that cycle
-``acqcorr_acqctl_drain``         strobe, one lane energy per cycle, with
-                                 the pass tag, the lane, the segment index
-                                 of the checkpoint and ``last`` for the
-                                 final segment
+``acqctl_acqcorr_abort``,        strobe with ``acqctl_snap_flush``, flush
+``acqctl_acqcorr_abort_mask``    lanes whose pass tag bit is set in the
+                                 mask; the mask names every pass in flight
+                                 and the descriptor being offered, whose
+                                 valid may stay high in the abort cycle
+                                 while its ready is ignored
+``acqcorr_acqctl_drain``         strobe driven from flops, one lane energy
+                                 per cycle, with the pass tag, the lane,
+                                 the segment index of the checkpoint and
+                                 ``last`` for the final segment; in an
+                                 abort cycle it may still carry an entry
+                                 of a pass named in the mask, and the
+                                 consumer drops it
 ``acqcorr_acqctl_idle``          no pass in flight
 ``pwr_acq_stop``,                level from sleep entry step 1 until
 ``acqctl_pwr_idle``              records are unblocked; idle is high while

@@ -876,6 +876,10 @@ Cover point                               Checker                Observes       
 ``c_segment_10ms``                        ``mnm_acqcorr_chk``    a pass with a 20,460-sample coherent segment   ``acqcorr_dwell``
 ``c_pass_across_wrap``                    ``mnm_acqcorr_chk``    a pass whose 256 phases cross 2045 to 0        ``acqjob_borders``
 ``c_abort_midpass``                       ``mnm_acqcorr_chk``    an abort with a pass in the lanes              ``acqcorr_abort``
+``c_sample_in_abort``                     ``mnm_acqcorr_chk``    a sample offered with ready high in an abort   ``acqcorr_abort``
+                                                                 cycle, which is not taken
+``c_drain_in_abort``                      ``mnm_acqcorr_chk``    a drain entry of a flushed pass in its abort   ``acqcorr_abort``
+                                                                 cycle
 ``c_peak_merge_bins``                     ``mnm_acqctl_chk``     a cell merged into a peak of the next bin, as  ``acqjob_borders``
                                                                  a Doppler on a bin border gives
 ``c_peak_merge_wrap``                     ``mnm_acqctl_chk``     a cell merged into a peak across 2045 to 0     ``acqjob_fold``

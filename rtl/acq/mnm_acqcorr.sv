@@ -259,9 +259,12 @@ module mnm_acqcorr
     assign line_free[line] = !(midpass && active_line_q == line) && tail_q[line] <= TAIL_W'(1);
   end
 
+  // Ready leaves out the abort so that it comes from flops alone. The
+  // snapshot unit ignores ready while its flush strobe is high, and that
+  // strobe comes with every abort, so neither side takes a sample then.
   assign start_ok = active_ready && line_free != '0;
-  assign sample_ready = active_valid_q && (active_started_q || start_ok) && !acqctl_acqcorr_abort;
-  assign accept = sample_ready && snap_acqcorr_sample.valid;
+  assign sample_ready = active_valid_q && (active_started_q || start_ok);
+  assign accept = sample_ready && snap_acqcorr_sample.valid && !acqctl_acqcorr_abort;
   assign start = accept && !active_started_q;
   assign start_line = !line_free[0];
   assign sample_line = active_started_q ? active_line_q : start_line;

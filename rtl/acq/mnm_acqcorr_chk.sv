@@ -107,9 +107,10 @@ module mnm_acqcorr_chk
   // ---------------------------------------------------------------------------
   // Samples
   // ---------------------------------------------------------------------------
+  // Ready may be high in an abort cycle, but no sample is taken then
   a_no_sample_in_abort :
-  assert property (acqctl_acqcorr_abort |-> !acqcorr_snap_ready)
-  else $error("%m: sample ready in an abort cycle");
+  assert property (acqctl_acqcorr_abort |-> !accept)
+  else $error("%m: sample taken in an abort cycle");
 
   a_sample_valid_held :
   assert property (snap_acqcorr_sample.valid && !acqcorr_snap_ready && !acqctl_acqcorr_abort
@@ -230,10 +231,38 @@ module mnm_acqcorr_chk
   assert property (acqcorr_acqctl_drain.valid |-> !$isunknown(acqcorr_acqctl_drain))
   else $error("%m: drain output unknown");
 
+  // An entry of a flushed pass may still be shown in the abort cycle, which
+  // the control drops, and never after it until the tag is taken again
+  logic            pass_taken;
+  logic [TAGS-1:0] flushed_tags_q;
+  logic [TAGS-1:0] flushed_tags_next;
+  logic            drain_flushed;
+
+  assign pass_taken = acqctl_acqcorr_pass.valid && acqcorr_acqctl_pass_ready;
+  assign drain_flushed = acqctl_acqcorr_abort
+      && acqctl_acqcorr_abort_mask[acqcorr_acqctl_drain.pass_tag];
+
+  always_comb begin
+    flushed_tags_next = flushed_tags_q;
+    if (pass_taken) begin
+      flushed_tags_next[acqctl_acqcorr_pass.pass_tag] = 1'b0;
+    end
+    if (acqctl_acqcorr_abort) begin
+      flushed_tags_next = flushed_tags_next | acqctl_acqcorr_abort_mask;
+    end
+  end
+
+  always_ff @(posedge acq_clk or negedge acq_rst_n) begin
+    if (!acq_rst_n) begin
+      flushed_tags_q <= '0;
+    end else begin
+      flushed_tags_q <= flushed_tags_next;
+    end
+  end
+
   a_drain_not_aborted :
-  assert property (acqcorr_acqctl_drain.valid && acqctl_acqcorr_abort
-                   |-> !acqctl_acqcorr_abort_mask[acqcorr_acqctl_drain.pass_tag])
-  else $error("%m: drain output for tag %0d in its abort cycle", acqcorr_acqctl_drain.pass_tag);
+  assert property (acqcorr_acqctl_drain.valid |-> !flushed_tags_q[acqcorr_acqctl_drain.pass_tag])
+  else $error("%m: drain output for tag %0d after its abort cycle", acqcorr_acqctl_drain.pass_tag);
 
   a_idle_means_ready :
   assert property (acqcorr_acqctl_idle |-> !acqcorr_acqctl_drain.valid && !acqcorr_snap_ready)
@@ -252,11 +281,13 @@ module mnm_acqcorr_chk
       && acqcorr_acqctl_drain.checkpoint == sweep_checkpoint_q
       && acqcorr_acqctl_drain.lane == sweep_lane_q + 1'b1;
 
+  // An abort closes the sweep of a flushed pass, including one whose entry
+  // is shown in the abort cycle
   always_ff @(posedge acq_clk or negedge acq_rst_n) begin
     if (!acq_rst_n) begin
       sweep_open_q <= 1'b0;
     end else if (acqcorr_acqctl_drain.valid) begin
-      sweep_open_q       <= acqcorr_acqctl_drain.lane != 8'(LANES - 1);
+      sweep_open_q       <= acqcorr_acqctl_drain.lane != 8'(LANES - 1) && !drain_flushed;
       sweep_tag_q        <= acqcorr_acqctl_drain.pass_tag;
       sweep_checkpoint_q <= acqcorr_acqctl_drain.checkpoint;
       sweep_lane_q       <= acqcorr_acqctl_drain.lane;
@@ -298,10 +329,6 @@ module mnm_acqcorr_chk
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
-  logic pass_taken;
-
-  assign pass_taken = acqctl_acqcorr_pass.valid && acqcorr_acqctl_pass_ready;
-
   c_segment_10ms :
   cover property (@(posedge acq_clk) disable iff (!acq_rst_n)
       pass_taken && acqctl_acqcorr_pass.segment_length == ACQ_SEG_W'(ACQ_SEG_MAX));
@@ -312,6 +339,14 @@ module mnm_acqcorr_chk
 
   c_abort_midpass :
   cover property (@(posedge acq_clk) disable iff (!acq_rst_n) acqctl_acqcorr_abort && midpass);
+
+  c_sample_in_abort :
+  cover property (@(posedge acq_clk) disable iff (!acq_rst_n)
+      acqctl_acqcorr_abort && snap_acqcorr_sample.valid && acqcorr_snap_ready);
+
+  c_drain_in_abort :
+  cover property (@(posedge acq_clk) disable iff (!acq_rst_n)
+      acqcorr_acqctl_drain.valid && drain_flushed);
 
 endmodule
 

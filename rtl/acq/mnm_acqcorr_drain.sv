@@ -45,7 +45,7 @@ module mnm_acqcorr_drain
   logic                       capture_masked;
 
   logic          [STAGES-1:0] valid_q;
-  logic          [STAGES-1:0] stage_kill;
+  logic          [STAGES-2:0] stage_kill;
   drain_info_t                info_q         [STAGES];
 
   assign any_done = |lane_done;
@@ -82,7 +82,10 @@ module mnm_acqcorr_drain
 
   assign capture_kill = acqctl_acqcorr_abort && acqctl_acqcorr_abort_mask[capture_meta.tag];
 
-  for (genvar stage = 0; stage < STAGES; stage++) begin : g_kill
+  // The last stage is not killed, so that no input reaches the output. An
+  // entry shown in the abort cycle is dropped by the control, which takes
+  // no drain entry in a flush cycle.
+  for (genvar stage = 0; stage < STAGES - 1; stage++) begin : g_kill
     assign stage_kill[stage] = acqctl_acqcorr_abort && acqctl_acqcorr_abort_mask[info_q[stage].tag];
   end
 
@@ -243,7 +246,7 @@ module mnm_acqcorr_drain
   // ---------------------------------------------------------------------------
   logic drain_valid;
 
-  assign drain_valid = valid_q[7] && info_q[7].checkpoint && !stage_kill[7];
+  assign drain_valid = valid_q[7] && info_q[7].checkpoint;
 
   always_comb begin
     acqcorr_acqctl_drain = '0;

@@ -89,6 +89,8 @@ module tb_acqcorr #(
   string       case_name;
   string       work_dir;
   int unsigned check_count = 0;
+  int unsigned abort_offers = 0;
+  int unsigned abort_entries = 0;
 
   function automatic void check(input bit condition, input string message);
     check_count++;
@@ -213,6 +215,13 @@ module tb_acqcorr #(
   task automatic check_drain();
     entry_t want;
     if (!drain.valid) return;
+
+    // The control drops an entry of a flushed pass in its abort cycle
+    if (abort && abort_mask[drain.pass_tag]) begin
+      abort_entries++;
+      return;
+    end
+
     if (expected.size() == 0) begin
       check(1'b0, $sformatf("drain entry with no entry expected: tag %0d lane %0d checkpoint %0d last %0d energy %0d",
                             drain.pass_tag, drain.lane, drain.checkpoint, drain.last, drain.energy));
@@ -256,7 +265,9 @@ module tb_acqcorr #(
       mask[tags[aborted]] = 1'b1;
       dropped[aborted]    = 1'b1;
     end
-    sample        <= '0;
+    // The next sample stays on offer through the abort cycle, as the
+    // snapshot unit may leave it, and is dropped after it
+    sample        <= '{valid: 1'b1, sample: sample_t'(snapshot[fed[index]])};
     abort         <= 1'b1;
     abort_mask    <= mask;
     purge_from    = index;
@@ -298,7 +309,9 @@ module tb_acqcorr #(
       present_ptr++;
       pass_desc <= '0;
     end
-    sample_taken = sample.valid && sample_ready;
+    // Ready is ignored in an abort cycle
+    sample_taken = sample.valid && sample_ready && !abort;
+    if (abort && sample.valid && sample_ready) abort_offers++;
     if (sample_taken) begin
       index = feed_ptr;
       if (accepted[index] && accept_cycle[index] < cycle) check(!idle, "idle while a pass is in flight");
@@ -314,6 +327,7 @@ module tb_acqcorr #(
     if (abort) begin
       abort      <= 1'b0;
       abort_mask <= '0;
+      sample     <= '0;
     end
 
     // Reset in progress
@@ -464,6 +478,7 @@ module tb_acqcorr #(
       end
     end
     check_runs();
+    $display("%0d samples refused and %0d entries dropped in abort cycles", abort_offers, abort_entries);
     $display("%0d checks, %0d cycles", check_count, cycle);
     if (check_count == 0) mnm_tb_pkg::fail("no check ran");
     mnm_tb_pkg::finish();

@@ -291,6 +291,7 @@ module tb_acqcorr_smoke;
   int unsigned first_accept_cycle[int unsigned];
   int unsigned last_accept_cycle [int unsigned];
   int unsigned stall_cycles;
+  int unsigned abort_entries;
 
   function automatic acq_pass_t descriptor(input pass_cfg_t cfg);
     acq_pass_t value;
@@ -327,6 +328,13 @@ module tb_acqcorr_smoke;
   function automatic void check_drain();
     drain_item_t item;
     if (!drain.valid) return;
+
+    // The control drops an entry of a flushed pass in its abort cycle
+    if (abort && abort_mask[drain.pass_tag]) begin
+      abort_entries++;
+      return;
+    end
+
     received++;
     if (aborted_tag.exists(int'(drain.pass_tag))) begin
       $error("drain output for aborted tag %0d lane %0d", drain.pass_tag, drain.lane);
@@ -366,9 +374,10 @@ module tb_acqcorr_smoke;
       cycle <= cycle + 1;
       check_drain();
 
-      // Handshakes of the cycle that ends here
+      // Handshakes of the cycle that ends here. Ready is ignored in an abort
+      // cycle.
       hold = sample.valid && !sample_ready && !abort;
-      if (sample.valid && sample_ready) begin
+      if (sample.valid && sample_ready && !abort) begin
         if (!first_accept_cycle.exists(stream_pass[0])) first_accept_cycle[stream_pass[0]] = cycle;
         last_accept_cycle[stream_pass[0]] = cycle;
         accepted[stream_pass[0]]++;
@@ -416,14 +425,15 @@ module tb_acqcorr_smoke;
   // ---------------------------------------------------------------------------
   initial begin
     int unsigned wait_cycles;
-    pass       = '0;
-    sample     = '0;
-    abort      = 1'b0;
-    abort_mask = '0;
-    errors     = 0;
-    received   = 0;
-    cycle      = 0;
-    next_desc  = 0;
+    pass          = '0;
+    sample        = '0;
+    abort         = 1'b0;
+    abort_mask    = '0;
+    errors        = 0;
+    received      = 0;
+    abort_entries = 0;
+    cycle         = 0;
+    next_desc     = 0;
     build_snapshot();
     largest_sum = 0;
     saturated   = 0;
@@ -494,6 +504,7 @@ module tb_acqcorr_smoke;
 
     $display("received %0d drain records, %0d stall cycles, %0d errors", received, stall_cycles,
              errors);
+    $display("%0d drain records dropped in abort cycles", abort_entries);
     if (errors == 0) $display("TEST PASSED acqcorr_smoke");
     else $display("TEST FAILED acqcorr_smoke");
     $finish;

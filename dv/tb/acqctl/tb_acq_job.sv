@@ -184,7 +184,7 @@ module tb_acq_job;
       stream_active = 1'b0;
       requests.delete();
     end else begin
-      if (replay_sample.valid && sample_ready) stream_index++;
+      if (replay_sample.valid && sample_ready && !snap_flush) stream_index++;
       if (stream_active && stream_index == stream_end) stream_active = 1'b0;
 
       // Like the snapshot unit, a flush drops the request offered with it
@@ -715,8 +715,10 @@ module tb_acq_job;
     drain_count++;
   endfunction
 
+  // Like the control, drop an entry of a flushed pass in its abort cycle
   always @(posedge clk) begin
-    if (check_passes && rst_n && drain.valid) take_entry();
+    if (check_passes && rst_n && drain.valid && !(abort && abort_mask[drain.pass_tag]))
+      take_entry();
   end
 
   // A checkpoint drains lane after lane in consecutive cycles while samples
