@@ -367,9 +367,9 @@ and the test or run that covers it.
        and the unit that takes it. A combinational path from an input to
        an output of one unit has no budget under this rule. Such paths
        were removed from ``mnm_fe``, ``mnm_pwr``, ``mnm_snap``,
-       ``mnm_trkeng``, ``mnm_loop`` and ``mnm_loop_post``, and those left
-       in ``mnm_acqctl``, ``mnm_host`` and ``mnm_acqcorr`` are listed as
-       known issues.
+       ``mnm_trkeng``, ``mnm_loop``, ``mnm_loop_post`` and
+       ``mnm_acqcorr``, and those left in ``mnm_acqctl`` and ``mnm_host``
+       are listed as known issues.
      - ``make sta`` (input-to-output pairs of each unit), ``make pnr``
        (input and output slack at both corners)
    * - DR32

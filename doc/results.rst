@@ -1101,6 +1101,29 @@ path is the fold frequency adder on the pass descriptor input. Neither
 ``LANES`` became a parameter. ``make sta STA_UNITS=mnm_acqcorr`` was
 stopped after 20 minutes, still in mapping on a loaded machine.
 
+At 16 lanes, the count that ``syn/config.mk`` gives its layout, the
+correlator was timed by the steps of ``syn/sta/run.sh`` with
+``-G LANES=16`` added to the file list, because ``make sta`` has no lane
+setting. Before the abort was taken out of the sample ready and the drain
+valid, its feedthrough report listed the abort to
+``acqcorr_snap_ready`` (-0.205 ns), and the abort and all 16 mask bits to
+the valid bit of ``acqcorr_acqctl_drain`` (worst -0.662 ns). Now it lists
+none. The unit still fails on input to register, from the pass
+descriptor through the fold NCO adders to the held descriptor, with
+-2.094 ns before and -0.753 ns after on the same logic, so that figure
+moves with the mapping. The figures after the change are given below.
+
+===================== ============
+Figure                Value
+===================== ============
+Cells after repair    36,208
+Flops                 5,004
+Register to register  5.826 ns
+Input to register     -0.753 ns
+Register to output    4.309 ns
+Input to output       none
+===================== ============
+
 The ``mnm_fe`` and ``mnm_tbase`` rows were measured again with ``make sta
 STA_UNITS="mnm_fe mnm_tbase"`` after receiver time, epochs, PPS,
 timemarks and the sample path learned to cross a sleep. Before that they
