@@ -12,12 +12,14 @@ module mnm_tb_pwr_ctrl #(
 );
 
   int unsigned delay_max = 20;
+  bit          hold      = 1'b0;
   int unsigned switch_count;
   int unsigned protocol_errors;
   int unsigned wait_cycles;
   logic        req_seen;
 
-  // The acknowledge follows the request after 1 to delay_max cycles.
+  // The acknowledge follows the request after 1 to delay_max cycles, and
+  // keeps its level while hold is set.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ack         <= 1'b0;
@@ -30,7 +32,9 @@ module mnm_tb_pwr_ctrl #(
           $display("[%0t] %s: request changed before its acknowledge", $time, NAME);
           protocol_errors++;
         end
-        if (wait_cycles == 0) begin
+        if (hold) begin
+          wait_cycles <= 0;
+        end else if (wait_cycles == 0) begin
           wait_cycles <= 1 + $urandom_range(delay_max);
         end else if (wait_cycles == 1) begin
           ack          <= req;
