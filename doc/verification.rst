@@ -447,30 +447,32 @@ stop, and are checked against t0 of the SKIPPED record and t1 from the
 model, together with WAKE_T1, SLEEP_RESUME, SLEEP_ELAPSED and the slot
 strobe of t1 (``top_sleep_fast_wake``).
 
-AON resets are placed at 21 points of a sleep with no channel enabled,
-one per sleep of 8 ticks, after an ordinary sleep and before another. The
+AON resets are placed at 21 points of a sleep with no channel enabled, one
+per sleep of 8 ticks, after an ordinary sleep and before another. The
 points are: before the request, the first cycle of ACQ_STOP and one tick
 later, the first cycle of DRAIN (``top_sleep_aon_entry``), late in DRAIN
 (``top_sleep_aon_drain_late``), through the end of DRAIN
-(``top_sleep_aon_drain_end``), 4, 2 and 1 cycles before the note cycle,
-in it and 1 and 3 cycles after it (``top_sleep_aon_note_early4`` to
-``top_sleep_aon_note_late3``), one tick into ASLEEP, the fall of
-``core_clk_req``, with the clock stopped, 4 cycles after the restart, in
-WAKE_TIME (``top_sleep_aon_asleep``), after the set, in PROPAGATE, at the
-start of RESUME and one tick into it (``top_sleep_aon_wake``). The points
-are split over tests because a failed assertion stops the simulation.
-DRAIN is held past the arm handshake by the ACQ power acknowledge, which
-the SoC model keeps high until it is released at a falling ``aon_clk``
-edge, so the note follows the next rising edge by a lag measured at the
-first sleep. A reset after the handshake and before the set must end the
-sleep with E = 0, t1 = t0 and TIME_UNKNOWN. One before the request or in
-the first cycle of ACQ_STOP, and one after the set, must leave the
-elapsed ticks kept, and one that can meet the handshake may give either
-outcome. Every sleep checks SLEEP_COUNT, the WAKE cause, SLEEP_ELAPSED
-against the ``aon_clk`` edges from the note to the set, WAKE_T1 and the
-``set`` strobe against t0 and the elapsed slots of Section 9.5.4,
-SLEEP_RESUME and the ``start`` strobe, the SKIPPED record, one jump of
-receiver time to t1 in the slot strobe that follows the set, receiver
+(``top_sleep_aon_drain_end``), 4, 2 and 1 cycles before the note cycle
+that the lag below predicts, in it and 1 and 3 cycles after it
+(``top_sleep_aon_note_early4`` to ``top_sleep_aon_note_late3``), one tick
+into ASLEEP, the fall of ``core_clk_req``, with the clock stopped, 4
+cycles after the restart, in WAKE_TIME (``top_sleep_aon_asleep``), after
+the set, in PROPAGATE, at the start of RESUME and one tick into it
+(``top_sleep_aon_wake``). The points are split over tests because a failed
+assertion stops the simulation. DRAIN is held past the arm handshake by
+the ACQ power acknowledge, which the SoC model keeps high until it is
+released at a falling ``aon_clk`` edge, so the note follows the next
+rising edge by a lag measured at the first sleep. At 4 cycles before the
+note cycle the tick step has not yet reached the core, so the note follows
+the release of the reset. A reset after the handshake and before the set
+must end the sleep with E = 0, t1 = t0 and TIME_UNKNOWN. One before the
+request or in the first cycle of ACQ_STOP, and one after the set, must
+leave the elapsed ticks kept, and one that can meet the handshake may give
+either outcome. Every sleep checks SLEEP_COUNT, the WAKE cause,
+SLEEP_ELAPSED against the ``aon_clk`` edges from the note to the set,
+WAKE_T1 and the ``set`` strobe against t0 and the elapsed slots of Section
+9.5.4, SLEEP_RESUME and the ``start`` strobe, the SKIPPED record, one jump
+of receiver time to t1 in the slot strobe that follows the set, receiver
 time against simulated time after it, and FE_OVERFLOWS, with ``fe_clk``
 running through the sleep. Throughout each test ``core_clk_req`` must be
 high under the AON reset, and the clock may stop and restart only with
