@@ -163,6 +163,25 @@ passes only if the simulation prints exactly one pass line for its name and
 reports no error or failed assertion. A test that fails and cannot be fixed
 at once stays in its list marked ``known`` with its reason.
 
+The sleep rules below are checked by bound checkers that see only the
+ports of their unit, so every test that builds the unit runs them.
+
+============================ ================= ==============================================
+Checker                      Unit              Rule (section of the specification)
+============================ ================= ==============================================
+``mnm_pwr_duty_chk``         ``mnm_pwr``       a sleep leaves AWAKE only after SLEEP_REQ or at
+                                               the end of a wake period, and the duty cycle
+                                               starts it at the first slot strobe at or after
+                                               Tw (9.5.5)
+``mnm_loop_status_chk``      ``mnm_loop``      ``loop_status`` changes only in the cycle after
+                                               a mask strobe and holds the values of each
+                                               channel's last result taken at block k_e + D,
+                                               or at the first block after a sleep (7.7.1,
+                                               9.8.2)
+``mnm_loop_post_sync_chk``   ``mnm_loop_post`` ``post_tbase_sync`` changes only in the cycle
+                                               after a mask strobe (7.8, 9.8.2)
+============================ ================= ==============================================
+
 1.5 Long runs, mutants and formal proofs
 ----------------------------------------
 

@@ -1,2 +1,3 @@
 mnm_loop_chk.sv
 mnm_loop_filter_chk.sv
+mnm_loop_status_chk.sv

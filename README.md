@@ -241,7 +241,6 @@ marked `known` in `dv/formal/proofs.list`. The sections named are those of
 - Three units keep paths from an input port to an output port, which have no budget under the port rule of `syn/constraint.sdc` (half the period on each side of a unit port), so `make sta` fails them before layout and their layouts would fail too: `mnm_acqctl` (14 port pairs, worst -0.727 ns at the slow corner), `mnm_host` (its status and record inputs to `prdata`, `penable` to `pslverr`, worst -1.610 ns) and `mnm_acqcorr` (the abort to the drain valid and the sample ready). Registering them moves by a cycle outcomes that the specification fixes: the refusal windows of reacquisition jobs (Section 7.11), refusals from the first cycle of ACQ_STOP (Section 9.5.2), a SNAP_CTRL write refused against a job taken in its access cycle, status read in the first access after an ACQ_ABORT (Section 8.10.1) and RXTIME_LO of the access cycle (Section 5.1). The same holds at the block pins, where `make synth-sta` fails on `penable` to `pslverr` (two cells, -0.335 ns slow, -0.142 ns fast), because a zero-wait APB refusal is decided in its access cycle. This is the first attempt at these paths under the rule (results 7.1, 7.2 and 8.1).
 - `make pnr` has not been run on the final tree for `mnm_tbase`, `mnm_snap`, `mnm_acqctl`, `mnm_trkeng`, `mnm_loop`, `mnm_loop_post`, `mnm_host` and the 16-lane `mnm_acqcorr` under the present port rule, so their recovery, removal and boundary timing after layout is not known. `mnm_tbase` passed global routing with no overflow and -0.00 ns setup slack after its repair and was stopped in detailed routing, and `mnm_loop_post` was stopped in global routing (results 8.3).
 - A reading of `mnm_pwr` (not simulated) suggests that an AON reset released after the sleep handshake but before the note (late DRAIN or NOTE) lets the AON domain accept the sleep again about three ticks after the note, after the core has already left ASLEEP on the lost flag. The core clock would then stop in PROPAGATE or RESUME with `fe_enable` high, the sample FIFO would overflow and receiver time would be offset by the stop, against Section 9.5.6. No test drives an AON reset in that window.
-- No assertion checks the duty-cycle rule of Section 9.5.5 (a cover point only), or that the loop status and the MEAS sync flag change only at a block start (Section 9.8.2).
 - At 35 dB-Hz no wake period from 70 to 150 ms keeps phase lock after every wake at the reset values, so Section 9.6.5 of the specification asks for wakes of at least 150 ms for channels at 40 dB-Hz or above, a rule measured on one to three model skies per point and 300 ms sleeps (results 4.1).
 - `top_trk_hwloop4` and `top_sleep_proof` now run at the reset loop registers, and neither has been run against the RTL with the FLL handover and the C/N0 change, because each takes 40 to 60 minutes on a loaded machine (results 4.2).
 - Propagation runs on its own serial multiplier and divider in `mnm_loop` (about 400 flops), not on the microprogram's multiplier-accumulator and ALU, so the loop unit carries a second multiplier (results 4.1).
