@@ -536,7 +536,7 @@ module tb_acq_path;
   logic                          snap_ready;
   logic                          acq_want;
   logic                          acq_ready;
-  logic                          acq_rst_n;
+  logic                          acq_rst_n = 1'b1;
   record_req_t                   acq_record;
   logic                          acq_record_ready;
   record_req_t                   snap_record;
@@ -644,7 +644,9 @@ module tb_acq_path;
   // ---------------------------------------------------------------------------
   // Power
   // ---------------------------------------------------------------------------
-  // ACQ comes up with its reset held for four cycles before the clamps open
+  // ACQ comes up with its reset held for four cycles before the clamps open.
+  // Its reset is declared high, so that it falls with the raw reset and the
+  // correlator's flops see a reset edge from any random start value.
   int unsigned snap_delay;
   int unsigned acq_delay;
 
