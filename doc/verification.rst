@@ -743,11 +743,12 @@ Test                           Steps
                                access cycle of a SNAP_CTRL capture, with nothing queued
 ============================== ==========================================================
 
-In ``top_collide_reacq_capture`` a capture written in the cycle of an
-offer that the queue takes is expected to be accepted, because no job is
-queued or running before that cycle and Section 7.11 refuses only the
-offers after an accepted capture. The RTL refuses it, so the test is
-listed ``known``.
+In ``top_collide_reacq_capture`` a capture whose access cycle is the
+cycle of an offer that the queue takes must be refused, and the job must
+be queued, counted in REACQ_PUSHED and end in an ACQ record on the
+snapshot after the host one. The access cycle is taken as the first
+cycle of the access phase, so the test does not depend on the number of
+wait states.
 
 The specification does not give the cycle in which a pushed job starts
 or requests its capture. ``top_collide_capture_abort`` therefore accepts

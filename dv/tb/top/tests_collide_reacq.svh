@@ -57,6 +57,17 @@ int              crq_offers_taken;
 col_offer_t      crq_last;
 bit              crq_last_usable;
 
+// The access cycle of a SNAP_CTRL write is taken as the first cycle of its
+// access phase, which stays right with or without wait states.
+longint unsigned crq_capture_access;
+bit              crq_penable_last = 1'b0;
+
+always @(posedge core_clk) begin
+  if (psel === 1'b1 && penable === 1'b1 && !crq_penable_last && pwrite === 1'b1 && paddr == ACQ_SNAP_CTRL)
+    crq_capture_access = cycle;
+  crq_penable_last = psel === 1'b1 && penable === 1'b1;
+end
+
 // ---------------------------------------------------------------------------
 // Setup
 // ---------------------------------------------------------------------------
@@ -412,9 +423,9 @@ endtask
 // Host capture against an offer
 // ---------------------------------------------------------------------------
 // With nothing queued or captured, a SNAP_CTRL capture and an offer meet.
-// The capture is refused once the job is queued, that is after an offer
-// before its access cycle, and the offer is refused in the two cycles
-// after an accepted capture.
+// The capture is refused when the queue takes the job in its access cycle
+// or before, and the offer is refused in the two cycles after an accepted
+// capture.
 task automatic crq_trial_capture(input int offset, ref int seen[$]);
   string           what;
   longint unsigned predicted;
@@ -436,13 +447,13 @@ task automatic crq_trial_capture(input int offset, ref int seen[$]);
   col_align(longint'(predicted) - longint'(offset), what);
   apb_write(ACQ_SNAP_CTRL, COL_SNAP_NOW | COL_SNAP_RETAIN, refused);
   crq_next_offer(what, offer);
-  delta = longint'(offer.cycle) - longint'(col_write_cycle[ACQ_SNAP_CTRL]);
+  delta = longint'(offer.cycle) - longint'(crq_capture_access);
   if (offer.cycle != predicted) $display("%s: offer at cycle %0d, predicted %0d", what, offer.cycle, predicted);
   what = $sformatf("offer %0d cycles after the capture", delta);
 
   accept = !(delta == 1 || delta == 2);
   check_eq(offer.ready, accept, {what, ": offer taken"});
-  check_eq(refused, delta < 0, {what, ": capture refused"});
+  check_eq(refused, delta <= 0, {what, ": capture refused"});
   if (accept) crq_pushed++;
   else crq_refused++;
   crq_pending = !accept;
@@ -458,6 +469,11 @@ task automatic crq_trial_capture(input int offset, ref int seen[$]);
     if (taken.size() == 1)
       check_eq(taken[0][0][23:13], {8'(CRQ_TAG), 3'(ACQ_STATUS_ABORTED)}, {what, ": reacquisition job aborted"});
   end
+
+  // A job taken with the capture refused names the snapshot after the host
+  // one
+  if (accept && refused && taken.size() == 1)
+    col_check_aborted_running(taken[0], CRQ_TAG, crq_snapshot + 1, {what, ": reacquisition job record"});
   col_wait_idle(COL_RECORD_LIMIT, what);
   col_snapshot_id(id, valid, capturing);
   reg_write(ACQ_SNAP_CTRL, COL_SNAP_NOW | COL_SNAP_RETAIN);
