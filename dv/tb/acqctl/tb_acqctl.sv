@@ -1012,7 +1012,10 @@ module tb_acqctl;
     host_capture <= 1'b1;
     @(posedge clk);
     host_capture <= 1'b0;
-    wait (snap_status.valid);
+
+    // The snapshot before it can still be valid here, so the task waits
+    // for the new number, which comes with the first sample stored
+    wait (snap_status.valid && snap_status.snapshot_id == newest_snapshot);
     captured_snapshot = newest_snapshot;
   endtask
 

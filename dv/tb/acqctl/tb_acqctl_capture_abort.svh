@@ -71,8 +71,11 @@ task automatic run_capture_abort();
   captured_snapshot = newest_snapshot;
 
   // A running capture read by a short job, with the next job taken and one
-  // queued. The short job may end before the abort acts.
+  // queued. The short job may end before the abort acts. The capture of the
+  // fresh-capture job can outlast its search, and a host capture is refused
+  // until it ends.
   $display("[%0d] abort of a running capture with the next job taken", cycle);
+  wait (!snap_status.capturing);
   host_capture_now();
   job = short_job();
   push_job(job, ACQ_DETECTED);
