@@ -232,9 +232,9 @@ started (results 8.3).
 ## Known issues
 
 The items below are open. Tests marked `known` in the lists run in CI and
-are reported without failing it. Three unit tests and one top-level test
-are marked `known` (below), no cover point is listed as a known miss, and no proof is
-marked `known` in `dv/formal/proofs.list`. The sections named are those of
+are reported without failing it. No test is marked `known`, no cover
+point is listed as a known miss, and no proof is marked `known` in
+`dv/formal/proofs.list`. The sections named are those of
 [doc/results.rst](doc/results.rst) (results) and
 [doc/verification.rst](doc/verification.rst) (verification).
 
@@ -272,8 +272,6 @@ marked `known` in `dv/formal/proofs.list`. The sections named are those of
 - A host job with FRESH = 0 pushed after a flush can be rejected, as Section 8.2 of the specification allows, so software must hold the snapshot with SNAP_CTRL.RETAIN (verification 1.10).
 - Section 6.5 lets a commit whose access phase falls in the strobe cycle of a block's final slot, or up to 7 core cycles after it, take effect at that block or the next, because Section 4.6 bounds the sample delivery delay but does not fix it. The engine testbench checks the block of effect with two cycles of slack, so the boundary cycle itself is not checked.
 - The capture-abort tests accept either outcome of an abort near sample 0, do not check the 64-cycle record limit at the top level, and do not drive an abort against the last sample, with ABORT in the same write, with a job taken for the next search or at the end of the running job. The job-queue proofs model the snapshot unit as a free input that does not clear its capturing flag after an abort (verification 1.10 and 6.3).
-- Three unit tests fail and are marked `known` in `dv/tests/units.list`. They were first run after the capture abort had been merged, and none has been traced in simulation. `tb_acqctl_stop` (which passed before the capture abort) gives the two jobs of its "stop with a capture running" case records of 0 cycles where it expects searches of 2,048 cycles, and then hits its cycle watchdog. A reading of the bench suggests that its capture task returns while the previous snapshot is still valid, before the new capture starts, so that the stop aborts a waiting capture and rejects the job pushed after it, as Section 8.10.1 prescribes, but a wait in sleep entry is not ruled out. `tb_acqctl_capture_abort` sees a host capture refused with nothing queued (cycle 6,557), which a reading of the bench puts down to its first capture still running then. `acq_path_capture_abort` stops on `a_drain_quiet_in_reset` of `mnm_acqcorr_chk` (drain output during reset) at cycle 5,000.
-- `top_collide_reacq_capture` fails and is marked `known` in `dv/tests/acq.list`. A SNAP_CTRL write with CAPTURE = 1 whose access cycle is the cycle of a reacquisition offer that the queue takes is refused with `pslverr`, although no job was queued or running before that cycle. Section 10.2 of the specification refuses a capture only while a job is queued or running, Section 7.11 refuses the offer only in the two cycles after an accepted capture, and Section 11 has no row for this meeting, so the RTL or the specification must give its outcome (verification 1.13).
 - A SNAP power-up already under way at a capture abort completes before the power request falls (Section 8.10.1).
 - A write to AGC_WINDOW can end the running window one slot early and raise an AGC interrupt for the short window (Section 4.5), because the window restarts at the first slot strobed two cycles after the write.
 - `top_records_lost` needs at least one timemark lost outside a sleep, which depends on how long EVENT records wait behind the epoch records of 24 channels, a wait the specification does not give (verification 1.10).
