@@ -2125,10 +2125,11 @@ WAKE interrupt cause is set in the cycle after.
 9.5.5 Duty cycle
 ^^^^^^^^^^^^^^^^
 
-A wake period ends at slot Tw = Ts + N x 16368, where Ts is 256 x R of
-the last wake, or the receiver time in the cycle after the write that
-sets DUTY_EN from 0 to 1. N is WAKE_MS in that cycle, or in the last
-cycle of PROPAGATE of the last wake. The
+A wake period ends at slot Tw = Ts + N x 16368. Ts is the receiver time
+in the cycle after the write that sets DUTY_EN from 0 to 1, and N is
+WAKE_MS in that cycle. A wake whose last cycle of PROPAGATE comes after
+that cycle starts a new period instead, with Ts = 256 x R and N taken in
+that last cycle of PROPAGATE. The
 sleep request is made at the first slot strobe at which the state is
 AWAKE and receiver time is at or after Tw. A SLEEP_REQ write during a
 wake period starts the sleep at once, and the next wake period starts
