@@ -121,8 +121,9 @@ the following:
 
 ``bready`` rises at the first ``core_clk`` edge after the release, which
 also starts the slot strobe of slot 0 (Section 5.1). ``pready`` is high
-only in the ready cycle of an APB access (Section 10.1), and the first
-access cycle can come in the second cycle after the release.
+only in the ready cycle of an APB access (Section 10.1). The earliest
+access cycle is the first cycle after the release, which an access phase
+held through the reset gets.
 ``core_clk_req`` is 1 while the AON reset is asserted.
 
 The ACQ power domain has its own reset, driven by ``mnm_pwr``
@@ -1757,9 +1758,12 @@ unless a newer one has been asked for, and is rejected.
 
 A SNAP_CTRL write with CAPTURE = 1 in the first access after the
 ACQ_ABORT write, or later, is not refused because of the aborted capture.
-It is refused only by the other rules of Section 10.2, which is the case
-whenever the abort found a job running, taken or queued, because those
-jobs make their records after the action cycle. With ABORT or FLUSH in the
+It is refused only by the other rules of Section 10.2, that is, while a
+job that the abort found running, taken or queued has not yet ended. The
+access cycle of the first access comes two cycles after the action cycle,
+and a job that was waiting on the aborted capture can end before it or
+after it, so software that needs the capture waits for ACQ_BUSY = 0 or
+writes again after a refusal. With ABORT or FLUSH in the
 same write, each bit acts as it would alone. A flush that acts on the
 queue ends its jobs aborted, so a queued job that names the aborted
 snapshot is then flushed rather than rejected.
@@ -2762,9 +2766,8 @@ effects, and the refusal of the access is decided. The second cycle is the
 *ready cycle*, in which ``pready`` is high and ``prdata`` and ``pslverr``
 give the outcome from flops. An access therefore takes three cycles, and
 the setup phase of the next one can follow its ready cycle at once.
-``pready`` is low in every other cycle and during core reset, and no
-access cycle falls in the first cycle after the core reset is released
-(Section 2). The slave has no ``pprot`` or ``pstrb``, so a write always
+``pready`` is low in every other cycle and during core reset (Section 2).
+The slave has no ``pprot`` or ``pstrb``, so a write always
 writes the whole register, and ``paddr[1:0]`` are ignored. An access gets ``pslverr`` (and a write has no
 effect) if its address is not mapped, if it writes a read-only register,
 or for the refusals given with each register. A read of a write-only
