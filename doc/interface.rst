@@ -3345,7 +3345,7 @@ a count increment                 access cycle and wins over an increment
                                   in that cycle, so the count restarts
                                   from 0
 W1C clear of a bit against a new  an event from the cycle after the access
-event of that bit                 phase on leaves the bit set, and one in
+event of that bit                 cycle on leaves the bit set, and one in
                                   the access cycle is kept by the ring
                                   STATUS registers but cleared in
                                   IRQ_STATUS and SLEEP_STATUS

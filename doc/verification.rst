@@ -618,7 +618,7 @@ cycle in which the running job ends.
 -------------------------------------
 
 Section 7.12 of the specification accepts a DISABLE in the bit and lock
-stage in its commit cycle, the cycle after the access phase of the
+stage in its commit cycle, the cycle after the access cycle of the
 CH_COMMIT write. A dump that leaves the engines in the commit cycle or
 later is ignored, one that the stage has handled before it at the latest
 times of Section 7.12 is handled, and any other is handled in full or

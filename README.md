@@ -270,7 +270,7 @@ no proof is marked `known` in `dv/formal/proofs.list`. The sections named are th
 - The reset COARSE of REACQ_THRESHOLD was checked on receiver noise alone, because the cross-correlation of the satellites in view was not modelled (results 3.3).
 - The job-order tests aim a late flush by counting pass handshakes (verification 1.10).
 - A host job with FRESH = 0 pushed after a flush can be rejected, as Section 8.2 of the specification allows, so software must hold the snapshot with SNAP_CTRL.RETAIN (verification 1.10).
-- Section 6.5 lets a commit whose access phase falls in the strobe cycle of a block's final slot, or up to 7 core cycles after it, take effect at that block or the next, because Section 4.6 bounds the sample delivery delay but does not fix it. The engine testbench checks the block of effect with two cycles of slack, so the boundary cycle itself is not checked.
+- Section 6.5 lets a commit whose access cycle falls in the strobe cycle of a block's final slot, or up to 7 core cycles after it, take effect at that block or the next, because Section 4.6 bounds the sample delivery delay but does not fix it. The engine testbench checks the block of effect with two cycles of slack, so the boundary cycle itself is not checked.
 - The capture-abort tests accept either outcome of an abort near sample 0, do not check the 64-cycle record limit at the top level, and do not drive an abort against the last sample, with ABORT in the same write, with a job taken for the next search or at the end of the running job. The job-queue proofs model the snapshot unit as a free input that does not clear its capturing flag after an abort (verification 1.10 and 6.3).
 - A SNAP power-up already under way at a capture abort completes before the power request falls (Section 8.10.1).
 - A write to AGC_WINDOW can end the running window one slot early and raise an AGC interrupt for the short window (Section 4.5), because the window restarts at the first slot strobed two cycles after the write.
