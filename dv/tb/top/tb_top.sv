@@ -362,10 +362,70 @@ module tb_top;
     wait_core_ready();
   endtask
 
-  // The first access may start in the first cycle after pready rises.
+  // bready rises at the first edge after the synchronized release, which
+  // starts the first cycle in which an access may have its setup phase. The
+  // first access starts one cycle later.
   task automatic wait_core_ready();
-    do @(posedge core_clk); while (pready !== 1'b1);
+    do @(posedge core_clk); while (bready !== 1'b1);
   endtask
+
+  // ---------------------------------------------------------------------------
+  // APB monitor
+  // ---------------------------------------------------------------------------
+  // The access cycle is the first cycle of an access phase. None comes
+  // before the second cycle after the synchronized core reset is released
+  // (the first is that of the slot 0 strobe), so an access phase that is
+  // open during the reset or starts before then has its access cycle in that
+  // second cycle. pready must be high in the cycle after each access cycle
+  // and low in every other. The state is written with nonblocking
+  // assignments, so other monitors can call apb_access_now() at the same
+  // edge.
+  int unsigned     apb_since_release_q = 0;
+  bit              apb_setup_q = 1'b0;
+  bit              apb_open_q = 1'b0;
+  bit              apb_access_q = 1'b0;
+  longint unsigned apb_access_count = 0;
+  longint unsigned apb_access_cycle = 0;
+  int unsigned     apb_errors = 0;
+
+  function automatic bit apb_in_reset();
+    return core_rst_n !== 1'b1 || dut.core_rst_sync_n !== 1'b1;
+  endfunction
+
+  // Called at a clock edge, for the cycle that the edge ends
+  function automatic bit apb_access_now();
+    return !apb_in_reset() && apb_since_release_q >= 2 && psel === 1'b1 && penable === 1'b1 &&
+           (apb_setup_q || apb_open_q);
+  endfunction
+
+  function automatic void apb_error(string message);
+    apb_errors++;
+    error_count++;
+    if (apb_errors <= 5) $display("[%0t] ERROR APB: %s", $time, message);
+  endfunction
+
+  always @(posedge core_clk) begin
+    bit access;
+    access = apb_access_now();
+    if (apb_in_reset()) begin
+      if (pready !== 1'b0) apb_error($sformatf("pready %b during the core reset", pready));
+      apb_since_release_q <= 0;
+      apb_open_q        <= psel === 1'b1;
+      apb_access_q      <= 1'b0;
+    end else begin
+      if (pready !== apb_access_q)
+        apb_error($sformatf("pready %b in cycle %0d, %s", pready, cycle,
+                            apb_access_q ? "the ready cycle" : "not a ready cycle"));
+      if (apb_since_release_q < 2) apb_since_release_q <= apb_since_release_q + 1;
+      apb_open_q   <= psel === 1'b1 && penable === 1'b1 && !access && (apb_setup_q || apb_open_q);
+      apb_access_q <= access;
+      if (access) begin
+        apb_access_count <= apb_access_count + 1;
+        apb_access_cycle <= cycle;
+      end
+    end
+    apb_setup_q <= psel === 1'b1 && penable !== 1'b1;
+  end
 
   // ---------------------------------------------------------------------------
   // APB
