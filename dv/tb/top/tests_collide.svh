@@ -27,10 +27,9 @@ localparam int unsigned COL_SEARCH_LIMIT        = 1_000_000;
 // ---------------------------------------------------------------------------
 // Access cycles and intake strobes
 // ---------------------------------------------------------------------------
-// The access cycle of a write is the cycle with penable high, and the last
-// one of each address is kept with the SNAP acknowledge of that cycle. The
-// unit-level strobes and offers are logged by cycle for the reacquisition
-// tests.
+// The last access cycle of a write to each address is kept with the SNAP
+// acknowledge of that cycle. The unit-level strobes and offers are logged
+// by cycle for the reacquisition tests.
 typedef struct {
   longint unsigned cycle;
   bit              ready;
@@ -43,7 +42,7 @@ longint unsigned col_push_strobes[$];
 col_offer_t      col_offers[$];
 
 always @(posedge core_clk) begin
-  if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b1) begin
+  if (apb_access_now() && pwrite === 1'b1) begin
     col_write_cycle[paddr]    = cycle;
     col_write_snap_ack[paddr] = snap_pwr_ack;
   end
@@ -447,8 +446,9 @@ endtask
 // ---------------------------------------------------------------------------
 // Capture aborts against pushes
 // ---------------------------------------------------------------------------
-// J (FRESH = 0) is pushed a number of accesses before a capture abort of a
-// waiting timed capture, with ACQ_KEEP 0 and 1. J ends aborted if it runs
+// J (FRESH = 0) is pushed a number of cycles before a capture abort of a
+// waiting timed capture, with ACQ_KEEP 0 and 1. The shortest lead is that
+// of the next access, three cycles. J ends aborted if it runs
 // in the action cycle and rejected if it still waits there, so the outcome
 // changes at most once as the lead grows. The access after the abort holds
 // a capture, which the job refuses, or a second push of J, which names the
@@ -458,7 +458,7 @@ endtask
 // capture is dropped while it waits or stopped once it runs. The outcome
 // only moves in that order as the lead grows.
 task automatic col_abort_sweep_host(input bit keep, inout int unsigned requested);
-  int              leads[$] = '{1, 2, 3, 4, 6, 10, 20, 40};
+  int              leads[$] = '{3, 4, 6, 8, 12, 20, 40, 80};
   bit              ran[$];
   int              changes;
   logic [31:0]     value;
@@ -479,7 +479,7 @@ task automatic col_abort_sweep_host(input bit keep, inout int unsigned requested
     bit          valid;
     bit          capturing;
     bit          capture_after;
-    what          = $sformatf("ACQ_KEEP %0d, J pushed %0d accesses before the capture abort", keep, leads[point]);
+    what          = $sformatf("ACQ_KEEP %0d, J pushed %0d cycles before the capture abort", keep, leads[point]);
     capture_after = point % 2 == 0;
     requested++;
     tag = col_next_tag();
@@ -490,9 +490,9 @@ task automatic col_abort_sweep_host(input bit keep, inout int unsigned requested
 
     reg_write(ACQ_JOB_PUSH, 32'h1);
     push_cycle = col_write_cycle[ACQ_JOB_PUSH];
-    col_align(push_cycle + 2 * leads[point], what);
+    col_align(push_cycle + leads[point], what);
     reg_write(ACQ_ABORT, COL_CAPTURE_ABORT);
-    check_eq(col_write_cycle[ACQ_ABORT] - push_cycle, 2 * leads[point], {what, ": abort access after the push"});
+    check_eq(col_write_cycle[ACQ_ABORT] - push_cycle, leads[point], {what, ": abort access after the push"});
     if (capture_after) begin
       apb_write(ACQ_SNAP_CTRL, COL_SNAP_NOW, refused);
       check(refused, {what, ": capture in the access after the abort refused while J has no record"});
@@ -524,7 +524,7 @@ task automatic col_abort_sweep_host(input bit keep, inout int unsigned requested
 endtask
 
 task automatic col_abort_sweep_fresh(inout int unsigned requested, inout int unsigned started);
-  int              leads[$] = '{1, 2, 3, 5, 8, 16, 32, 64};
+  int              leads[$] = '{3, 4, 6, 10, 16, 32, 64, 128};
   int              outcome[$];
   int              changes;
   longint unsigned push_cycle;
@@ -537,15 +537,15 @@ task automatic col_abort_sweep_fresh(inout int unsigned requested, inout int uns
     bit          valid;
     bit          capturing;
     int          status;
-    what = $sformatf("F pushed %0d accesses before the capture abort", leads[point]);
+    what = $sformatf("F pushed %0d cycles before the capture abort", leads[point]);
     requested++;
     tag = col_next_tag();
     col_write_job(1, tag);
     reg_write(ACQ_JOB_PUSH, 32'h1);
     push_cycle = col_write_cycle[ACQ_JOB_PUSH];
-    col_align(push_cycle + 2 * leads[point], what);
+    col_align(push_cycle + leads[point], what);
     reg_write(ACQ_ABORT, COL_CAPTURE_ABORT);
-    check_eq(col_write_cycle[ACQ_ABORT] - push_cycle, 2 * leads[point], {what, ": abort access after the push"});
+    check_eq(col_write_cycle[ACQ_ABORT] - push_cycle, leads[point], {what, ": abort access after the push"});
 
     col_next_records(1, COL_SEARCH_LIMIT, what, taken);
     if (taken.size() != 1) continue;

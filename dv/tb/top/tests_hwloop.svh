@@ -201,7 +201,7 @@ longint unsigned hw_commit_cycle = 0;
 bit              hw_commit_next = 1'b0;
 
 // Commit cycle of the last CH_COMMIT write, the cycle after its access
-// phase, counted from the strobe of slot 0 at five cycles per slot
+// cycle, counted from the strobe of slot 0 at five cycles per slot
 always @(posedge core_clk) begin
   if (core_rst_n === 1'b1) begin
     if (longint'(dut.tbase_rxtime) != hw_slot_seen) begin
@@ -209,7 +209,7 @@ always @(posedge core_clk) begin
       hw_slot_cycle = cycle;
     end
     if (hw_commit_next) hw_commit_cycle = 5 * hw_slot_seen + (cycle - hw_slot_cycle);
-    hw_commit_next = psel && penable && pready && pwrite && paddr == TRK_CH_COMMIT;
+    hw_commit_next = apb_access_now() && pwrite && paddr == TRK_CH_COMMIT;
   end
 end
 

@@ -119,13 +119,13 @@ function automatic int unsigned sample_phase_now();
   return int'(cycle - sample_zero_cycle - 5 * longint'(dut.tbase_rxtime));
 endfunction
 
-// Cycle, receiver time and phase of the access phase of the last APB transfer
+// Cycle, receiver time and phase of the access cycle of the last APB transfer
 longint unsigned sample_access_cycle = 0;
 longint unsigned sample_access_time  = 0;
 int unsigned     sample_access_phase = 0;
 
 always @(posedge core_clk) begin
-  if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1) begin
+  if (apb_access_now()) begin
     sample_access_cycle = cycle;
     sample_access_time  = sample_time_now();
     sample_access_phase = sample_phase_now();
@@ -308,8 +308,8 @@ task automatic sample_read_time(output longint unsigned value);
   value = {high[15:0], low};
 endtask
 
-// Start a write in the cycle after a slot strobe, so that it completes two
-// cycles later within the same slot, and return that slot.
+// Start a write in the cycle after a slot strobe, so that its access cycle
+// and its ready cycle fall within the same slot, and return that slot.
 task automatic sample_write_in_slot(input logic [11:0] address, input logic [31:0] data,
                                     output longint unsigned slot);
   @(posedge core_clk iff dut.tbase_slot === 1'b1);
@@ -839,7 +839,7 @@ task automatic test_top_pwr_keep();
     what = $sformatf("delay_max %0d", delays[i]);
     acq_pwr.delay_max = delays[i];
     reg_write(SAMPLE_PWR_CTRL, SAMPLE_PWR_CTRL_BASE | 32'h2);
-    write_cycle = cycle;
+    write_cycle = sample_access_cycle + 1;
     sample_wait_acq(1'b1, 4 * delays[i] + 200, what);
     check(sample_acq_rise_cycle >= write_cycle && sample_acq_rise_cycle - write_cycle <= 8,
           {what, ": acq_pwr_req rises within 8 cycles of ACQ_KEEP"});
@@ -908,7 +908,7 @@ task automatic test_top_pwr_job();
     acq_rises  = sample_acq_rises;
     snap_rises = sample_snap_rises;
     sample_push_job(i + 1);
-    push_cycle = cycle;
+    push_cycle = sample_access_cycle + 1;
     sample_wait_job(60000, what);
     done_cycle = cycle;
     check(sample_acq_rises == acq_rises + 1, {what, ": one ACQ request"});
