@@ -285,7 +285,7 @@ end
 // APB
 // ---------------------------------------------------------------------------
 semaphore    host_apb_lock = new(1);
-int unsigned host_wait_states = 0;
+int unsigned host_ready_errors = 0;
 longint      host_access_cycle = 0;
 
 // ---------------------------------------------------------------------------
@@ -405,11 +405,13 @@ class host_tests;
   // -------------------------------------------------------------------------
   // APB
   // -------------------------------------------------------------------------
-  // Zero wait state access, so every extra cycle is an error. Signals change
-  // one time unit after the edge, as in the testbench's own APB task.
+  // One wait state, so pready must be low in the access cycle and high in
+  // the ready cycle after it. Signals change one time unit after the edge,
+  // as in the testbench's own APB task.
   task host_apb(input bit write, input logic [11:0] address, input logic [31:0] data,
                 output logic [31:0] read_data, output bit error);
     int unsigned waited;
+    bit          early;
     host_apb_lock.get(1);
     #1;
     psel    = 1'b1;
@@ -421,14 +423,19 @@ class host_tests;
     #1 penable = 1'b1;
     host_access_cycle = host_cycle_now();
     @(posedge core_clk);
+    early  = pready === 1'b1;
     waited = 0;
-    while (pready !== 1'b1 && waited < 64) begin
-      waited++;
+    if (!early) begin
       @(posedge core_clk);
+      while (pready !== 1'b1 && waited < 64) begin
+        waited++;
+        @(posedge core_clk);
+      end
     end
-    if (waited != 0) begin
-      host_wait_states++;
-      check(1'b0, $sformatf("APB %s 0x%03h had %0d wait states", write ? "write" : "read", address, waited));
+    if (early || waited != 0) begin
+      host_ready_errors++;
+      check(1'b0, $sformatf("APB %s 0x%03h had %0d wait states, expected 1", write ? "write" : "read", address,
+                            early ? 0 : waited + 1));
     end
     read_data = prdata;
     error     = pslverr;
@@ -2952,17 +2959,17 @@ class host_tests;
     end
   endtask
 
-  // Back-to-back accesses from the given cycle, each without wait states.
+  // Back-to-back accesses from the given cycle, each with one wait state.
   task host_first_accesses(input string what);
     longint      setup;
-    int unsigned waits;
-    waits = host_wait_states;
-    setup = host_cycle_now();
+    int unsigned errors;
+    errors = host_ready_errors;
+    setup  = host_cycle_now();
     host_write(HOST_IRQ_ENABLE, 32'h0000_02AA);
-    check_eq(host_access_cycle, setup + 1, {what, ": first access phase in the second cycle"});
+    check_eq(host_access_cycle, setup + 1, {what, ": access cycle after the setup cycle"});
     host_expect(HOST_IRQ_ENABLE, 32'h0000_02AA, {what, ": first write took effect"});
     host_expect(HOST_ID, HOST_ID_VALUE, {what, ": ID"});
-    check_eq(host_wait_states, waits, {what, ": no wait states on the first accesses"});
+    check_eq(host_ready_errors, errors, {what, ": pready in the ready cycle of the first accesses"});
     host_write(HOST_IRQ_ENABLE, host_irq_enable_value);
   endtask
 
@@ -3020,12 +3027,14 @@ class host_tests;
     host_axi_reset = 1'b0;
     release_cycle = host_cycle_now();
 
-    // the synchronizer holds the core for two more edges
-    repeat (2) begin
+    // The synchronizer holds the core for two more edges, and the first
+    // access has its setup phase in the cycle after the release.
+    repeat (3) begin
       @(posedge core_clk);
       if (awvalid !== 1'b0 || wvalid !== 1'b0) host_ports_in_reset("core reset synchronizer");
     end
     host_first_accesses("after core reset");
+    check_eq(host_access_cycle, release_cycle + 4, "first access cycle in the second cycle after the release");
     check_eq(host_port_errors, 0, "ports idle during the core reset");
 
     // A core reset may lower a power request before its acknowledge.
@@ -3034,7 +3043,7 @@ class host_tests;
 
     // The synchronized reset rises at the edge that starts cycle r + 2. Slot 0
     // is strobed in the first cycle after that edge has clocked the core, r + 3,
-    // while the first access above already had its setup phase in r + 2.
+    // which is also the setup cycle of the first access above.
     check_eq(host_anchor, release_cycle + 3, "slot 0 strobe in the first cycle after the synchronized release");
 
     // what the core reset clears
