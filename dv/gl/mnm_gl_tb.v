@@ -238,6 +238,9 @@ module mnm_gl_tb;
   // ---------------------------------------------------------------------------
   // APB
   // ---------------------------------------------------------------------------
+  // The inputs change and pready is sampled at falling edges, away from the
+  // flop updates of the netlist. pready must be low in the access cycle and
+  // high in the ready cycle that follows it.
   reg [31:0] apb_data;
   reg        apb_error;
 
@@ -255,13 +258,14 @@ module mnm_gl_tb;
       pwdata = data;
       @(negedge core_clk);
       penable = 1'b1;
+      check(pready === 1'b0, "pready low in the access cycle");
       waited = 0;
-      @(posedge core_clk);
+      @(negedge core_clk);
       while (pready !== 1'b1 && waited < 16) begin
         waited = waited + 1;
-        @(posedge core_clk);
+        @(negedge core_clk);
       end
-      check(pready === 1'b1, "pready within 16 cycles");
+      check(pready === 1'b1 && waited == 0, "pready in the ready cycle");
       apb_data = prdata;
       apb_error = pslverr;
       @(negedge core_clk);
@@ -342,6 +346,7 @@ module mnm_gl_tb;
     wait_cycles(SETTLE_CYCLES);
 
     check_known;
+    check(pready === 1'b0, "pready low outside an access");
     check(awvalid === 1'b0 && wvalid === 1'b0, "no AXI transfer after reset");
     check(irq === 1'b0 && pps === 1'b0, "irq and pps low after reset");
     check(fe_enable === 1'b0, "front end disabled after reset");
