@@ -3,6 +3,7 @@
 // =============================================================================
 
 `include "tests_host.svh"
+`include "tests_apb.svh"
 `include "tests_sample.svh"
 `include "tests_acq.svh"
 `include "tests_trk.svh"
@@ -18,6 +19,7 @@
 task automatic run_test(input string name, output bit known);
   known = 1'b0;
   run_host_test(name, known);
+  if (!known) run_apb_test(name, known);
   if (!known) run_sample_test(name, known);
   if (!known) run_acq_test(name, known);
   if (!known) run_trk_test(name, known);
