@@ -152,6 +152,41 @@ dropped as full, and three more must wrap from slot 5 to slot 1.
 ``top_sbas_bits`` compares the GEN field of every BITS record with the
 generation carried by the channel's dumps and MEAS records.
 
+A monitor in ``tb_top`` marks the access cycle of every APB access, the
+first cycle of its access phase, from the second cycle after the
+synchronized core reset is released. In every test it requires ``pready``
+to be high exactly in the cycle after each access cycle and low in every
+other cycle and during the core reset, and the other monitors take the
+cycle of a write from it. The ``top_apb_*`` tests drive the APB cycle by
+cycle and are listed below.
+
+========================= ==========================================================
+Test                      Steps
+========================= ==========================================================
+``top_apb_ready``         400 random reads, accepted and refused writes, unmapped
+                          accesses and reads of a WO register, back to back or with
+                          up to three idle cycles, each with its outcome
+``top_apb_outcome``       each kind of outcome after one of another kind, back to
+                          back and with one idle cycle, with ``prdata`` and
+                          ``pslverr`` sampled in the middle and at the end of the
+                          ready cycle
+``top_apb_back_to_back``  113 accesses, each setup phase in the cycle after the
+                          ready cycle before it, reads seeing the write just before
+                          and refused writes leaving their registers unchanged
+``top_apb_reset_held``    an access cut by a core reset in its setup, access or
+                          ready cycle and held through the reset, answered in the
+                          third cycle after the release and taking effect there
+``top_apb_reset_first``   the setup phase in the first cycle after the release,
+                          where ``bready`` rises, and RXTIME_LO read in slots 0
+                          and 1
+``top_apb_rxtime``        RXTIME_LO with its access cycle in every phase of a slot,
+                          against the slot strobes counted from the rise of
+                          ``bready``
+``top_apb_write_effect``  ``irq`` two cycles after the access cycle of an
+                          IRQ_ENABLE write and three after an IRQ_STATUS clear,
+                          and CYCLE_COUNT after COUNT_CLEAR
+========================= ==========================================================
+
 1.4 Common rules
 ----------------
 
@@ -685,7 +720,7 @@ first point that stops it.
 ------------------------------
 
 The collision tests run on ``tb_top`` and place two requests on the job
-queue in one cycle or in adjacent APB accesses, which are two cycles
+queue in one cycle or in adjacent APB accesses, which are three cycles
 apart. Each expected outcome is taken from Sections 7.11, 8.2, 8.10,
 8.10.1, 9.5 and 11 of the specification: ``pslverr`` of each write,
 ACQ_STATUS, SNAP_T0, the REACQ counts and REACQ_PENDING, and the ACQ and
@@ -725,11 +760,10 @@ Test                           Steps
                                and FLUSH refused until a flushed job has ended, a job
                                pushed in the accesses before and after such a flush, and
                                a push in the access after a flush without ABORT
-``top_collide_capture_abort``  a job of FRESH = 0 pushed 1 to 40 accesses before a
-                               capture abort of a timed capture, with ACQ_KEEP 0 and 1,
-                               with a capture or a second push in the next access, and a
-                               job of FRESH = 1 pushed 1 to 64 accesses before a capture
-                               abort
+``top_collide_capture_abort``  a job of FRESH = 0 pushed 3 to 80 cycles before a capture
+                               abort of a timed capture, with ACQ_KEEP 0 and 1, with a
+                               capture or a second push in the next access, and a job of
+                               FRESH = 1 pushed 3 to 128 cycles before a capture abort
 ``top_collide_sleep``          SLEEP_STATUS, JOB_PUSH and a capture in the accesses
                                after SLEEP_REQ, then a push and a capture each in the
                                access before SLEEP_REQ
@@ -780,11 +814,11 @@ List                  Contents
                       queue and retried, SBAS symbol sync and BITS
                       generations, and DISABLE commit cycles at every offset
                       of a block at the top level
-``host.list``         registers, refusals, rings set up again at a smaller
-                      size, records dropped by a full ring, timemarks lost
-                      behind four waiting records, AXI errors on each of four
-                      outstanding bursts and stalls, interrupts and resets at
-                      the top level
+``host.list``         registers, refusals, the APB wait state, rings set up
+                      again at a smaller size, records dropped by a full ring,
+                      timemarks lost behind four waiting records, AXI errors
+                      on each of four outstanding bursts and stalls,
+                      interrupts and resets at the top level
 ``sleep.list``        sleep and wake at the top level
 ``sleep_gaps.list``   commits in sleep entry and while asleep, an AON reset
                       while asleep and a timemark after t1, at the top level
