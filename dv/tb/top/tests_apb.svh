@@ -444,6 +444,8 @@ class apb_tests;
     logic [31:0]     high;
     bit              phases[5] = '{0, 0, 0, 0, 0};
 
+    @(posedge core_clk);
+    #1;
     check(apb_slot0_seen, "bready seen rising after the reset");
     for (int read = 0; read < 100; read++) begin
       int unsigned phase;
