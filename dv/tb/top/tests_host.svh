@@ -3033,8 +3033,8 @@ class host_tests;
       @(posedge core_clk);
       if (awvalid !== 1'b0 || wvalid !== 1'b0) host_ports_in_reset("core reset synchronizer");
     end
+    check_eq(host_cycle_now(), release_cycle + 3, "first setup phase in the first cycle after the release");
     host_first_accesses("after core reset");
-    check_eq(host_access_cycle, release_cycle + 4, "first access cycle in the second cycle after the release");
     check_eq(host_port_errors, 0, "ports idle during the core reset");
 
     // A core reset may lower a power request before its acknowledge.
