@@ -38,16 +38,17 @@ end
 // ---------------------------------------------------------------------------
 // Register samples
 // ---------------------------------------------------------------------------
-// SLEEP_STATUS and receiver time, each logged with the cycle after its read
+// SLEEP_STATUS and receiver time, each logged with the cycle after its
+// access cycle
 task automatic slf_sample(output logic [31:0] status);
   logic [31:0]     low;
   logic [31:0]     high;
   longint unsigned status_cycle;
   longint unsigned time_cycle;
   reg_read(SLP_SLEEP_STATUS, status);
-  status_cycle = cycle;
+  status_cycle = apb_access_cycle + 1;
   reg_read(SLP_RXTIME_LO, low);
-  time_cycle = cycle;
+  time_cycle = apb_access_cycle + 1;
   reg_read(SLF_RXTIME_HI, high);
   $fdisplay(slp_log, "read %0d %0d %0d %0d", status_cycle, status, time_cycle, {high[15:0], low});
 endtask
