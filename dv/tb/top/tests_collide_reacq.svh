@@ -413,8 +413,8 @@ endtask
 // ---------------------------------------------------------------------------
 // With nothing queued or captured, a SNAP_CTRL capture and an offer meet.
 // The capture is refused once the job is queued, that is after an offer
-// before its access cycle, and the offer is refused in the two cycles
-// after an accepted capture.
+// before or in its access cycle, and the offer is refused in the two
+// cycles after an accepted capture.
 task automatic crq_trial_capture(input int offset, ref int seen[$]);
   string           what;
   longint unsigned predicted;
@@ -442,7 +442,7 @@ task automatic crq_trial_capture(input int offset, ref int seen[$]);
 
   accept = !(delta == 1 || delta == 2);
   check_eq(offer.ready, accept, {what, ": offer taken"});
-  check_eq(refused, delta < 0, {what, ": capture refused"});
+  check_eq(refused, delta <= 0, {what, ": capture refused"});
   if (accept) crq_pushed++;
   else crq_refused++;
   crq_pending = !accept;
