@@ -778,9 +778,13 @@ Test                           Steps
 ============================== ==========================================================
 
 In ``top_collide_reacq_capture`` a capture written in the cycle of an
-offer that the queue takes is expected to be accepted, because no job is
-queued or running before that cycle and Section 7.11 refuses only the
-offers after an accepted capture. The RTL refuses it, so the test is
+offer that the queue takes must be refused, with the job queued, as
+Section 11 of the specification gives.
+
+In ``top_collide_capture_abort`` a capture in the first access after a
+capture abort that found a job running must be refused (Section 8.10.1).
+With the wait state that access cycle is the second cycle after the
+action cycle, and the RTL accepts the capture there, so the test is
 listed ``known``.
 
 The specification does not give the cycle in which a pushed job starts

@@ -232,13 +232,14 @@ started (results 8.3).
 ## Known issues
 
 The items below are open. Tests marked `known` in the lists run in CI and
-are reported without failing it. Three unit tests and one top-level test
+are reported without failing it. Three unit tests and two top-level tests
 are marked `known` (below), no cover point is listed as a known miss, and no proof is
 marked `known` in `dv/formal/proofs.list`. The sections named are those of
 [doc/results.rst](doc/results.rst) (results) and
 [doc/verification.rst](doc/verification.rst) (verification).
 
 - Two units keep paths from an input port to an output port, which have no budget under the port rule of `syn/constraint.sdc` (half the period on each side of a unit port), so `make sta` fails them before layout and their layouts would fail too: `mnm_acqctl` (14 port pairs, worst -0.727 ns at the slow corner) and `mnm_acqcorr` (the abort to the drain valid and the sample ready). Registering them moves by a cycle outcomes that the specification fixes: the refusal windows of reacquisition jobs (Section 7.11), refusals from the first cycle of ACQ_STOP (Section 9.5.2), a SNAP_CTRL write refused against a job taken in its access cycle, status read in the first access after an ACQ_ABORT (Section 8.10.1) and RXTIME_LO of the access cycle (Section 5.1). This is the first attempt at these paths under the rule (results 7.1, 7.2 and 8.1).
+- An APB access phase held through a core reset released in cycle r is taken with its access cycle in r + 3, the cycle of the slot 0 strobe, and answered in r + 4. Sections 2 and 10.1 place the first access cycle in the second cycle after the release, r + 4, with `pready` in r + 5 (`top_apb_reset_held`, known).
 - `make pnr` has not been run on the final tree for `mnm_tbase`, `mnm_snap`, `mnm_acqctl`, `mnm_trkeng`, `mnm_loop`, `mnm_loop_post`, `mnm_host` and the 16-lane `mnm_acqcorr` under the present port rule, so their recovery, removal and boundary timing after layout is not known. `mnm_tbase` passed global routing with no overflow and -0.00 ns setup slack after its repair and was stopped in detailed routing, and `mnm_loop_post` was stopped in global routing (results 8.3).
 - A reading of `mnm_pwr` (not simulated) suggests that an AON reset released after the sleep handshake but before the note (late DRAIN or NOTE) lets the AON domain accept the sleep again about three ticks after the note, after the core has already left ASLEEP on the lost flag. The core clock would then stop in PROPAGATE or RESUME with `fe_enable` high, the sample FIFO would overflow and receiver time would be offset by the stop, against Section 9.5.6. No test drives an AON reset in that window.
 - No assertion checks the duty-cycle rule of Section 9.5.5 (a cover point only), or that the loop status and the MEAS sync flag change only at a block start (Section 9.8.2).
@@ -273,7 +274,7 @@ marked `known` in `dv/formal/proofs.list`. The sections named are those of
 - Section 6.5 lets a commit whose access phase falls in the strobe cycle of a block's final slot, or up to 7 core cycles after it, take effect at that block or the next, because Section 4.6 bounds the sample delivery delay but does not fix it. The engine testbench checks the block of effect with two cycles of slack, so the boundary cycle itself is not checked.
 - The capture-abort tests accept either outcome of an abort near sample 0, do not check the 64-cycle record limit at the top level, and do not drive an abort against the last sample, with ABORT in the same write, with a job taken for the next search or at the end of the running job. The job-queue proofs model the snapshot unit as a free input that does not clear its capturing flag after an abort (verification 1.10 and 6.3).
 - Three unit tests fail and are marked `known` in `dv/tests/units.list`. They were first run after the capture abort had been merged, and none has been traced in simulation. `tb_acqctl_stop` (which passed before the capture abort) gives the two jobs of its "stop with a capture running" case records of 0 cycles where it expects searches of 2,048 cycles, and then hits its cycle watchdog. A reading of the bench suggests that its capture task returns while the previous snapshot is still valid, before the new capture starts, so that the stop aborts a waiting capture and rejects the job pushed after it, as Section 8.10.1 prescribes, but a wait in sleep entry is not ruled out. `tb_acqctl_capture_abort` sees a host capture refused with nothing queued (cycle 6,557), which a reading of the bench puts down to its first capture still running then. `acq_path_capture_abort` stops on `a_drain_quiet_in_reset` of `mnm_acqcorr_chk` (drain output during reset) at cycle 5,000.
-- `top_collide_reacq_capture` fails and is marked `known` in `dv/tests/acq.list`. A SNAP_CTRL write with CAPTURE = 1 whose access cycle is the cycle of a reacquisition offer that the queue takes is refused with `pslverr`, although no job was queued or running before that cycle. Section 10.2 of the specification refuses a capture only while a job is queued or running, Section 7.11 refuses the offer only in the two cycles after an accepted capture, and Section 11 has no row for this meeting, so the RTL or the specification must give its outcome (verification 1.13).
+- `top_collide_capture_abort` fails and is marked `known` in `dv/tests/acq.list`. A SNAP_CTRL write with CAPTURE = 1 in the first access after an ACQ_ABORT write with CAPTURE = 1 that found a job running is accepted. Section 8.10.1 of the specification refuses it, because the job makes its record after the action cycle. With the wait state the access cycle of that write is the second cycle after the action cycle, and the RTL accepts it there, so the RTL or the specification must change (verification 1.13).
 - A SNAP power-up already under way at a capture abort completes before the power request falls (Section 8.10.1).
 - A write to AGC_WINDOW can end the running window one slot early and raise an AGC interrupt for the short window (Section 4.5), because the window restarts at the first slot strobed two cycles after the write.
 - `top_records_lost` needs at least one timemark lost outside a sleep, which depends on how long EVENT records wait behind the epoch records of 24 channels, a wait the specification does not give (verification 1.10).
