@@ -410,8 +410,8 @@ module tb_top;
     if (apb_in_reset()) begin
       if (pready !== 1'b0) apb_error($sformatf("pready %b during the core reset", pready));
       apb_since_release_q <= 0;
-      apb_open_q        <= psel === 1'b1;
-      apb_access_q      <= 1'b0;
+      apb_open_q          <= psel === 1'b1;
+      apb_access_q        <= 1'b0;
     end else begin
       if (pready !== apb_access_q)
         apb_error($sformatf("pready %b in cycle %0d, %s", pready, cycle,
