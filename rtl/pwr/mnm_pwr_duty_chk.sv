@@ -17,46 +17,64 @@ module mnm_pwr_duty_chk
     input block_t                      resume_block
 );
 
-  localparam rxtime_t MS_SLOTS = rxtime_t'(16368);
   localparam int unsigned BLOCK_SLOTS_LOG2 = 8;
 
   localparam logic [SLEEP_STATE_W-1:0] STATE_AWAKE = SLEEP_STATE_W'(0);
   localparam logic [SLEEP_STATE_W-1:0] STATE_ACQ_STOP = SLEEP_STATE_W'(1);
-  localparam logic [SLEEP_STATE_W-1:0] STATE_RESUME = SLEEP_STATE_W'(9);
+  localparam logic [SLEEP_STATE_W-1:0] STATE_PROPAGATE = SLEEP_STATE_W'(8);
 
   // ---------------------------------------------------------------------------
   // End of the wake period
   // ---------------------------------------------------------------------------
-  logic                        period_known_q;
-  rxtime_t                     period_end_q;
   logic                        duty_enable_q;
-  logic    [    WAKE_MS_W-1:0] wake_ms_q;
+  logic                        set_after_propagate_q;
+  logic    [    WAKE_MS_W-1:0] propagate_wake_ms_q;
+  rxtime_t                     period_end_q;
   logic    [SLEEP_STATE_W-1:0] sleep_state_q;
   logic                        sleep_request_q;
   logic                        duty_due_q;
-  rxtime_t                     period_left;
   logic                        duty_set;
+  logic                        wake_restart;
+  rxtime_t                     set_end;
+  rxtime_t                     wake_end;
+  rxtime_t                     period_end;
+  rxtime_t                     period_left;
   logic                        duty_due;
 
   assign duty_set = duty_enable && !duty_enable_q;
-  assign period_left = period_end_q - tbase_rxtime;
-  assign duty_due = duty_enable && period_known_q && tbase_slot && sleep_state == STATE_AWAKE
+  assign set_end = tbase_rxtime + rxtime_t'(wake_ms) * rxtime_t'(SLOTS_PER_MS);
+  assign wake_end = (rxtime_t'(resume_block) << BLOCK_SLOTS_LOG2)
+      + rxtime_t'(propagate_wake_ms_q) * rxtime_t'(SLOTS_PER_MS);
+
+  // A DUTY_EN rise in the last PROPAGATE cycle or later keeps its own period,
+  // so the resume strobe restarts the period only for an older rise
+  assign wake_restart = resume && !duty_set && !set_after_propagate_q;
+
+  // The period of a rise holds from the rise cycle itself
+  assign period_end = duty_set ? set_end : period_end_q;
+  assign period_left = period_end - tbase_rxtime;
+  assign duty_due = duty_enable && tbase_slot && sleep_state == STATE_AWAKE
       && (period_left == '0 || period_left[RXTIME_W-1]);
 
-  // The period starts at the newest of a DUTY_EN rise and a resume strobe.
-  // A rise after the resume strobe of RESUME has no order against that wake,
-  // so the period it starts is not checked.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      period_known_q <= 1'b0;
-      period_end_q   <= '0;
-    end else if (duty_set) begin
-      period_known_q <= sleep_state != STATE_RESUME;
-      period_end_q   <= tbase_rxtime + rxtime_t'(wake_ms) * MS_SLOTS;
-    end else if (resume) begin
-      period_known_q <= 1'b1;
-      period_end_q   <= (rxtime_t'(resume_block) << BLOCK_SLOTS_LOG2)
-          + rxtime_t'(wake_ms_q) * MS_SLOTS;
+      set_after_propagate_q <= 1'b0;
+      propagate_wake_ms_q   <= '0;
+      period_end_q          <= '0;
+    end else begin
+      if (duty_set) begin
+        set_after_propagate_q <= 1'b1;
+      end else if (sleep_state == STATE_PROPAGATE) begin
+        set_after_propagate_q <= 1'b0;
+      end
+      if (sleep_state == STATE_PROPAGATE) begin
+        propagate_wake_ms_q <= wake_ms;
+      end
+      if (wake_restart) begin
+        period_end_q <= wake_end;
+      end else begin
+        period_end_q <= period_end;
+      end
     end
   end
 
@@ -64,13 +82,11 @@ module mnm_pwr_duty_chk
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       duty_enable_q   <= 1'b0;
-      wake_ms_q       <= '0;
       sleep_state_q   <= STATE_AWAKE;
       sleep_request_q <= 1'b0;
       duty_due_q      <= 1'b0;
     end else begin
       duty_enable_q   <= duty_enable;
-      wake_ms_q       <= wake_ms;
       sleep_state_q   <= sleep_state;
       sleep_request_q <= sleep_request;
       duty_due_q      <= duty_due;
