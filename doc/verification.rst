@@ -105,7 +105,12 @@ path across the front-end disable and every phase of a receiver time jump
 is checked in ``tb_fe_sleep``. ``tb_pwr_duty`` checks that each sleep of
 the duty cycle starts at the slot the specification gives, and that
 DUTY_EN set at each of the five phases of a slot starts no sleep before
-its wake period has run.
+its wake period has run. It also sets DUTY_EN against a SLEEP_REQ sleep
+before the request, in DRAIN, WAKE_TIME and PROPAGATE, in each cycle from
+two before to three after the last cycle of PROPAGATE and after the wake,
+and on a slot strobe after a wake period has run out. WAKE_MS changes in
+the cycle after the rise, so the slot of the next sleep shows which start
+and which WAKE_MS the period was taken from.
 
 1.3 Top level
 -------------

@@ -517,7 +517,12 @@ module tb_pwr;
   int unsigned        last_state = 0;
   logic        [31:0] sleep_count_model = 0;
   rxtime_t            duty_end_model;
+  rxtime_t            duty_start_slot;
   logic               duty_enable_prev = 1'b0;
+  logic               duty_due_prev = 1'b0;
+  int unsigned        duty_rise_cycle = 0;
+  int unsigned        model_cycle = 0;
+  int unsigned        propagate_wake_ms = 0;
   logic               request_prev = 1'b0;
 
   always @(posedge core_clk or negedge core_rst_n) begin
@@ -525,6 +530,8 @@ module tb_pwr;
       last_state        = AWAKE;
       sleep_count_model = 0;
       duty_enable_prev  = 1'b0;
+      duty_due_prev     = 1'b0;
+      duty_rise_cycle   = model_cycle;
       request_prev      = 1'b0;
       steps_since_wake  = 0;
     end else if (sleep_mode) begin
@@ -585,22 +592,36 @@ module tb_pwr;
         if (status.time_unknown != (time_unknown_model || expect_lost))
           fail("TIME_UNKNOWN after wake");
         if (status.nominal != !status.cal_valid) fail("NOMINAL after wake");
-        duty_end_model = {wake_block, 8'd0} + rxtime_t'(cfg.wake_ms) * SLOTS_PER_MS;
       end
       if (status.sleep_count != sleep_count_model) fail("SLEEP_COUNT");
 
-      // Duty cycle: the request leaves AWAKE at the first slot at or after
-      // the end of the wake period
+      // Wake period from the later of the first DUTY_EN cycle and the last
+      // PROPAGATE cycle, the first DUTY_EN cycle winning a tie
       if (cfg.duty_enable && !duty_enable_prev) begin
-        duty_end_model = rxtime + rxtime_t'(cfg.wake_ms) * SLOTS_PER_MS;
+        duty_rise_cycle = model_cycle;
+        duty_end_model  = rxtime + rxtime_t'(cfg.wake_ms) * SLOTS_PER_MS;
+      end
+      if (last_state == PROPAGATE && status.sleep_state == RESUME &&
+          model_cycle - 1 > duty_rise_cycle) begin
+        duty_end_model = {wake_block, 8'd0} + rxtime_t'(propagate_wake_ms) * SLOTS_PER_MS;
+      end
+      if (status.sleep_state == PROPAGATE) propagate_wake_ms = cfg.wake_ms;
+
+      // The duty cycle leaves AWAKE after the first slot at or after the end
+      // of the wake period, and at no other time
+      if (duty_due_prev && status.sleep_state != ACQ_STOP) begin
+        fail($sformatf("no sleep after slot %0d, the end of the wake period", duty_end_model));
       end
       if (last_state == AWAKE && status.sleep_state == ACQ_STOP && !request_prev) begin
         duty_starts++;
+        duty_start_slot = rxtime;
         if (!expect_duty) fail("sleep started without a request");
-        else if (rxtime != duty_end_model) begin
+        else if (!duty_due_prev) begin
           fail($sformatf("duty-cycle sleep at slot %0d, expected %0d", rxtime, duty_end_model));
         end
       end
+      duty_due_prev = cfg.duty_enable && slot && status.sleep_state == AWAKE &&
+          rxtime >= duty_end_model;
       if (status.wake_event != (last_state == RESUME && status.sleep_state == AWAKE)) begin
         fail("wake event not in the first cycle awake");
       end
@@ -608,6 +629,7 @@ module tb_pwr;
       duty_enable_prev = cfg.duty_enable;
       request_prev     = cfg.sleep_request;
       last_state       = status.sleep_state;
+      model_cycle++;
     end
     last_tick = status.tick_count;
     if (status.sleep_state != WAKE_TIME) steps_since_wake = 0;
@@ -947,8 +969,10 @@ module tb_pwr;
     wait_free(300_000);
 
     // DUTY_EN set at each phase of the slot starts no sleep before its
-    // wake period has run
-    for (int phase = 0; phase < 5; phase++) begin
+    // wake period has run. Phase 4 goes first, so that DUTY_EN rises on a
+    // slot strobe after the last wake period has run out.
+    for (int step = 0; step < 5; step++) begin
+      int phase = (step + 4) % 5;
       @(posedge core_clk);
       while (slot_phase != phase) @(posedge core_clk);
       cfg.duty_enable <= 1'b1;
@@ -959,6 +983,126 @@ module tb_pwr;
 
     if (wakes_seen != wakes_before + 3) fail("sleep after the duty cycle ended");
     if (duty_starts != 3) fail($sformatf("%0d duty-cycle sleeps", duty_starts));
+    expect_duty = 1'b0;
+  endtask
+
+  // DUTY_EN rises in the cycle of this falling edge with WAKE_MS 1, and
+  // WAKE_MS is 2 from the next cycle, so the end of the wake period shows
+  // which start and which WAKE_MS were taken
+  task automatic raise_duty(output rxtime_t rise_slot);
+    cfg.duty_enable = 1'b1;
+    cfg.wake_ms     = WAKE_MS_W'(1);
+    rise_slot       = rxtime;
+    @(negedge core_clk);
+    cfg.wake_ms = WAKE_MS_W'(2);
+  endtask
+
+  typedef enum int {
+    RISE_BEFORE_REQUEST,
+    RISE_IN_DRAIN,
+    RISE_IN_WAKE_TIME,
+    RISE_IN_PROPAGATE,
+    RISE_NEAR_RESUME,
+    RISE_AWAKE,
+    RISE_AT_SLOT
+  } duty_rise_t;
+
+  // One DUTY_EN rise against a SLEEP_REQ sleep. For RISE_NEAR_RESUME the
+  // rise is the given number of cycles after the last PROPAGATE cycle, which
+  // the bench places from its own propagation count. RISE_AT_SLOT rises on a
+  // slot strobe with no sleep, after the last wake period has run out.
+  task automatic duty_rise_case(duty_rise_t point, int offset, string what);
+    int unsigned     starts_before = duty_starts;
+    longint unsigned waited = 0;
+    bit              from_rise;
+    rxtime_t         rise_slot;
+    rxtime_t         expected;
+
+    cfg.sleep_ticks <= SLEEP_TICKS_W'(6);
+    cfg.wake_ms     <= WAKE_MS_W'(3);
+    @(negedge core_clk);
+    case (point)
+      RISE_BEFORE_REQUEST: begin
+        raise_duty(rise_slot);
+        request_sleep();
+      end
+      RISE_IN_DRAIN: begin
+        stall_drain = 1'b1;
+        request_sleep();
+        wait_state(DRAIN, 40 * 2600, what);
+        @(negedge core_clk);
+        raise_duty(rise_slot);
+        wait_cycles(200);
+        stall_drain = 1'b0;
+      end
+      RISE_IN_WAKE_TIME: begin
+        request_sleep();
+        wait_state(WAKE_TIME, 60 * 2600, what);
+        @(negedge core_clk);
+        raise_duty(rise_slot);
+      end
+      RISE_IN_PROPAGATE: begin
+        request_sleep();
+        wait_state(PROPAGATE, 60 * 2600, what);
+        @(negedge core_clk);
+        raise_duty(rise_slot);
+      end
+      RISE_NEAR_RESUME: begin
+        request_sleep();
+        wait_state(PROPAGATE, 60 * 2600, what);
+        do @(negedge core_clk); while (propagate_left != 2);
+        repeat (offset + 2) @(negedge core_clk);
+        raise_duty(rise_slot);
+      end
+      RISE_AWAKE: begin
+        request_sleep();
+        wait_state(RESUME, 60 * 2600, what);
+        wait_state(AWAKE, 10 * 2600, what);
+        wait_cycles(100);
+        @(negedge core_clk);
+        raise_duty(rise_slot);
+      end
+      default: begin
+        wait_free(200_000);
+        do @(negedge core_clk); while (!slot);
+        raise_duty(rise_slot);
+      end
+    endcase
+
+    // A rise in the last PROPAGATE cycle or later keeps its own period
+    from_rise = point == RISE_AWAKE || point == RISE_AT_SLOT ||
+        (point == RISE_NEAR_RESUME && offset >= 0);
+    while (duty_starts == starts_before && waited < 500_000) begin
+      @(posedge core_clk_free);
+      waited++;
+    end
+    expected = from_rise ? rise_slot + rxtime_t'(SLOTS_PER_MS) :
+        {wake_block, 8'd0} + rxtime_t'(2 * SLOTS_PER_MS);
+    if (duty_starts == starts_before) begin
+      fail($sformatf("%s: no duty-cycle sleep", what));
+    end else if (duty_start_slot != expected) begin
+      fail($sformatf(
+           "%s: duty-cycle sleep at slot %0d, expected %0d", what, duty_start_slot, expected));
+    end
+    $display("tb_pwr: %s, duty-cycle sleep at slot %0d, expected %0d", what, duty_start_slot,
+             expected);
+    @(posedge core_clk);
+    cfg.duty_enable <= 1'b0;
+    wait_state(AWAKE, 60 * 2600, what);
+  endtask
+
+  task automatic test_duty_rise();
+    expect_duty = 1'b1;
+    duty_rise_case(RISE_BEFORE_REQUEST, 0, "DUTY_EN set before SLEEP_REQ");
+    duty_rise_case(RISE_IN_DRAIN, 0, "DUTY_EN set in DRAIN");
+    duty_rise_case(RISE_IN_WAKE_TIME, 0, "DUTY_EN set in WAKE_TIME");
+    duty_rise_case(RISE_IN_PROPAGATE, 0, "DUTY_EN set early in PROPAGATE");
+    for (int offset = -2; offset <= 3; offset++) begin
+      duty_rise_case(RISE_NEAR_RESUME, offset, $sformatf(
+                     "DUTY_EN first high %0d cycles after the last PROPAGATE cycle", offset));
+    end
+    duty_rise_case(RISE_AWAKE, 0, "DUTY_EN set after the wake");
+    duty_rise_case(RISE_AT_SLOT, 0, "DUTY_EN set on a slot strobe after the period ran out");
     expect_duty = 1'b0;
   endtask
 
@@ -976,8 +1120,12 @@ module tb_pwr;
       cfg.cal_enable <= 1'b1;
       cal_shift_model = 1;
       wait_free(8 * 2600);
-      if ($test$plusargs("duty_request")) test_duty_request();
-      else test_duty_cycle();
+      if ($test$plusargs("duty_request")) begin
+        test_duty_request();
+      end else begin
+        test_duty_cycle();
+        test_duty_rise();
+      end
     end else begin
       check_elapsed(300);
       test_sleep_basic();
