@@ -124,7 +124,10 @@ module mnm_pwr_aon
   // The sleep length is held stable by the core from before its request
   // rises until the request falls, so it is sampled here without a
   // synchronizer.
-  assign sleep_start = sleep_req_sync && !sleep_req_prev_q && core_clk_ack_sync;
+  //
+  // A request that rises with the reset flag set is refused, because the
+  // core sees the flag in ASLEEP and ends that sleep without a stop.
+  assign sleep_start = sleep_req_sync && !sleep_req_prev_q && core_clk_ack_sync && !lost_q;
   assign sleep_end   = !core_clk_ack_sync && (timer_q == '0 || aon_wake_req || !sleep_req_sync);
 
   // The request resets to 1 because the SoC clock controller needs a
