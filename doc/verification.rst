@@ -105,7 +105,10 @@ path across the front-end disable and every phase of a receiver time jump
 is checked in ``tb_fe_sleep``. ``tb_pwr_duty`` checks that each sleep of
 the duty cycle starts at the slot the specification gives, and that
 DUTY_EN set at each of the five phases of a slot starts no sleep before
-its wake period has run.
+its wake period has run. ``tb_pwr_sleep`` places an AON reset in DRAIN
+after the arm handshake, released before DRAIN ends or held until NOTE.
+The sleep must end with E = 0 and TIME_UNKNOWN set, and ``core_clk_req``
+must stay high from the reset until 12 ticks after the return to AWAKE.
 
 1.3 Top level
 -------------

@@ -45,6 +45,7 @@ module mnm_pwr_chk
     input logic              sleep_lost_sync,
     input logic              aon_sleep_ack,
     input logic              aon_sleep_woke,
+    input logic              aon_sleep_lost,
     input logic              calc_start,
     input logic              calc_done,
 
@@ -144,6 +145,14 @@ module mnm_pwr_chk
   a_clock_stopped_only_in_sleep :
   assert property (@(posedge aon_clk) disable iff (!aon_rst_n) !core_clk_req |-> aon_sleep_ack && !aon_sleep_woke)
   else $error("%m: core clock request low outside an accepted sleep");
+
+  // The core ends a sleep by itself once it sees the reset flag, so a sleep
+  // accepted with the flag set would stop the clock after the core woke
+  a_no_sleep_after_reset :
+  assert property (@(posedge aon_clk) disable iff (!aon_rst_n) $rose(
+      aon_sleep_ack
+  ) |-> !aon_sleep_lost)
+  else $error("%m: sleep accepted with the AON reset flag set");
 
   // ---------------------------------------------------------------------------
   // Entry order
@@ -343,6 +352,7 @@ bind mnm_pwr mnm_pwr_chk u_pwr_chk (
     .sleep_lost_sync  (u_sleep.lost_sync),
     .aon_sleep_ack    (aon_sleep_ack),
     .aon_sleep_woke   (aon_sleep_woke),
+    .aon_sleep_lost   (aon_sleep_lost),
     .calc_start       (u_sleep.calc_start),
     .calc_done        (u_sleep.calc_done),
 

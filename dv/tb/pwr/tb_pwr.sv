@@ -932,6 +932,52 @@ module tb_pwr;
     sleep_by_timer(6, "sleep after AON reset");
   endtask
 
+  // An AON reset in DRAIN after the arm handshake ends the sleep at the
+  // note, and the clock must not stop at all, neither in the sleep nor
+  // after it. The reset is released before DRAIN ends, or held past it so
+  // that the note follows its release.
+  task automatic test_aon_reset_entry(bit held_past_drain, string what);
+    int unsigned stops_before = clock_stops;
+    cfg.sleep_ticks <= SLEEP_TICKS_W'(8);
+    stall_drain = 1'b1;
+    request_sleep();
+    wait_state(DRAIN, 40 * 2600, what);
+
+    // Six ticks give the arm handshake time to end
+    wait_free(6 * 2600);
+    req_low_ticks = 0;
+    expect_lost   = 1'b1;
+    aon_rst_raw_n = 1'b0;
+    #(2 * AON_PERIOD_PS);
+    if (held_past_drain) begin
+      stall_drain = 1'b0;
+      wait_state(NOTE, 40 * 2600, what);
+      #(2 * AON_PERIOD_PS);
+      aon_rst_raw_n = 1'b1;
+    end else begin
+      aon_rst_raw_n = 1'b1;
+      wait_free(2600);
+      stall_drain = 1'b0;
+    end
+    wait_state(AWAKE, 40 * 2600, what);
+    if (!status.time_unknown) fail($sformatf("%s: TIME_UNKNOWN not set", what));
+
+    // Long enough for a late acceptance of the request to stop the clock
+    wait_free(12 * 2600);
+    if (clock_stops != stops_before || req_low_ticks != 0) begin
+      fail($sformatf(
+           "%s: clock stopped %0d times, request low for %0d ticks",
+           what,
+           clock_stops - stops_before,
+           req_low_ticks
+           ));
+    end
+    expect_lost = 1'b0;
+    time_unknown_model = 1'b1;
+    clear_time_unknown();
+    sleep_by_timer(6, $sformatf("sleep after %s", what));
+  endtask
+
   task automatic test_duty_cycle();
     int unsigned wakes_before = wakes_seen;
     cfg.sleep_ticks <= SLEEP_TICKS_W'(40);
@@ -985,6 +1031,8 @@ module tb_pwr;
       test_wake_pin();
       test_wake_during_entry();
       test_aon_reset_asleep();
+      test_aon_reset_entry(1'b0, "AON reset late in DRAIN");
+      test_aon_reset_entry(1'b1, "AON reset through the end of DRAIN");
       test_core_reset_asleep();
     end
     $display("tb_pwr: %0d notes, %0d sets, %0d wakes, %0d clock stops", notes_seen, sets_seen,
