@@ -2057,9 +2057,10 @@ SLEEP_TICKS in the note cycle. FE_EN keeps its register value, and
 The AON domain accepts the sleep at the first ``aon_clk`` edge at which it
 sees the synchronized request rise while the synchronized
 ``core_clk_ack`` is high, two or three ticks after the note cycle. There
-it lowers ``core_clk_req`` and starts the sleep timer at M. A request
-that is already high when the AON domain leaves its reset is not taken
-as a new sleep. The
+it lowers ``core_clk_req`` and starts the sleep timer at M. A request is
+not taken as a sleep while the reset flag of Section 9.5.6 is set, because
+the core then ends the sleep without a stop. This includes a request that
+is already high when the AON domain leaves its reset. The
 timer counts down by one at every later edge and stops at 0. The AON
 domain raises ``core_clk_req`` again at the first edge at which the
 synchronized ``core_clk_ack`` is low and at least one of these holds:
