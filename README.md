@@ -232,7 +232,7 @@ started (results 8.3).
 ## Known issues
 
 The items below are open. Tests marked `known` in the lists run in CI and
-are reported without failing it. Three unit tests and one top-level test
+are reported without failing it. Three unit tests and two top-level tests
 are marked `known` (below), no cover point is listed as a known miss, and no proof is
 marked `known` in `dv/formal/proofs.list`. The sections named are those of
 [doc/results.rst](doc/results.rst) (results) and
@@ -240,6 +240,7 @@ marked `known` in `dv/formal/proofs.list`. The sections named are those of
 
 - `mnm_acqctl` keeps 14 paths from an input port to an output port, through which it answers the host's strobes, the sleep stop, the snapshot status and the reacquisition offer in the cycle in which they arrive. Registering them would move by a cycle outcomes that the specification fixes (Sections 7.11, 8.10.1, 9.5.2 and 10.2), so the ports of these paths share the period in thirds instead of halves (`syn/constraint.sdc`, results 8.1), which leaves the driving and receiving units 4.07 ns on those ports.
 - `mnm_acqcorr` fails `make sta` on input to register at 16 lanes, from the pass descriptor through the fold NCO adders to the held descriptor (-0.753 ns at the slow corner), because the port rule leaves the unit half the period on that input (results 7.2).
+- An APB access phase held through a core reset released in cycle r is taken with its access cycle in r + 3, the cycle of the slot 0 strobe, and answered in r + 4. Sections 2 and 10.1 place the first access cycle in the second cycle after the release, r + 4, with `pready` in r + 5 (`top_apb_reset_held`, known).
 - `make pnr` has not been run on the final tree for `mnm_tbase`, `mnm_snap`, `mnm_acqctl`, `mnm_trkeng`, `mnm_loop`, `mnm_loop_post`, `mnm_host` and the 16-lane `mnm_acqcorr` under the present port rule, so their recovery, removal and boundary timing after layout is not known. `mnm_tbase` passed global routing with no overflow and -0.00 ns setup slack after its repair and was stopped in detailed routing, and `mnm_loop_post` was stopped in global routing (results 8.3).
 - No assertion checks the duty-cycle rule of Section 9.5.5 (a cover point only), or that the loop status and the MEAS sync flag change only at a block start (Section 9.8.2).
 - At 35 dB-Hz no wake period from 70 to 150 ms keeps phase lock after every wake at the reset values, so Section 9.6.5 of the specification asks for wakes of at least 150 ms for channels at 40 dB-Hz or above, a rule measured on one to three model skies per point and 300 ms sleeps (results 4.1).
@@ -273,7 +274,7 @@ marked `known` in `dv/formal/proofs.list`. The sections named are those of
 - Section 6.5 lets a commit whose access phase falls in the strobe cycle of a block's final slot, or up to 7 core cycles after it, take effect at that block or the next, because Section 4.6 bounds the sample delivery delay but does not fix it. The engine testbench checks the block of effect with two cycles of slack, so the boundary cycle itself is not checked.
 - The capture-abort tests accept either outcome of an abort near sample 0, do not check the 64-cycle record limit at the top level, and do not drive an abort against the last sample, with ABORT in the same write, with a job taken for the next search or at the end of the running job. The job-queue proofs model the snapshot unit as a free input that does not clear its capturing flag after an abort (verification 1.10 and 6.3).
 - Three unit tests fail and are marked `known` in `dv/tests/units.list`. They were first run after the capture abort had been merged, and none has been traced in simulation. `tb_acqctl_stop` (which passed before the capture abort) gives the two jobs of its "stop with a capture running" case records of 0 cycles where it expects searches of 2,048 cycles, and then hits its cycle watchdog. A reading of the bench suggests that its capture task returns while the previous snapshot is still valid, before the new capture starts, so that the stop aborts a waiting capture and rejects the job pushed after it, as Section 8.10.1 prescribes, but a wait in sleep entry is not ruled out. `tb_acqctl_capture_abort` sees a host capture refused with nothing queued (cycle 6,557), which a reading of the bench puts down to its first capture still running then. `acq_path_capture_abort` stops on `a_drain_quiet_in_reset` of `mnm_acqcorr_chk` (drain output during reset) at cycle 5,000.
-- `top_collide_reacq_capture` fails and is marked `known` in `dv/tests/acq.list`. A SNAP_CTRL write with CAPTURE = 1 whose access cycle is the cycle of a reacquisition offer that the queue takes is refused with `pslverr`, although no job was queued or running before that cycle. Section 10.2 of the specification refuses a capture only while a job is queued or running, Section 7.11 refuses the offer only in the two cycles after an accepted capture, and Section 11 has no row for this meeting, so the RTL or the specification must give its outcome (verification 1.13).
+- `top_collide_capture_abort` fails and is marked `known` in `dv/tests/acq.list`. A SNAP_CTRL write with CAPTURE = 1 in the first access after an ACQ_ABORT write with CAPTURE = 1 that found a job running is accepted. Section 8.10.1 of the specification refuses it, because the job makes its record after the action cycle. With the wait state the access cycle of that write is the second cycle after the action cycle, and the RTL accepts it there, so the RTL or the specification must change (verification 1.13).
 - A SNAP power-up already under way at a capture abort completes before the power request falls (Section 8.10.1).
 - A write to AGC_WINDOW can end the running window one slot early and raise an AGC interrupt for the short window (Section 4.5), because the window restarts at the first slot strobed two cycles after the write.
 - `top_records_lost` needs at least one timemark lost outside a sleep, which depends on how long EVENT records wait behind the epoch records of 24 channels, a wait the specification does not give (verification 1.10).
