@@ -110,7 +110,11 @@ before the request, in DRAIN, WAKE_TIME and PROPAGATE, in each cycle from
 two before to three after the last cycle of PROPAGATE and after the wake,
 and on a slot strobe after a wake period has run out. WAKE_MS changes in
 the cycle after the rise, so the slot of the next sleep shows which start
-and which WAKE_MS the period was taken from.
+and which WAKE_MS the period was taken from. ``tb_pwr_sleep`` places an
+AON reset in DRAIN
+after the arm handshake, released before DRAIN ends or held until NOTE.
+The sleep must end with E = 0 and TIME_UNKNOWN set, and ``core_clk_req``
+must stay high from the reset until 12 ticks after the return to AWAKE.
 
 1.3 Top level
 -------------

@@ -232,7 +232,7 @@ started (results 8.3).
 ## Known issues
 
 The items below are open. Tests marked `known` in the lists run in CI and
-are reported without failing it. Five top-level tests and no unit test
+are reported without failing it. Two top-level tests and no unit test
 are marked `known` (below), no cover point is listed as a known miss, and
 no proof is marked `known` in `dv/formal/proofs.list`. The sections named are those of
 [doc/results.rst](doc/results.rst) (results) and
@@ -242,7 +242,6 @@ no proof is marked `known` in `dv/formal/proofs.list`. The sections named are th
 - `mnm_acqcorr` fails `make sta` on input to register at 16 lanes, from the pass descriptor through the fold NCO adders to the held descriptor (-0.753 ns at the slow corner), because the port rule leaves the unit half the period on that input (results 7.2).
 - An APB access phase held through a core reset is taken with its access cycle in the first cycle after the release (Section 2). `top_apb_reset_held` expects it in the second cycle, as the specification said before it was corrected, and is marked `known` until it is re-aimed.
 - `make pnr` has not been run on the final tree for `mnm_tbase`, `mnm_snap`, `mnm_acqctl`, `mnm_trkeng`, `mnm_loop`, `mnm_loop_post`, `mnm_host` and the 16-lane `mnm_acqcorr` under the present port rule, so their recovery, removal and boundary timing after layout is not known. `mnm_tbase` passed global routing with no overflow and -0.00 ns setup slack after its repair and was stopped in detailed routing, and `mnm_loop_post` was stopped in global routing (results 8.3).
-- An AON reset after the arm handshake of a sleep, which the AON domain has left before the sleep request rises (late in DRAIN, through the end of DRAIN, or a few cycles before the note cycle while the tick step has not yet reached the core), ends the sleep as Section 9.5.6 gives (E = 0, t1 = t0, TIME_UNKNOWN set), but the AON domain then takes the request as a new sleep. The core clock stops 9,986 core cycles (four ticks) after the note, after the sleep has ended, with `fe_enable` high, against Section 9.5.6, so the sample FIFO overflows and receiver time falls behind by the stop. `top_sleep_aon_drain_late`, `top_sleep_aon_drain_end`, `top_sleep_aon_note_early4` and `top_sleep_aon_track_drain` fail on it. Resets from two cycles before the note cycle on, in ASLEEP, WAKE_TIME, PROPAGATE and RESUME, before the request and at the first cycles of ACQ_STOP and DRAIN pass (verification 1.8).
 - At 35 dB-Hz no wake period from 70 to 150 ms keeps phase lock after every wake at the reset values, so Section 9.6.5 of the specification asks for wakes of at least 150 ms for channels at 40 dB-Hz or above, a rule measured on one to three model skies per point and 300 ms sleeps (results 4.1).
 - `top_trk_hwloop4` and `top_sleep_proof` now run at the reset loop registers, and neither has been run against the RTL with the FLL handover and the C/N0 change, because each takes 40 to 60 minutes on a loaded machine (results 4.2).
 - Propagation runs on its own serial multiplier and divider in `mnm_loop` (about 400 flops), not on the microprogram's multiplier-accumulator and ALU, so the loop unit carries a second multiplier (results 4.1).
