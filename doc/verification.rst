@@ -153,7 +153,7 @@ dropped as full, and three more must wrap from slot 5 to slot 1.
 generation carried by the channel's dumps and MEAS records.
 
 A monitor in ``tb_top`` marks the access cycle of every APB access, the
-first cycle of its access phase, from the second cycle after the
+first cycle of its access phase, from the first cycle after the
 synchronized core reset is released. In every test it requires ``pready``
 to be high exactly in the cycle after each access cycle and low in every
 other cycle and during the core reset, and the other monitors take the
@@ -174,8 +174,9 @@ Test                      Steps
                           ready cycle before it, reads seeing the write just before
                           and refused writes leaving their registers unchanged
 ``top_apb_reset_held``    an access cut by a core reset in its setup, access or
-                          ready cycle and held through the reset, answered in the
-                          third cycle after the release and taking effect there
+                          ready cycle and held through the reset, with its access
+                          cycle in the first cycle after the release, that of the
+                          slot 0 strobe, and its ready cycle in the second
 ``top_apb_reset_first``   the setup phase in the first cycle after the release,
                           where ``bready`` rises, and RXTIME_LO read in slots 0
                           and 1

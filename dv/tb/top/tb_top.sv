@@ -373,14 +373,13 @@ module tb_top;
   // APB monitor
   // ---------------------------------------------------------------------------
   // The access cycle is the first cycle of an access phase. None comes
-  // before the second cycle after the synchronized core reset is released
-  // (the first is that of the slot 0 strobe), so an access phase that is
-  // open during the reset or starts before then has its access cycle in that
-  // second cycle. pready must be high in the cycle after each access cycle
-  // and low in every other. The state is written with nonblocking
-  // assignments, so other monitors can call apb_access_now() at the same
-  // edge.
-  int unsigned     apb_since_release_q = 0;
+  // before the first cycle after the synchronized core reset is released,
+  // that of the slot 0 strobe, and an access phase held through the reset
+  // has its access cycle there. pready must be high in the cycle after each
+  // access cycle and low in every other. The state is written with
+  // nonblocking assignments, so other monitors can call apb_access_now() at
+  // the same edge.
+  bit              apb_released_q = 1'b0;
   bit              apb_setup_q = 1'b0;
   bit              apb_open_q = 1'b0;
   bit              apb_access_q = 1'b0;
@@ -394,7 +393,7 @@ module tb_top;
 
   // Called at a clock edge, for the cycle that the edge ends
   function automatic bit apb_access_now();
-    return !apb_in_reset() && apb_since_release_q >= 2 && psel === 1'b1 && penable === 1'b1 &&
+    return !apb_in_reset() && apb_released_q && psel === 1'b1 && penable === 1'b1 &&
            (apb_setup_q || apb_open_q);
   endfunction
 
@@ -409,16 +408,16 @@ module tb_top;
     access = apb_access_now();
     if (apb_in_reset()) begin
       if (pready !== 1'b0) apb_error($sformatf("pready %b during the core reset", pready));
-      apb_since_release_q <= 0;
-      apb_open_q          <= psel === 1'b1;
-      apb_access_q        <= 1'b0;
+      apb_released_q <= 1'b0;
+      apb_open_q     <= psel === 1'b1;
+      apb_access_q   <= 1'b0;
     end else begin
       if (pready !== apb_access_q)
         apb_error($sformatf("pready %b in cycle %0d, %s", pready, cycle,
                             apb_access_q ? "the ready cycle" : "not a ready cycle"));
-      if (apb_since_release_q < 2) apb_since_release_q <= apb_since_release_q + 1;
-      apb_open_q   <= psel === 1'b1 && penable === 1'b1 && !access && (apb_setup_q || apb_open_q);
-      apb_access_q <= access;
+      apb_released_q <= 1'b1;
+      apb_open_q     <= psel === 1'b1 && penable === 1'b1 && !access && (apb_setup_q || apb_open_q);
+      apb_access_q   <= access;
       if (access) begin
         apb_access_count <= apb_access_count + 1;
         apb_access_cycle <= cycle;

@@ -301,10 +301,11 @@ class apb_tests;
   // top_apb_reset_held
   // -------------------------------------------------------------------------
   // An access is cut by a core reset in its setup cycle, access cycle or
-  // ready cycle, and the bench holds it through the reset. The earliest
-  // access cycle is the second cycle after the synchronized release, r + 4
-  // for a release in cycle r, so pready must rise in r + 5 and nowhere
-  // before, and the access must take effect there.
+  // ready cycle, and the bench holds it through the reset. An access phase
+  // held through the reset has its access cycle in the first cycle after
+  // the synchronized release, r + 3 for a release in cycle r, where bready
+  // first rises with the slot 0 strobe. pready must rise in r + 4 and
+  // nowhere before, and the access must take effect in r + 3.
   task held_access(input int unsigned cut, input bit write, input logic [11:0] address, input logic [31:0] data,
                    input bit error, input bit check_data, input logic [31:0] read_data, input string what);
     longint unsigned release_cycle;
@@ -353,8 +354,9 @@ class apb_tests;
     penable     = 1'b0;
     ready_cycle = cycle - 1;
     check(ready_seen, {what, ": pready after the reset"});
-    check_eq(ready_cycle, release_cycle + 5, {what, ": ready cycle the third cycle after the release"});
-    check_eq(apb_access_cycle, release_cycle + 4, {what, ": access cycle of the monitor"});
+    check_eq(ready_cycle, release_cycle + 4, {what, ": ready cycle the second cycle after the release"});
+    check_eq(apb_access_cycle, release_cycle + 3, {what, ": access cycle of the monitor"});
+    check(apb_slot0_seen && apb_slot0_cycle == release_cycle + 3, {what, ": access cycle that of the slot 0 strobe"});
     check_eq(error_seen, error, {what, ": pslverr"});
     if (check_data) check_eq(data_seen, read_data, {what, ": prdata"});
   endtask

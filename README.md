@@ -240,7 +240,6 @@ no proof is marked `known` in `dv/formal/proofs.list`. The sections named are th
 
 - `mnm_acqctl` keeps 14 paths from an input port to an output port, through which it answers the host's strobes, the sleep stop, the snapshot status and the reacquisition offer in the cycle in which they arrive. Registering them would move by a cycle outcomes that the specification fixes (Sections 7.11, 8.10.1, 9.5.2 and 10.2), so the ports of these paths share the period in thirds instead of halves (`syn/constraint.sdc`, results 8.1), which leaves the driving and receiving units 4.07 ns on those ports.
 - `mnm_acqcorr` fails `make sta` on input to register at 16 lanes, from the pass descriptor through the fold NCO adders to the held descriptor (-0.753 ns at the slow corner), because the port rule leaves the unit half the period on that input (results 7.2).
-- An APB access phase held through a core reset is taken with its access cycle in the first cycle after the release (Section 2). `top_apb_reset_held` expects it in the second cycle, as the specification said before it was corrected, and is marked `known` until it is re-aimed.
 - `make pnr` has not been run on the final tree for `mnm_tbase`, `mnm_snap`, `mnm_acqctl`, `mnm_trkeng`, `mnm_loop`, `mnm_loop_post`, `mnm_host` and the 16-lane `mnm_acqcorr` under the present port rule, so their recovery, removal and boundary timing after layout is not known. `mnm_tbase` passed global routing with no overflow and -0.00 ns setup slack after its repair and was stopped in detailed routing, and `mnm_loop_post` was stopped in global routing (results 8.3).
 - An AON reset after the arm handshake of a sleep, which the AON domain has left before the sleep request rises (late in DRAIN, through the end of DRAIN, or a few cycles before the note cycle while the tick step has not yet reached the core), ends the sleep as Section 9.5.6 gives (E = 0, t1 = t0, TIME_UNKNOWN set), but the AON domain then takes the request as a new sleep. The core clock stops 9,986 core cycles (four ticks) after the note, after the sleep has ended, with `fe_enable` high, against Section 9.5.6, so the sample FIFO overflows and receiver time falls behind by the stop. `top_sleep_aon_drain_late`, `top_sleep_aon_drain_end`, `top_sleep_aon_note_early4` and `top_sleep_aon_track_drain` fail on it. Resets from two cycles before the note cycle on, in ASLEEP, WAKE_TIME, PROPAGATE and RESUME, before the request and at the first cycles of ACQ_STOP and DRAIN pass (verification 1.8).
 - At 35 dB-Hz no wake period from 70 to 150 ms keeps phase lock after every wake at the reset values, so Section 9.6.5 of the specification asks for wakes of at least 150 ms for channels at 40 dB-Hz or above, a rule measured on one to three model skies per point and 300 ms sleeps (results 4.1).
