@@ -839,8 +839,17 @@ cycle of the access phase, so the test does not depend on the number of
 wait states.
 
 In ``top_collide_capture_abort`` a capture in the first access after a
-capture abort that found a job running is checked against the job state
-of Section 10.2 in its access cycle (Section 8.10.1).
+capture abort must be refused exactly when the job that the abort found
+is still queued or running in the access cycle of the capture (Sections
+8.10.1 and 10.2). The testbench takes that job state from the status port
+of ``mnm_acqctl`` (BUSY and QUEUE_LEVEL, as ACQ_STATUS reads them),
+sampled by the write monitor in the access cycle, and not from the
+refusal. CAPTURING must be 0 in that cycle. An accepted capture is
+withdrawn by a capture abort in the next access, and SNAP_ID and the
+EVENT CAPTURE records must then show whether it had started. At every
+lead of the sweep the job runs in the action cycle, ends aborted and is
+no longer running by the access cycle of the capture, so all eight
+captures are accepted and the refusal is not reached.
 
 The specification does not give the cycle in which a pushed job starts
 or requests its capture. ``top_collide_capture_abort`` therefore accepts

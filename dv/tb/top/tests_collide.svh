@@ -28,8 +28,10 @@ localparam int unsigned COL_SEARCH_LIMIT        = 1_000_000;
 // Access cycles and intake strobes
 // ---------------------------------------------------------------------------
 // The last access cycle of a write to each address is kept with the SNAP
-// acknowledge of that cycle. The unit-level strobes and offers are logged
-// by cycle for the reacquisition tests.
+// acknowledge and the job status of mnm_acqctl in that cycle. The job
+// status port carries what ACQ_STATUS reads (BUSY, QUEUE_LEVEL, CAPTURING).
+// The unit-level strobes and offers are logged by cycle for the
+// reacquisition tests.
 typedef struct {
   longint unsigned cycle;
   bit              ready;
@@ -38,13 +40,15 @@ typedef struct {
 
 longint unsigned col_write_cycle[logic [11:0]];
 bit              col_write_snap_ack[logic [11:0]];
+acq_status_t     col_write_acq_status[logic [11:0]];
 longint unsigned col_push_strobes[$];
 col_offer_t      col_offers[$];
 
 always @(posedge core_clk) begin
   if (apb_access_now() && pwrite === 1'b1) begin
-    col_write_cycle[paddr]    = cycle;
-    col_write_snap_ack[paddr] = snap_pwr_ack;
+    col_write_cycle[paddr]      = cycle;
+    col_write_snap_ack[paddr]   = snap_pwr_ack;
+    col_write_acq_status[paddr] = dut.acq_host_status;
   end
   if (dut.host_acq_push === 1'b1) col_push_strobes.push_back(cycle);
   if (dut.post_acq_job.valid === 1'b1) begin
@@ -448,16 +452,24 @@ endtask
 // ---------------------------------------------------------------------------
 // J (FRESH = 0) is pushed a number of cycles before a capture abort of a
 // waiting timed capture, with ACQ_KEEP 0 and 1. The shortest lead is that
-// of the next access, three cycles. J ends aborted if it runs
-// in the action cycle and rejected if it still waits there, so the outcome
-// changes at most once as the lead grows. The access after the abort holds
-// a capture, which the job refuses, or a second push of J, which names the
-// aborted snapshot and is rejected. F (FRESH = 1) is then pushed ahead of a
-// capture abort with nothing else requested. F runs normally when its
-// capture is not yet requested in the action cycle, and otherwise its
-// capture is dropped while it waits or stopped once it runs. The outcome
-// only moves in that order as the lead grows.
-task automatic col_abort_sweep_host(input bit keep, inout int unsigned requested);
+// of the next access, three cycles. J ends aborted if it runs in the action
+// cycle and rejected if it still waits there, so the outcome changes at
+// most once as the lead grows. The access after the abort holds a capture
+// or a second push of J, which names the aborted snapshot and is rejected.
+// The capture must be refused exactly when J is still queued or running in
+// its access cycle, which the write monitor takes from the job status port
+// of mnm_acqctl (BUSY and QUEUE_LEVEL, as ACQ_STATUS reads them) and not
+// from the refusal. An accepted capture takes the next number and is
+// withdrawn by a capture abort in the next access, so SNAP_ID names it
+// only if it had started.
+//
+// F (FRESH = 1) is then pushed ahead of a capture abort with nothing else
+// requested. F runs normally when its capture is not yet requested in the
+// action cycle, and otherwise its capture is dropped while it waits or
+// stopped once it runs. The outcome only moves in that order as the lead
+// grows.
+task automatic col_abort_sweep_host(input bit keep, inout int unsigned requested, inout int unsigned started,
+                                    inout int unsigned stopped);
   int              leads[$] = '{3, 4, 6, 8, 12, 20, 40, 80};
   bit              ran[$];
   int              changes;
@@ -465,6 +477,8 @@ task automatic col_abort_sweep_host(input bit keep, inout int unsigned requested
   longint unsigned now;
   longint unsigned push_cycle;
   bit              refused;
+  acq_status_t     status;
+  bit              job_left;
   record_words_t   taken[$];
 
   reg_read(COL_PWR_CTRL, value);
@@ -479,9 +493,13 @@ task automatic col_abort_sweep_host(input bit keep, inout int unsigned requested
     bit          valid;
     bit          capturing;
     bit          capture_after;
+    bit          accepted;
+    int unsigned snapshot;
     what          = $sformatf("ACQ_KEEP %0d, J pushed %0d cycles before the capture abort", keep, leads[point]);
     capture_after = point % 2 == 0;
+    accepted      = 1'b0;
     requested++;
+    snapshot = requested;
     tag = col_next_tag();
     col_write_job(0, tag);
     acq_read_time(now);
@@ -495,7 +513,21 @@ task automatic col_abort_sweep_host(input bit keep, inout int unsigned requested
     check_eq(col_write_cycle[ACQ_ABORT] - push_cycle, leads[point], {what, ": abort access after the push"});
     if (capture_after) begin
       apb_write(ACQ_SNAP_CTRL, COL_SNAP_NOW, refused);
-      check(refused, {what, ": capture in the access after the abort refused while J has no record"});
+      check_eq(col_write_cycle[ACQ_SNAP_CTRL] - col_write_cycle[ACQ_ABORT], 3,
+               {what, ": capture in the access after the abort"});
+      status   = col_write_acq_status[ACQ_SNAP_CTRL];
+      job_left = status.busy || status.queue_level != 0;
+      check_eq(status.capturing, 0, {what, ": CAPTURING in the access cycle of the capture"});
+      check_eq(refused, job_left, $sformatf("%s: capture %s with BUSY %0d and QUEUE_LEVEL %0d in its access cycle",
+                                            what, col_pick(job_left, "refused", "accepted"), status.busy,
+                                            status.queue_level));
+      $display("%s: capture %s, J %s in its access cycle", what, col_pick(refused, "refused", "accepted"),
+               col_pick(job_left, "queued or running", "ended"));
+      if (!refused) begin
+        accepted = 1'b1;
+        requested++;
+        reg_write(ACQ_ABORT, COL_CAPTURE_ABORT);
+      end
     end else begin
       apb_write(ACQ_JOB_PUSH, 32'h1, refused);
       check(!refused, {what, ": push in the access after the abort accepted"});
@@ -504,17 +536,27 @@ task automatic col_abort_sweep_host(input bit keep, inout int unsigned requested
     col_next_records(capture_after ? 1 : 2, COL_RECORD_LIMIT, what, taken);
     if (taken.size() >= 1) begin
       ran.push_back(taken[0][0][15:13] == ACQ_STATUS_ABORTED);
-      if (ran[$]) col_check_aborted_running(taken[0], tag, requested, {what, ", J aborted"});
-      else col_check_bare(taken[0], tag, ACQ_STATUS_REJECTED, requested, {what, ", J rejected"});
+      if (ran[$]) col_check_aborted_running(taken[0], tag, snapshot, {what, ", J aborted"});
+      else col_check_bare(taken[0], tag, ACQ_STATUS_REJECTED, snapshot, {what, ", J rejected"});
       if (ran[$]) $display("%s: J aborted as the running job", what);
       else $display("%s: J rejected at the head", what);
     end
     if (!capture_after && taken.size() == 2)
-      col_check_bare(taken[1], tag, ACQ_STATUS_REJECTED, requested, {what, ", J pushed again after the abort"});
+      col_check_bare(taken[1], tag, ACQ_STATUS_REJECTED, snapshot, {what, ", J pushed again after the abort"});
     col_wait_idle(COL_RECORD_LIMIT, what);
     col_snapshot_id(id, valid, capturing);
-    check_eq(id, 0, {what, ": SNAP_ID keeps the snapshot before the dropped one"});
+    if (accepted && id == requested) begin
+      started = requested;
+      stopped++;
+      $display("%s: accepted capture stopped while running", what);
+    end
+    check_eq(id, started, {what, ": SNAP_ID keeps the last started snapshot"});
     check_eq({valid, capturing}, 2'b00, {what, ": SNAP_VALID and CAPTURING"});
+    if (accepted) begin
+      acq_collect();
+      check_eq(cab_capture_events(requested), id == requested,
+               {what, ": EVENT CAPTURE records of the accepted capture"});
+    end
   end
 
   changes = 0;
@@ -593,6 +635,7 @@ endtask
 task automatic test_top_collide_capture_abort();
   int unsigned requested;
   int unsigned started;
+  int unsigned stopped;
 
   acq_prepare("top_collide_capture_abort");
   check_eq(acq_jobs.size(), 2, "jobs in the case");
@@ -603,10 +646,11 @@ task automatic test_top_collide_capture_abort();
 
   requested = 0;
   started   = 0;
-  col_abort_sweep_host(1'b0, requested);
-  col_abort_sweep_host(1'b1, requested);
+  stopped   = 0;
+  col_abort_sweep_host(1'b0, requested, started, stopped);
+  col_abort_sweep_host(1'b1, requested, started, stopped);
   acq_collect();
-  check_eq(cab_event_count(), 0, "EVENT CAPTURE records of the dropped timed captures");
+  check_eq(cab_event_count(), stopped, "EVENT CAPTURE records, none of the dropped timed captures");
   col_abort_sweep_fresh(requested, started);
   col_no_more_records("end of the test");
   cab_finish();

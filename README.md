@@ -232,7 +232,7 @@ started (results 8.3).
 ## Known issues
 
 The items below are open. Tests marked `known` in the lists run in CI and
-are reported without failing it. Five top-level tests and no unit test
+are reported without failing it. Four top-level tests and no unit test
 are marked `known` (below), no cover point is listed as a known miss, and
 no proof is marked `known` in `dv/formal/proofs.list`. The sections named are those of
 [doc/results.rst](doc/results.rst) (results) and
@@ -272,7 +272,6 @@ no proof is marked `known` in `dv/formal/proofs.list`. The sections named are th
 - A host job with FRESH = 0 pushed after a flush can be rejected, as Section 8.2 of the specification allows, so software must hold the snapshot with SNAP_CTRL.RETAIN (verification 1.10).
 - Section 6.5 lets a commit whose access cycle falls in the strobe cycle of a block's final slot, or up to 7 core cycles after it, take effect at that block or the next, because Section 4.6 bounds the sample delivery delay but does not fix it. The engine testbench checks the block of effect with two cycles of slack, so the boundary cycle itself is not checked.
 - The capture-abort tests accept either outcome of an abort near sample 0, do not check the 64-cycle record limit at the top level, and do not drive an abort against the last sample, with ABORT in the same write, with a job taken for the next search or at the end of the running job. The job-queue proofs model the snapshot unit as a free input that does not clear its capturing flag after an abort (verification 1.10 and 6.3).
-- `top_collide_capture_abort` fails and is marked `known` in `dv/tests/acq.list`. A SNAP_CTRL write with CAPTURE = 1 in the first access after an ACQ_ABORT write with CAPTURE = 1 that found a job running is accepted. With the wait state that access cycle is the second cycle after the action cycle, when a job waiting on the aborted capture may have ended. Section 8.10.1 now makes the refusal follow the job state of Section 10.2, and the test still expects a refusal, so it is marked `known` until it is re-aimed (verification 1.13).
 - A SNAP power-up already under way at a capture abort completes before the power request falls (Section 8.10.1).
 - A write to AGC_WINDOW can end the running window one slot early and raise an AGC interrupt for the short window (Section 4.5), because the window restarts at the first slot strobed two cycles after the write.
 - `top_records_lost` needs at least one timemark lost outside a sleep, which depends on how long EVENT records wait behind the epoch records of 24 channels, a wait the specification does not give (verification 1.10).
