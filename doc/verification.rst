@@ -162,7 +162,7 @@ dropped as full, and three more must wrap from slot 5 to slot 1.
 generation carried by the channel's dumps and MEAS records.
 
 A monitor in ``tb_top`` marks the access cycle of every APB access, the
-first cycle of its access phase, from the second cycle after the
+first cycle of its access phase, from the first cycle after the
 synchronized core reset is released. In every test it requires ``pready``
 to be high exactly in the cycle after each access cycle and low in every
 other cycle and during the core reset, and the other monitors take the
@@ -183,8 +183,9 @@ Test                      Steps
                           ready cycle before it, reads seeing the write just before
                           and refused writes leaving their registers unchanged
 ``top_apb_reset_held``    an access cut by a core reset in its setup, access or
-                          ready cycle and held through the reset, answered in the
-                          third cycle after the release and taking effect there
+                          ready cycle and held through the reset, with its access
+                          cycle in the first cycle after the release, that of the
+                          slot 0 strobe, and its ready cycle in the second
 ``top_apb_reset_first``   the setup phase in the first cycle after the release,
                           where ``bready`` rises, and RXTIME_LO read in slots 0
                           and 1
@@ -847,8 +848,17 @@ cycle of the access phase, so the test does not depend on the number of
 wait states.
 
 In ``top_collide_capture_abort`` a capture in the first access after a
-capture abort that found a job running is checked against the job state
-of Section 10.2 in its access cycle (Section 8.10.1).
+capture abort must be refused exactly when the job that the abort found
+is still queued or running in the access cycle of the capture (Sections
+8.10.1 and 10.2). The testbench takes that job state from the status port
+of ``mnm_acqctl`` (BUSY and QUEUE_LEVEL, as ACQ_STATUS reads them),
+sampled by the write monitor in the access cycle, and not from the
+refusal. CAPTURING must be 0 in that cycle. An accepted capture is
+withdrawn by a capture abort in the next access, and SNAP_ID and the
+EVENT CAPTURE records must then show whether it had started. At every
+lead of the sweep the job runs in the action cycle, ends aborted and is
+no longer running by the access cycle of the capture, so all eight
+captures are accepted and the refusal is not reached.
 
 The specification does not give the cycle in which a pushed job starts
 or requests its capture. ``top_collide_capture_abort`` therefore accepts

@@ -231,16 +231,15 @@ started (results 8.3).
 
 ## Known issues
 
-The items below are open. Tests marked `known` in the lists run in CI and
-are reported without failing it. Two top-level tests and no unit test
-are marked `known` (below), no cover point is listed as a known miss, and
-no proof is marked `known` in `dv/formal/proofs.list`. The sections named are those of
+The items below are open. A test marked `known` in the lists would run in
+CI and be reported without failing it, and none is marked now. No cover
+point is listed as a known miss, and no proof is marked `known` in
+`dv/formal/proofs.list`. The sections named are those of
 [doc/results.rst](doc/results.rst) (results) and
 [doc/verification.rst](doc/verification.rst) (verification).
 
 - `mnm_acqctl` keeps 14 paths from an input port to an output port, through which it answers the host's strobes, the sleep stop, the snapshot status and the reacquisition offer in the cycle in which they arrive. Registering them would move by a cycle outcomes that the specification fixes (Sections 7.11, 8.10.1, 9.5.2 and 10.2), so the ports of these paths share the period in thirds instead of halves (`syn/constraint.sdc`, results 8.1), which leaves the driving and receiving units 4.07 ns on those ports.
 - `mnm_acqcorr` fails `make sta` on input to register at 16 lanes, from the pass descriptor through the fold NCO adders to the held descriptor (-0.753 ns at the slow corner), because the port rule leaves the unit half the period on that input (results 7.2).
-- An APB access phase held through a core reset is taken with its access cycle in the first cycle after the release (Section 2). `top_apb_reset_held` expects it in the second cycle, as the specification said before it was corrected, and is marked `known` until it is re-aimed.
 - `make pnr` has not been run on the final tree for `mnm_tbase`, `mnm_snap`, `mnm_acqctl`, `mnm_trkeng`, `mnm_loop`, `mnm_loop_post`, `mnm_host` and the 16-lane `mnm_acqcorr` under the present port rule, so their recovery, removal and boundary timing after layout is not known. `mnm_tbase` passed global routing with no overflow and -0.00 ns setup slack after its repair and was stopped in detailed routing, and `mnm_loop_post` was stopped in global routing (results 8.3).
 - At 35 dB-Hz no wake period from 70 to 150 ms keeps phase lock after every wake at the reset values, so Section 9.6.5 of the specification asks for wakes of at least 150 ms for channels at 40 dB-Hz or above, a rule measured on one to three model skies per point and 300 ms sleeps (results 4.1).
 - `top_trk_hwloop4` and `top_sleep_proof` now run at the reset loop registers, and neither has been run against the RTL with the FLL handover and the C/N0 change, because each takes 40 to 60 minutes on a loaded machine (results 4.2).
@@ -272,7 +271,6 @@ no proof is marked `known` in `dv/formal/proofs.list`. The sections named are th
 - A host job with FRESH = 0 pushed after a flush can be rejected, as Section 8.2 of the specification allows, so software must hold the snapshot with SNAP_CTRL.RETAIN (verification 1.10).
 - Section 6.5 lets a commit whose access cycle falls in the strobe cycle of a block's final slot, or up to 7 core cycles after it, take effect at that block or the next, because Section 4.6 bounds the sample delivery delay but does not fix it. The engine testbench checks the block of effect with two cycles of slack, so the boundary cycle itself is not checked.
 - The capture-abort tests accept either outcome of an abort near sample 0, do not check the 64-cycle record limit at the top level, and do not drive an abort against the last sample, with ABORT in the same write, with a job taken for the next search or at the end of the running job. The job-queue proofs model the snapshot unit as a free input that does not clear its capturing flag after an abort (verification 1.10 and 6.3).
-- `top_collide_capture_abort` fails and is marked `known` in `dv/tests/acq.list`. A SNAP_CTRL write with CAPTURE = 1 in the first access after an ACQ_ABORT write with CAPTURE = 1 that found a job running is accepted. With the wait state that access cycle is the second cycle after the action cycle, when a job waiting on the aborted capture may have ended. Section 8.10.1 now makes the refusal follow the job state of Section 10.2, and the test still expects a refusal, so it is marked `known` until it is re-aimed (verification 1.13).
 - A SNAP power-up already under way at a capture abort completes before the power request falls (Section 8.10.1).
 - A write to AGC_WINDOW can end the running window one slot early and raise an AGC interrupt for the short window (Section 4.5), because the window restarts at the first slot strobed two cycles after the write.
 - `top_records_lost` needs at least one timemark lost outside a sleep, which depends on how long EVENT records wait behind the epoch records of 24 channels, a wait the specification does not give (verification 1.10).
