@@ -1851,7 +1851,7 @@ module tb_mnm_host;
     accepted.delete();
     memory.delete();
     burst_count = 0;
-    // An access cycle in the second cycle after reset, the earliest allowed
+    // Earliest access cycle allowed after reset
     reg_check(ring_reg(MEAS, RING_CTRL), 0);
     reg_check(ring_reg(MEAS, RING_WPTR), 0);
     reg_check(IRQ_COAL, 32'h1);
@@ -1868,8 +1868,8 @@ module tb_mnm_host;
   endtask
 
   // Each write is the first access after a reset, and its access cycle is
-  // the second cycle after the release, the earliest allowed. Its access
-  // phase starts either in reset or in the first cycle after the release.
+  // the earliest allowed, the cycle after the one in which rst_n rises. Its
+  // access phase starts either in reset or in the cycle in which rst_n rises.
   // The refused values are the first past each limit from the reset state,
   // and the taken ones are the limits themselves.
   typedef struct {
