@@ -368,8 +368,10 @@ and the test or run that covers it.
        an output of one unit has no budget under this rule. Such paths
        were removed from ``mnm_fe``, ``mnm_pwr``, ``mnm_snap``,
        ``mnm_trkeng``, ``mnm_loop``, ``mnm_loop_post`` and
-       ``mnm_acqcorr``, and those left in ``mnm_acqctl`` and ``mnm_host``
-       are listed as known issues.
+       ``mnm_acqcorr``, and the APB slave of ``mnm_host`` answers from
+       flops after one wait state. The paths through ``mnm_acqctl`` keep
+       outcomes that the specification fixes to a cycle, so their ports
+       share the period in thirds.
      - ``make sta`` (input-to-output pairs of each unit), ``make pnr``
        (input and output slack at both corners)
    * - DR32
