@@ -69,6 +69,13 @@ export PDN_TCL               = $(MNM_ROOT)/syn/pdn.tcl
 export CORNERS           = slow fast
 export CORE_UTILIZATION  = 35
 
+# mnm_host has 3,690 ports, and at 35 % its die edge could not take them:
+# global routing overflowed 898 times, most on the vertical layers at the
+# pin edges. A lower utilization gives the pins a longer edge.
+ifeq ($(TOP),mnm_host)
+  export CORE_UTILIZATION = 20
+endif
+
 # The platform's core ring reaches to 1 um of the die edge with its default
 # margin, and the Metal3 pins placed there broke spacing to the ring's via
 # stacks. The detailed router could not mend that and ran all its
