@@ -929,25 +929,26 @@ test in 18 s, against 52 s from an empty cache.
 7.1 Block Timing
 ----------------
 
-On tree ``aadaa97`` ``make synth-sta`` times the netlist at the slow and
-the fast corner after repair (method in ``syn/sta/README.rst``). It fails
-on one path class, input to output, where ``penable`` reaches ``pslverr``
-through two cells with -0.335 ns slow and -0.142 ns fast, because the port
-rule of Section 8.1 leaves such a path no budget. The other figures are
-given below, with synthesis in 56 minutes beside two layout runs and
-``.ci/run``, and 395,265 cells, 46,018 buffers, 51,179 flops and 13 SRAM
-macros as synthesized (404,579 cells after repair). The crossing check
-found all 71 synchronizer inputs and outputs to other domains driven from
-a flop or a block input.
+On tree ``6f5fc4b`` ``make synth-sta`` times the netlist at the slow and
+the fast corner after repair (method in ``syn/sta/README.rst``) and passes.
+The APB slave answers from flops, so no path runs from an input of the
+block to an output. The figures are given below, with synthesis in 70
+minutes beside seven layout runs and ``.ci/run``, and 395,092 cells,
+45,962 buffers, 51,213 flops and 13 SRAM macros as synthesized (404,451
+cells after repair). The worst input path runs from ``paddr`` to a
+configuration register of the host, and the worst register path is the
+two-step threshold product of ``mnm_acqctl``. The crossing check found
+all 71 synchronizer inputs and outputs to other domains driven from a
+flop or a block input. The timing took 29 minutes.
 
 ===================== ============ ============
 Figure (ns)           Slow         Fast
 ===================== ============ ============
 Register to register  3.195        8.409
-Input to register     2.115        4.260
-Register to output    2.894        4.919
-Input to output       -0.335       -0.142
-Recovery              10.673       11.567
+Input to register     2.089        4.261
+Register to output    5.362        5.970
+Input to output       no path      no path
+Recovery              10.820       11.629
 Removal               0.731        0.300
 Hold (ideal clocks)   -0.677       -0.303
 ===================== ============ ============
@@ -1460,7 +1461,9 @@ reset value, and the test ``gl_top_regs`` then reads 28 registers against
 their reset values, writes and reads back five, checks four refusals, and
 sends a timemark as an EVENT record to the measurement ring, whose burst,
 eight words, write pointer and interrupt are checked against the
-specification. It passed on the netlist of ``make synth`` of tree
-``de0ed6a`` (506 core cycles, 115 s to compile and simulate beside other
-runs), and earlier on that of tree ``9cce774`` (503 core cycles). It runs with zero delays and an ``aon_clk`` of 32 core
+specification. The bench waits for ``pready`` in the ready cycle of each
+access. It passed on the netlist of ``make synth`` of tree ``6f5fc4b``
+(561 core cycles, 151 s to compile and simulate beside other runs), and
+earlier on those of trees ``de0ed6a`` (506 core cycles, before the APB
+wait state) and ``9cce774`` (503 core cycles). It runs with zero delays and an ``aon_clk`` of 32 core
 periods, not on a routed netlist.
