@@ -903,6 +903,20 @@ thread, and the first 700,000 cycles of ``top_acq_search`` took 445 s
 6 Continuous Integration Runs
 =============================
 
+``.ci/run`` on a fresh clone of tree ``8e948f1``, with an empty home
+folder and an empty compiler cache, ran for 111 minutes beside seven
+layout runs and a synthesis at a load average of 20 to 35 on 8 cores.
+Lint, elab, 626 model checks, every proof (1,485 s) and 49 mutant rows
+(45 killed, 2 proved equivalent, 2 waived) passed, and 192 of the 193
+tests passed on the coverage builds in 5,950 s. ``top_sbas_bits`` reached
+the wall-clock limit of 1,200 s at 119 ms of its receiver time, so the run
+failed. The tests that passed took 1.3 to 2.7 times as long as on the
+tree before (``top_acq_search`` 507 s against 258 s, ``top_pwr_job``
+1,165 s against 730 s), and ``top_sbas_bits`` had taken 802 s there.
+Run alone afterwards on the same coverage build, with the seed and limits
+of the run, at a load average of 13 to 20, ``top_sbas_bits`` passed in
+984 s of wall time (461 s of simulator CPU time).
+
 ``.ci/run`` on a fresh clone of tree ``781cd08``, with an empty home
 folder and an empty compiler cache, passed in 33 min 58 s of wall time
 beside two layout runs of four threads each: lint, elab, 534 model
@@ -1382,8 +1396,9 @@ timing-driven global placement, and repair does not buffer a net driven
 by a macro. Marking the buffers as not to be touched kept them, but
 global placement then stopped, because repair could not insert a buffer
 before the loads of such a buffer (RSZ-3006), so that change was
-withdrawn. Buffering the SRAM outputs after global placement has not
-been tried.
+withdrawn. The flow now inserts the same buffers again after global
+placement, where no later step removes them, and ``mnm_snap`` then passed
+with no pin over its capacitance limit (below).
 
 On the present rule for port delays and reset ports (Section 8.1) the
 units were laid out again with ``PNR_CORES=2``, four at a time beside
@@ -1423,6 +1438,60 @@ hold 0.395 / 0.146 ns, recovery 3.462 / 5.088 ns and removal 0.909 /
 ``core_clk_req`` against the ``aon_clk`` period. The other units were not
 run on these trees.
 
+The remaining units were laid out on the trees of this release under the
+present rule, with the SRAM output buffers after global placement and the
+through-port budget of Section 8.1, each on the tree named below, after
+which neither its RTL nor its constraints changed. They ran with
+``PNR_CORES=2`` (``mnm_loop_post`` with 1), up to nine at a time beside
+synthesis, ``.ci/run`` and the simulation of six branches, at a load
+average of 16 to 35 on 8 cores. ``mnm_snap`` (tree ``31258c5``) passed in
+13,362 s with the figures below. It has 14 slew violations, which the
+check reports and the requirements do not limit.
+
+=========================== ==================
+Figure (ns)                 ``mnm_snap``
+=========================== ==================
+Setup slow / fast           0.068 / 2.646
+Hold slow / fast            0.466 / 0.189
+Recovery slow / fast        3.659 / 5.198
+Removal slow / fast         1.160 / 0.471
+Input setup slow / fast     3.659 / 5.198
+Output setup slow / fast    1.467 / 3.162
+Input hold slow / fast      1.160 / 0.471
+Output hold slow / fast     1.013 / 0.419
+Cells, flops, macros        6,014, 656, 5
+Area, utilization           796,834 um2, 36.6 %
+Run time                    13,362 s
+=========================== ==================
+
+The other units had not finished when this tree was submitted, and their
+state is given below with the worst setup slack at the slow corner after
+the repair of global routing, which is the last timing the flow reports
+before detailed routing.
+
+=================== =========== ============================================
+Unit                Tree        State and worst slow setup slack after global
+                                routing
+=================== =========== ============================================
+UNITS_TABLE
+=================== =========== ============================================
+
+Three of these slacks are negative, and the flow repairs no timing after
+detailed routing, so those units would fail ``make pnr`` as they stand.
+In ``mnm_acqctl`` the path runs from the two-step threshold product
+through the coarse test to the flush strobe ``acqctl_snap_flush`` (and
+``acqctl_acqcorr_abort``), 37 cells deep, which the half period of the
+port rule cannot hold once the output pin lies across the die. The cure
+is to register the test decision, which moves the flush by a cycle and
+with it the collision row of Section 11 on a coarse test passing while
+later passes are in flight. In ``mnm_acqcorr`` the pass descriptor runs
+from its input port through the fold NCO adders into the held descriptor
+(Section 7.2), and in ``mnm_tbase`` a ``host_tbase_cfg`` input reaches the
+PPS target through its adder, both with half the period.
+``mnm_host`` failed global routing at 35 % utilization on tree
+``652f759`` with an overflow of 898 (Metal4 386, TopMetal1 360), because
+its 3,690 ports did not fit the die edge, and was started again at 20 %.
+
 8.4 Reduced Correlator
 ----------------------
 
@@ -1435,7 +1504,7 @@ correlator is the top, and ``make synth`` and ``make synth-sta`` keep all
 synthesis alone and gave the row below. Each lane is 677 cells, and the
 code store, the drain with its noncoherent memory in flip-flops and the
 pass control are the other 26,733. The same run at 32 lanes gave 50,351
-cells. The reduced correlator has no layout result yet (Section 8.3).
+cells. The reduced correlator has no finished layout yet (Section 8.3).
 
 The paths that grow with the lane count (the OR of the lane sums into the
 drain and the broadcast shift enable and code chips) are timed at 256

@@ -146,12 +146,12 @@ and mutants in [doc/verification.rst](doc/verification.rst).
 | C/N0 estimate against the sky, 30 to 50 dB-Hz, windows of 32 dumps or more | mean within 1 dB (Section 7.7) | met in the fixed-point model: mean -0.49 to +0.08 dB for 32-dump windows, 8 skies per point | `make cn0` | the C/N0 change alone, before the reset gain and handover changes were merged |
 | Bit-period intervals at the reset registers, 45 and 35 dB-Hz | phase lock kept and the carrier error bounded for 1 s (Section 7.4) | phase lock in every block, carrier phase error at most 0.021 cycle (floating-point loop 0.021) | `make test-long` (`trk_path_bit_update`) | the reset-gain change alone, without the FLL handover and C/N0 changes |
 | Shortest wake period of the duty cycle at the reset values | stated in the specification (Section 9.6.5) | 150 ms for channels at 40 dB-Hz or above, in the model on 1 to 3 skies per point, and no period from 70 to 150 ms at 35 dB-Hz | `make wake-sweep` | a merge of the loop changes in the model |
-| Lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passed | `make lint` | `aadaa97`, `.ci/run` |
-| Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | passed | `make elab` | `aadaa97`, `.ci/run` |
-| Coverage | 90 % of lines and branches, every cover point of the plan | lines 1435/1453 (98.8 %), branches 1599/1618 (98.8 %), all 48 cover points hit, over 165 tests, three of them listed `known`. In `.ci/run` the report failed on one exclusion whose line had moved, and passed on the same data once the line was followed | `make coverage`, `dv/coverage/report.py` | `aadaa97`, `.ci/run`, and the next commit for the exclusion |
-| Formal | every proof passes, a bounded proof states its depth | every proof passed but the cover task `host_rec_cover_data` at depth 23, which no longer reached the second record on W after the record readies became registered. At depth 24 that task and the data proof `host_rec_data` passed, each run alone. Depths in the verification plan, Section 6 | `make formal`, SymbiYosys on `host_rec.sby` | `aadaa97`, `.ci/run`, and the next commits for depth 24 |
-| Mutants | 30 drawn one-line faults, each killed or proved equivalent, at most two waived | 49 rows: 45 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` | `aadaa97`, `.ci/run` |
-| Continuous integration | aims at half an hour | failed on `aadaa97` after 70 min 57 s beside two layout runs and a synthesis, on the coverage exclusion and the cover depth above, both mended since. The whole run was not repeated on the final tree | `.ci/run` (`make ci`) | `aadaa97` |
+| Lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passed | `make lint` | `8e948f1`, `.ci/run` |
+| Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | passed | `make elab` | `8e948f1`, `.ci/run` |
+| Coverage | 90 % of lines and branches, every cover point of the plan | lines 1438/1456 (98.8 %), branches 1603/1622 (98.8 %), all 50 cover points hit, over 192 passing tests. The run failed because `top_sbas_bits` reached the wall-clock limit of 1,200 s at a load average of 20 to 35 (it took 802 s on the tree before, and passed in 984 s run alone on the same build afterwards), so its coverage is missing from these figures | `make coverage`, `dv/coverage/report.py` | `8e948f1`, `.ci/run` |
+| Formal | every proof passes, a bounded proof states its depth | every proof passed (depths in the verification plan, Section 6), 1,485 s with four at a time | `make formal` | `8e948f1`, `.ci/run` |
+| Mutants | 30 drawn one-line faults, each killed or proved equivalent, at most two waived | 49 rows: 45 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` | `8e948f1`, `.ci/run` |
+| Continuous integration | aims at half an hour | failed on `8e948f1` after 111 min beside seven layout runs and a synthesis at a load average of 20 to 35, on the wall-clock limit of `top_sbas_bits` alone (see coverage). Every other step passed. Only documents changed after it | `.ci/run` (`make ci`) | `8e948f1` |
 | Layout | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners, with the ports split at half the period | `mnm_codegen`, `mnm_fe` and `mnm_pwr` pass on the present rule, `mnm_tbase` was stopped in detailed routing and `mnm_loop_post` in global routing, the other units have no result on it (see below) | `make pnr` | see the layout table |
 | Synthesis of the full-size block | synthesized | 395,092 cells, 45,962 buffers, 51,213 flops, 13 SRAM macros | `make synth` (70 min beside seven layout runs and `.ci/run`) | `6f5fc4b` |
 | Block timing at 81.84 MHz after repair, both corners | no negative setup or recovery slack, every crossing from a flop | met: register to register 3.195 ns slow and 8.409 ns fast, input to register 2.089 and 4.261 ns, register to output 5.362 and 5.970 ns, no path from an input to an output, recovery 10.820 ns, removal 0.731 ns, 71 crossings checked with none through logic | `make synth-sta` | `6f5fc4b` |
@@ -166,7 +166,9 @@ because the whole block is far past what one layout run can take. Every
 unit runs from `syn/config.mk` with the unit as `TOP` and from
 `syn/constraint.sdc`, which gives every port a minimum and a maximum
 delay and splits each period at a unit port, half to the unit that drives
-it and half to the unit that takes it. A unit's reset ports are timed, so
+it and half to the unit that takes it. The ports of the paths that pass
+through the job queue split it in thirds between the driving unit,
+`mnm_acqctl` and the receiving unit. A unit's reset ports are timed, so
 recovery and removal are checked behind them. `syn/pnr_check.sh` fails the
 unit on a missing or unreadable report, an unrouted net, a router DRC
 violation, a pin over its capacitance limit, or a negative or missing
