@@ -1469,15 +1469,32 @@ state is given below with the worst setup slack at the slow corner after
 the repair of global routing, which is the last timing the flow reports
 before detailed routing.
 
-=================== =========== ============================================
-Unit                Tree        State and worst slow setup slack after global
-                                routing
-=================== =========== ============================================
-UNITS_TABLE
-=================== =========== ============================================
+=================== =========== ==============================================
+Unit                Tree        State, worst slow setup slack after global routing
+=================== =========== ==============================================
+``mnm_tbase``       ``622d8ee`` detailed routing, second pass, -0.06 ns from
+                                ``host_tbase_cfg`` to the PPS target register
+``mnm_trkeng``      ``622d8ee`` detailed routing, first pass, no negative
+                                slack
+``mnm_loop``        ``622d8ee`` failed in global routing, which had no
+                                overflow and +0.20 ns after its repair until
+                                the antenna repair put in 157 diodes and left
+                                it too congested
+``mnm_loop_post``   ``31258c5`` detailed routing, first pass, +0.03 ns
+``mnm_acqctl``      ``31258c5`` detailed routing, first pass, -2.79 ns from
+                                the two-step threshold product to
+                                ``acqctl_snap_flush``
+``mnm_acqcorr``     ``73138c8`` detailed routing, second pass, -0.12 ns from
+                                ``acqctl_acqcorr_pass`` to the held descriptor
+``mnm_pwr``         ``6f5fc4b`` detailed routing, fifth pass, -0.03 ns from
+                                the calibration tick to ``pwr_tbase_sleep``
+``mnm_host``        ``8e948f1`` global routing at 20 % utilization, still
+                                removing overflow
+=================== =========== ==============================================
 
-Three of these slacks are negative, and the flow repairs no timing after
-detailed routing, so those units would fail ``make pnr`` as they stand.
+Four of these slacks are negative, and the flow repairs no timing after
+detailed routing, so those units would fail ``make pnr`` as they stand
+unless detailed routing shortens the paths.
 In ``mnm_acqctl`` the path runs from the two-step threshold product
 through the coarse test to the flush strobe ``acqctl_snap_flush`` (and
 ``acqctl_acqcorr_abort``), 37 cells deep, which the half period of the
@@ -1486,8 +1503,9 @@ is to register the test decision, which moves the flush by a cycle and
 with it the collision row of Section 11 on a coarse test passing while
 later passes are in flight. In ``mnm_acqcorr`` the pass descriptor runs
 from its input port through the fold NCO adders into the held descriptor
-(Section 7.2), and in ``mnm_tbase`` a ``host_tbase_cfg`` input reaches the
-PPS target through its adder, both with half the period.
+(Section 7.2), in ``mnm_tbase`` a ``host_tbase_cfg`` input reaches the
+PPS target register and in ``mnm_pwr`` the calibration tick reaches the
+sleep record to ``mnm_tbase``, each with half the period.
 ``mnm_host`` failed global routing at 35 % utilization on tree
 ``652f759`` with an overflow of 898 (Metal4 386, TopMetal1 360), because
 its 3,690 ports did not fit the die edge, and was started again at 20 %.

@@ -152,7 +152,7 @@ and mutants in [doc/verification.rst](doc/verification.rst).
 | Formal | every proof passes, a bounded proof states its depth | every proof passed (depths in the verification plan, Section 6), 1,485 s with four at a time | `make formal` | `8e948f1`, `.ci/run` |
 | Mutants | 30 drawn one-line faults, each killed or proved equivalent, at most two waived | 49 rows: 45 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` | `8e948f1`, `.ci/run` |
 | Continuous integration | aims at half an hour | failed on `8e948f1` after 111 min beside seven layout runs and a synthesis at a load average of 20 to 35, on the wall-clock limit of `top_sbas_bits` alone (see coverage). Every other step passed. Only documents changed after it | `.ci/run` (`make ci`) | `8e948f1` |
-| Layout | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners, with the ports split at half the period | `mnm_codegen`, `mnm_fe` and `mnm_pwr` pass on the present rule, `mnm_tbase` was stopped in detailed routing and `mnm_loop_post` in global routing, the other units have no result on it (see below) | `make pnr` | see the layout table |
+| Layout | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners, with the ports split at half the period (in thirds on the paths through the job queue) | `mnm_codegen`, `mnm_fe` and `mnm_snap` pass on the present rule. `mnm_acqctl` misses it (-2.79 ns after global routing), `mnm_loop` and the first `mnm_host` run failed global routing, and the other units were in detailed or global routing at submission (see below and known issues) | `make pnr` | see the layout table |
 | Synthesis of the full-size block | synthesized | 395,092 cells, 45,962 buffers, 51,213 flops, 13 SRAM macros | `make synth` (70 min beside seven layout runs and `.ci/run`) | `6f5fc4b` |
 | Block timing at 81.84 MHz after repair, both corners | no negative setup or recovery slack, every crossing from a flop | met: register to register 3.195 ns slow and 8.409 ns fast, input to register 2.089 and 4.261 ns, register to output 5.362 and 5.970 ns, no path from an input to an output, recovery 10.820 ns, removal 0.731 ns, 71 crossings checked with none through logic | `make synth-sta` | `6f5fc4b` |
 | Gate-level simulation from X | one top-level test passes, every control output known after reset | `gl_top_regs` passed (561 core cycles) | `make gl` | `6f5fc4b` |
@@ -188,15 +188,28 @@ average of 12 to 23 on 8 cores. Only the rows marked "present rule" were
 laid out with the port split and the timed reset ports above. The earlier
 rows gave each port 30 % of the period outside the unit and made every
 reset port a false path, so they do not stand for the present constraints.
-The present-rule runs used `PNR_CORES=2`, four at a time beside a
-synthesis and `.ci/run`.
+The present-rule runs used `PNR_CORES=2`, up to nine at a time beside a
+synthesis and `.ci/run` at a load average of 16 to 35, and the SRAM
+output buffers after global placement from tree `622d8ee` on. A unit's
+RTL and the constraints on its ports did not change after the tree of its row, except
+`mnm_pwr` after `f48bdb8` and `mnm_host` after `652f759`. A run marked
+"at submission" was still going when this tree was submitted.
 
 | Unit | Tree | Cells placed | Area, utilization | Routed, DRC | Setup slow / fast (ns) | Hold slow / fast (ns) | Run time | Result |
 |---|---|---|---|---|---|---|---|---|
 | `mnm_codegen` | `1b4b1e8`, present rule | 3,033 | 40,176 um2, 47.3 % | yes, 0 | 1.424 / 4.184 | 0.473 / 0.193 | 5,064 s, 2 threads | pass, recovery 5.499 / 5.871, removal 0.661 / 0.318 |
 | `mnm_fe` | `f48bdb8`, present rule | 5,725 | 92,946 um2, 39.6 % | yes, 0 | 0.672 / 3.948 | 0.466 / 0.192 | 5,466 s, 2 threads | pass, recovery 4.103 / 5.349, removal 0.664 / 0.281 |
-| `mnm_pwr` | `f48bdb8`, present rule | 10,288 | 158,072 um2, 38.5 % | yes, 0 | 0.346 / 3.814 | 0.395 / 0.146 | 8,169 s, 2 threads | pass, recovery 3.462 / 5.088, removal 0.909 / 0.409 |
-| `mnm_tbase` | `1b4b1e8`, present rule | | | global routing with no overflow | -0.00 slow after the repair of global routing | | stopped in the first pass of detailed routing, 2.4 h into the run | no result |
+| `mnm_pwr` | `f48bdb8`, present rule, before the AON reset change | 10,288 | 158,072 um2, 38.5 % | yes, 0 | 0.346 / 3.814 | 0.395 / 0.146 | 8,169 s, 2 threads | pass, recovery 3.462 / 5.088, removal 0.909 / 0.409 |
+| `mnm_snap` | `31258c5`, present rule | 6,014 | 796,834 um2, 36.6 % | yes, 0 | 0.068 / 2.646 | 0.466 / 0.189 | 13,362 s, 2 threads | pass, recovery 3.659 / 5.198, removal 1.160 / 0.471, no pin over its capacitance limit, 14 slew violations reported |
+| `mnm_tbase` | `622d8ee`, present rule | | | in detailed routing at submission | -0.06 slow after the repair of global routing | | | no result |
+| `mnm_trkeng` | `622d8ee`, present rule | | | in detailed routing at submission | 0.00 slow after the repair of global routing | | | no result |
+| `mnm_loop` | `622d8ee`, present rule | | | global routing too congested after 157 antenna diodes | +0.20 slow after the repair of global routing | | | fail, first attempt on the present rule |
+| `mnm_loop_post` | `31258c5`, present rule | | | in detailed routing at submission | +0.03 slow after the repair of global routing | | | no result |
+| `mnm_acqctl` | `31258c5`, present rule | | | in detailed routing at submission | -2.79 slow after the repair of global routing | | | miss: the two-step test reaches the flush outputs (results 8.3) |
+| `mnm_acqcorr` | `73138c8`, 16 lanes, present rule | | | in detailed routing at submission | -0.12 slow after the repair of global routing | | | miss: the pass descriptor input reaches the held descriptor (results 8.3) |
+| `mnm_pwr` | `6f5fc4b`, present rule | | | in detailed routing at submission | -0.03 slow after the repair of global routing | | | no result |
+| `mnm_host` | `652f759`, present rule, 35 % | | | global routing overflow 898 | | | 66 min of global routing | fail, first attempt |
+| `mnm_host` | `8e948f1`, present rule, 20 % | | | in global routing at submission, removing overflow | | | | no result |
 | `mnm_codegen` | `5611719`, routing to Metal5 | 3,000 | 39,656 um2, 46.7 % | yes, 0 | 3.908 / 6.663 | 0.470 / 0.192 | 3,471 s, 2 threads, load average about 30 | pass |
 | `mnm_codegen` | `9cce774` | 2,999 | 39,657 um2, 46.7 % | yes, 0 | 3.903 / 6.651 | 0.474 / 0.194 | 752 s, 6 threads | pass |
 | `mnm_pwr` | `9cce774` | 10,536 | 159,649 um2, 38.1 % | yes, 0 | 0.167 / 5.215 | 0.450 / 0.183 | 1,198 s, 6 threads | pass |
@@ -241,8 +254,8 @@ point is listed as a known miss, and no proof is marked `known` in
 [doc/verification.rst](doc/verification.rst) (verification).
 
 - `mnm_acqctl` keeps 14 paths from an input port to an output port, through which it answers the host's strobes, the sleep stop, the snapshot status and the reacquisition offer in the cycle in which they arrive. Registering them would move by a cycle outcomes that the specification fixes (Sections 7.11, 8.10.1, 9.5.2 and 10.2), so the ports of these paths share the period in thirds instead of halves (`syn/constraint.sdc`, results 8.1), which leaves the driving and receiving units 4.07 ns on those ports.
-- `mnm_acqcorr` fails `make sta` on input to register at 16 lanes, from the pass descriptor through the fold NCO adders to the held descriptor (-0.753 ns at the slow corner), because the port rule leaves the unit half the period on that input (results 7.2).
-- `make pnr` has not been run on the final tree for `mnm_tbase`, `mnm_snap`, `mnm_acqctl`, `mnm_trkeng`, `mnm_loop`, `mnm_loop_post`, `mnm_host` and the 16-lane `mnm_acqcorr` under the present port rule, so their recovery, removal and boundary timing after layout is not known. `mnm_tbase` passed global routing with no overflow and -0.00 ns setup slack after its repair and was stopped in detailed routing, and `mnm_loop_post` was stopped in global routing (results 8.3).
+- `mnm_acqcorr` fails `make sta` on input to register at 16 lanes, from the pass descriptor through the fold NCO adders to the held descriptor (-0.753 ns at the slow corner before layout, -0.12 ns after the repair of global routing), because the port rule leaves the unit half the period on that input. Registering the descriptor before the fold steps would mend it. Listed as a miss after the second attempt at the layouts under the present rule (results 7.2 and 8.3).
+- `make pnr` on the present rule has passed for `mnm_codegen`, `mnm_fe` and `mnm_snap` only. `mnm_acqctl` misses it: its two-step coarse test reaches the flush outputs `acqctl_snap_flush` and `acqctl_acqcorr_abort` 37 cells deep, with -2.79 ns at the slow corner after the repair of global routing, and registering the test decision would move the collision row of Section 11 on a coarse test passing while later passes are in flight by a cycle. `mnm_loop` failed global routing after the antenna repair (first attempt on the present rule), and `mnm_host` overflowed the die edge at 35 % utilization and was restarted at 20 %. `mnm_tbase` (-0.06 ns), `mnm_trkeng` (0.00 ns), `mnm_loop_post` (+0.03 ns), `mnm_pwr` (-0.03 ns) and the 16-lane `mnm_acqcorr` (-0.12 ns) were still in detailed routing at submission, with the worst slow setup slack after global routing given here, and the flow repairs no timing after detailed routing. These are listed as misses after the second attempt at the layouts, and the paths between units and the correlator at 256 lanes are timed by `make synth-sta` alone (results 8.3).
 - At 35 dB-Hz no wake period from 70 to 150 ms keeps phase lock after every wake at the reset values, so Section 9.6.5 of the specification asks for wakes of at least 150 ms for channels at 40 dB-Hz or above, a rule measured on one to three model skies per point and 300 ms sleeps (results 4.1).
 - `top_trk_hwloop4` and `top_sleep_proof` now run at the reset loop registers, and neither has been run against the RTL with the FLL handover and the C/N0 change, because each takes 40 to 60 minutes on a loaded machine (results 4.2).
 - Propagation runs on its own serial multiplier and divider in `mnm_loop` (about 400 flops), not on the microprogram's multiplier-accumulator and ALU, so the loop unit carries a second multiplier (results 4.1).
@@ -259,7 +272,6 @@ point is listed as a known miss, and no proof is marked `known` in
 - `tb_loop` and the two-step references of `tb_acqctl` were written with the RTL, so they are not independent checks (verification 1.10).
 - The DISABLE checks place each write by the bounds of Sections 6.1, 6.5 and 7.12 and accept either outcome of a dump left open. The handling bound of the bit and lock stage in Section 7.12 was derived from the RTL without an assertion, the model still accepts a FULL commit one block before its block of effect rather than at its commit cycle, and `top_sleep_commits_entry` matches all three of its allowed outcomes, so it does not tell them apart (verification 1.10 and 1.11).
 - 19 mutant rows are chosen by hand beside the 30 drawn, two equivalences are proved by SymbiYosys miters instead of eqy or mcy because they hold only from reset, and both waivers are used (verification 7).
-- Under the earlier port rule, `mnm_snap` fails `make pnr` on three SRAM outputs over their capacitance limit, because the SRAM output buffers do not survive placement. `make pnr` has passed for `mnm_codegen`, `mnm_pwr`, `mnm_fe` and `mnm_acqctl` only, `mnm_trkeng` failed on hold at its context RAM input after detailed routing and its second attempt (with the SRAM hold target) was stopped in detailed routing, `mnm_loop` and the 16-lane `mnm_acqcorr` were stopped in detailed routing, `mnm_tbase` has no result with its new floorplan, `mnm_host` and `mnm_loop_post` have never run, and the paths between units and the correlator at 256 lanes are not covered by a layout, because the large units take two to four hours each on this machine beside other work (results 8).
 - `make gl` runs the synthesized netlist with zero delays, not a routed netlist (results 9).
 - The host record proofs are bounded (depths 10 to 24) with a reduced environment, because PDR did not close them in 15 minutes (verification 6.2).
 - The sample FIFO proofs do not cover the decimators or the blanking decision, the overflow proof is bounded, and a sample lost within five core cycles before an fe reset is never counted in FE_OVERFLOWS (verification 6.4).
