@@ -1488,8 +1488,8 @@ Unit                Tree        State, worst slow setup slack after global routi
                                 ``acqctl_acqcorr_pass`` to the held descriptor
 ``mnm_pwr``         ``6f5fc4b`` detailed routing, fifth pass, -0.03 ns from
                                 the calibration tick to ``pwr_tbase_sleep``
-``mnm_host``        ``8e948f1`` global routing at 20 % utilization, still
-                                removing overflow
+``mnm_host``        ``8e948f1`` failed in global routing at 20 % utilization
+                                with an overflow of 721 (446 on Metal5)
 =================== =========== ==============================================
 
 Four of these slacks are negative, and the flow repairs no timing after
@@ -1507,8 +1507,10 @@ from its input port through the fold NCO adders into the held descriptor
 PPS target register and in ``mnm_pwr`` the calibration tick reaches the
 sleep record to ``mnm_tbase``, each with half the period.
 ``mnm_host`` failed global routing at 35 % utilization on tree
-``652f759`` with an overflow of 898 (Metal4 386, TopMetal1 360), because
-its 3,690 ports did not fit the die edge, and was started again at 20 %.
+``652f759`` with an overflow of 898 (Metal4 386, TopMetal1 360). Its
+3,690 ports suggested a die edge too short for its pins, but at 20 %
+utilization it still overflowed 721 times (446 on Metal5), so that is not
+the whole cause, which was not analysed further.
 
 8.4 Reduced Correlator
 ----------------------

@@ -69,9 +69,9 @@ export PDN_TCL               = $(MNM_ROOT)/syn/pdn.tcl
 export CORNERS           = slow fast
 export CORE_UTILIZATION  = 35
 
-# mnm_host has 3,690 ports, and at 35 % its die edge could not take them:
-# global routing overflowed 898 times, most on the vertical layers at the
-# pin edges. A lower utilization gives the pins a longer edge.
+# mnm_host has 3,690 ports. At 35 % global routing overflowed 898 times
+# and at 20 % still 721 times (446 on Metal5), so a longer pin edge does
+# not clear it alone.
 ifeq ($(TOP),mnm_host)
   export CORE_UTILIZATION = 20
 endif
