@@ -906,13 +906,14 @@ thread, and the first 700,000 cycles of ``top_acq_search`` took 445 s
 ``.ci/run`` on a fresh clone of tree ``8e948f1``, with an empty home
 folder and an empty compiler cache, ran for 111 minutes beside seven
 layout runs and a synthesis at a load average of 20 to 35 on 8 cores.
-Lint, elab, 626 model checks, every proof (1,485 s) and 49 mutant rows
-(45 killed, 2 proved equivalent, 2 waived) passed, and 192 of the 193
-tests passed on the coverage builds in 5,950 s. ``top_sbas_bits`` reached
-the wall-clock limit of 1,200 s at 119 ms of its receiver time, so the run
-failed. The tests that passed took 1.3 to 2.7 times as long as on the
-tree before (``top_acq_search`` 507 s against 258 s, ``top_pwr_job``
-1,165 s against 730 s), and ``top_sbas_bits`` had taken 802 s there.
+Lint, elab, 626 model checks, every proof (1,485 s) and 49 mutant rows (45
+killed, 2 proved equivalent, 2 waived) passed, and 192 of the 193 tests
+passed on the coverage builds in 5,950 s. ``top_sbas_bits`` reached the
+wall-clock limit of 1,200 s at 119 ms of its receiver time, so the run
+failed. Only documents and a comment changed after it. The tests that
+passed took 1.3 to 2.7 times as long as on the tree before
+(``top_acq_search`` 507 s against 258 s, ``top_pwr_job`` 1,165 s against
+730 s), and ``top_sbas_bits`` had taken 802 s there.
 Run alone afterwards on the same coverage build, with the seed and limits
 of the run, at a load average of 13 to 20, ``top_sbas_bits`` passed in
 984 s of wall time (461 s of simulator CPU time).

@@ -151,7 +151,7 @@ and mutants in [doc/verification.rst](doc/verification.rst).
 | Coverage | 90 % of lines and branches, every cover point of the plan | lines 1438/1456 (98.8 %), branches 1603/1622 (98.8 %), all 50 cover points hit, over 192 passing tests. The run failed because `top_sbas_bits` reached the wall-clock limit of 1,200 s at a load average of 20 to 35 (it took 802 s on the tree before, and passed in 984 s run alone on the same build afterwards), so its coverage is missing from these figures | `make coverage`, `dv/coverage/report.py` | `8e948f1`, `.ci/run` |
 | Formal | every proof passes, a bounded proof states its depth | every proof passed (depths in the verification plan, Section 6), 1,485 s with four at a time | `make formal` | `8e948f1`, `.ci/run` |
 | Mutants | 30 drawn one-line faults, each killed or proved equivalent, at most two waived | 49 rows: 45 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` | `8e948f1`, `.ci/run` |
-| Continuous integration | aims at half an hour | failed on `8e948f1` after 111 min beside seven layout runs and a synthesis at a load average of 20 to 35, on the wall-clock limit of `top_sbas_bits` alone (see coverage). Every other step passed. Only documents changed after it | `.ci/run` (`make ci`) | `8e948f1` |
+| Continuous integration | aims at half an hour | failed on `8e948f1` after 111 min beside seven layout runs and a synthesis at a load average of 20 to 35, on the wall-clock limit of `top_sbas_bits` alone (see coverage). Every other step passed. Only documents and a comment of `syn/config.mk` changed after it | `.ci/run` (`make ci`) | `8e948f1` |
 | Layout | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners, with the ports split at half the period (in thirds on the paths through the job queue) | `mnm_codegen`, `mnm_fe` and `mnm_snap` pass on the present rule. `mnm_acqctl` misses it (-2.79 ns after global routing), `mnm_loop` and `mnm_host` (twice) failed global routing, and the other units were in detailed or global routing at submission (see below and known issues) | `make pnr` | see the layout table |
 | Synthesis of the full-size block | synthesized | 395,092 cells, 45,962 buffers, 51,213 flops, 13 SRAM macros | `make synth` (70 min beside seven layout runs and `.ci/run`) | `6f5fc4b` |
 | Block timing at 81.84 MHz after repair, both corners | no negative setup or recovery slack, every crossing from a flop | met: register to register 3.195 ns slow and 8.409 ns fast, input to register 2.089 and 4.261 ns, register to output 5.362 and 5.970 ns, no path from an input to an output, recovery 10.820 ns, removal 0.731 ns, 71 crossings checked with none through logic | `make synth-sta` | `6f5fc4b` |
