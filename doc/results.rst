@@ -1446,24 +1446,25 @@ which neither its RTL nor its constraints changed. They ran with
 ``PNR_CORES=2`` (``mnm_loop_post`` with 1), up to nine at a time beside
 synthesis, ``.ci/run`` and the simulation of six branches, at a load
 average of 16 to 35 on 8 cores. ``mnm_snap`` (tree ``31258c5``) passed in
-13,362 s with the figures below. It has 14 slew violations, which the
-check reports and the requirements do not limit.
+13,362 s and ``mnm_pwr`` (tree ``6f5fc4b``, with the AON reset change) in
+9,582 s, with the figures below. ``mnm_snap`` has 14 slew violations,
+which the check reports and the requirements do not limit.
 
-=========================== ==================
-Figure (ns)                 ``mnm_snap``
-=========================== ==================
-Setup slow / fast           0.068 / 2.646
-Hold slow / fast            0.466 / 0.189
-Recovery slow / fast        3.659 / 5.198
-Removal slow / fast         1.160 / 0.471
-Input setup slow / fast     3.659 / 5.198
-Output setup slow / fast    1.467 / 3.162
-Input hold slow / fast      1.160 / 0.471
-Output hold slow / fast     1.013 / 0.419
-Cells, flops, macros        6,014, 656, 5
-Area, utilization           796,834 um2, 36.6 %
-Run time                    13,362 s
-=========================== ==================
+=========================== ==================== ====================
+Figure (ns)                 ``mnm_snap``         ``mnm_pwr``
+=========================== ==================== ====================
+Setup slow / fast           0.068 / 2.646        0.288 / 3.255
+Hold slow / fast            0.466 / 0.189        0.462 / 0.191
+Recovery slow / fast        3.659 / 5.198        3.377 / 5.049
+Removal slow / fast         1.160 / 0.471        0.921 / 0.417
+Input setup slow / fast     3.659 / 5.198        3.377 / 5.049
+Output setup slow / fast    1.467 / 3.162        15,257.905 / 15,258.420
+Input hold slow / fast      1.160 / 0.471        0.921 / 0.417
+Output hold slow / fast     1.013 / 0.419        0.784 / 0.269
+Cells, flops, macros        6,014, 656, 5        10,226, 1,218, 0
+Area, utilization           796,834 um2, 36.6 %  157,477 um2, 38.4 %
+Run time                    13,362 s             9,582 s
+=========================== ==================== ====================
 
 The other units had not finished when this tree was submitted, and their
 state is given below with the worst setup slack at the slow corner after
@@ -1487,13 +1488,11 @@ Unit                Tree        State, worst slow setup slack after global routi
                                 ``acqctl_snap_flush``
 ``mnm_acqcorr``     ``73138c8`` detailed routing, second pass, -0.12 ns from
                                 ``acqctl_acqcorr_pass`` to the held descriptor
-``mnm_pwr``         ``6f5fc4b`` detailed routing, fifth pass, -0.03 ns from
-                                the calibration tick to ``pwr_tbase_sleep``
 ``mnm_host``        ``8e948f1`` failed in global routing at 20 % utilization
                                 with an overflow of 721 (446 on Metal5)
 =================== =========== ==============================================
 
-Four of these slacks are negative, and the flow repairs no timing after
+Three of these slacks are negative, and the flow repairs no timing after
 detailed routing, so those units would fail ``make pnr`` as they stand
 unless detailed routing shortens the paths.
 In ``mnm_acqctl`` the path runs from the two-step threshold product
@@ -1504,9 +1503,11 @@ is to register the test decision, which moves the flush by a cycle and
 with it the collision row of Section 11 on a coarse test passing while
 later passes are in flight. In ``mnm_acqcorr`` the pass descriptor runs
 from its input port through the fold NCO adders into the held descriptor
-(Section 7.2), in ``mnm_tbase`` a ``host_tbase_cfg`` input reaches the
-PPS target register and in ``mnm_pwr`` the calibration tick reaches the
-sleep record to ``mnm_tbase``, each with half the period.
+(Section 7.2), and in ``mnm_tbase`` a ``host_tbase_cfg`` input reaches
+the PPS target register, both with half the period. In ``mnm_pwr`` the
+slack after global routing was -0.03 ns and detailed routing ended at
++0.288 ns. The output setup figure of ``mnm_pwr`` is that of
+``core_clk_req`` against the ``aon_clk`` period.
 ``mnm_host`` failed global routing at 35 % utilization on tree
 ``652f759`` with an overflow of 898 (Metal4 386, TopMetal1 360). Its
 3,690 ports suggested a die edge too short for its pins, but at 20 %

@@ -152,7 +152,7 @@ and mutants in [doc/verification.rst](doc/verification.rst).
 | Formal | every proof passes, a bounded proof states its depth | every proof passed (depths in the verification plan, Section 6), 1,485 s with four at a time | `make formal` | `8e948f1`, `.ci/run` |
 | Mutants | 30 drawn one-line faults, each killed or proved equivalent, at most two waived | 49 rows: 45 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` | `8e948f1`, `.ci/run` |
 | Continuous integration | aims at half an hour | failed on `8e948f1` after 111 min beside seven layout runs and a synthesis at a load average of 20 to 35, on the wall-clock limit of `top_sbas_bits` alone (see coverage). Every other step passed. Only documents and a comment of `syn/config.mk` changed after it | `.ci/run` (`make ci`) | `8e948f1` |
-| Layout | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners, with the ports split at half the period (in thirds on the paths through the job queue) | `mnm_codegen`, `mnm_fe` and `mnm_snap` pass on the present rule. `mnm_acqctl` misses it (-2.79 ns after global routing), `mnm_loop` and `mnm_host` (twice) failed global routing, and the other units were in detailed or global routing at submission (see below and known issues) | `make pnr` | see the layout table |
+| Layout | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners, with the ports split at half the period (in thirds on the paths through the job queue) | `mnm_codegen`, `mnm_fe`, `mnm_pwr` and `mnm_snap` pass on the present rule. `mnm_acqctl` misses it (-2.79 ns after global routing), `mnm_loop` and `mnm_host` (twice) failed global routing, and the other units were in detailed or global routing at submission (see below and known issues) | `make pnr` | see the layout table |
 | Synthesis of the full-size block | synthesized | 395,092 cells, 45,962 buffers, 51,213 flops, 13 SRAM macros | `make synth` (70 min beside seven layout runs and `.ci/run`) | `6f5fc4b` |
 | Block timing at 81.84 MHz after repair, both corners | no negative setup or recovery slack, every crossing from a flop | met: register to register 3.195 ns slow and 8.409 ns fast, input to register 2.089 and 4.261 ns, register to output 5.362 and 5.970 ns, no path from an input to an output, recovery 10.820 ns, removal 0.731 ns, 71 crossings checked with none through logic | `make synth-sta` | `6f5fc4b` |
 | Gate-level simulation from X | one top-level test passes, every control output known after reset | `gl_top_regs` passed (561 core cycles) | `make gl` | `6f5fc4b` |
@@ -207,7 +207,7 @@ RTL and the constraints on its ports did not change after the tree of its row, e
 | `mnm_loop_post` | `31258c5`, present rule | | | in detailed routing at submission | +0.03 slow after the repair of global routing | | | no result |
 | `mnm_acqctl` | `31258c5`, present rule | | | in detailed routing at submission | -2.79 slow after the repair of global routing | | | miss: the two-step test reaches the flush outputs (results 8.3) |
 | `mnm_acqcorr` | `73138c8`, 16 lanes, present rule | | | in detailed routing at submission | -0.12 slow after the repair of global routing | | | miss: the pass descriptor input reaches the held descriptor (results 8.3) |
-| `mnm_pwr` | `6f5fc4b`, present rule | | | in detailed routing at submission | -0.03 slow after the repair of global routing | | | no result |
+| `mnm_pwr` | `6f5fc4b`, present rule | 10,226 | 157,477 um2, 38.4 % | yes, 0 | 0.288 / 3.255 | 0.462 / 0.191 | 9,582 s, 2 threads | pass, recovery 3.377 / 5.049, removal 0.921 / 0.417 |
 | `mnm_host` | `652f759`, present rule, 35 % | | | global routing overflow 898 | | | 66 min of global routing | fail, first attempt |
 | `mnm_host` | `8e948f1`, present rule, 20 % | | | global routing overflow 721 (446 on Metal5) | | | | fail, second attempt |
 | `mnm_codegen` | `5611719`, routing to Metal5 | 3,000 | 39,656 um2, 46.7 % | yes, 0 | 3.908 / 6.663 | 0.470 / 0.192 | 3,471 s, 2 threads, load average about 30 | pass |
@@ -255,7 +255,7 @@ point is listed as a known miss, and no proof is marked `known` in
 
 - `mnm_acqctl` keeps 14 paths from an input port to an output port, through which it answers the host's strobes, the sleep stop, the snapshot status and the reacquisition offer in the cycle in which they arrive. Registering them would move by a cycle outcomes that the specification fixes (Sections 7.11, 8.10.1, 9.5.2 and 10.2), so the ports of these paths share the period in thirds instead of halves (`syn/constraint.sdc`, results 8.1), which leaves the driving and receiving units 4.07 ns on those ports.
 - `mnm_acqcorr` fails `make sta` on input to register at 16 lanes, from the pass descriptor through the fold NCO adders to the held descriptor (-0.753 ns at the slow corner before layout, -0.12 ns after the repair of global routing), because the port rule leaves the unit half the period on that input. Registering the descriptor before the fold steps would mend it. Listed as a miss after the second attempt at the layouts under the present rule (results 7.2 and 8.3).
-- `make pnr` on the present rule has passed for `mnm_codegen`, `mnm_fe` and `mnm_snap` only. `mnm_acqctl` misses it: its two-step coarse test reaches the flush outputs `acqctl_snap_flush` and `acqctl_acqcorr_abort` 37 cells deep, with -2.79 ns at the slow corner after the repair of global routing, and registering the test decision would move the collision row of Section 11 on a coarse test passing while later passes are in flight by a cycle. `mnm_loop` failed global routing after the antenna repair (first attempt on the present rule), and `mnm_host` failed global routing with an overflow of 898 at 35 % utilization and of 721 at 20 %, whose cause was not analysed beyond its 3,690 ports. `mnm_tbase` (-0.06 ns), `mnm_trkeng` (0.00 ns), `mnm_loop_post` (+0.03 ns), `mnm_pwr` (-0.03 ns) and the 16-lane `mnm_acqcorr` (-0.12 ns) were still in detailed routing at submission, with the worst slow setup slack after global routing given here, and the flow repairs no timing after detailed routing. These are listed as misses after the second attempt at the layouts, and the paths between units and the correlator at 256 lanes are timed by `make synth-sta` alone (results 8.3).
+- `make pnr` on the present rule has passed for `mnm_codegen`, `mnm_fe`, `mnm_pwr` and `mnm_snap` only. `mnm_acqctl` misses it: its two-step coarse test reaches the flush outputs `acqctl_snap_flush` and `acqctl_acqcorr_abort` 37 cells deep, with -2.79 ns at the slow corner after the repair of global routing, and registering the test decision would move the collision row of Section 11 on a coarse test passing while later passes are in flight by a cycle. `mnm_loop` failed global routing after the antenna repair (first attempt on the present rule), and `mnm_host` failed global routing with an overflow of 898 at 35 % utilization and of 721 at 20 %, whose cause was not analysed beyond its 3,690 ports. `mnm_tbase` (-0.06 ns), `mnm_trkeng` (0.00 ns), `mnm_loop_post` (+0.03 ns) and the 16-lane `mnm_acqcorr` (-0.12 ns) were still in detailed routing at submission, with the worst slow setup slack after global routing given here, and the flow repairs no timing after detailed routing. These are listed as misses after the second attempt at the layouts, and the paths between units and the correlator at 256 lanes are timed by `make synth-sta` alone (results 8.3).
 - At 35 dB-Hz no wake period from 70 to 150 ms keeps phase lock after every wake at the reset values, so Section 9.6.5 of the specification asks for wakes of at least 150 ms for channels at 40 dB-Hz or above, a rule measured on one to three model skies per point and 300 ms sleeps (results 4.1).
 - `top_trk_hwloop4` and `top_sleep_proof` now run at the reset loop registers, and neither has been run against the RTL with the FLL handover and the C/N0 change, because each takes 40 to 60 minutes on a loaded machine (results 4.2).
 - Propagation runs on its own serial multiplier and divider in `mnm_loop` (about 400 flops), not on the microprogram's multiplier-accumulator and ALU, so the loop unit carries a second multiplier (results 4.1).
