@@ -230,19 +230,18 @@ violation appeared only after detailed routing, where the flow has no
 repair step. The changes since `9e2494e` touch `mnm_acqctl` (the all-zero
 peak list), so its row predates that change.
 
-The SRAM outputs of `mnm_snap` fail because the buffer that
-`syn/sram_buffers.tcl` puts behind each loaded output is taken out again
-by the buffer removal at placement, and repair does not buffer a net that
-a macro drives. Keeping those buffers (marked as not to be touched) made
-the timing-driven placement stop, because repair could then not buffer
-their loads (RSZ-3006), so that change was withdrawn. On tree `acb6de9`
-`mnm_trkeng`, `mnm_loop` and the 16-lane `mnm_acqcorr` ran with a hold
-target at the SRAM inputs for the repair after global routing
-(`syn/sram_hold_add.tcl`) and were stopped in their first pass of
-detailed routing after 3 hours 12 minutes, so they have no result, and
-whether that target mends the hold failure of `mnm_trkeng` is not known.
-`mnm_tbase` with its floorplan, `mnm_host` and `mnm_loop_post` were not
-started (results 8.3).
+Under the earlier rule the SRAM outputs of `mnm_snap` failed their
+capacitance limit, because the buffer that `syn/sram_buffers.tcl` puts
+behind each loaded output after the floorplan was taken out again by the
+buffer removal at the start of timing-driven placement. The flow now
+inserts the buffers again after global placement, and `mnm_snap` passed
+with no pin over its limit. The hold target at the SRAM inputs for the
+repair after global routing (`syn/sram_hold_add.tcl`) is in every
+present-rule run. `mnm_trkeng`, whose earlier run failed hold at its
+context RAM after detailed routing, had no negative hold after global
+routing on the present rule and was still in detailed routing at
+submission, so whether the target mends that failure is still not known
+(results 8.3).
 
 ## Known issues
 
