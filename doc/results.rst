@@ -1474,19 +1474,19 @@ before detailed routing.
 =================== =========== ==============================================
 Unit                Tree        State, worst slow setup slack after global routing
 =================== =========== ==============================================
-``mnm_tbase``       ``622d8ee`` detailed routing, second pass, -0.06 ns from
+``mnm_tbase``       ``622d8ee`` detailed routing, third pass, -0.06 ns from
                                 ``host_tbase_cfg`` to the PPS target register
-``mnm_trkeng``      ``622d8ee`` detailed routing, first pass, no negative
+``mnm_trkeng``      ``622d8ee`` detailed routing, second pass, no negative
                                 slack
 ``mnm_loop``        ``622d8ee`` failed in global routing, which had no
                                 overflow and +0.20 ns after its repair until
                                 the antenna repair put in 157 diodes and left
                                 it too congested
-``mnm_loop_post``   ``31258c5`` detailed routing, first pass, +0.03 ns
-``mnm_acqctl``      ``31258c5`` detailed routing, first pass, -2.79 ns from
+``mnm_loop_post``   ``31258c5`` detailed routing, second pass, +0.03 ns
+``mnm_acqctl``      ``31258c5`` detailed routing, second pass, -2.79 ns from
                                 the two-step threshold product to
                                 ``acqctl_snap_flush``
-``mnm_acqcorr``     ``73138c8`` detailed routing, second pass, -0.12 ns from
+``mnm_acqcorr``     ``73138c8`` detailed routing, third pass, -0.12 ns from
                                 ``acqctl_acqcorr_pass`` to the held descriptor
 ``mnm_host``        ``8e948f1`` failed in global routing at 20 % utilization
                                 with an overflow of 721 (446 on Metal5)
