@@ -13,8 +13,6 @@ module mnm_loop_status_chk
     input loop_status_t      loop_status
 );
 
-  localparam block_t UPDATE_BLOCKS = block_t'(10);
-
   // ---------------------------------------------------------------------------
   // Values waiting for their block
   // ---------------------------------------------------------------------------
@@ -76,7 +74,7 @@ module mnm_loop_status_chk
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       result_here[c] = loop_post_result.valid && loop_post_result.channel == channel_t'(c);
       age[c] = trk_loop_mask.block - (result_here[c] ? loop_post_result.block : waiting_block_q[c]);
-      due[c] = !age[c][BLOCK_W-1] && age[c] >= UPDATE_BLOCKS;
+      due[c] = !age[c][BLOCK_W-1] && age[c] >= block_t'(mnm_loop_pkg::UPDATE_DELAY);
       unchecked[c] = (result_here[c] && result_early)
           || (block_jump && (result_here[c] || waiting_q[c]) && !due[c]);
       take[c] = trk_loop_mask.valid && (result_here[c] || waiting_q[c]) && !unchecked[c]
