@@ -145,8 +145,8 @@ module mnm_host_chk
   // ---------------------------------------------------------------------------
   // APB
   // ---------------------------------------------------------------------------
-  // An access cycle is a cycle of the access phase without pready, other
-  // than the first cycle after reset, and the ready cycle follows it
+  // An access cycle is a cycle of the access phase without pready, from the
+  // first clock edge after reset on, and the ready cycle follows it
   logic reset_done_q;
   logic apb_access;
 

@@ -104,7 +104,7 @@ module mnm_host_regs
   // Access
   // ---------------------------------------------------------------------------
   // One wait state. The reply comes from flops in the ready cycle, and no
-  // access cycle falls in the first cycle after reset.
+  // access is taken before the first clock edge after reset.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reset_done_q <= 1'b0;
