@@ -321,8 +321,9 @@ cycle of slot *t* returns *t*.
 ----------------------
 
 With MEAS_CTRL.MEAS_EN = 1, a measurement epoch occurs at every slot *t*
-that is a multiple of PERIOD_MS x 16368 and lies at least 512 slots after
-the receiver time of the cycle that follows the write setting MEAS_EN. Its
+that is a multiple of PERIOD_MS x 16368, lies at least 512 slots after
+the receiver time of the cycle that follows the write setting MEAS_EN, and
+is not before the resume block of the last sleep (Section 9.7.3). Its
 *latch sample* is tracking sample L = t / 4, in block L / 64 at position L
 mod 64.
 
@@ -377,7 +378,12 @@ k x PPS_PERIOD. A pulse whose slot has passed before it becomes due, for
 example because EN was set late, is skipped, and the next one is due one
 period later. Passed pulses are skipped at one per slot, so the pulse at
 PPS_TIME + k x PPS_PERIOD can be skipped as well if it is due within k
-slots of the EN write. PPS_TIME is loaded while EN is 0, so a PPS_TIME
+slots of the EN write. An OFFSET written while EN is 1 is used from the
+cycle after its access cycle. A pulse that has not risen by that cycle
+rises OFFSET cycles after its slot strobe by the new value, or is skipped
+if that rise would come in that cycle or earlier. A pulse that is high
+then ends at the new offset, and its width can differ from WIDTH by one
+slot in either direction. PPS_TIME is loaded while EN is 0, so a PPS_TIME
 written while EN is 1 takes effect only after EN is cleared and set again.
 A PPS_PERIOD write sets the distance from the next pulse due to the one
 after it. A sleep ends the pulse in progress and moves the next pulse past
@@ -2480,7 +2486,9 @@ becomes E' = E + k x P with k = ceil((T_R - E) / P), the first multiple of P
 at or after T_R, and k epochs are skipped. A skipped epoch makes no record
 and does not advance MEAS_COUNT. With MEAS_EN = 0 nothing moves. An epoch
 whose first slot is still being computed at the ``set`` (MEAS_EN written
-shortly before it) is moved by the same rule once its slot is known.
+shortly before it) is moved by the same rule once its slot is known. With
+MEAS_EN set after the ``set``, the first epoch is the first multiple of P
+at or after both T_R and the lead of Section 5.2, and none is skipped.
 
 The power unit always sends the ``set`` before the ``resume`` strobe, so
 a wake before the note is seen only at the ports of ``mnm_tbase``. If

@@ -274,12 +274,16 @@ module mnm_tbase_chk
   assert property (@(posedge clk) disable iff (!rst_n) !pps_enable |=> !pps)
   else $error("%m: pps high while disabled");
 
+  // The rise follows the offset in force in the cycle before it, so an
+  // OFFSET write in that cycle does not move it
   a_pps_rise_phase :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       pps
   ) && $past(
       pps_enable
-  ) |-> phase == pps_offset)
+  ) |-> phase == $past(
+      pps_offset
+  ))
   else $error("%m: pps rose at phase %0d", phase);
 
   // ---------------------------------------------------------------------------

@@ -63,6 +63,8 @@ module mnm_tbase_epoch
   rxtime_t                       epoch_q;
   block_t                        late_block_q;
   logic                          latch_valid_q;
+  rxtime_t                       lead_slot;
+  rxtime_t                       start_slot;
 
   logic                          mask_seen_q;
   channel_mask_t                 scheduled_q;
@@ -152,11 +154,17 @@ module mnm_tbase_epoch
     end
   end
 
+  // An epoch before the resume block of the last sleep is never processed,
+  // so a MEAS_EN set after the set of a sleep starts there at the earliest.
+  // Before the first sleep the limit is 0.
+  assign lead_slot  = rxtime + RXTIME_W'(LEAD_SLOTS);
+  assign start_slot = lead_slot < move_limit ? move_limit : lead_slot;
+
   always_ff @(posedge clk) begin
     unique case (state_q)
       IDLE: begin
-        first_slot_q   <= rxtime + RXTIME_W'(LEAD_SLOTS);
-        base_q         <= rxtime + RXTIME_W'(LEAD_SLOTS);
+        first_slot_q   <= start_slot;
+        base_q         <= start_slot;
         period_slots_q <= (PERIOD_W'(period_ms) << 14) - (PERIOD_W'(period_ms) << 4);
       end
       MOVE: begin

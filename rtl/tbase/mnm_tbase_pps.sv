@@ -31,12 +31,16 @@ module mnm_tbase_pps
 
   logic                   tick;
   logic    [         2:0] tick_phase;
-  rxtime_t                tick_slot;
+  logic                   tick_next;
   rxtime_t                target_q;
   rxtime_t                target_next_q;
   logic                   armed_q;
-  logic                   due_q;
-  logic                   passed_q;
+  logic                   due_now_q;
+  logic                   passed_now_q;
+  logic                   due_next_q;
+  logic                   passed_next_q;
+  logic                   due;
+  logic                   passed;
   logic    [        23:0] width_left_q;
   logic                   pps_q;
 
@@ -64,14 +68,21 @@ module mnm_tbase_pps
   assign tick       = phase == tick_phase;
 
   // The slot of the coming tick is known one cycle ahead, which lets the
-  // wide compares be registered.
-  assign tick_slot  = offset <= 3'd1 ? rxtime_next : rxtime;
+  // wide compares be registered. Both candidate slots are compared and the
+  // offset of the tick cycle picks one, so an OFFSET write between the
+  // compare and the tick cannot make a due pulse look passed.
+  assign tick_next  = offset <= 3'd1;
 
   always_ff @(posedge clk) begin
-    due_q         <= tick_slot == target_q;
-    passed_q      <= tick_slot > target_q;
+    due_now_q     <= rxtime == target_q;
+    passed_now_q  <= rxtime > target_q;
+    due_next_q    <= rxtime_next == target_q;
+    passed_next_q <= rxtime_next > target_q;
     target_next_q <= target_q + RXTIME_W'(period);
   end
+
+  assign due    = tick_next ? due_next_q : due_now_q;
+  assign passed = tick_next ? passed_next_q : passed_now_q;
 
   // ---------------------------------------------------------------------------
   // Move past the resume block
@@ -174,8 +185,8 @@ module mnm_tbase_pps
         end
       end
 
-      if (armed_q && (due_q || passed_q)) begin
-        if (due_q) begin
+      if (armed_q && (due || passed)) begin
+        if (due) begin
           pps_q        <= 1'b1;
           width_left_q <= width == '0 ? 24'd1 : width;
         end
