@@ -69,9 +69,10 @@ Signal                           Rule
 ``post_loop_bits``               bit state per channel, stable from the
                                  previous result of the channel until the
                                  channel's next dump is processed, and 0
-                                 from an accepted FULL commit of the
-                                 channel until the first result of the new
-                                 generation; a propagation of the channel
+                                 from the cycle after an accepted FULL or
+                                 DISABLE commit of the channel until the
+                                 first result of a new generation; a
+                                 propagation of the channel
                                  sets the phase of its first dump after
                                  wake before ``post_loop_prop_done``
 ``loop_status``                  registered, changes only in the cycle after
