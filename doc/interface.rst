@@ -2486,9 +2486,11 @@ becomes E' = E + k x P with k = ceil((T_R - E) / P), the first multiple of P
 at or after T_R, and k epochs are skipped. A skipped epoch makes no record
 and does not advance MEAS_COUNT. With MEAS_EN = 0 nothing moves. An epoch
 whose first slot is still being computed at the ``set`` (MEAS_EN written
-shortly before it) is moved by the same rule once its slot is known. With
-MEAS_EN set after the ``set``, the first epoch is the first multiple of P
-at or after both T_R and the lead of Section 5.2, and none is skipped.
+shortly before it) is moved by the same rule once its slot is known, and
+neither the three-block rule nor the resume closes it before that. With
+MEAS_EN set by a write whose access cycle comes after the ``set`` strobe,
+the first epoch is the first multiple of P at or after both T_R and the
+lead of Section 5.2, and none is skipped.
 
 The power unit always sends the ``set`` before the ``resume`` strobe, so
 a wake before the note is seen only at the ports of ``mnm_tbase``. If

@@ -104,7 +104,7 @@ module mnm_tbase_epoch
       move_pending_q <= 1'b0;
     end else if (move) begin
       move_pending_q <= meas_enable && period_ms != '0;
-    end else if (!meas_enable || move_start) begin
+    end else if (!meas_enable || (move_start && !complete)) begin
       move_pending_q <= 1'b0;
     end
   end
@@ -221,8 +221,10 @@ module mnm_tbase_epoch
   assign mask_later   = mask.valid && mask.block > latch_block;
   assign late         = rxtime[RXTIME_W-1:BLOCK_SLOTS_LOG2] >= late_block_q;
 
-  // While asleep, a latch block that never started processing cannot close
-  assign late_allowed = !asleep || mask_seen_q;
+  // A latch block that never started processing cannot close while asleep,
+  // nor while a move is pending, because receiver time may have jumped
+  // past it at the set
+  assign late_allowed = !(asleep || move_pending_q) || mask_seen_q;
 
   always_comb begin
     all_in = 1'b0;
