@@ -269,6 +269,7 @@ module tb_tbase;
   longint unsigned                    next_epoch = 0;
   longint unsigned                    period_slots = 0;
   longint unsigned                    epoch_index = 0;
+  longint unsigned                    epoch_floor = 0;
   record_t                            meas_pending               [NUM_CHANNELS];
   bit                                 latch_seen_at_start = 1'b0;
   longint unsigned                    latch_valid_since = 0;
@@ -285,6 +286,7 @@ module tb_tbase;
   int unsigned resets = 0;
 
   task automatic model_reset();
+    epoch_floor = 0;
     foreach (cycles_count[channel]) begin
       cycles_count[channel]       = 0;
       epochs_count[channel]       = 0;
@@ -482,13 +484,14 @@ module tb_tbase;
     end
   end
 
-  // First epoch from the receiver time at which MEAS_EN is seen
+  // First epoch from the receiver time at which MEAS_EN is seen, and not
+  // before the resume block of the last sleep
   always @(posedge core_clk) begin
     if (core_rst_n && cfg.meas_enable && !meas_enabled) begin
       longint unsigned earliest;
       meas_enabled = 1'b1;
       period_slots = longint'(cfg.meas_period_ms) * SLOTS_PER_MS_L;
-      earliest     = tbase_rxtime + 512;
+      earliest     = tbase_rxtime + 512 > epoch_floor ? tbase_rxtime + 512 : epoch_floor;
       next_epoch   = (earliest + period_slots - 1) / period_slots * period_slots;
     end else if (!cfg.meas_enable) begin
       meas_enabled = 1'b0;
@@ -587,7 +590,7 @@ module tb_tbase;
   longint unsigned pps_rise_position = 0;
 
   always @(posedge core_clk) begin
-    if (core_rst_n && started && $time > first_edge_ps && !pps_by_time) begin
+    if (core_rst_n && started && $time > first_edge_ps && !pps_by_time && !pps_by_write) begin
       if (pps !== pps_expected(sampled_position())) begin
         fail($sformatf("pps %0b at position %0d", pps, sampled_position()));
       end
@@ -793,6 +796,7 @@ module tb_tbase;
     set_base(slot_position, wake_t1);
     resume_block    = (wake_t1 > running ? wake_t1 : running) / 256 + RESUME_BLOCKS;
     limit           = resume_block * 256;
+    epoch_floor     = limit;
     epochs          = meas_enabled ? move_count(next_epoch, period_slots, limit) : 0;
     pulses          = cfg.pps_enable ? move_count(pps_target, pps_period, limit) : 0;
     wake_skip_count = {16'(pulses), 16'(epochs)};
@@ -846,6 +850,7 @@ module tb_tbase;
     resume_block = tbase_rxtime / 256 + 4;
     resume_at(resume_block);
     resume_time = rxtime_at(sampled_position());
+    epoch_floor = resume_block * 256;
     epochs = meas_enabled ? move_count(next_epoch, period_slots, resume_block * 256) : 0;
     push_skipped(resume_time, resume_time, epochs, 0);
     $display("tb_tbase: %-24s resume block %0d, %0d epochs skipped", phase, resume_block, epochs);
@@ -1014,6 +1019,409 @@ module tb_tbase;
   endtask
 
   // ---------------------------------------------------------------------------
+  // PPS with OFFSET written while enabled
+  // ---------------------------------------------------------------------------
+  // One OFFSET write is in force at a time. offset_change_at is the first
+  // cycle that uses offset_new, and pulses that rose before it used
+  // offset_old.
+  bit              pps_by_write = 1'b0;
+  bit              offset_model_on = 1'b0;
+  longint unsigned offset_due = 0;
+  longint unsigned offset_period = 0;
+  longint unsigned offset_width = 1;
+  int unsigned     offset_old = 0;
+  int unsigned     offset_new = 0;
+  longint unsigned offset_change_at = 0;
+  bit              offset_high = 1'b0;
+  longint unsigned offset_rise_at = 0;
+  int unsigned     offset_rises = 0;
+  int unsigned     offset_skips = 0;
+  int unsigned     offset_ends_short = 0;
+  int unsigned     offset_ends_long = 0;
+  int unsigned     offset_trials = 0;
+
+  // Rise position of the pulse of a slot, or all ones when it is skipped
+  function automatic longint unsigned offset_rise(longint unsigned slot);
+    if (5 * slot + offset_old <= offset_change_at) return 5 * slot + offset_old;
+    if (5 * slot + offset_new > offset_change_at) return 5 * slot + offset_new;
+    return '1;
+  endfunction
+
+  // A pulse high in the first cycle of a new OFFSET ends at that offset,
+  // less than one slot from its usual end
+  function automatic bit offset_fall_ok(longint unsigned at);
+    longint unsigned usual_end;
+    usual_end = offset_rise_at + 5 * offset_width;
+    if (offset_old == offset_new || offset_change_at < offset_rise_at ||
+        offset_change_at >= usual_end) begin
+      return at == usual_end;
+    end
+    return at % 5 == offset_new && at > offset_change_at && at + 5 > usual_end &&
+        at < usual_end + 5;
+  endfunction
+
+  always @(posedge core_clk) begin
+    if (core_rst_n && started && pps_by_write) begin
+      longint unsigned at;
+      longint unsigned rise;
+      at = sampled_position();
+      if (!offset_model_on) begin
+        if (pps) fail($sformatf("pps high at position %0d while disabled", at));
+      end else if (offset_high) begin
+        if (!pps) begin
+          if (!offset_fall_ok(at)) begin
+            fail($sformatf(
+                 "pps fell at position %0d after rising at %0d, OFFSET %0d to %0d from %0d",
+                 at,
+                 offset_rise_at,
+                 offset_old,
+                 offset_new,
+                 offset_change_at
+                 ));
+          end else if (at < offset_rise_at + 5 * offset_width) begin
+            offset_ends_short++;
+          end else if (at > offset_rise_at + 5 * offset_width) begin
+            offset_ends_long++;
+          end
+          offset_high = 1'b0;
+        end else if (at == offset_rise_at + 5 * offset_width + 5) begin
+          fail($sformatf("pps still high at position %0d after rising at %0d", at, offset_rise_at));
+        end
+      end else begin
+        rise = offset_rise(offset_due);
+        if (rise == '1) begin
+          offset_skips++;
+          offset_due += offset_period;
+          rise = offset_rise(offset_due);
+        end
+        if (pps) begin
+          if (at != rise) begin
+            fail($sformatf(
+                 "pps rose at position %0d, expected %0d (slot %0d), OFFSET %0d to %0d from %0d",
+                 at,
+                 rise,
+                 offset_due,
+                 offset_old,
+                 offset_new,
+                 offset_change_at
+                 ));
+          end
+          offset_high    = 1'b1;
+          offset_rise_at = at;
+          offset_due += offset_period;
+          offset_rises++;
+        end else if (at >= rise) begin
+          fail($sformatf("pulse of slot %0d missing at position %0d", offset_due, at));
+          offset_due += offset_period;
+        end
+      end
+    end
+  end
+
+  // Next three pulses made and none high
+  task automatic offset_wait_quiet();
+    int unsigned     count;
+    longint unsigned deadline;
+    count    = offset_rises + 3;
+    deadline = current_position() + 20 * offset_period + 5 * offset_width + 100;
+    while ((offset_rises < count || offset_high) && current_position() < deadline) begin
+      @(posedge core_clk);
+    end
+    if (current_position() >= deadline) fail("no pulses after an OFFSET write");
+  endtask
+
+  // PPS_CTRL write of a new OFFSET with EN kept at 1, used from the given
+  // cycle. The access cycle is the one before it.
+  task automatic offset_write(longint unsigned used_from, int unsigned value);
+    do @(posedge core_clk); while (current_position() < used_from);
+    if (current_position() != used_from) fail("OFFSET write target already passed");
+    cfg.pps_offset <= 3'(value);
+    offset_old       = offset_new;
+    offset_new       = value;
+    offset_change_at = current_position();
+  endtask
+
+  // The write is used from cycle 5T + lead, where T is the slot of a pulse
+  // not yet made
+  task automatic offset_trial(int unsigned old_offset, int unsigned new_offset, int lead);
+    longint unsigned slot;
+    if (offset_new != old_offset) begin
+      offset_write(current_position() + 1, old_offset);
+      offset_wait_quiet();
+    end
+    slot = offset_due;
+    while (longint'(5 * slot) + lead < longint'(current_position()) + 3) slot += offset_period;
+    offset_write(longint'(5 * slot) + lead, new_offset);
+    offset_wait_quiet();
+    offset_trials++;
+  endtask
+
+  task automatic offset_start(longint unsigned period, longint unsigned width, int unsigned offset);
+    longint unsigned first;
+
+    // Stop between pulses
+    if (offset_model_on) begin
+      while (offset_high || offset_rise(offset_due) < current_position() + 4) @(posedge core_clk);
+    end
+    @(posedge core_clk);
+    cfg.pps_enable <= 1'b0;
+    offset_model_on = 1'b0;
+    repeat (4) @(posedge core_clk);
+
+    first = rxtime_at(current_position()) + 20;
+    cfg.pps_time   <= 48'(first);
+    cfg.pps_period <= 32'(period);
+    cfg.pps_width  <= 24'(width);
+    cfg.pps_offset <= 3'(offset);
+    repeat (3) @(posedge core_clk);
+    cfg.pps_enable <= 1'b1;
+    offset_due       = first;
+    offset_period    = period;
+    offset_width     = width == 0 ? 1 : width;
+    offset_old       = offset;
+    offset_new       = offset;
+    offset_change_at = 0;
+    offset_high      = 1'b0;
+    offset_model_on  = 1'b1;
+    offset_wait_quiet();
+  endtask
+
+  task automatic pps_offset_sequence();
+    longint unsigned periods[4] = '{3, 5, 11, 16};
+    longint unsigned widths [4] = '{1, 0, 1, 6};
+    longint unsigned width;
+
+    wait_cycles(10);
+    core_rst_raw_n = 1'b1;
+    pps_by_write   = 1'b1;
+    wait_cycles(3000);
+
+    // Every old and new offset, written from slot T - 1 to the end of the
+    // pulse of slot T
+    foreach (periods[index]) begin
+      width = widths[index] == 0 ? 1 : widths[index];
+      offset_start(periods[index], widths[index], 0);
+      for (int old_offset = 0; old_offset < 5; old_offset++) begin
+        for (int new_offset = 0; new_offset < 5; new_offset++) begin
+          for (int lead = -5; lead < 5 * int'(width) + 5; lead++) begin
+            offset_trial(old_offset, new_offset, lead);
+          end
+        end
+      end
+      $display("tb_tbase: period %0d width %0d, %0d trials %0d rises %0d skipped %0d ends moved",
+               periods[index], widths[index], offset_trials, offset_rises, offset_skips,
+               offset_ends_short + offset_ends_long);
+    end
+    offset_wait_quiet();
+    @(posedge core_clk);
+    cfg.pps_enable <= 1'b0;
+    offset_model_on = 1'b0;
+    wait_cycles(10);
+
+    if (offset_trials != 25 * (15 + 15 + 15 + 40) || offset_skips < 50 ||
+        offset_ends_short + offset_ends_long < 50 || offset_rises < 3 * offset_trials) begin
+      fail($sformatf(
+           "too few checks: trials %0d rises %0d skipped %0d ends moved %0d and %0d",
+           offset_trials,
+           offset_rises,
+           offset_skips,
+           offset_ends_short,
+           offset_ends_long
+           ));
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED tb_tbase_pps_offset");
+      $display(
+          "tb_tbase: %0d OFFSET writes, %0d pulses, %0d skipped, %0d shortened, %0d lengthened",
+          offset_trials, offset_rises, offset_skips, offset_ends_short, offset_ends_long);
+    end else begin
+      $display("tb_tbase: FAIL, %0d errors", errors);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // MEAS_EN set around the set of a sleep
+  // ---------------------------------------------------------------------------
+  typedef enum int unsigned {
+    MEAS_BEFORE_SET,
+    MEAS_LAST_BEFORE_SET,
+    MEAS_AFTER_SET,
+    MEAS_IN_PROPAGATION,
+    MEAS_AT_RESUME,
+    MEAS_BEFORE_RESUME_BLOCK,
+    MEAS_AFTER_RESUME_BLOCK
+  } meas_point_e;
+
+  bit              late_watch = 1'b0;
+  longint unsigned late_floor = 0;
+  longint unsigned late_first = '1;
+  longint unsigned late_enable_time = 0;
+
+  always @(posedge core_clk) begin
+    if (core_rst_n && late_watch && record.valid && record_ready &&
+        record.record[7:0] == REC_MEAS_HDR) begin
+      longint unsigned slot;
+      slot = {record.record[64+:16], record.record[32+:32]};
+      if (slot < late_floor) begin
+        fail($sformatf(
+             "epoch record for slot %0d before the resume block at slot %0d", slot, late_floor));
+      end
+      if (late_first == '1) late_first = slot;
+    end
+  end
+
+  // Called at a clock edge, so MEAS_EN is seen from the cycle that starts
+  task automatic meas_enable_now();
+    cfg.meas_enable <= 1'b1;
+    late_enable_time = rxtime_at(current_position());
+  endtask
+
+  function automatic longint unsigned next_multiple(longint unsigned value,
+                                                    longint unsigned period);
+    return (value + period - 1) / period * period;
+  endfunction
+
+  task automatic sleep_meas_late(meas_point_e point, int unsigned period_ms, string phase);
+    longint unsigned note_position;
+    longint unsigned set_position;
+    longint unsigned resume_block;
+    longint unsigned model_block;
+    longint unsigned t0;
+    longint unsigned t1;
+    longint unsigned period;
+    longint unsigned boundary;
+    longint unsigned first;
+    longint unsigned skipped;
+    int unsigned     epochs_before;
+
+    period        = longint'(period_ms) * SLOTS_PER_MS_L;
+    epochs_before = epochs_expected;
+    late_first    = '1;
+    cfg.meas_period_ms <= 16'(period_ms);
+    enter_sleep(tbase_rxtime / 256 + 2, phase);
+    note_time(note_position);
+    wait_cycles(2000);
+
+    // t1 is placed so that block R - 1 holds a multiple of the period that
+    // lies after the lead of a MEAS_EN set at the resume strobe
+    t0       = rxtime_at(note_position);
+    boundary = next_multiple(t0 + 20 * SLOTS_PER_MS_L, period);
+    while (boundary % 256 < 64 || boundary % 256 > 224) boundary += period;
+    resume_block = boundary / 256 + 1;
+    t1           = 256 * (resume_block - RESUME_BLOCKS) + 100;
+
+    // Controls before the set
+    if (point == MEAS_BEFORE_SET) begin
+      meas_enable_now();
+      wait_cycles(30);
+    end
+    if (point == MEAS_LAST_BEFORE_SET) begin
+      meas_enable_now();
+      @(posedge core_clk);
+    end
+
+    set_time(note_position, longint'(t1 - t0), phase, set_position, model_block);
+    late_floor = 256 * resume_block;
+    if (model_block != resume_block) fail($sformatf("%s: resume block %0d", phase, model_block));
+    if (point == MEAS_AFTER_SET) begin
+      @(posedge core_clk);
+      meas_enable_now();
+    end
+    wait_cycles(200);
+    check_wake_status(phase);
+
+    if (point == MEAS_IN_PROPAGATION) begin
+      fork
+        begin
+          wait_cycles(150);
+          meas_enable_now();
+        end
+      join_none
+    end
+    propagate_channels();
+    while (tbase_rxtime / 256 + 3 < resume_block) @(posedge core_clk);
+    if (point == MEAS_AT_RESUME) meas_enable_now();
+    resume_at(resume_block);
+
+    if (point inside {MEAS_BEFORE_RESUME_BLOCK, MEAS_AFTER_RESUME_BLOCK}) begin
+      longint unsigned target;
+      target = point == MEAS_BEFORE_RESUME_BLOCK ? late_floor - 1 : late_floor + 1;
+      do @(posedge core_clk); while (rxtime_at(current_position()) != target);
+      meas_enable_now();
+    end
+
+    // Expected first epoch and skipped count
+    if (point inside {MEAS_BEFORE_SET, MEAS_LAST_BEFORE_SET}) begin
+      longint unsigned scheduled;
+      scheduled = next_multiple(late_enable_time + 512, period);
+      first     = next_multiple(late_floor, period);
+      skipped   = (first - scheduled) / period;
+    end else begin
+      first = next_multiple(
+          late_enable_time + 512 > late_floor ? late_enable_time + 512 : late_floor, period);
+      skipped = 0;
+    end
+    $display("tb_tbase: %-36s MEAS_EN at slot %0d, resume slot %0d, first epoch %0d, %0d skipped",
+             phase, late_enable_time, late_floor, first, skipped);
+    if (status.skip_count[15:0] != 16'(skipped)) begin
+      fail($sformatf(
+           "%s: SKIP_COUNT epochs %0d, expected %0d", phase, status.skip_count[15:0], skipped));
+    end
+
+    // Nothing before the first epoch, then two epochs a period apart
+    while (rxtime_at(current_position()) < first) @(posedge core_clk);
+    if (status.meas_epoch_count != 32'(epochs_before) || late_first != '1) begin
+      fail($sformatf(
+           "%s: MEAS_COUNT %0d and epoch slot %0d seen before the first epoch",
+           phase,
+           status.meas_epoch_count,
+           late_first
+           ));
+    end
+    wait_for_epochs(epochs_before + 2, phase);
+    if (late_first != first) begin
+      fail($sformatf("%s: first epoch at slot %0d, expected %0d", phase, late_first, first));
+    end
+    cfg.meas_enable <= 1'b0;
+    wait_cycles(20);
+  endtask
+
+  task automatic meas_after_set_sequence();
+    wait_cycles(10);
+    core_rst_raw_n = 1'b1;
+    wait_cycles(3000);
+    late_watch = 1'b1;
+
+    sleep_meas_late(MEAS_BEFORE_SET, 1, "MEAS_EN 30 cycles before the set");
+    sleep_meas_late(MEAS_LAST_BEFORE_SET, 2, "MEAS_EN in the cycle before the set");
+    sleep_meas_late(MEAS_AFTER_SET, 1, "MEAS_EN after the set");
+    sleep_meas_late(MEAS_IN_PROPAGATION, 2, "MEAS_EN in propagation, 2 ms");
+    sleep_meas_late(MEAS_IN_PROPAGATION, 1, "MEAS_EN in propagation, 1 ms");
+    sleep_meas_late(MEAS_AT_RESUME, 1, "MEAS_EN at the resume strobe");
+    sleep_meas_late(MEAS_BEFORE_RESUME_BLOCK, 1, "MEAS_EN before the resume block");
+    sleep_meas_late(MEAS_AFTER_RESUME_BLOCK, 2, "MEAS_EN after the resume block");
+
+    if (skipped_records != 8 || props_sent != 8 * NUM_CHANNELS || meas_checked < 16 * 24) begin
+      fail($sformatf(
+           "too few checks: skipped %0d props %0d meas %0d",
+           skipped_records,
+           props_sent,
+           meas_checked
+           ));
+    end
+    if (expected_records.size() != 0) begin
+      fail($sformatf("%0d records not delivered", expected_records.size()));
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED tb_tbase_meas_after_set");
+      $display("tb_tbase: %0d records (%0d MEAS, %0d EVENT), %0d SKIPPED", records_checked,
+               meas_checked, events_checked, skipped_records);
+    end else begin
+      $display("tb_tbase: FAIL, %0d errors", errors);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   task automatic wait_for_epochs(int unsigned count, string phase);
@@ -1043,6 +1451,16 @@ module tb_tbase;
 
     if ($test$plusargs("sleep")) begin
       sleep_sequence();
+      $finish;
+    end
+
+    if ($test$plusargs("pps_offset")) begin
+      pps_offset_sequence();
+      $finish;
+    end
+
+    if ($test$plusargs("meas_after_set")) begin
+      meas_after_set_sequence();
       $finish;
     end
 
