@@ -100,7 +100,17 @@ Receiver time, epochs, PPS and timemarks across sleep are checked in
 (set forwards and backwards, a resume strobe before the slot strobe of t1
 with a timemark on either side of that strobe, epochs and pulses moved and
 counted in SKIPPED records, propagation counts in later MEAS records,
-timemarks lost during sleep and behind four waiting records). The sample
+timemarks lost during sleep and behind four waiting records).
+``tb_tbase_pps_offset`` writes a new OFFSET with EN at 1 in every cycle
+from the slot before a pulse to the end of that pulse, for all 25 pairs of
+old and new offsets and at four periods and widths. Each pulse must rise
+or be skipped as Section 5.3 of the specification gives, rise once and
+keep the period, and a pulse high at the write must end at the new offset
+within one slot of WIDTH. ``tb_tbase_meas_after_set`` sets MEAS_EN just before the ``set``
+of a sleep and at five later points up to one slot after the start of
+the resume block, with a multiple of the period placed just before that
+block. No epoch may come before the resume block, and the first epoch,
+the SKIPPED count and MEAS_COUNT must follow Sections 5.2 and 9.7.3. The sample
 path across the front-end disable and every phase of a receiver time jump
 is checked in ``tb_fe_sleep``. ``tb_pwr_duty`` checks that each sleep of
 the duty cycle starts at the slot the specification gives, and that
