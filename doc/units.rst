@@ -171,9 +171,13 @@ Signal                           Rule
                                  early;
                                  the stop aborts a capture that has not
                                  stored its first sample
-``pwr_trk_sleep``                ``hold`` level from entry step 2 until
-                                 tracking resumes; ``start`` strobe in wake
-                                 step 3 with ``resume_block``
+``pwr_trk_sleep``                ``hold`` level from entry step 2 to the
+                                 end of PROPAGATE, and the engines stay
+                                 stopped until block ``resume_block``
+                                 whatever ``hold`` does after that (a new
+                                 sleep can raise it before then);
+                                 ``start`` strobe in wake step 3 with
+                                 ``resume_block``
 ``trk_pwr_sleep``                ``held`` level once the last block before
                                  ``stop_block`` is written back, until
                                  ``hold`` falls; ``done`` strobe when every
