@@ -42,7 +42,13 @@ Signal                           Rule
                                  pulses for one cycle per window
 ``tbase_trk_latch``              next latch sample, valid from at least
                                  2,560 cycles before its block is processed
-                                 until that block is done
+                                 until the epoch closes or moves. A MEAS_EN
+                                 clear withdraws it in any cycle. The
+                                 engines take it at the ``trk_tbase_mask``
+                                 strobe, so a block that started with it
+                                 is reported with the latch flag even after
+                                 a clear, and no capture is made from those
+                                 reports
 ``trk_tbase_report[e]``          strobe, one per channel and block from
                                  engine e, at most one per 64 cycles
 ``trk_tbase_mask``               strobe at the start of each block's

@@ -13,6 +13,8 @@ module mnm_tbase_chk
     input latch_t              tbase_trk_latch,
     input block_report_t       trk_tbase_report       [NUM_ENGINES],
     input logic                mask_valid,
+    input block_t              mask_block,
+    input logic                meas_enable,
     input logic                epoch_done,
     input logic                epoch_pending,
     input logic                stage_busy             [NUM_ENGINES],
@@ -187,6 +189,38 @@ module mnm_tbase_chk
       tbase_trk_latch.valid |-> tbase_trk_latch.position[1:0] == 2'd0)
   else $error("%m: latch sample is not a multiple of four tracking samples");
 
+  // The engines take the latch at the mask strobe of a block, and every
+  // report of that block comes before the next mask strobe. A MEAS_EN clear
+  // can withdraw the broadcast while the block is reported, and the reports
+  // keep the flag. The clear must withdraw the broadcast for that block
+  // itself, not a later one named after a quick set. A withdrawal at
+  // completion leaves no report to come.
+  logic   mask_latch_q;
+  block_t mask_block_q;
+  logic   cleared_q;
+  block_t started_block;
+
+  assign started_block = mask_valid ? mask_block : mask_block_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_latch_q <= 1'b0;
+      mask_block_q <= '0;
+      cleared_q    <= 1'b0;
+    end else begin
+      if (mask_valid) begin
+        mask_latch_q <= tbase_trk_latch.valid && tbase_trk_latch.block == mask_block;
+        mask_block_q <= mask_block;
+      end
+
+      if (tbase_trk_latch.valid && tbase_trk_latch.block == started_block && !meas_enable) begin
+        cleared_q <= 1'b1;
+      end else if (mask_valid) begin
+        cleared_q <= 1'b0;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Reports and capture
   // ---------------------------------------------------------------------------
@@ -194,7 +228,8 @@ module mnm_tbase_chk
     a_latch_flag_matches :
     assert property (@(posedge clk) disable iff (!rst_n)
         trk_tbase_report[engine].valid && trk_tbase_report[engine].latch |->
-        tbase_trk_latch.valid && trk_tbase_report[engine].block == tbase_trk_latch.block)
+        mask_latch_q && trk_tbase_report[engine].block == mask_block_q &&
+        ((tbase_trk_latch.valid && tbase_trk_latch.block == mask_block_q) || cleared_q))
     else $error("%m: latch reported for a block that is not the latch block");
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -300,6 +335,8 @@ bind mnm_tbase mnm_tbase_chk u_tbase_chk (
     .tbase_trk_latch        (tbase_trk_latch),
     .trk_tbase_report       (trk_tbase_report),
     .mask_valid             (trk_tbase_mask.valid),
+    .mask_block             (trk_tbase_mask.block),
+    .meas_enable            (host_tbase_cfg.meas_enable),
     .epoch_done             (epoch_done),
     .epoch_pending          (u_record.epoch_pending_q),
     .stage_busy             (u_count.stage_busy_q),
