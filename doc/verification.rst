@@ -95,6 +95,21 @@ capture far ahead and a capture in mid-write are aborted with a job
 waiting on each, and the fresh captures after them must take the next
 snapshot numbers and search their own samples.
 
+MEAS_EN clears around an epoch are checked in ``tb_tbase_meas_clear``,
+with 24 channels enabled. In 65 cases MEAS_EN is cleared between 600
+cycles before the epoch slot and 600 cycles after the three-block limit:
+before and after the mask strobe of the latch block, between its reports,
+around its last report and while its records are written. In 16 cases
+MEAS_EN is set again one to 40 cycles after the clear, and in three of
+them cleared again while the latch block is still being reported. In 14
+cases no block is processed for three blocks from the latch block, so
+that only the three-block rule can close the epoch. A cancelled epoch
+must write no MEAS_HDR or MEAS record and leave MEAS_COUNT, a complete one
+must be written whole, and the epoch after a quick set must be written
+whole with the next epoch count. A clear in the cycle in which the epoch
+closes may cancel it or not, but all of its records or none must be
+written.
+
 Receiver time, epochs, PPS and timemarks across sleep are checked in
 ``tb_tbase_sleep`` against bench models of the power and tracking sides
 (set forwards and backwards, a resume strobe before the slot strobe of t1

@@ -217,6 +217,7 @@ module tb_tbase;
     end else if (host_blocked) begin
       record_ready <= 1'b0;
     end else begin
+      if (record.valid && record_ready && record.record[7:0] == REC_MEAS_HDR) claim_optional();
       if (record.valid && record_ready) begin
         record_t expected;
         records_checked++;
@@ -260,6 +261,8 @@ module tb_tbase;
   int unsigned                        restart_percent = 1;
   int unsigned                        epoch_percent = 15;
   int unsigned                        same_cycle = 0;
+  bit                                 fixed_report_timing = 1'b0;
+  longint unsigned                    report_position = 0;
 
   longint unsigned                    cycles_count               [NUM_CHANNELS];
   longint unsigned                    epochs_count               [NUM_CHANNELS];
@@ -282,6 +285,45 @@ module tb_tbase;
     end
   end
 
+  // MEAS_EN clears. An epoch is cancelled by a clear before the cycle in
+  // which it closes, by its last report or by the three-block rule, and
+  // written whole after it. A clear in that very cycle may go either way,
+  // so its records wait in optional_records until a MEAS_HDR claims them.
+  typedef enum int {
+    EPOCH_CANCELLED,
+    EPOCH_WRITTEN,
+    EPOCH_EITHER
+  } outcome_e;
+
+  longint unsigned clear_positions              [$];
+  record_t         optional_records             [$];
+  int unsigned     optional_claimed = 0;
+  int unsigned     stale_reports = 0;
+  outcome_e        last_outcome = EPOCH_WRITTEN;
+  longint unsigned latch_close_position = 0;
+
+  function automatic bit cleared_before(int unsigned clears_seen, longint unsigned position);
+    return clear_positions.size() > clears_seen && clear_positions[clears_seen] < position;
+  endfunction
+
+  function automatic outcome_e epoch_outcome(int unsigned clears_seen,
+                                             longint unsigned close_position);
+    if (clear_positions.size() <= clears_seen) return EPOCH_WRITTEN;
+    if (clear_positions[clears_seen] < close_position) return EPOCH_CANCELLED;
+    if (clear_positions[clears_seen] == close_position) return EPOCH_EITHER;
+    return EPOCH_WRITTEN;
+  endfunction
+
+  // A header with none expected takes the records of an epoch left open
+  function automatic void claim_optional();
+    if (expected_records.size() != 0 || optional_records.size() == 0) return;
+    foreach (optional_records[index]) expected_records.push_back(optional_records[index]);
+    optional_records.delete();
+    optional_claimed++;
+    epoch_index++;
+    epochs_expected++;
+  endfunction
+
   int unsigned resets = 0;
 
   task automatic model_reset();
@@ -303,14 +345,21 @@ module tb_tbase;
   endtask
 
   task automatic process_block(longint unsigned block);
-    int          channels       [$];
-    record_t     header;
-    bit          is_latch_block;
-    int unsigned latch_position;
+    int              channels       [$];
+    record_t         header;
+    record_t         words          [$];
+    bit              is_latch_block;
+    int unsigned     latch_position;
+    bit              latch_taken;
+    bit              latch_expected;
+    longint unsigned mask_position;
+    longint unsigned close_position;
 
-    int unsigned reset_seen;
+    int unsigned     reset_seen;
+    int unsigned     clears_seen;
 
     reset_seen     = resets;
+    clears_seen    = clear_positions.size();
     is_latch_block = meas_enabled && next_epoch / 256 == block;
     latch_position = (next_epoch / 4) % 64;
     if (is_latch_block) begin
@@ -340,6 +389,20 @@ module tb_tbase;
     @(posedge core_clk);
     mask.valid <= 1'b0;
 
+    // The engines take the latch in the cycle of the mask strobe. A clear
+    // withdraws it from the cycle after the first one with MEAS_EN at 0.
+    mask_position  = sampled_position();
+    latch_taken    = latch.valid && latch.block == 40'(block);
+    latch_expected = is_latch_block && !cleared_before(clears_seen, mask_position);
+    if (latch_taken != latch_expected) begin
+      fail($sformatf(
+           "latch %0b for block %0d at its mask strobe, expected %0b",
+           latch_taken,
+           block,
+           latch_expected
+           ));
+    end
+
     header = '0;
     if (is_latch_block) begin
       header[0+:32]  = {24'd0, REC_MEAS_HDR};
@@ -363,38 +426,48 @@ module tb_tbase;
         join_none
       end
       repeat (62) @(posedge core_clk);
-      send_report(0, channels[2*turn], block, is_latch_block, latch_position);
+      if (latch_taken && cleared_before(clears_seen, current_position())) stale_reports++;
+      send_report(0, channels[2*turn], block, latch_taken, latch_position);
       if (!same_cycle[0]) begin
         @(posedge core_clk);
         report[0].valid <= 1'b0;
       end
       if (2 * turn + 1 < channels.size()) begin
-        send_report(1, channels[2*turn+1], block, is_latch_block, latch_position);
+        if (latch_taken && cleared_before(clears_seen, current_position())) stale_reports++;
+        send_report(1, channels[2*turn+1], block, latch_taken, latch_position);
       end
       @(posedge core_clk);
       report[0].valid <= 1'b0;
       report[1].valid <= 1'b0;
       same_cycle = $urandom_range(1);
+      if (fixed_report_timing) same_cycle = 0;
     end
 
     // Records are made once the last report is in, after any timemark
     // event queued in the same cycle
     #1;
-    if (resets != reset_seen) return;
-    if (is_latch_block) begin
-      expected_records.push_back(header);
-    end
-    if (is_latch_block && marks_at_epochs) begin
-      fork
-        pulse_timemark(100);
-      join_none
-    end
-    if (is_latch_block) begin
-      foreach (channels[index]) expected_records.push_back(meas_pending[channels[index]]);
-      epoch_index++;
-      epochs_expected++;
-      next_epoch += period_slots;
-    end
+    if (resets != reset_seen || !is_latch_block) return;
+    close_position       = channels.size() == 0 ? mask_position : report_position;
+    latch_close_position = close_position;
+    last_outcome         = epoch_outcome(clears_seen, close_position);
+    words.push_back(header);
+    foreach (channels[index]) words.push_back(meas_pending[channels[index]]);
+    unique case (last_outcome)
+      EPOCH_WRITTEN: begin
+        expected_records.push_back(header);
+        if (marks_at_epochs) begin
+          fork
+            pulse_timemark(100);
+          join_none
+        end
+        foreach (channels[index]) expected_records.push_back(meas_pending[channels[index]]);
+        epoch_index++;
+        epochs_expected++;
+      end
+      EPOCH_EITHER: optional_records = words;
+      default: ;
+    endcase
+    if (clear_positions.size() == clears_seen) next_epoch += period_slots;
   endtask
 
   task automatic send_report(int engine, int channel, longint unsigned block, bit is_latch_block,
@@ -452,6 +525,7 @@ module tb_tbase;
     epochs_count[channel] += value.epoch_after;
 
     report[engine] <= value;
+    report_position = current_position();
   endtask
 
   // Block boundaries: block b is complete once slot 256b + 255 has passed.
@@ -491,6 +565,7 @@ module tb_tbase;
       earliest     = tbase_rxtime + 512;
       next_epoch   = (earliest + period_slots - 1) / period_slots * period_slots;
     end else if (!cfg.meas_enable) begin
+      if (meas_enabled) clear_positions.push_back(sampled_position());
       meas_enabled = 1'b0;
     end
   end
@@ -1014,6 +1089,266 @@ module tb_tbase;
   endtask
 
   // ---------------------------------------------------------------------------
+  // MEAS_EN clears around the latch block
+  // ---------------------------------------------------------------------------
+  // Each case clears MEAS_EN at an offset from the epoch slot strobe, the
+  // strobe of the last slot of the latch block, the last report of that
+  // block or the three-block limit, and may set it again a few cycles later.
+  // A held case processes no block from the latch block for three blocks,
+  // so the epoch can close only by the three-block rule.
+  typedef enum int {
+    AT_EPOCH,
+    AT_LAST_SLOT,
+    AT_LAST_REPORT,
+    AT_LIMIT
+  } anchor_e;
+
+  typedef struct {
+    anchor_e     anchor;
+    int          offset;
+    int unsigned set_delay;
+    bit          held;
+    int unsigned clear_again;
+  } clear_case_t;
+
+  int unsigned outcome_counts[3] = '{0, 0, 0};
+
+  function automatic string anchor_name(anchor_e anchor);
+    unique case (anchor)
+      AT_EPOCH:       return "epoch slot";
+      AT_LAST_SLOT:   return "last slot";
+      AT_LAST_REPORT: return "last report";
+      default:        return "limit";
+    endcase
+  endfunction
+
+  function automatic longint unsigned slot_position(longint unsigned slot);
+    return base_position + 5 * (slot - base_time);
+  endfunction
+
+  // Epoch closed by the three-block rule, with no channel reported
+  task automatic close_at_limit(longint unsigned epoch_slot, int unsigned clears_seen);
+    record_t         header;
+    longint unsigned limit_position;
+
+    limit_position = slot_position((epoch_slot / 256 + 3) * 256);
+    while (current_position() <= limit_position) @(posedge core_clk);
+    #1;
+    header         = '0;
+    header[0+:32]  = {24'd0, REC_MEAS_HDR};
+    header[32+:32] = epoch_slot[31:0];
+    header[64+:32] = {epoch_index[15:0], epoch_slot[47:32]};
+    last_outcome   = epoch_outcome(clears_seen, limit_position);
+    unique case (last_outcome)
+      EPOCH_WRITTEN: begin
+        expected_records.push_back(header);
+        epoch_index++;
+        epochs_expected++;
+      end
+      EPOCH_EITHER: optional_records.push_back(header);
+      default: ;
+    endcase
+    if (clear_positions.size() == clears_seen) next_epoch += period_slots;
+  endtask
+
+  task automatic clear_trial(clear_case_t trial);
+    longint unsigned epoch_slot;
+    longint unsigned block;
+    longint unsigned epoch_position;
+    longint unsigned last_slot_position;
+    longint unsigned report_predicted;
+    longint unsigned limit_position;
+    longint unsigned anchor_position;
+    longint unsigned clear_position;
+    longint unsigned end_position;
+    longint unsigned lead;
+    int unsigned     claimed_before;
+    int unsigned     clears_seen;
+    string           outcome;
+    string           variant;
+
+    // MEAS_EN set 600 to 2600 slots before a period boundary
+    lead = 600 + $urandom_range(2000);
+    while (!tbase_slot || (tbase_rxtime + lead) % SLOTS_PER_MS_L != 0) @(posedge core_clk);
+    cfg.meas_enable <= 1'b1;
+    wait_cycles(3);
+
+    // Positions of the epoch, with the mask strobe of the engine model 13
+    // cycles after the last slot and its reports 64 cycles apart
+    epoch_slot         = next_epoch;
+    block              = epoch_slot / 256;
+    epoch_position     = slot_position(epoch_slot);
+    last_slot_position = slot_position(block * 256 + 255);
+    report_predicted   = last_slot_position + 13 + 64 * ((NUM_CHANNELS + 1) / 2);
+    limit_position     = slot_position((block + 3) * 256);
+    unique case (trial.anchor)
+      AT_EPOCH:       anchor_position = epoch_position;
+      AT_LAST_SLOT:   anchor_position = last_slot_position;
+      AT_LAST_REPORT: anchor_position = report_predicted;
+      default:        anchor_position = limit_position;
+    endcase
+    clear_position = longint'(anchor_position) + longint'(trial.offset);
+    if (clear_position <= current_position() + 1) begin
+      fail($sformatf("clear at %0d is already due", clear_position));
+    end
+
+    // A clear before the latch block starts leaves the model nothing to close
+    claimed_before = optional_claimed;
+    clears_seen    = clear_positions.size();
+    last_outcome   = EPOCH_CANCELLED;
+    if (trial.held) begin
+      hold_from   = block;
+      resume_from = block + 3;
+      fork
+        close_at_limit(epoch_slot, clears_seen);
+      join_none
+    end
+
+    // Clear, set again after set_delay cycles and clear again after
+    // clear_again more
+    while (current_position() < clear_position) @(posedge core_clk);
+    cfg.meas_enable <= 1'b0;
+    if (trial.set_delay != 0) begin
+      wait_cycles(trial.set_delay);
+      cfg.meas_enable <= 1'b1;
+    end
+    if (trial.clear_again != 0) begin
+      wait_cycles(trial.clear_again);
+      cfg.meas_enable <= 1'b0;
+    end
+
+    end_position = clear_position > limit_position + 600 ? clear_position : limit_position + 600;
+    while (current_position() < end_position + 3000) @(posedge core_clk);
+    if (trial.anchor == AT_LAST_REPORT && latch_close_position != report_predicted) begin
+      fail($sformatf("last report at %0d, predicted %0d", latch_close_position, report_predicted));
+    end
+    if (clear_positions.size() == clears_seen || clear_positions[clears_seen] != clear_position) begin
+      fail($sformatf("clear not seen at %0d", clear_position));
+    end
+
+    // An epoch left open is cancelled unless its header came
+    optional_records.delete();
+    if (last_outcome == EPOCH_EITHER) begin
+      outcome = optional_claimed != claimed_before ? "either, written" : "either, cancelled";
+    end else begin
+      outcome = last_outcome == EPOCH_WRITTEN ? "written" : "cancelled";
+    end
+    outcome_counts[last_outcome]++;
+    if (status.meas_epoch_count != 32'(epochs_expected)) begin
+      fail($sformatf("MEAS_COUNT %0d, expected %0d", status.meas_epoch_count, epochs_expected));
+    end
+    if (expected_records.size() != 0) begin
+      fail($sformatf("%0d records not delivered", expected_records.size()));
+    end
+    variant = trial.set_delay != 0 ? $sformatf(", set after %0d", trial.set_delay) : "";
+    if (trial.clear_again != 0) begin
+      variant = {variant, $sformatf(", cleared %0d later", trial.clear_again)};
+    end
+    if (trial.held) variant = {variant, ", held"};
+    $display("tb_tbase: clear at %-11s %5d%s: epoch %0d, %0d cycles after its slot, %s",
+             anchor_name(trial.anchor), trial.offset, variant, epoch_slot,
+             longint'(clear_position) - longint'(epoch_position), outcome);
+
+    // The epoch after a quick set is written whole
+    if (trial.set_delay != 0 && trial.clear_again == 0) begin
+      wait_for_epochs(epochs_expected + 1, "after the quick set");
+      cfg.meas_enable <= 1'b0;
+    end
+    wait_cycles(20);
+  endtask
+
+  task automatic meas_clear_sequence();
+    clear_case_t cases[$];
+    int epoch_offsets[] = '{-600, -200, -1, 0, 1, 300};
+    int mask_offsets[] = '{-1, 0, 10, 12, 13, 14};
+    int processing_offsets[] = '{20, 30, 40, 50, 60, 62, 75, 76, 77, 100, 400, 700};
+    int report_offsets[] = '{-64, -2, -1, 0, 1, 2, 20, 300, 900};
+    int limit_offsets[] = '{-600, -1, 0, 1, 600};
+    int limit_offsets_held[] = '{-600, -2, -1, 0, 1, 2, 600};
+
+    // Epoch slot, processing of the latch block, records, three-block limit
+    foreach (epoch_offsets[index]) cases.push_back('{AT_EPOCH, epoch_offsets[index], 0, 1'b0, 0});
+    foreach (mask_offsets[index]) cases.push_back('{AT_LAST_SLOT, mask_offsets[index], 0, 1'b0, 0});
+    foreach (processing_offsets[index]) begin
+      cases.push_back('{AT_LAST_SLOT, processing_offsets[index], 0, 1'b0, 0});
+    end
+    foreach (report_offsets[index]) begin
+      cases.push_back('{AT_LAST_REPORT, report_offsets[index], 0, 1'b0, 0});
+    end
+    foreach (limit_offsets[index]) cases.push_back('{AT_LIMIT, limit_offsets[index], 0, 1'b0, 0});
+
+    // MEAS_EN set again at once
+    cases.push_back('{AT_EPOCH, -600, 1, 1'b0, 0});
+    cases.push_back('{AT_LAST_SLOT, 12, 1, 1'b0, 0});
+    cases.push_back('{AT_LAST_SLOT, 13, 1, 1'b0, 0});
+    cases.push_back('{AT_LAST_SLOT, 30, 1, 1'b0, 0});
+    cases.push_back('{AT_LAST_SLOT, 60, 2, 1'b0, 0});
+    cases.push_back('{AT_LAST_SLOT, 700, 40, 1'b0, 0});
+    cases.push_back('{AT_LAST_REPORT, -1, 1, 1'b0, 0});
+    cases.push_back('{AT_LAST_REPORT, 0, 1, 1'b0, 0});
+    cases.push_back('{AT_LAST_REPORT, 1, 1, 1'b0, 0});
+    cases.push_back('{AT_LAST_REPORT, 300, 1, 1'b0, 0});
+
+    // Set again at once and cleared again while the latch block is reported
+    cases.push_back('{AT_LAST_SLOT, 13, 1, 1'b0, 60});
+    cases.push_back('{AT_LAST_SLOT, 30, 1, 1'b0, 100});
+    cases.push_back('{AT_LAST_SLOT, 200, 2, 1'b0, 300});
+
+    // No block processed, so the three-block rule closes the epoch
+    cases.push_back('{AT_EPOCH, -600, 0, 1'b1, 0});
+    cases.push_back('{AT_EPOCH, 0, 0, 1'b1, 0});
+    cases.push_back('{AT_LAST_SLOT, 30, 0, 1'b1, 0});
+    cases.push_back('{AT_LAST_SLOT, 700, 0, 1'b1, 0});
+    foreach (limit_offsets_held[index]) begin
+      cases.push_back('{AT_LIMIT, limit_offsets_held[index], 0, 1'b1, 0});
+    end
+    cases.push_back('{AT_LIMIT, -1, 1, 1'b1, 0});
+    cases.push_back('{AT_LIMIT, 0, 1, 1'b1, 0});
+    cases.push_back('{AT_LIMIT, 1, 1, 1'b1, 0});
+
+    wait_cycles(10);
+    core_rst_raw_n = 1'b1;
+    wait_cycles(3000);
+    enabled             = '1;
+    fixed_report_timing = 1'b1;
+    same_cycle          = 0;
+    slow_host           = 1'b1;
+    cfg.meas_period_ms <= 16'd1;
+
+    foreach (cases[index]) clear_trial(cases[index]);
+
+    // Epochs after the last clear
+    slow_host = 1'b0;
+    cfg.meas_enable <= 1'b1;
+    wait_for_epochs(epochs_expected + 2, "after the clears");
+    cfg.meas_enable <= 1'b0;
+    wait_cycles(100);
+
+    if (outcome_counts[EPOCH_CANCELLED] < 30 || outcome_counts[EPOCH_WRITTEN] < 15 ||
+        outcome_counts[EPOCH_EITHER] < 4 || stale_reports < 100) begin
+      fail($sformatf(
+           "too few checks: %0d cancelled, %0d written, %0d either, %0d stale latch reports",
+           outcome_counts[EPOCH_CANCELLED],
+           outcome_counts[EPOCH_WRITTEN],
+           outcome_counts[EPOCH_EITHER],
+           stale_reports
+           ));
+    end
+    if (expected_records.size() != 0) begin
+      fail($sformatf("%0d records not delivered", expected_records.size()));
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED tb_tbase_meas_clear");
+      $display(
+          "tb_tbase: %0d cases, %0d cancelled, %0d written, %0d either, %0d stale latch reports",
+          cases.size(), outcome_counts[EPOCH_CANCELLED], outcome_counts[EPOCH_WRITTEN],
+          outcome_counts[EPOCH_EITHER], stale_reports);
+    end else begin
+      $display("tb_tbase: FAIL, %0d errors", errors);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   task automatic wait_for_epochs(int unsigned count, string phase);
@@ -1043,6 +1378,11 @@ module tb_tbase;
 
     if ($test$plusargs("sleep")) begin
       sleep_sequence();
+      $finish;
+    end
+
+    if ($test$plusargs("meas_clear")) begin
+      meas_clear_sequence();
       $finish;
     end
 
