@@ -869,6 +869,50 @@ push moves earlier. In ``top_collide_sleep`` the capture before
 SLEEP_REQ must find ``snap_pwr_ack`` low in the access cycle of
 SLEEP_REQ, so it still waits when entry starts.
 
+1.14 MEAS_EN cleared around epochs
+----------------------------------
+
+The clear tests run on ``tb_top`` with three or four hardware-loop
+channels and measurement epochs every millisecond. Each writes MEAS_CTRL
+with MEAS_EN = 0 at a chosen access cycle against one epoch and sets
+MEAS_EN again 300 cycles later. The bench finds the slot 0 strobe from
+RXTIME_LO reads in every phase of a slot (Section 5.1 of the
+specification), places each write on its target access cycle and logs
+every MEAS_CTRL write with that cycle.
+
+The model gives each epoch one outcome from the logged writes and the
+schedule of its latch block, by Sections 5.2 and 6.1. The last report of
+a block in which the busier engine has *K* channels comes 64 *K* + 2 to
+64 *K* + 106 cycles after the strobe of the block's last slot. A clear up
+to two cycles before that window cancels the epoch, and one from two
+cycles after it leaves the epoch written. The two cycles cover a report
+and a write that meet inside ``mnm_tbase``. Between these bounds the
+epoch is open, and it must then be written whole or not at all. A clear
+whose access cycle follows the epoch's MEAS_HDR offered on W, with W held
+off, must leave the epoch written. A set arms again the epochs 512 slots
+after it, even one that a clear had cancelled. Every written epoch is
+compared record by record with the model, which numbers the written
+epochs alone, and four blocks after each latch block MEAS_COUNT must equal
+the number of MEAS_HDR records in the ring.
+
+The tests are listed below, with each clear given in cycles from the
+strobe of the latch block's last slot unless stated.
+
+======================== ======== ===============================================
+Test                     Channels Clears, one epoch each
+======================== ======== ===============================================
+``top_meas_clear_latch`` 3        38, 12 and 60 (cancelled), then one epoch
+                                  without a clear
+``top_meas_clear_early`` 4        600 cycles before the strobe of the epoch
+                                  slot, -40 (after the epoch slot) and 100
+                                  (cancelled), then one epoch without a clear
+``top_meas_clear_late``  4        128 (cancelled), 180 (open), after the
+                                  MEAS_HDR is offered (written) and again at
+                                  4480, past the three-block limit, which
+                                  cancels the next epoch until the set arms it
+                                  again, and 236 (written)
+======================== ======== ===============================================
+
 2 Test Lists
 ============
 
@@ -885,7 +929,8 @@ List                  Contents
 ``acq.list``          correlator, acquisition jobs of every mode, the
                       top-level searches, capture aborts and requests that
                       meet at the job queue
-``trk.list``          engines and code generators, top-level tracking
+``trk.list``          engines and code generators, top-level tracking and
+                      MEAS_EN cleared around epochs
 ``trk_path.list``     tracking path with the hardware loops closed
 ``hwloop.list``       loss of lock, reacquisition offers refused by a full
                       queue and retried, SBAS symbol sync and BITS

@@ -31,6 +31,90 @@ def latch_sample(slot):
     return slot // SLOTS_PER_SAMPLE
 
 
+# ------------------------------------------------------------------------------
+# MEAS_EN cleared and set again
+# ------------------------------------------------------------------------------
+
+SLOTS_PER_BLOCK = 256
+ENGINES = 2
+BOUNDARY_MIN = 1
+BOUNDARY_MAX = 9
+REPORT_STEP = 64
+REPORT_LATE = 96
+
+# A clear this close to the window of the last report may meet that report
+# inside mnm_tbase in either order, so the epoch is left open there.
+CLEAR_MARGIN = 2
+
+WRITTEN = "written"
+OPEN = "open"
+CANCELLED = "cancelled"
+
+
+def last_report_window(block, channels):
+    """First and last core cycle, counted from the slot 0 strobe, in which
+    the last report of a block with the given number of channels scheduled
+    can come. The boundary follows the strobe of the block's last slot by
+    1 to 9 cycles, processing starts one cycle later, and place k reports
+    64 (k + 1) to 64 (k + 1) + 96 cycles after that."""
+    last_strobe = CORE_PER_SLOT * (SLOTS_PER_BLOCK * block + SLOTS_PER_BLOCK - 1)
+    places = -(-channels // ENGINES)
+    first = last_strobe + BOUNDARY_MIN + 1 + REPORT_STEP * places
+    latest = last_strobe + BOUNDARY_MAX + 1 + REPORT_STEP * places + REPORT_LATE
+    return first, latest
+
+
+def epoch_outcomes(writes, period_ms, last_slot, channels_at):
+    """Outcome of every epoch slot up to last_slot under a sequence of
+    MEAS_CTRL writes.
+
+    writes holds (enable, cycle, complete) in access order, cycle being the
+    access cycle counted from the slot 0 strobe. complete marks a clear
+    made after the records of the last epoch whose latch block has ended
+    were seen leaving the block. channels_at(block) gives the number of
+    channels scheduled in a block. An epoch that a clear finds with all its
+    channels reported is written, one that it finds before the earliest
+    last report is cancelled, and one in between is open. Every scheduled
+    channel reports within its window, so the three-block rule closes no
+    epoch here. A set arms the epochs from 512 slots after the receiver
+    time of the cycle after its access cycle, which can arm again a slot
+    that an earlier clear cancelled.
+    """
+    period = period_ms * SLOTS_PER_MS
+    rank = {CANCELLED: 0, OPEN: 1, WRITTEN: 2}
+    outcomes = {}
+
+    def mark(slot, outcome):
+        if slot not in outcomes or rank[outcome] > rank[outcomes[slot]]:
+            outcomes[slot] = outcome
+
+    first = None
+    for enable, cycle, complete in writes:
+        if enable:
+            following = (cycle + 1) // CORE_PER_SLOT
+            first = -(-(following + MEAS_GUARD_SLOTS) // period) * period
+            continue
+        if first is None:
+            continue
+        slots = list(range(first, last_slot + 1, period))
+        ended = [slot for slot in slots
+                 if CORE_PER_SLOT * (SLOTS_PER_BLOCK * (latch_sample(slot) // trk.BLOCK + 1)) <= cycle]
+        for slot in slots:
+            block = latch_sample(slot) // trk.BLOCK
+            earliest, latest = last_report_window(block, channels_at(block))
+            if cycle >= latest + CLEAR_MARGIN or (complete and ended and slot == ended[-1]):
+                mark(slot, WRITTEN)
+            elif cycle <= earliest - CLEAR_MARGIN:
+                mark(slot, CANCELLED)
+            else:
+                mark(slot, OPEN)
+        first = None
+    if first is not None:
+        for slot in range(first, last_slot + 1, period):
+            mark(slot, WRITTEN)
+    return outcomes
+
+
 @dataclasses.dataclass
 class Counts:
     code_epochs: int = 0

@@ -7,6 +7,7 @@
 `include "tests_sample.svh"
 `include "tests_acq.svh"
 `include "tests_trk.svh"
+`include "tests_meas.svh"
 `include "tests_hwloop.svh"
 `include "tests_sleep.svh"
 `include "tests_sleep_gaps.svh"
@@ -24,6 +25,7 @@ task automatic run_test(input string name, output bit known);
   if (!known) run_sample_test(name, known);
   if (!known) run_acq_test(name, known);
   if (!known) run_trk_test(name, known);
+  if (!known) run_meas_test(name, known);
   if (!known) run_hwloop_test(name, known);
   if (!known) run_sleep_test(name, known);
   if (!known) run_sleep_gaps_test(name, known);

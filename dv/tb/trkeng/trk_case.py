@@ -914,6 +914,11 @@ def covers(tally, plan, result, commits, applied, dropped, sleeps=(), moved=(), 
 # Top level: stimulus
 # ------------------------------------------------------------------------------
 
+# Anchors of a MEAS_EN clear: the strobe of the epoch slot, the strobe of the
+# last slot of the latch block, and the epoch's MEAS_HDR offered on W
+CLEAR_ANCHORS = {"epoch": 0, "last": 1, "header": 2}
+
+
 def place_epoch(made, sat_index, sample, time_start):
     """Set a satellite's code phase so that its code epoch falls between
     tracking samples sample - 1 and sample (sample centres)."""
@@ -1007,6 +1012,14 @@ def top_prep(args):
     with open(os.path.join(args.out, "top.txt"), "w") as handle:
         for key, value in settings.items():
             handle.write(f"{key} {value}\n")
+
+    # MEAS_EN clears, each placed against an epoch and followed by a set
+    with open(os.path.join(args.out, "clears.txt"), "w") as handle:
+        for kind, values in entries:
+            if kind == "clear":
+                anchor = CLEAR_ANCHORS[values["anchor"]]
+                handle.write(f"{int(values['epoch_ms']) * SLOTS_PER_MS} {anchor} {int(values.get('offset', 0))} "
+                             f"{int(values.get('set_after', 300))}\n")
     meta = {"case": os.path.basename(args.case), "settings": settings, "loop_init": loop_init,
             "checks": {values.get("name"): values for kind, values in entries if kind == "check"},
             "covers": [values.get("name") for kind, values in entries if kind == "cover"]}
@@ -1057,8 +1070,11 @@ def top_check(args):
     got = records.read_hex(ring_path) if os.path.exists(ring_path) else []
     tally.check(len(got) > 0, "no record in the measurement ring")
     meas_rows = read_rows(os.path.join(args.dir, "meas.log"))
+    ctrl_rows = read_rows(os.path.join(args.dir, "meas_ctrl.log"))
     epochs = []
-    if meas_rows:
+    if ctrl_rows:
+        epochs = clear_outcomes(tally, settings, commits, ctrl_rows, got, horizon)
+    elif meas_rows:
         before, after = meas_rows[0][:2]
         epochs = tbase.epoch_slots(before, settings["period_ms"], horizon * SLOTS_PER_BLOCK)
         tally.check(epochs == tbase.epoch_slots(after, settings["period_ms"], horizon * SLOTS_PER_BLOCK),
@@ -1112,6 +1128,48 @@ def top_check(args):
     if "loop" in plan["checks"]:
         loop_checks(tally, plan, stream, commits, horizon)
     return tally.done()
+
+
+def scheduled_count(commits):
+    """Channels scheduled per block from the logged commits."""
+    changes = sorted((commit.block, commit.kind, commit.channel) for commit in commits if commit.kind != trk.RATE)
+
+    def count(block):
+        enabled = set()
+        for start, kind, channel in changes:
+            if start > block:
+                break
+            if kind == trk.FULL:
+                enabled.add(channel)
+            else:
+                enabled.discard(channel)
+        return len(enabled)
+    return count
+
+
+def clear_outcomes(tally, settings, commits, rows, got, horizon):
+    """Epochs written under the logged MEAS_CTRL writes. An open epoch
+    counts as written when its MEAS_HDR is in the ring, and the comparison
+    then asks for every one of its records."""
+    writes = [(bool(row[0]), row[1], bool(row[2])) for row in rows]
+    last_slot = horizon * SLOTS_PER_BLOCK
+    outcomes = tbase.epoch_outcomes(writes, settings["period_ms"], last_slot, scheduled_count(commits))
+    seen = {records.decode_meas_hdr(record)["latch_time"] for record in got if record.type == records.MEAS_HDR}
+    epochs = []
+    for slot, outcome in sorted(outcomes.items()):
+        written = slot in seen
+        if outcome == tbase.WRITTEN:
+            tally.check(written, f"epoch at slot {slot} has no MEAS_HDR")
+        elif outcome == tbase.CANCELLED:
+            tally.check(not written, f"cancelled epoch at slot {slot} has a MEAS_HDR")
+        tally.note(f"epoch at slot {slot}: {outcome}, {'written' if written else 'not written'}")
+        if written and outcome != tbase.CANCELLED:
+            epochs.append(slot)
+    for slot in sorted(seen):
+        if slot <= last_slot:
+            tally.check(slot in outcomes, f"MEAS_HDR at slot {slot}, which is no epoch")
+    tally.check(any(outcome == tbase.WRITTEN for outcome in outcomes.values()), "no epoch must be written")
+    return epochs
 
 
 def block_of(record, horizon):
