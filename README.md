@@ -246,13 +246,12 @@ submission, so whether the target mends that failure is still not known
 ## Known issues
 
 The items below are open. A test marked `known` in the lists would run in
-CI and be reported without failing it, and the three tests of the first
-item are marked now. No cover point is listed as a known miss, and no
-proof is marked `known` in `dv/formal/proofs.list`. The sections named are those of
+CI and be reported without failing it, and none is marked now. No cover
+point is listed as a known miss, and no proof is marked `known` in
+`dv/formal/proofs.list`. The sections named are those of
 [doc/results.rst](doc/results.rst) (results) and
 [doc/verification.rst](doc/verification.rst) (verification).
 
-- `top_meas_clear_latch`, `top_meas_clear_early` and `top_meas_clear_late` stop at `a_latch_flag_matches` of `mnm_tbase_chk` once MEAS_EN is cleared between the start of processing of a latch block and its last report. The checker requires the latch broadcast to be valid at every report that carries the latch flag, but Section 5.2 of the specification lets a clear withdraw the broadcast in any cycle, after the engines have taken the latch for that block (verification 1.14).
 - `mnm_acqctl` keeps 14 paths from an input port to an output port, through which it answers the host's strobes, the sleep stop, the snapshot status and the reacquisition offer in the cycle in which they arrive. Registering them would move by a cycle outcomes that the specification fixes (Sections 7.11, 8.10.1, 9.5.2 and 10.2), so the ports of these paths share the period in thirds instead of halves (`syn/constraint.sdc`, results 8.1), which leaves the driving and receiving units 4.07 ns on those ports.
 - `mnm_acqcorr` fails `make sta` on input to register at 16 lanes, from the pass descriptor through the fold NCO adders to the held descriptor (-0.753 ns at the slow corner before layout, -0.12 ns after the repair of global routing), because the port rule leaves the unit half the period on that input. Registering the descriptor before the fold steps would mend it. Listed as a miss after the second attempt at the layouts under the present rule (results 7.2 and 8.3).
 - `make pnr` on the present rule has passed for `mnm_codegen`, `mnm_fe`, `mnm_pwr` and `mnm_snap` only. `mnm_acqctl` misses it: its two-step coarse test reaches the flush outputs `acqctl_snap_flush` and `acqctl_acqcorr_abort` 37 cells deep, with -2.79 ns at the slow corner after the repair of global routing, and registering the test decision would move the collision row of Section 11 on a coarse test passing while later passes are in flight by a cycle. `mnm_loop` failed global routing after the antenna repair (first attempt on the present rule), and `mnm_host` failed global routing with an overflow of 898 at 35 % utilization and of 721 at 20 %, whose cause was not analysed beyond its 3,690 ports. `mnm_tbase` (-0.06 ns), `mnm_trkeng` (0.00 ns), `mnm_loop_post` (+0.03 ns) and the 16-lane `mnm_acqcorr` (-0.12 ns) were still in detailed routing at submission, with the worst slow setup slack after global routing given here, and the flow repairs no timing after detailed routing. These are listed as misses after the second attempt at the layouts, and the paths between units and the correlator at 256 lanes are timed by `make synth-sta` alone (results 8.3).
