@@ -110,7 +110,18 @@ within one slot of WIDTH. ``tb_tbase_meas_after_set`` sets MEAS_EN just before t
 of a sleep and at five later points up to one slot after the start of
 the resume block, with a multiple of the period placed just before that
 block. No epoch may come before the resume block, and the first epoch,
-the SKIPPED count and MEAS_COUNT must follow Sections 5.2 and 9.7.3. The sample
+the SKIPPED count and MEAS_COUNT must follow Sections 5.2 and 9.7.3.
+``tb_tbase_meas_at_set`` writes MEAS_EN with its access cycle 45, 40, 35,
+34, 30, 20, 10, 5, 2, 1 and 0 cycles before the ``set`` strobe and one
+cycle after it. Each point is run after a sleep of about one period and
+one of about 50 periods at a 1 ms period, once with the resume strobe
+three to five cycles after the set and no channel propagated, and once
+with the resume after all 24 channels are propagated. The bench computes
+the first epoch and the epochs skipped from the rule of Section 9.7.3.
+It requires that no MEAS_HDR comes before the resume block, that exactly
+one SKIPPED record gives that count, that the first three epochs after
+the wake are a period apart, and that MEAS_COUNT equals the number of
+headers written. The sample
 path across the front-end disable and every phase of a receiver time jump
 is checked in ``tb_fe_sleep``. ``tb_pwr_duty`` checks that each sleep of
 the duty cycle starts at the slot the specification gives, and that

@@ -1240,6 +1240,231 @@ module tb_tbase;
   endtask
 
   // ---------------------------------------------------------------------------
+  // MEAS_EN written in the cycles around the set of a sleep
+  // ---------------------------------------------------------------------------
+  localparam longint unsigned WAKE_RESUME_BLOCKS = 8;
+
+  bit              at_set_watch = 1'b0;
+  longint unsigned at_set_resume_slot = 0;
+  longint unsigned at_set_slots              [$];
+  int unsigned     at_set_skipped = 0;
+  longint unsigned at_set_skipped_epochs = 0;
+  int unsigned     skipped_taken = 0;
+  int unsigned     headers_taken = 0;
+
+  // Headers and SKIPPED records as the host takes them
+  always @(posedge core_clk) begin
+    if (core_rst_n && at_set_watch && record.valid && record_ready) begin
+      if (record.record[7:0] == REC_MEAS_HDR) begin
+        longint unsigned slot;
+        slot = {record.record[64+:16], record.record[32+:32]};
+        headers_taken++;
+        at_set_slots.push_back(slot);
+        if (slot < at_set_resume_slot) begin
+          fail($sformatf(
+               "MEAS_HDR for slot %0d before the resume block at slot %0d", slot, at_set_resume_slot
+               ));
+        end
+      end
+      if (record.record[7:0] == REC_EVENT && record.record[32+:8] == EVENT_SKIPPED) begin
+        skipped_taken++;
+        at_set_skipped++;
+        at_set_skipped_epochs = record.record[128+:16];
+      end
+    end
+  end
+
+  task automatic meas_enable_at(longint unsigned position);
+    while (current_position() < position) @(posedge core_clk);
+    cfg.meas_enable <= 1'b1;
+  endtask
+
+  // One sleep whose MEAS_EN access cycle is lead cycles before the set
+  // strobe, or one cycle after it for a lead of -1. A value driven at an edge
+  // is seen from the cycle that the edge starts, so the access cycle is the
+  // cycle before that one.
+  task automatic sleep_meas_at_set(int lead, longint unsigned periods, bit quick_resume,
+                                   string phase);
+    longint unsigned note_position;
+    longint unsigned set_position;
+    longint unsigned enable_position;
+    longint unsigned resume_position;
+    longint unsigned period;
+    longint unsigned t0;
+    longint unsigned t1;
+    longint unsigned resume_block;
+    longint unsigned lead_slot;
+    longint unsigned unmoved;
+    longint unsigned first;
+    longint unsigned skipped;
+    int unsigned     epochs_before;
+    int unsigned     headers_before;
+    int unsigned     errors_before;
+
+    period         = SLOTS_PER_MS_L;
+    errors_before  = errors;
+    epochs_before  = epochs_expected;
+    headers_before = headers_taken;
+    at_set_slots.delete();
+    at_set_skipped = 0;
+
+    // Entry and note with MEAS_EN at 0
+    enter_sleep(tbase_rxtime / 256 + 2, phase);
+    note_time(note_position);
+    wait_cycles($urandom_range(2500, 1500));
+    t0 = rxtime_at(note_position);
+    t1 = t0 + periods * period + $urandom_range(8000) - 4000;
+
+    // MEAS_EN write and set strobe
+    set_position    = current_position() + 60;
+    enable_position = lead >= 0 ? set_position + 1 - longint'(lead) : set_position + 2;
+    fork
+      meas_enable_at(enable_position);
+    join_none
+    while (current_position() < set_position) @(posedge core_clk);
+    sleep_ctrl.set     <= 1'b1;
+    sleep_ctrl.elapsed <= 48'(t1 - t0);
+    @(posedge core_clk);
+    sleep_ctrl.set <= 1'b0;
+    @(negedge core_clk);
+    set_base((set_position + 2 + 4) / 5 * 5, t1);
+    resume_block       = t1 / 256 + WAKE_RESUME_BLOCKS;
+    at_set_resume_slot = 256 * resume_block;
+    epoch_floor        = at_set_resume_slot;
+
+    // First epoch and skipped count from the lead and the move past T_R
+    lead_slot          = rxtime_at(enable_position) + 512;
+    if (lead >= 0) begin
+      unmoved = next_multiple(lead_slot, period);
+      skipped = unmoved >= at_set_resume_slot ? 0 :
+          (at_set_resume_slot - unmoved + period - 1) / period;
+      first = unmoved + skipped * period;
+    end else begin
+      first =
+          next_multiple(lead_slot > at_set_resume_slot ? lead_slot : at_set_resume_slot, period);
+      skipped = 0;
+    end
+
+    // An epoch that the bench model armed before the set takes the move, and
+    // one armed later starts from epoch_floor
+    if (meas_enabled) next_epoch = first;
+    wake_t1         = t1;
+    wake_skip_count = {16'd0, 16'(skipped)};
+    push_skipped(t0, t1, skipped, 0);
+    $display(
+        "tb_tbase: %-44s t0 %0d t1 %0d MEAS_EN slot %0d, T_R %0d, first epoch %0d, %0d skipped",
+        phase, t0, t1, lead_slot - 512, at_set_resume_slot, first, skipped);
+
+    // Resume a few cycles after the set, or after propagation
+    if (quick_resume) begin
+      resume_position = set_position + $urandom_range(5, 3);
+      while (current_position() < resume_position) @(posedge core_clk);
+    end else begin
+      propagate_channels();
+    end
+    resume_at(resume_block);
+    wait_cycles(200);
+    check_wake_status(phase);
+
+    // Nothing written up to the first epoch
+    while (rxtime_at(current_position()) < first) @(posedge core_clk);
+    if (status.meas_epoch_count != 32'(headers_before) || at_set_slots.size() != 0) begin
+      fail($sformatf(
+           "%s: MEAS_COUNT %0d with %0d headers before the first epoch",
+           phase,
+           status.meas_epoch_count,
+           at_set_slots.size()
+           ));
+    end
+
+    // Three epochs a period apart, one SKIPPED record
+    wait_for_epochs(epochs_before + 3, phase);
+    if (at_set_slots.size() != 3) begin
+      fail($sformatf("%s: %0d epochs after the wake, expected 3", phase, at_set_slots.size()));
+    end
+    foreach (at_set_slots[index]) begin
+      if (at_set_slots[index] != first + index * period) begin
+        fail($sformatf(
+             "%s: epoch %0d after the wake at slot %0d, expected %0d",
+             phase,
+             index,
+             at_set_slots[index],
+             first + index * period
+             ));
+      end
+    end
+    if (at_set_skipped != 1 || at_set_skipped_epochs != skipped) begin
+      fail($sformatf(
+           "%s: %0d SKIPPED records, last with %0d epochs, expected one with %0d",
+           phase,
+           at_set_skipped,
+           at_set_skipped_epochs,
+           skipped
+           ));
+    end
+    if (status.meas_epoch_count != 32'(headers_taken)) begin
+      fail($sformatf(
+           "%s: MEAS_COUNT %0d after %0d headers", phase, status.meas_epoch_count, headers_taken));
+    end
+    if (errors != errors_before)
+      $display("tb_tbase: %s: %0d errors", phase, errors - errors_before);
+    cfg.meas_enable <= 1'b0;
+    wait_cycles(20);
+  endtask
+
+  task automatic meas_at_set_sequence();
+    int          leads      [12] = '{45, 40, 35, 34, 30, 20, 10, 5, 2, 1, 0, -1};
+    int unsigned sleeps = 0;
+
+    wait_cycles(10);
+    core_rst_raw_n = 1'b1;
+    wait_cycles(3000);
+    cfg.meas_period_ms <= 16'd1;
+    at_set_watch = 1'b1;
+
+    // Short and long sleeps, each with a quick and a late resume
+    foreach (leads[index]) begin
+      for (int trial = 0; trial < 4; trial++) begin
+        longint unsigned periods;
+        bit              quick_resume;
+        string           phase;
+        periods = trial < 2 ? 1 : 50;
+        quick_resume = trial % 2 == 0;
+        phase = $sformatf(
+            "MEAS_EN at set %s%0d, %0d ms, %s",
+            leads[index] < 0 ? "+ " : "- ",
+            leads[index] < 0 ? -leads[index] : leads[index],
+            periods,
+            quick_resume ? "quick resume" : "propagated"
+        );
+        sleep_meas_at_set(leads[index], periods, quick_resume, phase);
+        sleeps++;
+      end
+    end
+
+    if (skipped_taken != sleeps || headers_taken != 3 * sleeps ||
+        props_sent != sleeps / 2 * NUM_CHANNELS || meas_checked < 3 * sleeps * NUM_CHANNELS) begin
+      fail($sformatf(
+           "too few checks: SKIPPED %0d headers %0d props %0d meas %0d",
+           skipped_taken,
+           headers_taken,
+           props_sent,
+           meas_checked
+           ));
+    end
+    if (expected_records.size() != 0) begin
+      fail($sformatf("%0d records not delivered", expected_records.size()));
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED tb_tbase_meas_at_set");
+      $display("tb_tbase: %0d sleeps, %0d records (%0d MEAS, %0d EVENT)", sleeps, records_checked,
+               meas_checked, events_checked);
+    end else begin
+      $display("tb_tbase: FAIL, %0d errors", errors);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // MEAS_EN set around the set of a sleep
   // ---------------------------------------------------------------------------
   typedef enum int unsigned {
@@ -1448,6 +1673,11 @@ module tb_tbase;
     report[0]      = '0;
     report[1]      = '0;
     model_reset();
+
+    if ($test$plusargs("meas_at_set")) begin
+      meas_at_set_sequence();
+      $finish;
+    end
 
     if ($test$plusargs("sleep")) begin
       sleep_sequence();
