@@ -2041,7 +2041,12 @@ in the first cycle is written to memory before ``host_pwr_drained``
 rises. ``host_pwr_drained`` is high while no burst awaits its response
 and the record FIFO of every running ring is empty. A ring that is not
 running (CTRL.EN = 0 or stopped by an error) keeps its records in its
-FIFO through the sleep, so it does not hold up entry.
+FIFO through the sleep, so it does not hold up entry. From the cycle
+after ``host_pwr_drained`` is first high with ``pwr_host_drain`` high,
+no burst is issued and no record is dropped for a full ring until
+``pwr_host_drain`` falls, and ``host_pwr_drained`` stays high. A ring
+enabled or resumed by an xRING_CTRL write from then on writes its records
+after the wake.
 
 When the sequence starts, the core raises an arm level to the AON
 domain, which clears the AON reset flag of Section 9.5.6 while it sees

@@ -1423,7 +1423,8 @@ resume, and the second record of a ring on W.
 The host record proofs are bounded (depths 10 to 24), with a reduced
 environment (2 of 5 sources, rings of up to 4 records, 2-slot FIFOs, a
 slave that may answer before the last W beat in the WPTR proof, RPTR
-moving only forward), because PDR did not close them in 15 minutes.
+moving only forward, no sleep drain hold), because PDR did not close them
+in 15 minutes.
 
 6.3 Acquisition job queue
 -------------------------

@@ -204,9 +204,11 @@ module mnm_host_rec_fv
     assign fifo_rd_data   = env_rd_data;
   end
 
+  // The sleep drain hold is left out of this environment
   mnm_host_axi u_axi (
       .clk         (clk),
       .rst_n       (rst_n),
+      .hold        (1'b0),
       .ring_cfg    (ring_cfg),
       .ring_restart(ring_restart),
       .ring_resume (ring_resume),

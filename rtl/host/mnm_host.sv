@@ -96,6 +96,7 @@ module mnm_host
   logic                                          acq_done;
   logic                                          arb_busy;
   logic                                          axi_idle;
+  logic                                          park_q;
 
   // Record FIFOs
   record_req_t [NUM_SOURCES-1:0]                 source_record;
@@ -264,9 +265,24 @@ module mnm_host
   // ---------------------------------------------------------------------------
   // AXI4 write master
   // ---------------------------------------------------------------------------
+  // ---------------------------------------------------------------------------
+  // Sleep drain
+  // ---------------------------------------------------------------------------
+  // Once drained, the master issues nothing more until the drain level falls.
+  // A ring enabled or resumed by a write in NOTE would otherwise start bursts
+  // after the power unit has passed DRAIN, and the clock would stop under them.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      park_q <= 1'b0;
+    end else begin
+      park_q <= pwr_host_drain && (park_q || (!arb_busy && axi_idle));
+    end
+  end
+
   mnm_host_axi u_axi (
       .clk         (core_clk),
       .rst_n       (core_rst_n),
+      .hold        (park_q),
       .ring_cfg    (ring_cfg),
       .ring_restart(ring_restart),
       .ring_resume (ring_resume),

@@ -8,6 +8,7 @@ module mnm_host_axi
 (
     input logic clk,
     input logic rst_n,
+    input logic hold,
 
     // Ring configuration and state
     input  ring_cfg_t [NUM_RINGS-1:0] ring_cfg,
@@ -132,7 +133,7 @@ module mnm_host_axi
                                                        : ring_cfg[ring].rptr - 1'b1;
     assign ring_full[ring] = ring_cfg[ring].size < MIN_RING_SIZE || iptr_q[ring] == rptr_prev[ring];
 
-    assign candidate[ring] = head_valid[ring] && ring_cfg[ring].enable && !stop_q[ring];
+    assign candidate[ring] = head_valid[ring] && ring_cfg[ring].enable && !stop_q[ring] && !hold;
     assign ring_kill[ring] = ring_error[ring] || ring_restart[ring];
     assign ring_run[ring] = !stop_q[ring] && (ring_cfg[ring].enable || ring_live[ring]);
 
@@ -235,7 +236,8 @@ module mnm_host_axi
   assign awprot  = 3'b000;
   assign awvalid = awvalid_q;
 
-  // Nothing to issue on a running ring and no burst awaiting its response
+  // Nothing to issue on a running ring, or issue held, and no burst awaiting
+  // its response
   assign idle = !(|candidate) && !(|resp_valid_q);
 
   // ---------------------------------------------------------------------------
