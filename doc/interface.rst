@@ -2495,7 +2495,10 @@ shortly before it) is moved by the same rule once its slot is known, and
 neither the three-block rule nor the resume closes it before that. With
 MEAS_EN set by a write whose access cycle comes after the ``set`` strobe,
 the first epoch is the first multiple of P at or after both T_R and the
-lead of Section 5.2, and none is skipped.
+lead of Section 5.2, and none is skipped. The move ends at most 82
+cycles after the ``set`` strobe. A MEAS_EN clear that takes effect before
+it ends cancels the epoch and ends the move at once, and the SKIPPED
+record then counts no skipped epoch.
 
 The power unit always sends the ``set`` before the ``resume`` strobe, so
 a wake before the note is seen only at the ports of ``mnm_tbase``. If
