@@ -869,6 +869,62 @@ push moves earlier. In ``top_collide_sleep`` the capture before
 SLEEP_REQ must find ``snap_pwr_ack`` low in the access cycle of
 SLEEP_REQ, so it still waits when entry starts.
 
+1.14 Measurement epochs across sleep
+------------------------------------
+
+The tests of this section run on ``tb_top`` with four hardware-loop
+channels, a measurement period of 1 ms and sleeps of 8 to 45 ticks. Each
+places a sleep request or a MEAS_CTRL write by receiver time against the
+latch block of an epoch, by a state read from SLEEP_STATUS, or by the tick
+step that comes one ``aon_clk`` period before the set. The testbench logs
+every MEAS_CTRL access with its ``pslverr`` and the receiver time of the
+cycle after its access cycle, and ``meas_sleep_case.py`` derives the
+expected epochs from that log and the logged sleeps by Sections 5.2, 9.4
+and 9.7.3 of the specification. The first epoch of a write that sets
+MEAS_EN is the first multiple of the period at least 512 slots after that
+receiver time. An epoch whose latch block is before the stop block is
+completed in entry. One at or after it is moved at the set to the first
+multiple at or after the start of block R, and the epochs passed over are
+counted as skipped. A clear cancels the epoch that is not yet complete.
+
+A clear is judged against the strobe of the last slot of the latch block.
+By Section 6.1 the last of four channels reports 130 to 234 cycles after
+that strobe. A clear whose access cycle can be no later than 129 cycles
+after it cancels the epoch, and one at least 250 cycles after it finds the
+epoch complete. Between the two either outcome is accepted, and the ring
+decides which one is compared.
+
+Each test checks that every MEAS_HDR is followed by one MEAS record for
+each channel of its mask, in ascending order and with its epoch count,
+that the epoch counts run from 0 without a gap, that the latch slots are
+the expected epochs, that MEAS_COUNT at the end equals the epochs written,
+that each wake makes one SKIPPED record with the expected epochs skipped,
+and that each MEAS_CTRL write is refused exactly when MEAS_EN is already
+1. The records are also compared with the model's run across the sleeps,
+as in the other sleep tests. The tests are listed below.
+
+================================ =========================================================
+Test                             Steps
+================================ =========================================================
+``top_sleep_meas_latch``         SLEEP_REQ 12 and 100 cycles after the strobe of the last
+                                 slot of a latch block, and 8 slots before it
+``top_sleep_meas_clear_entry``   SLEEP_REQ 12 cycles after that strobe and a clear in the
+                                 next access, then MEAS_EN set again after the wake
+``top_sleep_meas_clear_request`` the same with the clear first
+``top_sleep_meas_clear_asleep``  SLEEP_REQ 1,000 slots before an epoch, then a clear in
+                                 ASLEEP, WAKE_TIME and PROPAGATE of three sleeps, with
+                                 MEAS_EN set again once AWAKE or in RESUME
+``top_sleep_meas_clear_wake``    SLEEP_REQ 1,000 slots before an epoch and a clear in the
+                                 first access that reads AWAKE, for sleeps of 30 and 45
+                                 ticks
+``top_sleep_meas_set_entry``     a clear in the access before SLEEP_REQ and a set in
+                                 entry, a refused second set, and a set in the access
+                                 before SLEEP_REQ
+``top_sleep_meas_set_asleep``    a set in ASLEEP and in WAKE_TIME
+``top_sleep_meas_near_set``      a set 12 cycles, a clear 12 cycles and a set 3 cycles
+                                 before the set strobe
+================================ =========================================================
+
 2 Test Lists
 ============
 
@@ -896,7 +952,8 @@ List                  Contents
                       timemarks lost behind four waiting records, AXI errors
                       on each of four outstanding bursts and stalls,
                       interrupts and resets at the top level
-``sleep.list``        sleep and wake at the top level
+``sleep.list``        sleep and wake at the top level, and measurement epochs
+                      against sleep entry, wake and MEAS_CTRL writes
 ``sleep_gaps.list``   commits in sleep entry and while asleep, AON resets
                       through entry and wake and a timemark after t1, at the
                       top level

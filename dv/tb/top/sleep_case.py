@@ -457,11 +457,7 @@ def check(args):
     got_bits = records.read_hex(bits_path) if os.path.exists(bits_path) else []
     offsets = trk_case.record_offsets(commits, got, horizon)
 
-    meas_rows = trk_case.read_rows(os.path.join(args.dir, "meas.log"))
-    epochs = []
-    if meas_rows:
-        epochs = tbase.epoch_slots(meas_rows[0][0], settings["period_ms"], horizon * SLOTS_PER_BLOCK)
-    kept, skipped = sleep.moved_epochs(epochs, sleeps)
+    epochs, kept, skipped = epoch_plan(tally, args.dir, settings, log, sleeps)
     latches = [tbase.latch_sample(slot) for slot in kept]
     config = loop_config(args.dir)
 
@@ -486,6 +482,18 @@ def check(args):
         tally.note(f"{passing} of {len(outcomes)} allowed outcomes of DISABLE commits written in entry match"
                    + ("" if passing else ", the closest is shown"))
     return tally.done()
+
+
+def epoch_plan(tally, run_dir, settings, log, sleeps):
+    """Epochs of a MEAS_EN set once and never cleared: every slot from the
+    write on, those still made after the sleeps, and per sleep the skipped
+    count."""
+    meas_rows = trk_case.read_rows(os.path.join(run_dir, "meas.log"))
+    epochs = []
+    if meas_rows:
+        epochs = tbase.epoch_slots(meas_rows[0][0], settings["period_ms"], settings["horizon"] * SLOTS_PER_BLOCK)
+    kept, skipped = sleep.moved_epochs(epochs, sleeps)
+    return epochs, kept, skipped
 
 
 # Cycles after the strobe of the logged slot within which the CH_COMMIT write

@@ -357,7 +357,7 @@ endtask
 // ---------------------------------------------------------------------------
 // End of a run
 // ---------------------------------------------------------------------------
-task automatic slp_finish();
+task automatic slp_finish(input string script = "dv/tb/top/sleep_case.py");
   int          fd;
   logic [31:0] value;
   slp_await_clock();
@@ -392,7 +392,7 @@ task automatic slp_finish();
            slp_wakes_seen);
   begin
     int status;
-    status = $system({"python3 dv/tb/top/sleep_case.py check --dir ", trk_dir});
+    status = $system({"python3 ", script, " check --dir ", trk_dir});
     check(status == 0, $sformatf("comparison with the model failed with status %0d", status));
   end
 endtask
