@@ -659,6 +659,13 @@ against the last sample of a capture, CAPTURE together with ABORT in one
 write, an abort with a job taken for the next search, or an abort in the
 cycle in which the running job ends.
 
+No measurement test sets MEAS_EN in PROPAGATE or RESUME so that its
+first epoch falls before the resume block, because receiver time at the
+set cannot be chosen from the pins. The latch block of such an epoch is
+never processed, and Section 9.7.3 of the specification leaves it to the
+three-block rule of Section 5.2 without saying so. The tests accept
+either outcome for it, and none of their runs made one.
+
 1.11 DISABLE against a dump in flight
 -------------------------------------
 
@@ -923,7 +930,23 @@ Test                             Steps
 ``top_sleep_meas_set_asleep``    a set in ASLEEP and in WAKE_TIME
 ``top_sleep_meas_near_set``      a set 12 cycles, a clear 12 cycles and a set 3 cycles
                                  before the set strobe
+``top_sleep_meas_after_set``     a clear 20, 150 and 400 cycles after the set strobe, each
+                                 in PROPAGATE, with MEAS_EN set again once AWAKE
 ================================ =========================================================
+
+A write near the set strobe is aimed from the first TICK_COUNT step read
+in WAKE_TIME, because the set follows at the next step, 2,497 or 2,498
+cycles later. The test fails if the write lands on the other side of the
+set. In ``top_sleep_meas_near_set`` the writes landed 13, 12 and 4 cycles
+before it, and in ``top_sleep_meas_after_set`` 21, 151 and 400 cycles
+after it.
+
+``top_sleep_meas_clear_entry`` and ``top_sleep_meas_clear_request`` are
+marked ``known``, because ``a_latch_flag_matches`` of ``mnm_tbase_chk``
+stops them at the report of the latch block that follows the clear.
+``top_sleep_meas_clear_asleep`` and ``top_sleep_meas_after_set`` are
+marked ``known``, because the SKIPPED record counts no epoch after a
+clear 5 or 21 cycles after the set strobe, where two were skipped.
 
 2 Test Lists
 ============

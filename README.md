@@ -245,11 +245,11 @@ submission, so whether the target mends that failure is still not known
 
 ## Known issues
 
-The items below are open. A test marked `known` in the lists would run in
-CI and be reported without failing it, and none is marked now. No cover
-point is listed as a known miss, and no proof is marked `known` in
-`dv/formal/proofs.list`. The sections named are those of
-[doc/results.rst](doc/results.rst) (results) and
+The items below are open. A test marked `known` in the lists runs in CI
+and is reported without failing it. Four are marked now, all in
+`dv/tests/sleep.list`. No cover point is listed as a known miss, and no
+proof is marked `known` in `dv/formal/proofs.list`. The sections named
+are those of [doc/results.rst](doc/results.rst) (results) and
 [doc/verification.rst](doc/verification.rst) (verification).
 
 - `mnm_acqctl` keeps 14 paths from an input port to an output port, through which it answers the host's strobes, the sleep stop, the snapshot status and the reacquisition offer in the cycle in which they arrive. Registering them would move by a cycle outcomes that the specification fixes (Sections 7.11, 8.10.1, 9.5.2 and 10.2), so the ports of these paths share the period in thirds instead of halves (`syn/constraint.sdc`, results 8.1), which leaves the driving and receiving units 4.07 ns on those ports.
@@ -287,4 +287,7 @@ point is listed as a known miss, and no proof is marked `known` in
 - A SNAP power-up already under way at a capture abort completes before the power request falls (Section 8.10.1).
 - A write to AGC_WINDOW can end the running window one slot early and raise an AGC interrupt for the short window (Section 4.5), because the window restarts at the first slot strobed two cycles after the write.
 - `top_records_lost` needs at least one timemark lost outside a sleep, which depends on how long EVENT records wait behind the epoch records of 24 channels, a wait the specification does not give (verification 1.10).
+- `top_sleep_meas_clear_entry` and `top_sleep_meas_clear_request` (known) stop at `a_latch_flag_matches` of `mnm_tbase_chk` when MEAS_EN is cleared 14 cycles after the strobe of the last slot of a latch block, with SLEEP_REQ in the access before or after. The checker expects the latch broadcast to stay valid until the latch block is done, but a clear cancels the epoch at any time (Section 5.2), so the outcome of the epoch at that sleep is not yet checked (verification 1.14).
+- `top_sleep_meas_clear_asleep` and `top_sleep_meas_after_set` (known) fail because the SKIPPED record counts no epoch when MEAS_EN is cleared 5 or 21 cycles after the set strobe, where Section 9.7.3 moves the epoch at the set and counts the two epochs skipped. Clears 151 and 400 cycles after the set, and later, give the count (verification 1.14).
+- No measurement test sets MEAS_EN after the set so that its first epoch falls before the resume block, because receiver time at the set cannot be chosen from the pins (verification 1.10).
 - `top_sbas_bits` compares the GEN field of BITS records with the generation of the channel's dumps and MEAS records, not with the value counted from reset that Section 6.5 of the specification gives (verification 1.10).
