@@ -248,8 +248,7 @@ submission, so whether the target mends that failure is still not known
 The items below are open. A test marked `known` in the lists would run in
 CI and be reported without failing it, and none is marked now. No cover
 point is listed as a known miss, and no proof is marked `known` in
-`dv/formal/proofs.list`. The sections named are those of
-[doc/results.rst](doc/results.rst) (results) and
+`dv/formal/proofs.list`. The sections named are those of [doc/results.rst](doc/results.rst) (results) and
 [doc/verification.rst](doc/verification.rst) (verification).
 
 - `mnm_acqctl` keeps 14 paths from an input port to an output port, through which it answers the host's strobes, the sleep stop, the snapshot status and the reacquisition offer in the cycle in which they arrive. Registering them would move by a cycle outcomes that the specification fixes (Sections 7.11, 8.10.1, 9.5.2 and 10.2), so the ports of these paths share the period in thirds instead of halves (`syn/constraint.sdc`, results 8.1), which leaves the driving and receiving units 4.07 ns on those ports.
@@ -287,4 +286,5 @@ point is listed as a known miss, and no proof is marked `known` in
 - A SNAP power-up already under way at a capture abort completes before the power request falls (Section 8.10.1).
 - A write to AGC_WINDOW can end the running window one slot early and raise an AGC interrupt for the short window (Section 4.5), because the window restarts at the first slot strobed two cycles after the write.
 - `top_records_lost` needs at least one timemark lost outside a sleep, which depends on how long EVENT records wait behind the epoch records of 24 channels, a wait the specification does not give (verification 1.10).
+- No top-level test sets MEAS_EN after the set so that the lead of Section 5.2 alone would place its first epoch before the resume block, because receiver time at the set cannot be chosen from the pins. `tb_tbase_meas_after_set` checks that case on the unit (verification 1.15).
 - `top_sbas_bits` compares the GEN field of BITS records with the generation of the channel's dumps and MEAS records, not with the value counted from reset that Section 6.5 of the specification gives (verification 1.10).
