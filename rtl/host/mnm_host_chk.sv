@@ -485,6 +485,31 @@ module mnm_host_chk
   assert property (@(posedge clk) disable iff (!rst_n) host_pwr_drained |-> aw_count == b_count && !awvalid)
   else $error("%m: drained with %0d bursts awaiting a response", aw_count - b_count);
 
+  // Parked from the cycle after the first drained cycle under the drain level
+  logic drain_parked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_parked_q <= 1'b0;
+    end else begin
+      drain_parked_q <= pwr_host_drain && (drain_parked_q || host_pwr_drained);
+    end
+  end
+
+  a_parked_no_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_parked_q && pwr_host_drain |-> (head_pop & ~ring_full_drop) == '0 && !awvalid)
+  else $error("%m: burst issued after the drain was done");
+
+  a_parked_no_full_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_parked_q && pwr_host_drain |-> ring_full_drop == '0)
+  else $error("%m: record dropped for a full ring after the drain was done");
+
+  a_parked_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_parked_q && pwr_host_drain |-> host_pwr_drained)
+  else $error("%m: host_pwr_drained fell under the drain level");
+
   // ---------------------------------------------------------------------------
   // Responses
   // ---------------------------------------------------------------------------
@@ -560,13 +585,6 @@ module mnm_host_chk
     ))
     else $error("%m: ring %0d WPTR moved without an OKAY response", ring);
 
-    // Holds for software that only moves RPTR forward up to WPTR
-    a_wptr_behind_rptr :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ring_okay[ring] && !ring_restart[ring]
-        |=> ring_wptr[ring] != ring_cfg[ring].rptr || ring_restart[ring])
-    else $error("%m: ring %0d WPTR reached RPTR", ring);
-
     a_issue_address :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         rst_n
@@ -624,7 +642,6 @@ module mnm_host_chk
   logic                              rec_aw_dead;
   ring_ptr_t                         rec_aw_index;
   ring_ptr_t                         rec_aw_expected;
-  ring_ptr_t                         rec_aw_next;
   rec_burst_t                        rec_head;
   logic                              rec_head_known;
   logic                              rec_b_live;
@@ -633,6 +650,17 @@ module mnm_host_chk
   logic        [AXI_DATA_W-1:0]      rec_w_expected;
   logic                              rec_w_known;
   logic        [ NUM_RINGS-1:0]      rec_fifo_known;
+  ring_ptr_t   [ NUM_RINGS-1:0]      rec_iptr;
+  ring_ptr_t   [ NUM_RINGS-1:0]      rec_iptr_next;
+  ring_ptr_t   [ NUM_RINGS-1:0]      rec_wptr_q;
+  logic        [ NUM_RINGS-1:0]      rec_full;
+  logic        [ NUM_RINGS-1:0]      rec_issue_checked;
+  logic        [ NUM_RINGS-1:0]      rec_rptr_moved;
+  logic        [ NUM_RINGS-1:0]      rec_rptr_back;
+  logic        [ NUM_RINGS-1:0]      rec_ring_okay;
+  logic        [ NUM_RINGS-1:0]      rec_ring_error;
+  int unsigned                       rec_span             [      NUM_RINGS];
+  int unsigned                       rec_back_left        [      NUM_RINGS];
 
   assign rec_issue      = head_pop & ~ring_full_drop;
   assign rec_head_known = rec_burst_head != rec_burst_tail;
@@ -641,9 +669,48 @@ module mnm_host_chk
   assign rec_b_okay     = rec_b_live && bresp == AXI_RESP_OKAY;
 
   for (genvar ring = 0; ring < NUM_RINGS; ring++) begin : g_rec_ring
-    assign rec_kill[ring] = ring_restart[ring] || (rec_b_live && !rec_b_okay && rec_head.ring == ring);
+    assign rec_ring_okay[ring] = rec_b_okay && rec_head.ring == ring;
+    assign rec_ring_error[ring] = rec_b_live && !rec_b_okay && rec_head.ring == ring;
+    assign rec_kill[ring] = ring_restart[ring] || rec_ring_error[ring];
     assign rec_cfg_change[ring] = ring_cfg[ring].base != rec_cfg_q[ring].base
                                || ring_cfg[ring].size != rec_cfg_q[ring].size;
+    assign rec_rptr_moved[ring] = ring_cfg[ring].rptr != rec_cfg_q[ring].rptr;
+  end
+
+  // Reference IPTR and the full test at the issue point, against the RPTR
+  // in force in that cycle
+  always_comb begin
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      rec_iptr_next[ring] = '0;
+      rec_span[ring]      = 0;
+      if (ring_cfg[ring].size != '0) begin
+        rec_iptr_next[ring] = ring_ptr_t'((int'(rec_iptr[ring]) + 1) % int'(ring_cfg[ring].size));
+        rec_span[ring] = (int'(rec_iptr[ring]) + int'(ring_cfg[ring].size) - int'(rec_wptr[ring]))
+                         % int'(ring_cfg[ring].size);
+      end
+      rec_full[ring] = ring_cfg[ring].size < ring_ptr_t'(2) || rec_iptr_next[ring] == ring_cfg[ring].rptr;
+      rec_issue_checked[ring] = head_pop[ring] && !ring_restart[ring] && !rec_cfg_change[ring];
+    end
+  end
+
+  // An RPTR write that lands past WPTR, on a record whose burst was issued
+  // before the write, lets that burst's response move WPTR onto RPTR. The
+  // count holds the bursts issued before the write that still await their
+  // responses.
+  always_comb begin
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      int unsigned ahead;
+      int unsigned issued;
+      ahead  = 0;
+      issued = 0;
+      if (ring_cfg[ring].size != '0) begin
+        ahead = (int'(ring_cfg[ring].rptr) + int'(ring_cfg[ring].size) - int'(rec_wptr_q[ring]))
+                % int'(ring_cfg[ring].size);
+        issued = (int'(rec_iptr[ring]) + int'(ring_cfg[ring].size) - int'(rec_wptr_q[ring]))
+                 % int'(ring_cfg[ring].size);
+      end
+      rec_rptr_back[ring] = rec_rptr_moved[ring] && !rec_cfg_change[ring] && ahead != 0 && ahead <= issued;
+    end
   end
 
   // A new AW was issued in the previous cycle, by the ring issued last. An
@@ -656,11 +723,9 @@ module mnm_host_chk
 
   always_comb begin
     rec_aw_expected = '0;
-    rec_aw_next     = '0;
     if (ring_cfg[rec_aw_ring].size != '0) begin
       rec_aw_expected = ring_ptr_t'((int'(rec_wptr[rec_aw_ring]) + int'(rec_live[rec_aw_ring]))
                                     % int'(ring_cfg[rec_aw_ring].size));
-      rec_aw_next = ring_ptr_t'((int'(rec_aw_index) + 1) % int'(ring_cfg[rec_aw_ring].size));
     end
   end
 
@@ -693,6 +758,7 @@ module mnm_host_chk
   always_ff @(posedge clk) begin
     rec_kill_q           <= rec_kill;
     rec_cfg_q            <= ring_cfg;
+    rec_wptr_q           <= rec_wptr;
     rec_stopped_at_issue <= rec_stopped;
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
       rec_enable_at_issue[ring] <= ring_cfg[ring].enable;
@@ -711,6 +777,10 @@ module mnm_host_chk
       end
       rec_seq          <= '0;
       rec_wptr         <= '0;
+      rec_iptr         <= '0;
+      for (int ring = 0; ring < NUM_RINGS; ring++) begin
+        rec_back_left[ring] <= 0;
+      end
       rec_stopped      <= '0;
       rec_issue_ring_q <= 1'b0;
       rec_aw_open_q    <= 1'b0;
@@ -792,6 +862,25 @@ module mnm_host_chk
         end else if (ring_resume[ring]) begin
           rec_stopped[ring] <= 1'b0;
         end
+
+        // An error issues again from WPTR
+        if (ring_restart[ring]) begin
+          rec_iptr[ring] <= '0;
+        end else if (rec_ring_error[ring]) begin
+          rec_iptr[ring] <= rec_wptr[ring];
+        end else if (rec_issue[ring]) begin
+          rec_iptr[ring] <= rec_iptr_next[ring];
+        end
+
+        if (rec_kill[ring]) begin
+          rec_back_left[ring] <= 0;
+        end else if (rec_rptr_back[ring]) begin
+          rec_back_left[ring] <= rec_span[ring] - int'(rec_ring_okay[ring]);
+        end else if (rec_rptr_moved[ring]) begin
+          rec_back_left[ring] <= 0;
+        end else if (rec_back_left[ring] != 0 && rec_ring_okay[ring]) begin
+          rec_back_left[ring] <= rec_back_left[ring] - 1;
+        end
       end
     end
   end
@@ -852,10 +941,30 @@ module mnm_host_chk
       ring_cfg[rec_aw_ring].base + RING_BASE_W'(rec_aw_index))
   else $error("%m: burst address 0x%08h outside its ring", awaddr);
 
-  a_rec_no_overwrite :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      aw_fire && !rec_aw_dead |-> rec_aw_next != ring_cfg[rec_aw_ring].rptr)
-  else $error("%m: burst to record %0d fills the ring up to RPTR", rec_aw_index);
+  for (genvar ring = 0; ring < NUM_RINGS; ring++) begin : g_rec_rptr
+    a_rec_no_overwrite :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rec_issue_checked[ring] && !ring_full_drop[ring] |-> !rec_full[ring])
+    else
+      $error(
+          "%m: ring %0d record issued to %0d with RPTR %0d", ring, rec_iptr[ring], ring_cfg[ring].rptr
+      );
+
+    a_rec_full_drop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rec_issue_checked[ring] && ring_full_drop[ring] |-> rec_full[ring])
+    else
+      $error(
+          "%m: ring %0d record dropped at %0d with RPTR %0d", ring, rec_iptr[ring], ring_cfg[ring].rptr
+      );
+
+    // WPTR reaches RPTR only by an RPTR write back onto an issued record
+    a_wptr_behind_rptr :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ring_okay[ring] && !ring_restart[ring] && rec_back_left[ring] == 0
+        |=> ring_wptr[ring] != ring_cfg[ring].rptr || ring_restart[ring] || rec_rptr_back[ring])
+    else $error("%m: ring %0d WPTR reached RPTR", ring);
+  end
 
   a_rec_issue_running :
   assert property (@(posedge clk) disable iff (!rst_n)
