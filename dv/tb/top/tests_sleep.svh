@@ -696,6 +696,92 @@ task automatic run_sleep_test(input string name, output bit known);
     "top_sleep_wake_entry": test_top_sleep_wake_entry();
     "top_sleep_reset":      test_top_sleep_reset();
     "top_sleep_enable8":    test_top_sleep_enable8();
+    "top_sleep_note_resume": test_top_sleep_note_resume();
     default: known = 1'b0;
   endcase
+endtask
+
+// ---------------------------------------------------------------------------
+// Stopped ring enabled in NOTE
+// ---------------------------------------------------------------------------
+// A stopped ring keeps its FIFO through DRAIN. A write of CTRL.EN = 1 in
+// NOTE must not start a burst before the wake, and the kept records follow
+// the last record before the stop without a gap in SEQ.
+localparam int unsigned SLP_STATE_NOTE = 5;
+
+task automatic test_top_sleep_note_resume();
+  logic [31:0]     value;
+  longint unsigned started;
+  int unsigned     kept;
+  int unsigned     before_stop;
+  int unsigned     aw_in_sleep;
+  int unsigned     seq_gaps;
+  bit              watching;
+  slp_prepare("top_sleep_note_resume");
+  slp_start(1'b1);
+  slp_wait_calibration();
+  trk_service(trk_settings["sleep_start"]);
+
+  // Records pile up in the FIFO behind a stalled AW, then EN = 0
+  axi_mem.stall_cycles = 250_000;
+  core_cycles(200_000);
+  reg_write(RING_MEAS + HOST_RING_CTRL, 32'h0);
+  while (axi_mem.stall_cycles != 0) @(posedge core_clk);
+  started = cycle;
+  do reg_read(RING_MEAS + HOST_RING_STATUS, value);
+  while (value[0] && cycle - started < 2000);
+  check_eq(value[0], 0, "MRING_STATUS.RUN after EN = 0");
+  trk_ring_poll();
+  before_stop = trk_records.size();
+  kept = dut.u_host.u_mring.wr_ptr_q - dut.u_host.u_mring.free_ptr_q;
+  check(kept != 0, $sformatf("%0d records kept in the FIFO of the stopped ring", kept));
+
+  // Sleep, and EN = 1 in NOTE
+  reg_write(SLP_SLEEP_TICKS, trk_settings["sleep_ticks"]);
+  reg_write(SLP_SLEEP_REQ, 32'h1);
+  started = cycle;
+  do reg_read(SLP_SLEEP_STATUS, value);
+  while (value[3:0] != SLP_STATE_NOTE && cycle - started < 2_000_000);
+  check_eq(value[3:0], SLP_STATE_NOTE, "SLEEP_STATUS.STATE before the EN write");
+  aw_in_sleep = 0;
+  watching    = 1'b1;
+  fork
+    begin
+      reg_write(RING_MEAS + HOST_RING_CTRL, 32'h1);
+      slp_wait_wake(1);
+    end
+    begin
+      while (watching) begin
+        @(posedge core_clk);
+        if (awvalid) aw_in_sleep++;
+        if (!dut.pwr_host_drain) watching = 1'b0;
+      end
+    end
+  join
+  check_eq(aw_in_sleep, 0, "AW cycles from the EN write in NOTE until the drain falls");
+
+  // Kept records after the wake
+  started = cycle;
+  while (trk_records.size() < before_stop + kept && cycle - started < 400_000) begin
+    trk_ring_poll();
+    core_cycles(TRK_POLL_CYCLES);
+  end
+  check(trk_records.size() >= before_stop + kept,
+        $sformatf("%0d records after the wake, %0d kept", trk_records.size() - before_stop, kept));
+  seq_gaps = 0;
+  for (int i = 1; i < trk_records.size(); i++) begin
+    if (trk_records[i][0][31:24] != 8'(trk_records[i-1][0][31:24] + 1)) begin
+      seq_gaps++;
+      if (seq_gaps <= 3) $display("ERROR record %0d has SEQ %0d after %0d", i, trk_records[i][0][31:24],
+                                  trk_records[i-1][0][31:24]);
+    end
+  end
+  check_eq(seq_gaps, 0, "SEQ gaps in the measurement ring");
+  reg_read(RING_MEAS + HOST_RING_STATUS, value);
+  check_eq(value[1], 0, "measurement ring ERROR");
+  check_eq(slp_clock_stop_errors, 0, "clock stops with AXI traffic outstanding");
+  check_eq(acq_pwr.protocol_errors + snap_pwr.protocol_errors, 0, "power handshake errors");
+  $fclose(trk_commit_log);
+  $fclose(slp_log);
+  slp_log = 0;
 endtask
