@@ -1747,12 +1747,16 @@ module tb_mnm_host;
   endtask
 
   // Drained must never be reported with a burst or a record still owed. A
-  // record can still be taken in the first cycle of the drain request.
+  // record can still be taken in the first cycle of the drain request. A
+  // ring enabled after the drain is done keeps its records until the
+  // request falls.
   int   drained_checks = 0;
   logic drain_q = 1'b0;
+  logic drain_done_q = 1'b0;
 
   always @(posedge clk) begin
     drain_q <= pwr_host_drain;
+    drain_done_q <= rst_n && pwr_host_drain && (drain_done_q || host_pwr_drained);
     if (rst_n && host_pwr_drained) begin
       drained_checks++;
       if (aw_total != b_total || awvalid || wvalid || responses.size() != 0) begin
@@ -1760,7 +1764,7 @@ module tb_mnm_host;
         $display("[%0d] ERROR %s: drained with %0d bursts unanswered", cycle, test_name,
                  aw_total - b_total);
       end
-      if (u_dut.head_valid[MEAS] && u_dut.ring_run[MEAS]) begin
+      if (u_dut.head_valid[MEAS] && u_dut.ring_run[MEAS] && !drain_done_q) begin
         failures++;
         $display("[%0d] ERROR %s: drained with records in a running ring", cycle, test_name);
       end
@@ -1945,19 +1949,159 @@ module tb_mnm_host;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Sequence
+  // RPTR written back with bursts in flight
   // ---------------------------------------------------------------------------
-  // The runner names the test and gives its cycle budget
-  string  run_name = "tb_host";
-  longint max_cycles = 400_000;
+  // A ring of 8 shrunk to 4 as software does it: EN = 0, RPTR = 0, SIZE.
+  // The bursts to records 5 to 7 were issued against RPTR 5 and answer
+  // after the RPTR write, so WPTR wraps onto the new RPTR.
+  task automatic test_rptr_shrink(input bit stalled_aw);
+    logic [31:0] base;
+    int          written;
+    int          late;
+    test_name = stalled_aw ? "RPTR written back before a stalled AW" :
+        "RPTR written back before the responses";
+    reset_dut();
+    base = 32'h6000_0000;
+    written = stalled_aw ? 7 : 5;
+    late = 8 - written;
+    ring_setup(MEAS, base, 8);
+    aw_ready_percent = 100;
+    w_ready_percent = 100;
+    b_delay_max = 0;
+    for (int index = 0; index < written; index++) begin
+      send(0, MEAS);
+    end
+    wait_idle();
+    reg_check(ring_reg(MEAS, RING_WPTR), written);
+    reg_write(ring_reg(MEAS, RING_RPTR), written);
 
-  initial begin
-    void'($value$plusargs("test=%s", run_name));
-    void'($value$plusargs("max_cycles=%d", max_cycles));
-    repeat (3) @(posedge clk);
-    rst_n <= 1'b1;
+    if (stalled_aw) stall_aw = 1'b1;
+    else hold_b = 1'b1;
+    for (int index = 0; index < late; index++) begin
+      send(0, MEAS);
+    end
+    repeat (100) @(posedge clk);
+    if (stalled_aw) expect_eq("AW waiting at the RPTR write", 32'(awvalid), 1);
+    else expect_eq("responses held at the RPTR write", 32'(responses.size()), 32'(late));
+
+    reg_write(ring_reg(MEAS, RING_CTRL), 0);
+    reg_write(ring_reg(MEAS, RING_RPTR), 0);
+    stall_aw = 1'b0;
+    hold_b = 1'b0;
+    wait_idle();
+
+    // Records issued before the write are written and counted
+    reg_check(ring_reg(MEAS, RING_WPTR), 0);
+    reg_check(ring_reg(MEAS, RING_RPTR), 0);
+    reg_check(ring_reg(MEAS, RING_DROPS), 0);
+    reg_check(ring_reg(MEAS, RING_STATUS), 0);
+    for (int index = 0; index < 8; index++) begin
+      expect_record($sformatf("record %0d", index), base + 32'(32 * index), stamp(
+                    accepted[index].record, index));
+    end
+
+    // The ring of 4 takes the next records from index 0
+    reg_write(ring_reg(MEAS, RING_SIZE), 4);
+    reg_check(ring_reg(MEAS, RING_SIZE), 4);
+    reg_check(ring_reg(MEAS, RING_WPTR), 0);
+    reg_write(ring_reg(MEAS, RING_CTRL), 1);
+    for (int index = 0; index < 2; index++) begin
+      send(0, MEAS);
+    end
+    wait_idle();
+    reg_check(ring_reg(MEAS, RING_WPTR), 2);
+    reg_check(ring_reg(MEAS, RING_DROPS), 0);
+    for (int index = 0; index < 2; index++) begin
+      expect_record($sformatf("record %0d of the ring of 4", index), base + 32'(32 * index), stamp(
+                    accepted[8+index].record, 8 + index));
+    end
+    reg_write(ring_reg(MEAS, RING_CTRL), 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Ring enabled after the drain is done
+  // ---------------------------------------------------------------------------
+  // Records 1 to 3 wait behind a stalled AW when EN = 0 is written, so the
+  // ring stops with them in its FIFO and the drain completes. EN = 1 under
+  // the drain level must not issue them before the level falls.
+  task automatic test_drain_resume();
+    logic [31:0] base;
+    int          waited;
+    int          aw_cycles;
+    int          undrained;
+    int          first_aw;
+    test_name = "ring enabled after the drain is done";
+    reset_dut();
+    base = 32'h6800_0000;
+    ring_setup(MEAS, base, 16);
+    aw_ready_percent = 100;
+    w_ready_percent = 100;
+    b_delay_max = 0;
+    stall_aw = 1'b1;
+    for (int index = 0; index < 4; index++) begin
+      send(0, MEAS);
+    end
+    repeat (100) @(posedge clk);
+    expect_eq("AW waiting", 32'(awvalid), 1);
+    reg_write(ring_reg(MEAS, RING_CTRL), 0);
+    stall_aw = 1'b0;
+    wait_idle();
+    reg_check(ring_reg(MEAS, RING_WPTR), 1);
+    reg_check(ring_reg(MEAS, RING_STATUS), 0);
+
+    // A ring that is not running does not hold up the drain
+    pwr_host_drain <= 1'b1;
+    waited = 0;
+    while (!host_pwr_drained && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    expect_eq("drained with the stopped ring's records kept", 32'(host_pwr_drained), 1);
     @(posedge clk);
 
+    // EN = 1 and one more record offered under the drain level
+    first_aw  = aw_log.size();
+    aw_cycles = 0;
+    undrained = 0;
+    fork
+      begin
+        reg_write(ring_reg(MEAS, RING_CTRL), 1);
+        send(1, MEAS);
+      end
+      repeat (400) begin
+        @(posedge clk);
+        if (awvalid) aw_cycles++;
+        if (!host_pwr_drained) undrained++;
+      end
+    join
+    expect_eq("AW cycles under the drain level", 32'(aw_cycles), 0);
+    expect_eq("cycles not drained under the drain level", 32'(undrained), 0);
+    expect_eq("records taken under the drain level", 32'(accepted.size()), 4);
+    reg_check(ring_reg(MEAS, RING_WPTR), 1);
+    reg_check(ring_reg(MEAS, RING_DROPS), 0);
+
+    // After the drain the kept records go first, in order
+    pwr_host_drain <= 1'b0;
+    wait_idle();
+    expect_eq("records taken", 32'(accepted.size()), 5);
+    expect_eq("bursts after the drain", 32'(aw_log.size() - first_aw), 4);
+    for (int index = 0; index < 4 && first_aw + index < aw_log.size(); index++) begin
+      expect_eq($sformatf("address of burst %0d after the drain", index), aw_log[first_aw+index],
+                base + 32'(32 * (index + 1)));
+    end
+    for (int index = 0; index < 5; index++) begin
+      expect_record($sformatf("record %0d", index), base + 32'(32 * index), stamp(
+                    accepted[index].record, index));
+    end
+    reg_check(ring_reg(MEAS, RING_WPTR), 5);
+    reg_check(ring_reg(MEAS, RING_DROPS), 0);
+    reg_write(ring_reg(MEAS, RING_CTRL), 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  task automatic run_all();
     test_reset_values();
     test_read_write();
     test_status_mapping();
@@ -1982,6 +2126,29 @@ module tb_mnm_host;
     test_sleep_drain();
     test_reset_in_traffic();
     test_refusals_after_reset();
+  endtask
+
+  // The runner names the test and gives its cycle budget
+  string  run_name = "tb_host";
+  longint max_cycles = 400_000;
+
+  initial begin
+    void'($value$plusargs("test=%s", run_name));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // A plusarg runs one case alone
+    if ($test$plusargs("rptr_shrink")) begin
+      test_rptr_shrink(1'b0);
+    end else if ($test$plusargs("rptr_stalled_aw")) begin
+      test_rptr_shrink(1'b1);
+    end else if ($test$plusargs("drain_resume")) begin
+      test_drain_resume();
+    end else begin
+      run_all();
+    end
 
     $display("%s: %0d checks, %0d failures in %0d cycles", run_name, checks, failures, cycle);
     if (failures != 0) begin
