@@ -2043,8 +2043,9 @@ and the record FIFO of every running ring is empty. A ring that is not
 running (CTRL.EN = 0 or stopped by an error) keeps its records in its
 FIFO through the sleep, so it does not hold up entry. From the cycle
 after ``host_pwr_drained`` is first high with ``pwr_host_drain`` high,
-no burst is issued and no record is dropped for a full ring until
-``pwr_host_drain`` falls, and ``host_pwr_drained`` stays high. A ring
+up to and including the first cycle with ``pwr_host_drain`` low, no burst
+is issued, no record is dropped for a full ring and ``host_pwr_drained``
+stays high. A ring
 enabled or resumed by an xRING_CTRL write from then on writes its records
 after the wake.
 

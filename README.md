@@ -192,8 +192,10 @@ The present-rule runs used `PNR_CORES=2`, up to nine at a time beside a
 synthesis and `.ci/run` at a load average of 16 to 35, and the SRAM
 output buffers after global placement from tree `622d8ee` on. A unit's
 RTL and the constraints on its ports did not change after the tree of its row, except
-`mnm_pwr` after `f48bdb8` and `mnm_host` after `652f759`. A run marked
-"at submission" was still going when this tree was submitted.
+`mnm_pwr` after `f48bdb8`, `mnm_host` after `652f759` and `8e948f1`,
+and `mnm_tbase` after `622d8ee`. A run marked "stopped" was ended in
+detailed routing before it finished, so it has no result, and the slack
+given is the last the flow reported before that stage.
 
 | Unit | Tree | Cells placed | Area, utilization | Routed, DRC | Setup slow / fast (ns) | Hold slow / fast (ns) | Run time | Result |
 |---|---|---|---|---|---|---|---|---|
@@ -201,12 +203,12 @@ RTL and the constraints on its ports did not change after the tree of its row, e
 | `mnm_fe` | `f48bdb8`, present rule | 5,725 | 92,946 um2, 39.6 % | yes, 0 | 0.672 / 3.948 | 0.466 / 0.192 | 5,466 s, 2 threads | pass, recovery 4.103 / 5.349, removal 0.664 / 0.281 |
 | `mnm_pwr` | `f48bdb8`, present rule, before the AON reset change | 10,288 | 158,072 um2, 38.5 % | yes, 0 | 0.346 / 3.814 | 0.395 / 0.146 | 8,169 s, 2 threads | pass, recovery 3.462 / 5.088, removal 0.909 / 0.409 |
 | `mnm_snap` | `31258c5`, present rule | 6,014 | 796,834 um2, 36.6 % | yes, 0 | 0.068 / 2.646 | 0.466 / 0.189 | 13,362 s, 2 threads | pass, recovery 3.659 / 5.198, removal 1.160 / 0.471, no pin over its capacitance limit, 14 slew violations reported |
-| `mnm_tbase` | `622d8ee`, present rule | | | in detailed routing at submission | -0.06 slow after the repair of global routing | | | no result |
-| `mnm_trkeng` | `622d8ee`, present rule | | | in detailed routing at submission | 0.00 slow after the repair of global routing | | | no result |
+| `mnm_tbase` | `622d8ee`, present rule | | | stopped in detailed routing | -0.06 slow after the repair of global routing | | | no result |
+| `mnm_trkeng` | `622d8ee`, present rule | | | stopped in detailed routing | 0.00 slow after the repair of global routing | | | no result |
 | `mnm_loop` | `622d8ee`, present rule | | | global routing too congested after 157 antenna diodes | +0.20 slow after the repair of global routing | | | fail, first attempt on the present rule |
-| `mnm_loop_post` | `31258c5`, present rule | | | in detailed routing at submission | +0.03 slow after the repair of global routing | | | no result |
-| `mnm_acqctl` | `31258c5`, present rule | | | in detailed routing at submission | -2.79 slow after the repair of global routing | | | miss: the two-step test reaches the flush outputs (results 8.3) |
-| `mnm_acqcorr` | `73138c8`, 16 lanes, present rule | | | in detailed routing at submission | -0.12 slow after the repair of global routing | | | miss: the pass descriptor input reaches the held descriptor (results 8.3) |
+| `mnm_loop_post` | `31258c5`, present rule | | | stopped in detailed routing | +0.03 slow after the repair of global routing | | | no result |
+| `mnm_acqctl` | `31258c5`, present rule | | | stopped in detailed routing | -2.79 slow after the repair of global routing | | | miss: the two-step test reaches the flush outputs (results 8.3) |
+| `mnm_acqcorr` | `73138c8`, 16 lanes, present rule | | | stopped in detailed routing | -0.12 slow after the repair of global routing | | | miss: the pass descriptor input reaches the held descriptor (results 8.3) |
 | `mnm_pwr` | `6f5fc4b`, present rule | 10,226 | 157,477 um2, 38.4 % | yes, 0 | 0.288 / 3.255 | 0.462 / 0.191 | 9,582 s, 2 threads | pass, recovery 3.377 / 5.049, removal 0.921 / 0.417 |
 | `mnm_host` | `652f759`, present rule, 35 % | | | global routing overflow 898 | | | 66 min of global routing | fail, first attempt |
 | `mnm_host` | `8e948f1`, present rule, 20 % | | | global routing overflow 721 (446 on Metal5) | | | | fail, second attempt |
