@@ -26,7 +26,12 @@ logic against Section 8.10 while the capture abort was added. The RTL
 was changed to remove both. DR28 to DR32 were found in a reading of the
 wake sequence, the clock-domain crossings and the layout constraints
 against Sections 2 and 9 of the specification, and the RTL and the
-constraints were changed to remove them.
+constraints were changed to remove them. DR33 to DR38 were found by
+tests that clear or set MEAS_EN, write PPS_CTRL and enable a ring around
+the latch block and the steps of a sleep, and by a reading of the units
+against the rule that a register write or a sleep step can withdraw a
+broadcast in any cycle. The checkers, the RTL and the specification were
+changed to remove them.
 
 2 Findings
 ==========
@@ -384,6 +389,64 @@ and the test or run that covers it.
      - A value still waiting is taken at the first block start after a
        sleep, found as a block that does not follow the previous one.
      - ``tb_loop_sleep_gap``, ``loop_post_sleep_off``
+   * - DR33
+     - A MEAS_EN clear after the mask strobe of the latch block withdraws
+       the latch broadcast, but the engines took it at that strobe and
+       report the block with the latch flag. The latch checker required
+       the broadcast at every such report and stopped a legal run.
+     - medium
+     - The checker accepts the flag on every report of a block that
+       started with the broadcast valid and lost it to a clear, and only
+       until the next block start. The epoch is cancelled as Section 5.2
+       says.
+     - ``tb_tbase_meas_clear``, ``top_meas_clear_latch``,
+       ``top_meas_clear_early``, ``top_meas_clear_late``,
+       ``top_sleep_meas_clear_entry``, ``top_sleep_meas_clear_request``
+   * - DR34
+     - An OFFSET write with PPS_CTRL.EN = 1 between the registered slot
+       compare and the pulse tick made a due pulse look passed, so it was
+       lost, and the rise-phase assertion stopped a correct pulse.
+     - medium
+     - Both candidate slots are compared and the offset of the tick cycle
+       picks one. Section 5.3 gives the outcome of an OFFSET write.
+     - ``tb_tbase_pps_offset``
+   * - DR35
+     - MEAS_EN set after the set of a sleep placed the first epoch before
+       the resume block, where no engine processes it, and the
+       three-block rule closed it empty.
+     - medium
+     - The first epoch is not before the resume block (Sections 5.2 and
+       9.7.3).
+     - ``tb_tbase_meas_after_set``, ``top_sleep_meas_after_set``
+   * - DR36
+     - An epoch still being computed at the set of a short sleep was armed
+       after the resume, three blocks behind the new receiver time. The
+       three-block rule closed it empty in the cycle its move started and
+       the move was dropped, and on a long sleep every stale period closed
+       in turn and overran the record writer.
+     - high
+     - The three-block rule waits while a move is pending, and a pending
+       move survives an epoch closed in the cycle of its start.
+     - ``tb_tbase_meas_at_set``
+   * - DR37
+     - A stopped ring keeps its records through DRAIN. An xRING_CTRL write
+       in NOTE resumed it, the host issued bursts after the power unit had
+       left DRAIN, and the core clock could stop under them.
+     - high
+     - Once drained under the drain level the host issues nothing until
+       the level falls (Section 9.5.2).
+     - ``host_drain_resume``, ``top_sleep_note_resume``
+   * - DR38
+     - A ring shrunk as Section 10.3 describes, with RPTR written back to 0
+       while bursts were outstanding, stopped the host checker twice: WPTR
+       reached the new RPTR through responses of bursts issued before the
+       write, and a stalled AW was checked against the new RPTR instead of
+       the RPTR at its issue.
+     - low
+     - The checker tests fullness at the issue point against the RPTR in
+       force there, and exempts the bursts issued before an RPTR write that
+       lands behind them.
+     - ``host_rptr_shrink``, ``host_rptr_stalled_aw``
    * - R1
      - The ACQ domain is powered up with no reset. Pass tags, valid bits
        and segment flags hold random values, so the first search after
