@@ -153,9 +153,9 @@ and mutants in [doc/verification.rst](doc/verification.rst).
 | Mutants | 30 drawn one-line faults, each killed or proved equivalent, at most two waived | 49 rows: 45 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` | `8e948f1`, `.ci/run` |
 | Continuous integration | aims at half an hour | failed on `8e948f1` after 111 min beside seven layout runs and a synthesis at a load average of 20 to 35, on the wall-clock limit of `top_sbas_bits` alone (see coverage). Every other step passed. Only documents and a comment of `syn/config.mk` changed after it | `.ci/run` (`make ci`) | `8e948f1` |
 | Layout | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners, with the ports split at half the period (in thirds on the paths through the job queue) | `mnm_codegen`, `mnm_fe`, `mnm_pwr` and `mnm_snap` pass on the present rule. `mnm_acqctl` misses it (-2.79 ns after global routing), `mnm_loop` and `mnm_host` (twice) failed global routing, and the other units were in detailed or global routing at submission (see below and known issues) | `make pnr` | see the layout table |
-| Synthesis of the full-size block | synthesized | 395,092 cells, 45,962 buffers, 51,213 flops, 13 SRAM macros | `make synth` (70 min beside seven layout runs and `.ci/run`) | `6f5fc4b` |
-| Block timing at 81.84 MHz after repair, both corners | no negative setup or recovery slack, every crossing from a flop | met: register to register 3.195 ns slow and 8.409 ns fast, input to register 2.089 and 4.261 ns, register to output 5.362 and 5.970 ns, no path from an input to an output, recovery 10.820 ns, removal 0.731 ns, 71 crossings checked with none through logic | `make synth-sta` | `6f5fc4b` |
-| Gate-level simulation from X | one top-level test passes, every control output known after reset | `gl_top_regs` passed (561 core cycles) | `make gl` | `6f5fc4b` |
+| Synthesis of the full-size block | synthesized | 396,148 cells, 46,229 buffers, 51,216 flops, 13 SRAM macros | `make synth` (41 min beside two layout runs) | `fece943` |
+| Block timing at 81.84 MHz after repair, both corners | no negative setup or recovery slack, every crossing from a flop | met: register to register 3.195 ns slow and 8.409 ns fast, input to register 2.089 and 4.261 ns, register to output 5.362 and 5.970 ns, no path from an input to an output, recovery 10.673 ns, removal 0.731 ns, 71 crossings checked with none through logic | `make synth-sta` | `fece943` |
+| Gate-level simulation from X | one top-level test passes, every control output known after reset | `gl_top_regs` passed (561 core cycles) | `make gl` | `fece943` |
 | Release proofs | tracking from the rings, hardware loops, phase continuity across sleep | all passed with the figures of the results, Section 2, at the earlier reset gains. `top_trk_hwloop4` and `top_sleep_proof` now run at the present reset registers and have not been run on this tree | `make test-long` | an earlier tree for `top_trk_track4`, the tree before this one for `top_trk_hwloop4` and `top_sleep_proof` |
 | Release proof run time | under 30 minutes each | `top_trk_track4` 26.4 min and `top_sleep_proof` 22.2 min (26.5 min beside the final `.ci/run`) meet it, `top_acq_budget` 32.6 min and `top_trk_hwloop4` 41.6 min miss | `make test-long` | the previous tree, and the 22.2 min run on its branch |
 
@@ -289,4 +289,6 @@ point is listed as a known miss, and no proof is marked `known` in
 - A write to AGC_WINDOW can end the running window one slot early and raise an AGC interrupt for the short window (Section 4.5), because the window restarts at the first slot strobed two cycles after the write.
 - `top_records_lost` needs at least one timemark lost outside a sleep, which depends on how long EVENT records wait behind the epoch records of 24 channels, a wait the specification does not give (verification 1.10).
 - No top-level test sets MEAS_EN after the set so that the lead of Section 5.2 alone would place its first epoch before the resume block, because receiver time at the set cannot be chosen from the pins. `tb_tbase_meas_after_set` checks that case on the unit (verification 1.15).
+- A PPS_PERIOD write in the cycles in which the PPS move of Section 9.7.4 divides by the period (up to about 50 cycles after the set of a sleep) changes the divisor in mid-division, so the next pulse and the skipped pulse count of that wake can be wrong. This was found by reading `mnm_tbase_pps` and has not been simulated. Loading the period into the divider at the move strobe would mend it and would also take PPS_PERIOD off the worst layout path of `mnm_tbase`.
+- The latch checker `a_latch_flag_matches` accepts the latch flag on a report of a block whose broadcast a MEAS_EN clear withdrew, and also after a clear in the very cycle in which the epoch closes, where no further report can come. No assertion checks the reverse, a report without the latch flag for a block that started with the broadcast valid.
 - `top_sbas_bits` compares the GEN field of BITS records with the generation of the channel's dumps and MEAS records, not with the value counted from reset that Section 6.5 of the specification gives (verification 1.10).
