@@ -1466,16 +1466,35 @@ Area, utilization           796,834 um2, 36.6 %  157,477 um2, 38.4 %
 Run time                    13,362 s             9,582 s
 =========================== ==================== ====================
 
-The other units had not finished when this tree was submitted, and their
-state is given below with the worst setup slack at the slow corner after
-the repair of global routing, which is the last timing the flow reports
+The other units were stopped before they finished, and their state is
+given below with the worst setup slack at the slow corner after the
+repair of global routing, which is the last timing the flow reports
 before detailed routing.
+
+The RTL of ``mnm_tbase`` and ``mnm_host`` changed after those runs (the
+PPS compare, the first epoch after a sleep, the epoch move and the drain
+hold of Sections 5.3, 9.7.3 and 9.5.2), so both were laid out again on
+the release RTL with ``PNR_CORES=4`` and 3 beside a synthesis and
+simulations. ``mnm_tbase`` (tree ``614cb66``) routed with no DRC
+violation, no pin over its capacitance limit and no slew violation in
+9,756 s, and misses setup at the slow corner by 0.238 ns. The failing
+path runs from the block report input through the completion test of
+the epoch into its record registers (``epoch_time``), and the hold repair
+put delay cells on it. Registering the reports before the test would
+mend it. The other figures are hold 0.376 / 0.180 ns, fast setup
+3.608 ns, recovery 2.328 / 4.665 ns and removal 1.710 / 0.701 ns, with
+32,801 cells, 3,998 flops, one macro and 618,239 um2 at 41.4 %.
+``mnm_host`` (tree ``fece943``, 20 %) failed global routing again after
+51 minutes, with an overflow of 7,758, most of it on Metal4 (4,865) and
+Metal5 (1,245). The change added one flop and one gate input, so the
+rise from 721 on tree ``8e948f1`` was not analysed.
 
 =================== =========== ==============================================
 Unit                Tree        State, worst slow setup slack after global routing
 =================== =========== ==============================================
-``mnm_tbase``       ``622d8ee`` detailed routing, third pass, -0.06 ns from
-                                ``host_tbase_cfg`` to the PPS target register
+``mnm_tbase``       ``622d8ee`` stopped in detailed routing, third pass,
+                                -0.06 ns from ``host_tbase_cfg`` to the PPS
+                                target register
 ``mnm_trkeng``      ``622d8ee`` detailed routing, second pass, no negative
                                 slack
 ``mnm_loop``        ``622d8ee`` failed in global routing, which had no

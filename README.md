@@ -152,7 +152,7 @@ and mutants in [doc/verification.rst](doc/verification.rst).
 | Formal | every proof passes, a bounded proof states its depth | every proof passed (depths in the verification plan, Section 6), 1,485 s with four at a time | `make formal` | `8e948f1`, `.ci/run` |
 | Mutants | 30 drawn one-line faults, each killed or proved equivalent, at most two waived | 49 rows: 45 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` | `8e948f1`, `.ci/run` |
 | Continuous integration | aims at half an hour | failed on `8e948f1` after 111 min beside seven layout runs and a synthesis at a load average of 20 to 35, on the wall-clock limit of `top_sbas_bits` alone (see coverage). Every other step passed. Only documents and a comment of `syn/config.mk` changed after it | `.ci/run` (`make ci`) | `8e948f1` |
-| Layout | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners, with the ports split at half the period (in thirds on the paths through the job queue) | `mnm_codegen`, `mnm_fe`, `mnm_pwr` and `mnm_snap` pass on the present rule. `mnm_acqctl` misses it (-2.79 ns after global routing), `mnm_loop` and `mnm_host` (twice) failed global routing, and the other units were in detailed or global routing at submission (see below and known issues) | `make pnr` | see the layout table |
+| Layout | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners, with the ports split at half the period (in thirds on the paths through the job queue) | `mnm_codegen`, `mnm_fe`, `mnm_pwr` and `mnm_snap` pass on the present rule. `mnm_acqctl` misses it (-2.79 ns after global routing), `mnm_tbase` misses it (-0.238 ns), `mnm_loop` and `mnm_host` (three times) failed global routing, and the other units were stopped in detailed routing (see below and known issues) | `make pnr` | see the layout table |
 | Synthesis of the full-size block | synthesized | 396,148 cells, 46,229 buffers, 51,216 flops, 13 SRAM macros | `make synth` (41 min beside two layout runs) | `fece943` |
 | Block timing at 81.84 MHz after repair, both corners | no negative setup or recovery slack, every crossing from a flop | met: register to register 3.195 ns slow and 8.409 ns fast, input to register 2.089 and 4.261 ns, register to output 5.362 and 5.970 ns, no path from an input to an output, recovery 10.673 ns, removal 0.731 ns, 71 crossings checked with none through logic | `make synth-sta` | `fece943` |
 | Gate-level simulation from X | one top-level test passes, every control output known after reset | `gl_top_regs` passed (561 core cycles) | `make gl` | `fece943` |
@@ -193,7 +193,9 @@ synthesis and `.ci/run` at a load average of 16 to 35, and the SRAM
 output buffers after global placement from tree `622d8ee` on. A unit's
 RTL and the constraints on its ports did not change after the tree of its row, except
 `mnm_pwr` after `f48bdb8`, `mnm_host` after `652f759` and `8e948f1`,
-and `mnm_tbase` after `622d8ee`. A run marked "stopped" was ended in
+and `mnm_tbase` after `622d8ee`. The runs of `mnm_tbase` on `614cb66` and
+`mnm_host` on `fece943` ran beside a synthesis and simulations at a load
+average of 5 to 12. A run marked "stopped" was ended in
 detailed routing before it finished, so it has no result, and the slack
 given is the last the flow reported before that stage.
 
@@ -203,6 +205,7 @@ given is the last the flow reported before that stage.
 | `mnm_fe` | `f48bdb8`, present rule | 5,725 | 92,946 um2, 39.6 % | yes, 0 | 0.672 / 3.948 | 0.466 / 0.192 | 5,466 s, 2 threads | pass, recovery 4.103 / 5.349, removal 0.664 / 0.281 |
 | `mnm_pwr` | `f48bdb8`, present rule, before the AON reset change | 10,288 | 158,072 um2, 38.5 % | yes, 0 | 0.346 / 3.814 | 0.395 / 0.146 | 8,169 s, 2 threads | pass, recovery 3.462 / 5.088, removal 0.909 / 0.409 |
 | `mnm_snap` | `31258c5`, present rule | 6,014 | 796,834 um2, 36.6 % | yes, 0 | 0.068 / 2.646 | 0.466 / 0.189 | 13,362 s, 2 threads | pass, recovery 3.659 / 5.198, removal 1.160 / 0.471, no pin over its capacitance limit, 14 slew violations reported |
+| `mnm_tbase` | `614cb66`, present rule, RTL as released | 32,801 | 618,239 um2, 41.4 % | yes, 0 | -0.238 / 3.608 | 0.376 / 0.180 | 9,756 s, 4 threads | miss: block reports through the epoch completion test, recovery 2.328 / 4.665, removal 1.710 / 0.701 |
 | `mnm_tbase` | `622d8ee`, present rule | | | stopped in detailed routing | -0.06 slow after the repair of global routing | | | no result |
 | `mnm_trkeng` | `622d8ee`, present rule | | | stopped in detailed routing | 0.00 slow after the repair of global routing | | | no result |
 | `mnm_loop` | `622d8ee`, present rule | | | global routing too congested after 157 antenna diodes | +0.20 slow after the repair of global routing | | | fail, first attempt on the present rule |
@@ -212,6 +215,7 @@ given is the last the flow reported before that stage.
 | `mnm_pwr` | `6f5fc4b`, present rule | 10,226 | 157,477 um2, 38.4 % | yes, 0 | 0.288 / 3.255 | 0.462 / 0.191 | 9,582 s, 2 threads | pass, recovery 3.377 / 5.049, removal 0.921 / 0.417 |
 | `mnm_host` | `652f759`, present rule, 35 % | | | global routing overflow 898 | | | 66 min of global routing | fail, first attempt |
 | `mnm_host` | `8e948f1`, present rule, 20 % | | | global routing overflow 721 (446 on Metal5) | | | | fail, second attempt |
+| `mnm_host` | `fece943`, present rule, 20 %, RTL as released | | | global routing overflow 7,758 (4,865 on Metal4) | | | 51 min of global routing, 3 threads | fail, third attempt |
 | `mnm_codegen` | `5611719`, routing to Metal5 | 3,000 | 39,656 um2, 46.7 % | yes, 0 | 3.908 / 6.663 | 0.470 / 0.192 | 3,471 s, 2 threads, load average about 30 | pass |
 | `mnm_codegen` | `9cce774` | 2,999 | 39,657 um2, 46.7 % | yes, 0 | 3.903 / 6.651 | 0.474 / 0.194 | 752 s, 6 threads | pass |
 | `mnm_pwr` | `9cce774` | 10,536 | 159,649 um2, 38.1 % | yes, 0 | 0.167 / 5.215 | 0.450 / 0.183 | 1,198 s, 6 threads | pass |
@@ -241,9 +245,8 @@ with no pin over its limit. The hold target at the SRAM inputs for the
 repair after global routing (`syn/sram_hold_add.tcl`) is in every
 present-rule run. `mnm_trkeng`, whose earlier run failed hold at its
 context RAM after detailed routing, had no negative hold after global
-routing on the present rule and was still in detailed routing at
-submission, so whether the target mends that failure is still not known
-(results 8.3).
+routing on the present rule and was stopped in detailed routing, so
+whether the target mends that failure is still not known (results 8.3).
 
 ## Known issues
 
@@ -255,7 +258,7 @@ point is listed as a known miss, and no proof is marked `known` in
 
 - `mnm_acqctl` keeps 14 paths from an input port to an output port, through which it answers the host's strobes, the sleep stop, the snapshot status and the reacquisition offer in the cycle in which they arrive. Registering them would move by a cycle outcomes that the specification fixes (Sections 7.11, 8.10.1, 9.5.2 and 10.2), so the ports of these paths share the period in thirds instead of halves (`syn/constraint.sdc`, results 8.1), which leaves the driving and receiving units 4.07 ns on those ports.
 - `mnm_acqcorr` fails `make sta` on input to register at 16 lanes, from the pass descriptor through the fold NCO adders to the held descriptor (-0.753 ns at the slow corner before layout, -0.12 ns after the repair of global routing), because the port rule leaves the unit half the period on that input. Registering the descriptor before the fold steps would mend it. Listed as a miss after the second attempt at the layouts under the present rule (results 7.2 and 8.3).
-- `make pnr` on the present rule has passed for `mnm_codegen`, `mnm_fe`, `mnm_pwr` and `mnm_snap` only. `mnm_acqctl` misses it: its two-step coarse test reaches the flush outputs `acqctl_snap_flush` and `acqctl_acqcorr_abort` 37 cells deep, with -2.79 ns at the slow corner after the repair of global routing, and registering the test decision would move the collision row of Section 11 on a coarse test passing while later passes are in flight by a cycle. `mnm_loop` failed global routing after the antenna repair (first attempt on the present rule), and `mnm_host` failed global routing with an overflow of 898 at 35 % utilization and of 721 at 20 %, whose cause was not analysed beyond its 3,690 ports. `mnm_tbase` (-0.06 ns), `mnm_trkeng` (0.00 ns), `mnm_loop_post` (+0.03 ns) and the 16-lane `mnm_acqcorr` (-0.12 ns) were still in detailed routing at submission, with the worst slow setup slack after global routing given here, and the flow repairs no timing after detailed routing. These are listed as misses after the second attempt at the layouts, and the paths between units and the correlator at 256 lanes are timed by `make synth-sta` alone (results 8.3).
+- `make pnr` on the present rule has passed for `mnm_codegen`, `mnm_fe`, `mnm_pwr` and `mnm_snap` only. `mnm_acqctl` misses it: its two-step coarse test reaches the flush outputs `acqctl_snap_flush` and `acqctl_acqcorr_abort` 37 cells deep, with -2.79 ns at the slow corner after the repair of global routing, and registering the test decision would move the collision row of Section 11 on a coarse test passing while later passes are in flight by a cycle. `mnm_loop` failed global routing after the antenna repair (first attempt on the present rule), and `mnm_host` failed global routing with an overflow of 898 at 35 % utilization, of 721 at 20 % and, with the drain hold of Section 9.5.2, of 7,758 at 20 %, whose cause was not analysed beyond its 3,690 ports. `mnm_tbase` routes with no DRC violation but misses setup by 0.238 ns at the slow corner, on the path from the block reports through the completion test of the epoch to its record registers, which the hold repair lengthened with delay cells. Registering the reports before the test would mend it. `mnm_trkeng` (0.00 ns), `mnm_loop_post` (+0.03 ns) and the 16-lane `mnm_acqcorr` (-0.12 ns) were stopped in detailed routing, with the worst slow setup slack after global routing given here, and the flow repairs no timing after detailed routing. These are listed as misses after the second attempt at the layouts, and the paths between units and the correlator at 256 lanes are timed by `make synth-sta` alone (results 8.3).
 - At 35 dB-Hz no wake period from 70 to 150 ms keeps phase lock after every wake at the reset values, so Section 9.6.5 of the specification asks for wakes of at least 150 ms for channels at 40 dB-Hz or above, a rule measured on one to three model skies per point and 300 ms sleeps (results 4.1).
 - `top_trk_hwloop4` and `top_sleep_proof` now run at the reset loop registers, and neither has been run against the RTL with the FLL handover and the C/N0 change, because each takes 40 to 60 minutes on a loaded machine (results 4.2).
 - Propagation runs on its own serial multiplier and divider in `mnm_loop` (about 400 flops), not on the microprogram's multiplier-accumulator and ALU, so the loop unit carries a second multiplier (results 4.1).
