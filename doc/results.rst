@@ -903,6 +903,16 @@ thread, and the first 700,000 cycles of ``top_acq_search`` took 445 s
 6 Continuous Integration Runs
 =============================
 
+``.ci/run`` on a fresh clone of tree ``667e6f0``, with an empty home
+folder and an empty compiler cache, passed in 53 min 22 s of wall time
+at a load average of 5 to 10 on 8 cores: lint, elab, 626 model checks,
+every proof (764 s), 213 tests on the coverage builds (2,843 s) with the
+coverage report (lines 1440/1457, branches 1610/1628, all 50 cover
+points), and 49 mutant rows (45 killed, 2 proved equivalent, 2 waived).
+Only documents changed after it. The run before it, on tree ``17ca662``,
+passed every step but the coverage report, which failed on an exclusion
+whose line had moved by two lines in ``mnm_tbase_epoch.sv``.
+
 ``.ci/run`` on a fresh clone of tree ``8e948f1``, with an empty home
 folder and an empty compiler cache, ran for 111 minutes beside seven
 layout runs and a synthesis at a load average of 20 to 35 on 8 cores.
