@@ -736,6 +736,14 @@ module tb_mnm_host;
     end
   endtask
 
+  // The first records taken, in order from the ring base
+  task automatic expect_ring_records(input logic [31:0] base, input int count);
+    for (int index = 0; index < count; index++) begin
+      expect_record($sformatf("record %0d", index), base + 32'(32 * index), stamp(
+                    accepted[index].record, index));
+    end
+  endtask
+
   // Ring setup from a disabled state. RPTR goes to 0 first, because a SIZE
   // at or below the old RPTR is refused, and a ring that was never sized
   // refuses every RPTR.
@@ -1347,10 +1355,7 @@ module tb_mnm_host;
     reg_check(ring_reg(MEAS, RING_STATUS), 32'h5);
     reg_check(IRQ_STATUS, 32'h11);
     expect_eq("irq on drop", 32'(irq), 1);
-    for (int index = 0; index < 3; index++) begin
-      expect_record($sformatf("record %0d", index), base + 32'(32 * index), stamp(
-                    accepted[index].record, index));
-    end
+    expect_ring_records(base, 3);
     reg_write(ring_reg(MEAS, RING_STATUS), 32'h4);
     reg_check(ring_reg(MEAS, RING_STATUS), 32'h1);
     reg_write(IRQ_STATUS, 32'h10);
@@ -1495,10 +1500,7 @@ module tb_mnm_host;
     stall_w  = 1'b0;
     wait_idle();
     reg_check(ring_reg(ring, RING_WPTR), slots);
-    for (int index = 0; index < slots; index++) begin
-      expect_record($sformatf("record %0d", index), base + 32'(32 * index), stamp(
-                    accepted[index].record, index));
-    end
+    expect_ring_records(base, slots);
   endtask
 
   task automatic test_stop_drop();
@@ -1995,10 +1997,7 @@ module tb_mnm_host;
     reg_check(ring_reg(MEAS, RING_RPTR), 0);
     reg_check(ring_reg(MEAS, RING_DROPS), 0);
     reg_check(ring_reg(MEAS, RING_STATUS), 0);
-    for (int index = 0; index < 8; index++) begin
-      expect_record($sformatf("record %0d", index), base + 32'(32 * index), stamp(
-                    accepted[index].record, index));
-    end
+    expect_ring_records(base, 8);
 
     // The ring of 4 takes the next records from index 0
     reg_write(ring_reg(MEAS, RING_SIZE), 4);
@@ -2089,10 +2088,7 @@ module tb_mnm_host;
       expect_eq($sformatf("address of burst %0d after the drain", index), aw_log[first_aw+index],
                 base + 32'(32 * (index + 1)));
     end
-    for (int index = 0; index < 5; index++) begin
-      expect_record($sformatf("record %0d", index), base + 32'(32 * index), stamp(
-                    accepted[index].record, index));
-    end
+    expect_ring_records(base, 5);
     reg_check(ring_reg(MEAS, RING_WPTR), 5);
     reg_check(ring_reg(MEAS, RING_DROPS), 0);
     reg_write(ring_reg(MEAS, RING_CTRL), 0);
