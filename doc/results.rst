@@ -909,7 +909,9 @@ at a load average of 5 to 10 on 8 cores: lint, elab, 626 model checks,
 every proof (764 s), 213 tests on the coverage builds (2,843 s) with the
 coverage report (lines 1440/1457, branches 1610/1628, all 50 cover
 points), and 49 mutant rows (45 killed, 2 proved equivalent, 2 waived).
-Only documents changed after it. The run before it, on tree ``17ca662``,
+After it only documents, a banner comment of ``mnm_host.sv`` and a check
+task shared by four tests of ``tb_host`` changed, and ``make lint`` and
+those four tests passed on the result. The run before it, on tree ``17ca662``,
 passed every step but the coverage report, which failed on an exclusion
 whose line had moved by two lines in ``mnm_tbase_epoch.sv``.
 

@@ -151,7 +151,7 @@ and mutants in [doc/verification.rst](doc/verification.rst).
 | Coverage | 90 % of lines and branches, every cover point of the plan | lines 1440/1457 (98.8 %), branches 1610/1628 (98.9 %), all 50 cover points hit, over 213 passing tests | `make coverage`, `dv/coverage/report.py` | `667e6f0`, `.ci/run` |
 | Formal | every proof passes, a bounded proof states its depth | every proof passed (depths in the verification plan, Section 6), 764 s with four at a time | `make formal` | `667e6f0`, `.ci/run` |
 | Mutants | 30 drawn one-line faults, each killed or proved equivalent, at most two waived | 49 rows: 45 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` | `667e6f0`, `.ci/run` |
-| Continuous integration | aims at half an hour | passed in 53 min on a fresh clone with an empty home folder and compiler cache, at a load average of 5 to 10. Only documents changed after it | `.ci/run` (`make ci`) | `667e6f0` |
+| Continuous integration | aims at half an hour | passed in 53 min on a fresh clone with an empty home folder and compiler cache, at a load average of 5 to 10. After it only documents, a banner comment of `mnm_host.sv` and a shared check task of `tb_host` changed, checked by `make lint` and the four host unit tests | `.ci/run` (`make ci`) | `667e6f0` |
 | Layout | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners, with the ports split at half the period (in thirds on the paths through the job queue) | `mnm_codegen`, `mnm_fe`, `mnm_pwr` and `mnm_snap` pass on the present rule. `mnm_acqctl` misses it (-2.79 ns after global routing), `mnm_tbase` misses it (-0.238 ns), `mnm_loop` and `mnm_host` (three times) failed global routing, and the other units were stopped in detailed routing (see below and known issues) | `make pnr` | see the layout table |
 | Synthesis of the full-size block | synthesized | 396,148 cells, 46,229 buffers, 51,216 flops, 13 SRAM macros | `make synth` (41 min beside two layout runs) | `fece943` |
 | Block timing at 81.84 MHz after repair, both corners | no negative setup or recovery slack, every crossing from a flop | met: register to register 3.195 ns slow and 8.409 ns fast, input to register 2.089 and 4.261 ns, register to output 5.362 and 5.970 ns, no path from an input to an output, recovery 10.673 ns, removal 0.731 ns, 71 crossings checked with none through logic | `make synth-sta` | `fece943` |
