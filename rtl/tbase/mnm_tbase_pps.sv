@@ -49,6 +49,7 @@ module mnm_tbase_pps
   logic                   settle_q;
   logic    [  STEP_W-1:0] steps_left_q;
   logic    [PERIOD_W-1:0] remainder_q;
+  logic    [PERIOD_W-1:0] divisor_q;
   logic    [  PERIOD_W:0] trial;
   logic                   trial_fits;
   rxtime_t                quotient_q;
@@ -90,11 +91,14 @@ module mnm_tbase_pps
   // A serial restoring division of (limit - target) by the period gives the
   // skipped count and, from the remainder, the first pulse at or after the
   // limit. Pulses stay paused from the note until the move is done. The
-  // caller holds the limit from the move strobe to the next one.
+  // caller holds the limit from the move strobe to the next one. The period
+  // of the move strobe is kept as the divisor, so a PPS_PERIOD write during
+  // the division sets only the distance after the moved pulse. An EN clear
+  // during the move ends it at once with nothing skipped.
   assign move_needed = enable && armed_q && target_q < move_limit;
   assign move_single = period == '0;
   assign trial       = {remainder_q, quotient_q[RXTIME_W-1]};
-  assign trial_fits  = trial >= {1'b0, period};
+  assign trial_fits  = trial >= {1'b0, divisor_q};
   // The due and passed compares see the moved target one cycle late
   assign paused      = hold || moving_q || finish_q || settle_q;
 
@@ -107,7 +111,9 @@ module mnm_tbase_pps
     end else begin
       finish_q <= 1'b0;
       settle_q <= finish_q;
-      if (move && move_needed && !move_single) begin
+      if (!enable) begin
+        moving_q <= 1'b0;
+      end else if (move && move_needed && !move_single) begin
         moving_q     <= 1'b1;
         steps_left_q <= STEP_W'(RXTIME_W);
       end else if (moving_q) begin
@@ -124,8 +130,9 @@ module mnm_tbase_pps
     if (move) begin
       remainder_q <= '0;
       quotient_q  <= move_limit - target_q;
+      divisor_q   <= period;
     end else if (moving_q) begin
-      remainder_q <= trial_fits ? PERIOD_W'(trial - {1'b0, period}) : PERIOD_W'(trial);
+      remainder_q <= trial_fits ? PERIOD_W'(trial - {1'b0, divisor_q}) : PERIOD_W'(trial);
       quotient_q  <= {quotient_q[RXTIME_W-2:0], trial_fits};
     end
   end
@@ -139,6 +146,9 @@ module mnm_tbase_pps
       if (move && !(move_needed && !move_single)) begin
         move_done_q    <= 1'b1;
         move_skipped_q <= SKIP_W'(move_needed);
+      end else if ((moving_q || finish_q) && !enable) begin
+        move_done_q    <= 1'b1;
+        move_skipped_q <= '0;
       end else if (finish_q) begin
         move_done_q <= 1'b1;
         if (quotient_q >= RXTIME_W'(2 ** SKIP_W - 1)) begin
@@ -173,7 +183,7 @@ module mnm_tbase_pps
     end else if (move && move_needed && move_single) begin
       armed_q <= 1'b0;
     end else if (finish_q) begin
-      target_q <= move_limit + (remainder_q == '0 ? '0 : RXTIME_W'(period - remainder_q));
+      target_q <= move_limit + (remainder_q == '0 ? '0 : RXTIME_W'(divisor_q - remainder_q));
     end else if (paused) begin
       width_left_q <= '0;
       pps_q        <= 1'b0;
