@@ -34,6 +34,7 @@ module mnm_tbase_pps
   logic                   tick_next;
   rxtime_t                target_q;
   rxtime_t                target_next_q;
+  logic                   last_pulse_q;
   logic                   armed_q;
   logic                   due_now_q;
   logic                   passed_now_q;
@@ -71,7 +72,9 @@ module mnm_tbase_pps
   // The slot of the coming tick is known one cycle ahead, which lets the
   // wide compares be registered. Both candidate slots are compared and the
   // offset of the tick cycle picks one, so an OFFSET write between the
-  // compare and the tick cannot make a due pulse look passed.
+  // compare and the tick cannot make a due pulse look passed. The next
+  // target and the last pulse flag both take the period of the cycle
+  // before the tick, so a PPS_PERIOD write never splits them.
   assign tick_next  = offset <= 3'd1;
 
   always_ff @(posedge clk) begin
@@ -80,6 +83,7 @@ module mnm_tbase_pps
     due_next_q    <= rxtime_next == target_q;
     passed_next_q <= rxtime_next > target_q;
     target_next_q <= target_q + RXTIME_W'(period);
+    last_pulse_q  <= period == '0;
   end
 
   assign due    = tick_next ? due_next_q : due_now_q;
@@ -200,7 +204,7 @@ module mnm_tbase_pps
           pps_q        <= 1'b1;
           width_left_q <= width == '0 ? 24'd1 : width;
         end
-        if (period == '0) begin
+        if (last_pulse_q) begin
           armed_q <= 1'b0;
         end else begin
           target_q <= target_next_q;
