@@ -385,8 +385,10 @@ if that rise would come in that cycle or earlier. A pulse that is high
 then ends at the new offset, and its width can differ from WIDTH by one
 slot in either direction. PPS_TIME is loaded while EN is 0, so a PPS_TIME
 written while EN is 1 takes effect only after EN is cleared and set again.
-A PPS_PERIOD write sets the distance from the next pulse due to the one
-after it. A sleep ends the pulse in progress and moves the next pulse past
+A PPS_PERIOD write sets the distance from the next pulse to the one after
+it, where the next pulse is the first that rises three or more cycles after
+the access cycle of the write. A PPS_PERIOD of 0 written that early makes
+that pulse the last one. A sleep ends the pulse in progress and moves the next pulse past
 the resume block (Section 9.7.4).
 
 5.4 Timemark
@@ -2512,12 +2514,21 @@ T_R = 256 x ``resume_block``.
 
 A pulse that is high at the ``note`` ends in the cycle after the strobe, and
 no pulse starts from the note until the move at the ``set``. Let Q be the
-slot of the next pulse not yet made and P = PPS_PERIOD. If PPS_CTRL.EN = 0,
-no pulse remains (PPS_PERIOD = 0 after its pulse), or Q is at or after T_R,
-nothing moves. Otherwise, with PPS_PERIOD = 0 the pulse is skipped and none
-follows, and with P not 0 the next pulse moves to Q + k x P with
-k = ceil((T_R - Q) / P) and k pulses are skipped. Pulses keep
+slot of the next pulse not yet made and P the PPS_PERIOD of the second
+cycle after the ``set`` strobe, set by the last write whose access cycle is
+at or before the cycle after the strobe. If PPS_CTRL.EN = 0, no pulse
+remains (PPS_PERIOD = 0 after its pulse), or Q is at or after T_R, nothing
+moves. Otherwise, with P = 0 the pulse is skipped and none follows, and
+with P not 0 the next pulse moves to Q + k x P with k = ceil((T_R - Q) / P)
+and k pulses are skipped. A later PPS_PERIOD write sets the distance from
+the moved pulse to the one after it as in Section 5.3. Pulses keep
 PPS_CTRL.OFFSET and WIDTH. A wake before the note moves no pulse.
+
+The move ends 52 cycles after the ``set`` strobe, or 3 cycles after it when
+nothing is divided (nothing moves or P = 0). A PPS_CTRL.EN clear that takes
+effect before the move ends cancels the pulse and ends the move at once,
+and the SKIPPED record then counts no skipped pulse. Pulses start again only
+from a later EN set, as in Section 5.3.
 
 9.7.5 SKIPPED record
 ^^^^^^^^^^^^^^^^^^^^
