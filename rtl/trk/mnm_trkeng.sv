@@ -243,7 +243,7 @@ module mnm_trkeng
     );
   end
 
-  // Receiver time is not used until sleep and wake are built
+  // Receiver time is unused, blocks follow the sample index
   logic unused_rxtime;
   assign unused_rxtime = ^tbase_rxtime;
 
