@@ -665,7 +665,8 @@ module tb_tbase;
   longint unsigned pps_rise_position = 0;
 
   always @(posedge core_clk) begin
-    if (core_rst_n && started && $time > first_edge_ps && !pps_by_time && !pps_by_write) begin
+    if (core_rst_n && started && $time > first_edge_ps && !pps_by_time && !pps_by_write &&
+        !pps_by_log) begin
       if (pps !== pps_expected(sampled_position())) begin
         fail($sformatf("pps %0b at position %0d", pps, sampled_position()));
       end
@@ -1982,6 +1983,466 @@ module tb_tbase;
   endtask
 
   // ---------------------------------------------------------------------------
+  // PPS_PERIOD and EN written around a pulse and around a wake
+  // ---------------------------------------------------------------------------
+  // Every rise is logged and compared with the expected list at the end of
+  // each case. A port value driven at an edge is seen from the cycle that the
+  // edge starts, which is the cycle after the access cycle of its write.
+  localparam int unsigned PPS_PERIOD_LEAD = 2;
+  localparam int unsigned PPS_MOVE_END = 52;
+  localparam int unsigned PPS_LOG_WIDTH = 27;
+  localparam int unsigned PPS_LOG_OFFSET = 3;
+  localparam int unsigned PPS_SHORT_WIDTH = 3;
+  localparam longint unsigned T1_IN_BLOCK = 98;
+
+  bit              pps_by_log = 1'b0;
+  longint unsigned log_rises             [$];
+  longint unsigned log_width = 1;
+  longint unsigned log_rise_at = 0;
+  int unsigned     log_cases = 0;
+  int unsigned     log_cases_failed = 0;
+  int unsigned     log_errors_before = 0;
+  int unsigned     log_rises_checked = 0;
+
+  always @(posedge core_clk) begin
+    if (core_rst_n && started && pps_by_log) begin
+      if ($rose(pps)) begin
+        log_rises.push_back(sampled_position());
+        log_rise_at = sampled_position();
+      end
+      if ($fell(pps) && sampled_position() - log_rise_at != 5 * log_width) begin
+        fail($sformatf(
+             "pps high for %0d cycles from position %0d",
+             sampled_position() - log_rise_at,
+             log_rise_at
+             ));
+      end
+    end
+  end
+
+  function automatic string rise_name(longint unsigned position);
+    return $sformatf("%0d.%0d", rxtime_at(position), position % 5);
+  endfunction
+
+  function automatic string rise_list(longint unsigned positions[$]);
+    string text;
+    text = "";
+    foreach (positions[index]) text = {text, index == 0 ? "" : " ", rise_name(positions[index])};
+    return positions.size() == 0 ? "none" : text;
+  endfunction
+
+  // Rises as slot.phase, all of them since the last restart
+  task automatic check_rises(longint unsigned expected[$], string phase);
+    bit same;
+    same = log_rises.size() == expected.size();
+    foreach (expected[index]) begin
+      if (same && log_rises[index] != expected[index]) same = 1'b0;
+    end
+    if (!same) begin
+      fail($sformatf("%s: rises %s, expected %s", phase, rise_list(log_rises), rise_list(expected)
+           ));
+    end
+    log_rises_checked += expected.size();
+    log_cases++;
+    if (errors != log_errors_before) begin
+      log_cases_failed++;
+      $display("tb_tbase: %s: failed", phase);
+    end
+    log_errors_before = errors;
+  endtask
+
+  task automatic log_restart(longint unsigned first, longint unsigned period,
+                             longint unsigned width, int unsigned offset);
+    while (pps) @(posedge core_clk);
+    @(posedge core_clk);
+    cfg.pps_enable <= 1'b0;
+    repeat (3) @(posedge core_clk);
+    cfg.pps_time   <= 48'(first);
+    cfg.pps_period <= 32'(period);
+    cfg.pps_width  <= 24'(width);
+    cfg.pps_offset <= 3'(offset);
+    log_width = width;
+    repeat (3) @(posedge core_clk);
+    cfg.pps_enable <= 1'b1;
+    log_rises.delete();
+  endtask
+
+  task automatic period_write_at(longint unsigned position, longint unsigned value);
+    while (current_position() < position) @(posedge core_clk);
+    if (current_position() != position) fail("PPS_PERIOD write target already passed");
+    cfg.pps_period <= 32'(value);
+  endtask
+
+  // EN cleared from the given cycle and, with a set delay, set again that
+  // many cycles later with a new PPS_TIME
+  task automatic enable_clear_at(longint unsigned position, int unsigned set_delay,
+                                 longint unsigned new_first);
+    while (current_position() < position) @(posedge core_clk);
+    if (current_position() != position) fail("EN clear target already passed");
+    cfg.pps_enable <= 1'b0;
+    if (set_delay != 0) begin
+      cfg.pps_time <= 48'(new_first);
+      wait_cycles(set_delay);
+      cfg.pps_enable <= 1'b1;
+    end
+  endtask
+
+  function automatic longint unsigned ceil_div(longint unsigned value, longint unsigned divisor);
+    return (value + divisor - 1) / divisor;
+  endfunction
+
+  // One wake with the next pulse Q lead slots after the note and distance
+  // slots before T_R. PPS is started so that the pulse before Q is made.
+  typedef struct {
+    longint unsigned first;
+    longint unsigned next;
+    longint unsigned limit;
+    longint unsigned t0;
+    longint unsigned t1;
+    longint unsigned resume_block;
+    longint unsigned note_position;
+    longint unsigned set_position;
+  } wake_plan_t;
+
+  task automatic wake_start(longint unsigned period, longint unsigned lead,
+                            longint unsigned distance, output wake_plan_t plan,
+                            output longint unsigned first_rise, input string phase);
+    // Wait for the engine model to leave the hold of the last wake, because
+    // a new entry would overwrite its resume block
+    while (tracking_held) @(posedge core_clk);
+    plan.first = rxtime_at(current_position()) + 800;
+    plan.first += (256 - (plan.first + period + distance) % 256) % 256;
+    plan.next = plan.first + period;
+    plan.limit = plan.next + distance;
+    plan.t0 = plan.next - lead;
+    plan.resume_block = plan.limit / 256;
+    plan.t1 = plan.limit - 256 * RESUME_BLOCKS + T1_IN_BLOCK;
+    log_restart(plan.first, period, PPS_LOG_WIDTH, PPS_LOG_OFFSET);
+    first_rise = slot_position(plan.first) + PPS_LOG_OFFSET;
+
+    // Entry, then the note in the strobe cycle of t0
+    enter_sleep(tbase_rxtime / 256 + 1, phase);
+    if (current_position() >= slot_position(plan.t0)) begin
+      fail($sformatf("%s: note slot passed", phase));
+    end
+    while (current_position() < slot_position(plan.t0)) @(posedge core_clk);
+    sleep_ctrl.note <= 1'b1;
+    @(posedge core_clk);
+    sleep_ctrl.note <= 1'b0;
+    plan.note_position = sampled_position();
+    wait_cycles(300);
+    plan.set_position = current_position() + 20;
+  endtask
+
+  // Set strobe in the planned cycle, then the SKIPPED record and the status
+  // that the bench expects
+  task automatic wake_set(wake_plan_t plan, longint unsigned pulses, string phase);
+    while (current_position() < plan.set_position) @(posedge core_clk);
+    sleep_ctrl.set     <= 1'b1;
+    sleep_ctrl.elapsed <= 48'(plan.t1 - plan.t0);
+    @(posedge core_clk);
+    sleep_ctrl.set <= 1'b0;
+    @(negedge core_clk);
+    if (tbase_rxtime >= plan.t1) fail($sformatf("%s: t1 not ahead of receiver time", phase));
+    set_base((plan.set_position + 2 + 4) / 5 * 5, plan.t1);
+    epoch_floor     = plan.limit;
+    wake_t1         = plan.t1;
+    wake_skip_count = {16'(pulses), 16'd0};
+    push_skipped(plan.t0, plan.t1, 0, pulses);
+  endtask
+
+  task automatic wake_finish(wake_plan_t plan, longint unsigned pulses, string phase);
+    wait_cycles(200);
+    check_wake_status(phase);
+    if (status.skip_count[31:16] != 16'(pulses)) begin
+      fail($sformatf(
+           "%s: SKIP_COUNT pulses %0d, expected %0d", phase, status.skip_count[31:16], pulses));
+    end
+    while (tbase_rxtime / 256 + 3 < plan.resume_block) @(posedge core_clk);
+    resume_at(plan.resume_block);
+  endtask
+
+  task automatic wait_past(longint unsigned position);
+    while (current_position() < position) @(posedge core_clk);
+  endtask
+
+  // PPS_PERIOD written with its access cycle at the given offset from the
+  // set strobe. The move divides by the value seen two cycles after the
+  // strobe, and the moved pulse is followed by the new period.
+  task automatic wake_period_case(longint unsigned old_period, longint unsigned new_period,
+                                  longint unsigned lead, longint unsigned distance,
+                                  int access_offset);
+    wake_plan_t      plan;
+    longint unsigned expected       [$];
+    longint unsigned rise;
+    longint unsigned write_position;
+    longint unsigned divisor;
+    longint unsigned pulses;
+    longint unsigned moved;
+    string           phase;
+
+    phase = $sformatf(
+        "PPS_PERIOD %0d to %0d at set %s%0d",
+        old_period,
+        new_period,
+        access_offset < 0 ? "- " : "+ ",
+        access_offset < 0 ? -access_offset : access_offset
+    );
+    wake_start(old_period, lead, distance, plan, rise, phase);
+    expected.push_back(rise);
+
+    write_position = longint'(plan.set_position) + access_offset + 1;
+    fork
+      period_write_at(write_position, new_period);
+    join_none
+
+    // Expected move from the formula of the wake. With a divisor of 0 the
+    // pulse is skipped and none follows.
+    divisor = write_position <= plan.set_position + PPS_PERIOD_LEAD ? new_period : old_period;
+    pulses  = divisor == 0 ? 1 : ceil_div(plan.limit - plan.next, divisor);
+    moved   = plan.next + pulses * divisor;
+    wake_set(plan, pulses, phase);
+    if (divisor != 0) begin
+      expected.push_back(slot_position(moved) + PPS_LOG_OFFSET);
+      for (int index = 1; index < 3 && new_period != 0; index++) begin
+        expected.push_back(slot_position(moved + index * new_period) + PPS_LOG_OFFSET);
+      end
+    end
+    wake_finish(plan, pulses, phase);
+
+    // A last pulse is followed by two old periods without one
+    if (new_period != 0) begin
+      wait_past(expected[$] + 5 * PPS_LOG_WIDTH + 10);
+    end else begin
+      wait_past(slot_position(plan.limit + 2 * old_period));
+    end
+    check_rises(expected, phase);
+    $display("tb_tbase: %-34s Q %0d T_R %0d, divisor %0d, %0d skipped, moved to %0d", phase,
+             plan.next, plan.limit, divisor, pulses, moved);
+  endtask
+
+  task automatic pps_wake_period_sequence();
+    localparam int FIRST_ACCESS = -2;
+    localparam int LAST_ACCESS = 56;
+    longint unsigned old_periods[5] = '{2679, 2468, 1000, 64, 2679};
+    longint unsigned new_periods[5] = '{352, 4125, 64, 1000, 0};
+    longint unsigned leads      [5] = '{2077, 1500, 500, 30, 2077};
+    longint unsigned distances  [5] = '{17356, 23624, 20480, 20480, 17356};
+    int              cases = 0;
+    int unsigned     rises = 0;
+
+    wait_cycles(10);
+    core_rst_raw_n = 1'b1;
+    wait_cycles(3000);
+    pps_by_log = 1'b1;
+
+    foreach (old_periods[pair]) begin
+      for (int access_offset = FIRST_ACCESS; access_offset <= LAST_ACCESS; access_offset++) begin
+        wake_period_case(old_periods[pair], new_periods[pair], leads[pair], distances[pair],
+                         access_offset);
+        cases++;
+        rises += new_periods[pair] != 0 ? 4 : access_offset <= 1 ? 1 : 2;
+      end
+    end
+    @(posedge core_clk);
+    cfg.pps_enable <= 1'b0;
+    wait_cycles(200);
+
+    if (log_cases != cases || skipped_records != cases || log_rises_checked != rises ||
+        events_checked != cases) begin
+      fail($sformatf(
+           "too few checks: cases %0d SKIPPED %0d records %0d rises %0d",
+           log_cases,
+           skipped_records,
+           events_checked,
+           log_rises_checked
+           ));
+    end
+    if (expected_records.size() != 0) begin
+      fail($sformatf("%0d records not delivered", expected_records.size()));
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED tb_tbase_pps_wake_period");
+      $display("tb_tbase: %0d wakes, %0d rises checked", log_cases, log_rises_checked);
+    end else begin
+      $display("tb_tbase: FAIL, %0d errors in %0d of %0d wakes", errors, log_cases_failed, cases);
+    end
+  endtask
+
+  // EN cleared at the given offset from the set strobe. A clear seen before
+  // the move ends cancels the move with nothing skipped, and a later one
+  // leaves the skipped count. With a set delay, EN is set again with a new
+  // PPS_TIME off the old grid, and the pulses follow the new PPS_TIME.
+  task automatic wake_enable_case(longint unsigned period, longint unsigned lead,
+                                  longint unsigned distance, int unsigned clear,
+                                  int unsigned set_delay);
+    wake_plan_t      plan;
+    longint unsigned expected       [$];
+    longint unsigned rise;
+    longint unsigned clear_position;
+    longint unsigned new_first;
+    longint unsigned pulses;
+    longint unsigned moved;
+    string           phase;
+
+    phase = $sformatf(
+        "EN clear at set + %0d%s",
+        clear,
+        set_delay != 0 ? $sformatf(
+            ", set %0d later", set_delay
+        ) : ""
+    );
+    wake_start(period, lead, distance, plan, rise, phase);
+    expected.push_back(rise);
+
+    new_first = plan.t1 + 300;
+    if ((new_first - plan.first) % period == 0) new_first++;
+    clear_position = plan.set_position + clear;
+    fork
+      enable_clear_at(clear_position, set_delay, new_first);
+    join_none
+
+    pulses = ceil_div(plan.limit - plan.next, period);
+    moved  = plan.next + pulses * period;
+    if (clear_position < plan.set_position + PPS_MOVE_END) pulses = 0;
+    wake_set(plan, pulses, phase);
+    if (set_delay != 0) begin
+      for (int index = 0; index < 3; index++) begin
+        expected.push_back(slot_position(new_first + index * period) + PPS_LOG_OFFSET);
+      end
+    end
+    wake_finish(plan, pulses, phase);
+
+    if (set_delay != 0) begin
+      wait_past(expected[$] + 5 * PPS_LOG_WIDTH + 10);
+      @(posedge core_clk);
+      cfg.pps_enable <= 1'b0;
+    end else begin
+      wait_past(slot_position(moved + 20));
+    end
+    check_rises(expected, phase);
+    $display("tb_tbase: %-34s Q %0d T_R %0d, %0d skipped, moved pulse %0d if EN stayed", phase,
+             plan.next, plan.limit, pulses, moved);
+  endtask
+
+  task automatic pps_wake_enable_sequence();
+    int          cases = 0;
+    int unsigned rises = 0;
+
+    wait_cycles(10);
+    core_rst_raw_n = 1'b1;
+    wait_cycles(3000);
+    pps_by_log = 1'b1;
+
+    for (int unsigned set_delay = 0; set_delay <= 4; set_delay += 4) begin
+      for (int unsigned clear = 0; clear <= PPS_MOVE_END + 1; clear++) begin
+        wake_enable_case(1213, 700, 17356, clear, set_delay);
+        cases++;
+        rises += set_delay != 0 ? 4 : 1;
+      end
+    end
+    wait_cycles(200);
+
+    if (log_cases != cases || skipped_records != cases || events_checked != cases ||
+        log_rises_checked != rises) begin
+      fail($sformatf(
+           "too few checks: cases %0d SKIPPED %0d records %0d rises %0d",
+           log_cases,
+           skipped_records,
+           events_checked,
+           log_rises_checked
+           ));
+    end
+    if (expected_records.size() != 0) begin
+      fail($sformatf("%0d records not delivered", expected_records.size()));
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED tb_tbase_pps_wake_enable");
+      $display("tb_tbase: %0d wakes, %0d rises checked", log_cases, log_rises_checked);
+    end else begin
+      $display("tb_tbase: FAIL, %0d errors in %0d of %0d wakes", errors, log_cases_failed, cases);
+    end
+  endtask
+
+  // PPS_PERIOD written with its access cycle at the given offset from the
+  // rise of a pulse. The pulse that rises three or more cycles after the
+  // access cycle is followed by the new period, or is the last one for 0.
+  task automatic period_case(longint unsigned old_period, longint unsigned new_period,
+                             int unsigned offset, int access_offset);
+    longint unsigned expected       [$];
+    longint unsigned first;
+    longint unsigned rise;
+    longint unsigned write_position;
+    longint unsigned distance;
+    longint unsigned end_position;
+    string           phase;
+
+    phase = $sformatf(
+        "PPS_PERIOD %0d to %0d, OFFSET %0d, at rise %s%0d",
+        old_period,
+        new_period,
+        offset,
+        access_offset < 0 ? "- " : "+ ",
+        access_offset < 0 ? -access_offset : access_offset
+    );
+    first = rxtime_at(current_position()) + 40;
+    log_restart(first, old_period, PPS_SHORT_WIDTH, offset);
+    rise = slot_position(first) + offset;
+    write_position = longint'(rise) + access_offset + 1;
+    fork
+      period_write_at(write_position, new_period);
+    join_none
+
+    // Rises up to three new periods on
+    expected.push_back(rise);
+    distance = write_position + PPS_PERIOD_LEAD <= rise ? new_period : old_period;
+    while (distance != 0 && expected.size() < 4) begin
+      expected.push_back(expected[$] + 5 * distance);
+      distance = new_period;
+    end
+    end_position = expected[$] + 5 * 3 * (old_period > new_period ? old_period : new_period);
+    if (new_period != 0) end_position = expected[$] + 5 * PPS_SHORT_WIDTH + 10;
+    wait_past(end_position);
+    check_rises(expected, phase);
+  endtask
+
+  task automatic pps_period_sequence();
+    localparam int RISE_ACCESS = 8;
+    longint unsigned new_periods[3] = '{37, 83, 0};
+    int unsigned     offsets    [2] = '{3, 0};
+    int              cases = 0;
+    int unsigned     rises = 0;
+
+    wait_cycles(10);
+    core_rst_raw_n = 1'b1;
+    wait_cycles(3000);
+    pps_by_log = 1'b1;
+
+    foreach (offsets[offset]) begin
+      foreach (new_periods[value]) begin
+        for (int access_offset = -RISE_ACCESS; access_offset <= RISE_ACCESS; access_offset++) begin
+          period_case(50, new_periods[value], offsets[offset], access_offset);
+          cases++;
+          rises += new_periods[value] != 0 ? 4 : access_offset <= -3 ? 1 : 2;
+        end
+      end
+    end
+    @(posedge core_clk);
+    cfg.pps_enable <= 1'b0;
+    wait_cycles(20);
+
+    if (log_cases != cases || log_rises_checked != rises) begin
+      fail($sformatf("too few checks: cases %0d rises %0d", log_cases, log_rises_checked));
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED tb_tbase_pps_period");
+      $display("tb_tbase: %0d PPS_PERIOD writes, %0d rises checked", log_cases, log_rises_checked);
+    end else begin
+      $display("tb_tbase: FAIL, %0d errors in %0d of %0d writes", errors, log_cases_failed, cases);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   task automatic wait_for_epochs(int unsigned count, string phase);
@@ -2031,6 +2492,21 @@ module tb_tbase;
 
     if ($test$plusargs("meas_after_set")) begin
       meas_after_set_sequence();
+      $finish;
+    end
+
+    if ($test$plusargs("pps_wake_period")) begin
+      pps_wake_period_sequence();
+      $finish;
+    end
+
+    if ($test$plusargs("pps_wake_enable")) begin
+      pps_wake_enable_sequence();
+      $finish;
+    end
+
+    if ($test$plusargs("pps_period")) begin
+      pps_period_sequence();
       $finish;
     end
 
