@@ -122,9 +122,20 @@ old and new offsets and at four periods and widths. Each pulse must rise
 or be skipped as Section 5.3 of the specification gives, rise once and
 keep the period, and a pulse high at the write must end at the new offset
 within one slot of WIDTH.
-``tb_tbase_pps_period`` writes PPS_PERIOD with its access cycle from 8 cycles before a rise to 8 after it, with a shorter, a longer and a zero period at OFFSET 3 and 0, and requires the rises of Section 5.3.
-``tb_tbase_pps_wake_period`` writes PPS_PERIOD with its access cycle from 2 cycles before the ``set`` strobe to 56 after it, for 2679 to 352, 2468 to 4125, 1000 to 64, 64 to 1000 and 2679 to 0, and checks the moved pulse, its rise cycle, SKIP_COUNT, the SKIPPED record and the two pulses after it against Sections 9.7.4 and 5.3.
-``tb_tbase_pps_wake_enable`` clears PPS_CTRL.EN in each cycle from the ``set`` strobe to 53 cycles after it, once left clear and once set again 4 cycles later with a new PPS_TIME, and requires no skipped pulse for a clear before the move ends, the full count after it, no pulse while EN is 0 and pulses from the new PPS_TIME.
+``tb_tbase_pps_period`` writes PPS_PERIOD with its access cycle from 8
+cycles before a rise to 8 after it, with a shorter, a longer and a zero
+period at OFFSET 3 and 0, and requires the rises of Section 5.3.
+``tb_tbase_pps_wake_period`` writes PPS_PERIOD with its access cycle from 2
+cycles before the ``set`` strobe to 56 after it, for 2679 to 352, 2468 to
+4125, 1000 to 64, 64 to 1000 and 2679 to 0, and checks the moved pulse, its
+rise cycle, SKIP_COUNT, the SKIPPED record and the two pulses after it
+against Sections 9.7.4 and 5.3.
+``tb_tbase_pps_wake_enable`` clears PPS_CTRL.EN in each cycle from the
+``set`` strobe to 53 cycles after it, once left clear and once set again 1
+and 4 cycles later with a new PPS_TIME, and requires no skipped pulse for a
+clear before the move ends, the full count after it, no pulse while EN is
+0, pulses from the new PPS_TIME, and the move of the new PPS_TIME when EN
+is 1 again in the cycle of the move.
 ``tb_tbase_meas_after_set`` sets MEAS_EN just before the ``set``
 of a sleep and at five later points up to one slot after the start of
 the resume block, with a multiple of the period placed just before that
@@ -705,13 +716,6 @@ set cannot be chosen from the pins. The latch block of such an epoch is
 never processed, and Section 9.7.3 of the specification leaves it to the
 three-block rule of Section 5.2 without saying so. The tests accept
 either outcome for it, and none of their runs made one.
-
-Section 9.7.4 of the specification does not say which EN value decides the
-PPS move when PPS_CTRL.EN is cleared in the cycle of the ``set`` strobe or
-the cycle after it and set again by the second cycle after it. The design
-then moves the first pulse of the new PPS_TIME past T_R and counts its
-skipped pulses. ``tb_tbase_pps_wake_enable`` sets EN again 4 cycles after
-the clear, so it does not check this case.
 
 1.11 DISABLE against a dump in flight
 -------------------------------------

@@ -2272,7 +2272,8 @@ module tb_tbase;
   // EN cleared at the given offset from the set strobe. A clear seen before
   // the move ends cancels the move with nothing skipped, and a later one
   // leaves the skipped count. With a set delay, EN is set again with a new
-  // PPS_TIME off the old grid, and the pulses follow the new PPS_TIME.
+  // PPS_TIME off the old grid, and the pulses follow the new PPS_TIME, moved
+  // past T_R when EN is 1 again in the cycle of the move.
   task automatic wake_enable_case(longint unsigned period, longint unsigned lead,
                                   longint unsigned distance, int unsigned clear,
                                   int unsigned set_delay);
@@ -2281,6 +2282,7 @@ module tb_tbase;
     longint unsigned rise;
     longint unsigned clear_position;
     longint unsigned new_first;
+    longint unsigned reset_first;
     longint unsigned pulses;
     longint unsigned moved;
     string           phase;
@@ -2305,10 +2307,18 @@ module tb_tbase;
     pulses = ceil_div(plan.limit - plan.next, period);
     moved  = plan.next + pulses * period;
     if (clear_position < plan.set_position + PPS_MOVE_END) pulses = 0;
+
+    // EN set again by the cycle of the move makes the new PPS_TIME the
+    // pulse that is moved
+    reset_first = new_first;
+    if (set_delay != 0 && clear + set_delay <= PPS_PERIOD_LEAD && new_first < plan.limit) begin
+      pulses      = ceil_div(plan.limit - new_first, period);
+      reset_first = new_first + pulses * period;
+    end
     wake_set(plan, pulses, phase);
     if (set_delay != 0) begin
       for (int index = 0; index < 3; index++) begin
-        expected.push_back(slot_position(new_first + index * period) + PPS_LOG_OFFSET);
+        expected.push_back(slot_position(reset_first + index * period) + PPS_LOG_OFFSET);
       end
     end
     wake_finish(plan, pulses, phase);
@@ -2326,6 +2336,8 @@ module tb_tbase;
   endtask
 
   task automatic pps_wake_enable_sequence();
+    int unsigned set_delays[3] = '{0, 1, 4};
+    int unsigned set_delay;
     int          cases = 0;
     int unsigned rises = 0;
 
@@ -2334,7 +2346,8 @@ module tb_tbase;
     wait_cycles(3000);
     pps_by_log = 1'b1;
 
-    for (int unsigned set_delay = 0; set_delay <= 4; set_delay += 4) begin
+    foreach (set_delays[variant]) begin
+      set_delay = set_delays[variant];
       for (int unsigned clear = 0; clear <= PPS_MOVE_END + 1; clear++) begin
         wake_enable_case(1213, 700, 17356, clear, set_delay);
         cases++;

@@ -292,6 +292,5 @@ point is listed as a known miss, and no proof is marked `known` in
 - A write to AGC_WINDOW can end the running window one slot early and raise an AGC interrupt for the short window (Section 4.5), because the window restarts at the first slot strobed two cycles after the write.
 - `top_records_lost` needs at least one timemark lost outside a sleep, which depends on how long EVENT records wait behind the epoch records of 24 channels, a wait the specification does not give (verification 1.10).
 - No top-level test sets MEAS_EN after the set so that the lead of Section 5.2 alone would place its first epoch before the resume block, because receiver time at the set cannot be chosen from the pins. `tb_tbase_meas_after_set` checks that case on the unit (verification 1.15).
-- Section 9.7.4 does not say which EN value decides the PPS move when PPS_CTRL.EN is cleared in the cycle of the `set` strobe or the cycle after it and set again by the second cycle after it. `mnm_tbase_pps` then moves the first pulse of the new PPS_TIME past T_R and counts its skipped pulses, whereas the rule for a clear before the move ends reads as no skipped pulse and pulses from the new PPS_TIME. `tb_tbase_pps_wake_enable` sets EN again 4 cycles after the clear, so it does not reach this case (verification 1.10).
 - The latch checker `a_latch_flag_matches` accepts the latch flag on a report of a block whose broadcast a MEAS_EN clear withdrew, and also after a clear in the very cycle in which the epoch closes, where no further report can come. No assertion checks the reverse, a report without the latch flag for a block that started with the broadcast valid.
 - `top_sbas_bits` compares the GEN field of BITS records with the generation of the channel's dumps and MEAS records, not with the value counted from reset that Section 6.5 of the specification gives (verification 1.10).
