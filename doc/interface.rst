@@ -1904,7 +1904,9 @@ The AON domain counts ``aon_clk`` ticks in a 32-bit counter, read as
 TICK_COUNT through a Gray-coded synchronizer. With PWR_CTRL.CAL_EN = 1 the
 core counts its own cycles over 2^(CAL_K + CAL_AVG) ticks, starting at a
 tick edge, and stores the count in CAL_VALUE with CAL_VALID set. Windows
-repeat while CAL_EN is 1, and clearing CAL_EN keeps the last value. The
+repeat while CAL_EN is 1, and clearing CAL_EN keeps the last value. A
+running window keeps the CAL_K and CAL_AVG that it started with, so a
+write of them applies from the next window. The
 count would saturate at 2^32 - 1 in a window of more than 2^20 ticks,
 so a PWR_CTRL write with CAL_K + CAL_AVG above 20 is refused. Core cycles are five
 times finer than slots, and the count is exact to about one cycle, so the

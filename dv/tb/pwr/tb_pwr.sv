@@ -371,6 +371,58 @@ module tb_pwr;
              k + avg_log2, last_value, expected_x1000 / 1000, expected_x1000 % 1000);
   endtask
 
+  // Waits for the next calibration result and checks it against a window of
+  // 2^window_log2 ticks, allowing one core cycle for the tick synchronizer
+  task automatic expect_cal_window(int unsigned window_log2, string what);
+    longint unsigned        expected_x1000;
+    longint unsigned        deadline;
+    longint unsigned        value;
+    logic            [31:0] last_value;
+
+    expected_x1000 = (longint'(1) << window_log2) * AON_PERIOD_PS * 1000 / CORE_PERIOD_PS;
+    deadline       = 2 * (longint'(1) << window_log2) * (AON_PERIOD_PS / CORE_PERIOD_PS + 10);
+    last_value     = status.cal_value;
+    while (status.cal_value == last_value && deadline != 0) begin
+      @(posedge core_clk);
+      deadline--;
+    end
+    value = status.cal_value;
+    cal_checks++;
+    if (deadline == 0) begin
+      fail($sformatf("%s: no calibration result", what));
+    end else if (value * 1000 + 1000 < expected_x1000 || value * 1000 > expected_x1000 + 1000) begin
+      fail($sformatf(
+           "%s: CAL_VALUE %0d, expected %0d.%03d for 2^%0d ticks",
+           what,
+           value,
+           expected_x1000 / 1000,
+           expected_x1000 % 1000,
+           window_log2
+           ));
+    end
+  endtask
+
+  // CAL_K and CAL_AVG written inside the first window after CAL_EN rises,
+  // and again one tick into the second. Each window differs in length from
+  // the one before it, so every result shows as a change of CAL_VALUE. The
+  // AON domain leaves its reset a few ticks into the run, which ends a
+  // window, so the test starts later.
+  task automatic test_cal_write();
+    wait_cycles(8 * AON_PERIOD_PS / CORE_PERIOD_PS);
+    cfg.cal_k        <= 4'd1;
+    cfg.cal_avg_log2 <= 3'd0;
+    cfg.cal_enable   <= 1'b1;
+    wait_cycles(3 * AON_PERIOD_PS / CORE_PERIOD_PS / 2);
+    cfg.cal_k        <= 4'd2;
+    cfg.cal_avg_log2 <= 3'd1;
+    expect_cal_window(1, "window running at the first write");
+    wait_cycles(AON_PERIOD_PS / CORE_PERIOD_PS);
+    cfg.cal_k        <= 4'd0;
+    cfg.cal_avg_log2 <= 3'd0;
+    expect_cal_window(3, "window running at the second write");
+    expect_cal_window(0, "window after the second write");
+  endtask
+
   // ---------------------------------------------------------------------------
   // SoC clock controller
   // ---------------------------------------------------------------------------
@@ -1209,6 +1261,13 @@ module tb_pwr;
       void'($value$plusargs("test=%s", run_name));
       run_sleep_tests($test$plusargs("duty"));
       if (errors == 0) $display("TEST PASSED %s", run_name);
+      else $display("tb_pwr: FAIL, %0d errors", errors);
+      $finish;
+    end
+    if ($test$plusargs("cal_write")) begin
+      test_cal_write();
+      if (cal_checks != 3) fail("too few calibration checks");
+      if (errors == 0) $display("TEST PASSED tb_pwr_cal_write");
       else $display("tb_pwr: FAIL, %0d errors", errors);
       $finish;
     end
