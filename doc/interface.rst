@@ -298,6 +298,9 @@ magnitude as follows:
 * magnitude is 1 if the absolute value of the sum is at least the
   threshold (FE_CTRL.DEC4_THR for tracking, DEC8_THR for snapshot).
 
+The threshold of a sample is the one that applies to its last slot under
+the write rule of Section 4.4.
+
 Sample *n* is delivered to the tracking engines within 8 core cycles after
 the slot 4n+3 strobe, and a snapshot sample to the snapshot within 8 cycles
 after the slot s+7 strobe.
@@ -2476,7 +2479,9 @@ The decimators restart at the jump. Tracking sample n = floor(t1 / 4) is
 the sum of slots t1 to 4n+3 alone, the snapshot sample that holds slot t1
 the sum of slots t1 to 8 floor(t1 / 8) + 7, and the sample in progress
 before the jump is not delivered. Later samples follow Section 4.6 and
-their indices follow receiver time. The engines are held from entry step 2
+their indices follow receiver time. Pulse blanking does not restart at the
+jump, so c(s) is taken over the last W slots strobed and a running hold
+goes on over the slots strobed after the jump. The engines are held from entry step 2
 until block R, so no engine processes a sample made between the stop block
 and block R. Block R starts at least seven blocks after the jump, so it
 holds samples made after the jump alone.

@@ -712,9 +712,79 @@ module tb_fe;
     end
   endtask
 
+  // Blanking across the jump. Most slots are high and the hold is long, so
+  // a hold runs at every jump and the window of the first slots popped after
+  // it reaches back to slots strobed before it.
+  task automatic blank_sleep_sequence();
+    fe_cfg_t phase_cfg;
+
+    #3;
+    phase_cfg                 = default_cfg();
+    phase_cfg.blank_enable    = 1'b1;
+    phase_cfg.blank_window_m1 = 5'd31;
+    phase_cfg.blank_threshold = 6'd12;
+    phase_cfg.blank_hold      = 16'd60;
+    mag_percent               = 60;
+    apply_reset(phase_cfg);
+    wait_slots(500);
+    check_drained("blanking before sleep");
+
+    for (int offset = 0; offset < 6; offset++) begin
+      sleep_cycle(longint'(16368) * 300 + offset * 5 + 1, 80,
+                  $sformatf("sleep with blanking, set phase %0d", offset));
+    end
+
+    $display("tb_fe: %0d jumps, %0d slots blanked", jumps_checked, blanked);
+    if (jumps_checked != 6) fail($sformatf("%0d jumps seen, expected 6", jumps_checked));
+    if (errors == 0) begin
+      $display("TEST PASSED tb_fe_sleep_blank");
+    end else begin
+      $display("tb_fe: FAIL, %0d errors", errors);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Thresholds written between the slots of a sample
+  // ---------------------------------------------------------------------------
+  // Each write takes effect at the strobe of a slot 8m + 7, the last slot of
+  // a tracking and of a snapshot sample whose earlier slots saw the other
+  // value. The thresholds swap between extremes, so any nonzero sum shows
+  // which value the sample took.
+  task automatic threshold_sequence();
+    #3;
+    apply_reset(default_cfg());
+    wait_slots(300);
+    for (int round = 0; round < 32; round++) begin
+      do @(posedge core_clk); while (!(tbase_slot && tbase_rxtime[2:0] == 3'd6));
+      repeat (4) @(posedge core_clk);
+      cfg.dec4_threshold <= round[0] ? 4'd15 : 4'd1;
+      cfg.dec8_threshold <= round[0] ? 5'd31 : 5'd1;
+      wait_slots($urandom_range(24, 1));
+    end
+    wait_slots(50);
+    check_drained("thresholds written mid-sample");
+    if (trk_checked < 150 || snap_checked < 75) begin
+      fail($sformatf("too few checks: %0d %0d", trk_checked, snap_checked));
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED tb_fe_threshold_write");
+    end else begin
+      $display("tb_fe: FAIL, %0d errors", errors);
+    end
+  endtask
+
   initial begin
     fe_cfg_t phase_cfg;
     cfg = default_cfg();
+
+    if ($test$plusargs("sleep_blank")) begin
+      blank_sleep_sequence();
+      $finish;
+    end
+    if ($test$plusargs("threshold_write")) begin
+      threshold_sequence();
+      $finish;
+    end
 
     if ($test$plusargs("sleep")) begin
       sleep_sequence();
