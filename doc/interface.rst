@@ -3100,7 +3100,10 @@ a ring stops are kept and written after it resumes. EXOKAY is treated as
 an error, because the master never issues exclusive accesses, and
 ``bid`` is not checked. A record dropped as FULL_DROP has already taken
 its SEQ number, and one dropped as FIFO_DROP or STOP_DROP has not. A ring
-whose SIZE is below 2 counts as full.
+whose SIZE is below 2 counts as full. A record is kept or dropped as
+FIFO_DROP or STOP_DROP by the state of its ring in the cycle after the one
+in which the host takes it, so a record taken in the access cycle of an
+xRING_CTRL write already sees the new EN.
 
 10.4 Interrupt coalescing
 -------------------------

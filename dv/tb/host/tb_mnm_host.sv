@@ -2097,6 +2097,77 @@ module tb_mnm_host;
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
+  // One record for the measurement ring offered so that the host takes it in
+  // the access cycle of an MRING_CTRL write (lead 0) or in the cycle before
+  // it (lead 1)
+  task automatic take_against_ctrl(input bit enable, input int lead);
+    longint access_cycle;
+    int     taken;
+    taken = accepted.size();
+    @(negedge clk);
+    send(0, MEAS);
+    repeat (lead) @(negedge clk);
+    fork
+      reg_write(ring_reg(MEAS, RING_CTRL), 32'(enable));
+      begin
+        end_of_access_cycle();
+        access_cycle = cycle;
+      end
+    join
+    repeat (4) @(posedge clk);
+    expect_eq("records taken", accepted.size(), taken + 1);
+    if (accepted.size() == taken + 1) begin
+      expect_eq("cycles from the take to the access cycle",
+                32'(access_cycle - accepted[taken].cycle), 32'(lead));
+    end
+  endtask
+
+  task automatic test_ring_ctrl_take();
+    logic [31:0] base;
+    test_name = "record taken against an xRING_CTRL write";
+    reset_dut();
+    base = 32'h0006_0000;
+    ring_setup(MEAS, base, 64);
+    aw_ready_percent = 100;
+    w_ready_percent = 100;
+    b_delay_max = 0;
+    source_gap_max = 0;
+
+    // Taken in the access cycle of the clear: dropped, the ring has stopped
+    take_against_ctrl(1'b0, 0);
+    wait_idle();
+    reg_check(ring_reg(MEAS, RING_DROPS), 1);
+    reg_check(ring_reg(MEAS, RING_STATUS), 32'h08);
+    expect_eq("bursts after the clear", aw_total, 0);
+
+    // Taken in the access cycle of the set: kept and written at the base
+    take_against_ctrl(1'b1, 0);
+    wait_idle();
+    reg_check(ring_reg(MEAS, RING_DROPS), 1);
+    reg_check(ring_reg(MEAS, RING_WPTR), 1);
+    expect_record("record taken with the set", base, stamp(accepted[1].record, 0));
+
+    // Taken in the cycle before the clear: kept in the FIFO until EN is set
+    take_against_ctrl(1'b0, 1);
+    wait_idle();
+    reg_check(ring_reg(MEAS, RING_DROPS), 1);
+    expect_eq("bursts while the ring is stopped", aw_total, 1);
+    reg_write(ring_reg(MEAS, RING_CTRL), 1);
+    wait_idle();
+    reg_check(ring_reg(MEAS, RING_WPTR), 2);
+    expect_record("record taken before the clear", base + 32, stamp(accepted[2].record, 1));
+
+    // Taken in the cycle before the set: dropped
+    reg_write(ring_reg(MEAS, RING_CTRL), 0);
+    reg_write(ring_reg(MEAS, RING_STATUS), 32'h1E);
+    take_against_ctrl(1'b1, 1);
+    wait_idle();
+    reg_check(ring_reg(MEAS, RING_DROPS), 2);
+    reg_check(ring_reg(MEAS, RING_STATUS), 32'h09);
+    reg_check(ring_reg(MEAS, RING_WPTR), 2);
+    expect_eq("bursts in all", aw_total, 2);
+  endtask
+
   task automatic run_all();
     test_reset_values();
     test_read_write();
@@ -2142,6 +2213,8 @@ module tb_mnm_host;
       test_rptr_shrink(1'b1);
     end else if ($test$plusargs("drain_resume")) begin
       test_drain_resume();
+    end else if ($test$plusargs("ring_ctrl_take")) begin
+      test_ring_ctrl_take();
     end else begin
       run_all();
     end
