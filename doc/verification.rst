@@ -152,6 +152,22 @@ after the arm handshake, released before DRAIN ends or held until NOTE.
 The sleep must end with E = 0 and TIME_UNKNOWN set, and ``core_clk_req``
 must stay high from the reset until 12 ticks after the return to AWAKE.
 
+Writes that meet a computation in progress are checked in four more unit
+tests. ``tb_pwr_cal_write`` writes CAL_K and CAL_AVG inside the first
+calibration window after CAL_EN rises and one tick into the second
+window, and each CAL_VALUE must cover the window length that its window
+started with. ``tb_fe_threshold_write`` swaps DEC4_THR and DEC8_THR
+between 1 and their maximum 32 times, each write taking effect at the
+strobe of the last slot of a tracking and a snapshot sample, and the
+bench model takes the threshold of each sample from its last slot.
+``tb_fe_sleep_blank`` runs six sleeps with blanking on, most slots high
+and a hold of 60 slots, so that a hold runs at every jump and the window
+of the first slots after it reaches back before it. ``host_ring_ctrl_take``
+has the host take a record in the access cycle of an MRING_CTRL write and
+in the cycle before it, for EN cleared and set. A record taken in the
+access cycle must be dropped or kept by the new EN, and one taken earlier
+by the old EN.
+
 1.3 Top level
 -------------
 
