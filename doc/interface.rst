@@ -298,6 +298,9 @@ magnitude as follows:
 * magnitude is 1 if the absolute value of the sum is at least the
   threshold (FE_CTRL.DEC4_THR for tracking, DEC8_THR for snapshot).
 
+The threshold of a sample is the one that applies to its last slot under
+the write rule of Section 4.4.
+
 Sample *n* is delivered to the tracking engines within 8 core cycles after
 the slot 4n+3 strobe, and a snapshot sample to the snapshot within 8 cycles
 after the slot s+7 strobe.
@@ -1904,7 +1907,9 @@ The AON domain counts ``aon_clk`` ticks in a 32-bit counter, read as
 TICK_COUNT through a Gray-coded synchronizer. With PWR_CTRL.CAL_EN = 1 the
 core counts its own cycles over 2^(CAL_K + CAL_AVG) ticks, starting at a
 tick edge, and stores the count in CAL_VALUE with CAL_VALID set. Windows
-repeat while CAL_EN is 1, and clearing CAL_EN keeps the last value. The
+repeat while CAL_EN is 1, and clearing CAL_EN keeps the last value. A
+running window keeps the CAL_K and CAL_AVG that it started with, so a
+write of them applies from the next window. The
 count would saturate at 2^32 - 1 in a window of more than 2^20 ticks,
 so a PWR_CTRL write with CAL_K + CAL_AVG above 20 is refused. Core cycles are five
 times finer than slots, and the count is exact to about one cycle, so the
@@ -2474,7 +2479,9 @@ The decimators restart at the jump. Tracking sample n = floor(t1 / 4) is
 the sum of slots t1 to 4n+3 alone, the snapshot sample that holds slot t1
 the sum of slots t1 to 8 floor(t1 / 8) + 7, and the sample in progress
 before the jump is not delivered. Later samples follow Section 4.6 and
-their indices follow receiver time. The engines are held from entry step 2
+their indices follow receiver time. Pulse blanking does not restart at the
+jump, so c(s) is taken over the last W slots strobed and a running hold
+goes on over the slots strobed after the jump. The engines are held from entry step 2
 until block R, so no engine processes a sample made between the stop block
 and block R. Block R starts at least seven blocks after the jump, so it
 holds samples made after the jump alone.
@@ -3096,7 +3103,10 @@ a ring stops are kept and written after it resumes. EXOKAY is treated as
 an error, because the master never issues exclusive accesses, and
 ``bid`` is not checked. A record dropped as FULL_DROP has already taken
 its SEQ number, and one dropped as FIFO_DROP or STOP_DROP has not. A ring
-whose SIZE is below 2 counts as full.
+whose SIZE is below 2 counts as full. A record is kept or dropped as
+FIFO_DROP or STOP_DROP by the state of its ring in the cycle after the one
+in which the host takes it, so a record taken in the access cycle of an
+xRING_CTRL write already sees the new EN.
 
 10.4 Interrupt coalescing
 -------------------------
