@@ -1908,15 +1908,14 @@ TICK_COUNT through a Gray-coded synchronizer. With PWR_CTRL.CAL_EN = 1 the
 core counts its own cycles over 2^(CAL_K + CAL_AVG) ticks, starting at a
 tick edge, and stores the count in CAL_VALUE with CAL_VALID set. Windows
 repeat while CAL_EN is 1, and clearing CAL_EN keeps the last value. A
-running window keeps the CAL_K and CAL_AVG that it started with, so a
-write of them applies from the next window. The
-count would saturate at 2^32 - 1 in a window of more than 2^20 ticks,
-so a PWR_CTRL write with CAL_K + CAL_AVG above 20 is refused. Core cycles are five
-times finer than slots, and the count is exact to about one cycle, so the
-count alone puts an error of about 2^15 / (5 x 2^D) slots per second of
-sleep into the elapsed time of Section 9.5.4, with D = CAL_K + CAL_AVG.
-That is 3.2 slots per second for the reset CAL_K of 11 with CAL_AVG = 0,
-and 0.4 for D = 14.
+running window keeps the CAL_K and CAL_AVG that it started with, so a write
+of them applies from the next window. The count would saturate at 2^32 - 1
+in a window of more than 2^20 ticks, so a PWR_CTRL write with CAL_K +
+CAL_AVG above 20 is refused. Core cycles are five times finer than slots,
+and the count is exact to about one cycle, so the count alone puts an error
+of about 2^15 / (5 x 2^D) slots per second of sleep into the elapsed time
+of Section 9.5.4, with D = CAL_K + CAL_AVG. That is 3.2 slots per second
+for the reset CAL_K of 11 with CAL_AVG = 0, and 0.4 for D = 14.
 
 9.4 Sleep
 ---------
@@ -2481,10 +2480,10 @@ the sum of slots t1 to 8 floor(t1 / 8) + 7, and the sample in progress
 before the jump is not delivered. Later samples follow Section 4.6 and
 their indices follow receiver time. Pulse blanking does not restart at the
 jump, so c(s) is taken over the last W slots strobed and a running hold
-goes on over the slots strobed after the jump. The engines are held from entry step 2
-until block R, so no engine processes a sample made between the stop block
-and block R. Block R starts at least seven blocks after the jump, so it
-holds samples made after the jump alone.
+goes on over the slots strobed after the jump. The engines are held from
+entry step 2 until block R, so no engine processes a sample made between
+the stop block and block R. Block R starts at least seven blocks after the
+jump, so it holds samples made after the jump alone.
 
 9.7.3 Measurement epochs
 ^^^^^^^^^^^^^^^^^^^^^^^^
