@@ -294,3 +294,4 @@ point is listed as a known miss, and no proof is marked `known` in
 - No top-level test sets MEAS_EN after the set so that the lead of Section 5.2 alone would place its first epoch before the resume block, because receiver time at the set cannot be chosen from the pins. `tb_tbase_meas_after_set` checks that case on the unit (verification 1.15).
 - The latch checker `a_latch_flag_matches` accepts the latch flag on a report of a block whose broadcast a MEAS_EN clear withdrew, and also after a clear in the very cycle in which the epoch closes, where no further report can come. No assertion checks the reverse, a report without the latch flag for a block that started with the broadcast valid.
 - `top_sbas_bits` compares the GEN field of BITS records with the generation of the channel's dumps and MEAS records, not with the value counted from reset that Section 6.5 of the specification gives (verification 1.10).
+- TMARK_LO and TMARK_HI have no copy taken at the first read, unlike RXTIME_LO and RXTIME_HI, so a timemark that comes between the two reads gives a value made of two marks. The TIMEMARK EVENT record carries the value whole. This was found by reading `mnm_host` and has not been simulated.
