@@ -1221,7 +1221,9 @@ REACQ_PUSHED and is no longer pending. A pending job is dropped, and
 counted in REACQ_CANCELLED, at the first dump of a new generation of its
 channel. A dump whose generation is older than that of the channel's last
 accepted FULL commit offers nothing, because its G2_INIT may no longer
-match. REACQ_PENDING shows the channels with a pending job.
+match. This includes a dump that the stage handles in the commit cycle of
+the FULL commit, because the commit is accepted in that cycle (Section
+7.12). REACQ_PENDING shows the channels with a pending job.
 
 7.12 Mode changes
 -----------------

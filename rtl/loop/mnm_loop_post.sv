@@ -438,12 +438,15 @@ module mnm_loop_post
   end
 
   // Reacquisition. A declaration while the channel's job is still pending
-  // makes no second job, so its record leaves REACQ at 0.
+  // makes no second job, so its record leaves REACQ at 0. The offer goes out
+  // in the next cycle, so a FULL commit of the channel in this cycle already
+  // makes the dump's generation old.
   assign cancel = new_generation && pending_q[channel];
   assign pending_kept = pending_q[channel] && !new_generation;
   assign pending_next = reacq_now || pending_kept;
   assign reacq_made = reacq_now && !pending_kept;
-  assign offer = pending_next && g2_generation_q[channel] == result_q.generation;
+  assign offer = pending_next && g2_generation_q[channel] == result_q.generation &&
+      !(full_accept && host_trk_commit.channel == channel);
 
   always_comb begin
     row_next = row_q;

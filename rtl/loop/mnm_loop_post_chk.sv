@@ -217,6 +217,13 @@ module mnm_loop_post_chk
   assert property (@(posedge core_clk) disable iff (!core_rst_n) job_made |-> !disabled_now)
   else $error("%m: job offered for disabled channel %0d", made_channel);
 
+  // A dump handled in the commit cycle of a FULL commit is of an old generation
+  a_full_no_job :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      job_made |-> !(host_trk_commit.valid && host_trk_commit.kind == COMMIT_FULL &&
+      host_trk_commit.channel == made_channel))
+  else $error("%m: job offered for channel %0d in its FULL commit cycle", made_channel);
+
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_disabled
     a_disabled_unsynced :
     assert property (@(posedge core_clk) disable iff (!core_rst_n)

@@ -157,6 +157,8 @@ module tb_loop_post;
   longint           pending_losses = 0;
   bit               stall = 1'b0;
   bit               refuse = 1'b0;
+  bit               full_offer_mode = 1'b0;
+  logic [CHIP_W-1:0] accepted_g2             [NUM_CHANNELS];
 
   function automatic void expect_record(ring_e ring, record_t value);
     if (expected_records.size() >= OUTBOX_DEPTH && stall) begin
@@ -489,6 +491,11 @@ module tb_loop_post;
     end
     if (core_rst_n && job.valid) begin
       offers_seen++;
+      if (full_offer_mode) begin
+        mnm_tb_pkg::check(job.job.g2_init == accepted_g2[job.job.tag[4:0]], $sformatf(
+                          "job of channel %0d offered with G2_INIT %0d after a FULL commit with %0d",
+                          job.job.tag[4:0], job.job.g2_init, accepted_g2[job.job.tag[4:0]]));
+      end
       if (expected_offers.size() == 0) begin
         mnm_tb_pkg::error($sformatf("unexpected job offer, tag %0h", job.job.tag));
       end else begin
@@ -506,6 +513,9 @@ module tb_loop_post;
     end
     if (core_rst_n && status.loss_event) begin
       seen_events++;
+    end
+    if (core_rst_n && commit.valid && commit.kind == COMMIT_FULL) begin
+      accepted_g2[commit.channel] = commit.shadow.g2_init;
     end
   end
 
@@ -547,8 +557,8 @@ module tb_loop_post;
   localparam int unsigned REPEAT_SOURCE = 3;
   int     repeat_phase = 0;
 
-  task automatic full_commit(int channel, int g2);
-    @(negedge core_clk);
+  // Drives the strobe of a FULL commit from this negedge and models it
+  function automatic void full_strobe(int channel, int g2);
     commit = '0;
     commit.valid = 1'b1;
     commit.channel = 5'(channel);
@@ -560,6 +570,11 @@ module tb_loop_post;
     if (model[channel].closed) begin
       model[channel].reopened = 1'b1;
     end
+  endfunction
+
+  task automatic full_commit(int channel, int g2);
+    @(negedge core_clk);
+    full_strobe(channel, g2);
     @(negedge core_clk);
     commit = '0;
   endtask
@@ -934,6 +949,11 @@ module tb_loop_post;
     @(negedge core_clk);
     core_rst_n = 1'b1;
     repeat (3) @(posedge core_clk);
+
+    if ($test$plusargs("full_offer")) begin
+      full_against_offer();
+      mnm_tb_pkg::finish();
+    end
 
     // Two SBAS channels, one in host-loop mode, reacquisition on half
     for (int index = 0; index < USED; index++) begin
