@@ -693,6 +693,10 @@ otherwise                   the dump is an interval of its own (N = 1), and
                             k = 0
 =========================== ================================================
 
+A dump that is not a bit-mode dump, such as one handled while BIT_UPDATE
+is 0, is an interval of its own and sets k to 0, so clearing BIT_UPDATE
+discards the bit being summed.
+
 Here r(x) = (x + 2^(s-1)) >>> s is applied to each of the six prompt,
 early and late sums of the dump, and the bit sums are kept in 16 bits,
 which they never exceed. When k reaches N the bit is complete, k is set
@@ -967,8 +971,11 @@ noise power
 
 over a window of W = 2^LOOP_CTRL.CN0_LOG dumps into S_p and S_n. The
 window starts empty at the first dump of a generation, which is its first
-member, and starts empty again after each estimate. At the dump that
-completes a window, with S = S_p - S_n,
+member, and starts empty again after each estimate. A window is complete
+at the first dump that brings its number of members to W or more, with W
+as that dump is handled, so a smaller CN0_LOG written while a window is
+open completes it at its next dump. At the dump that completes a window,
+with S = S_p - S_n,
 
     cn0 = min(65535, max(0, (((L(S) - L(S_n)) x 771) >>> 8) + 8128)),
 
@@ -1175,6 +1182,9 @@ the count reaches it, loss of lock is declared for the channel:
 A channel that never gains code lock is declared lost once, after
 LOSS_CFG.COUNT dumps, which gives software a pull-in timeout. While the
 count stays at or above LOSS_CFG.COUNT no further declaration is made.
+The count reaches LOSS_CFG.COUNT only at the dump that makes it equal to
+COUNT, so a COUNT written at or below a channel's present count declares
+nothing for that channel until its count has restarted from 0.
 
 7.11 Reacquisition
 ------------------
@@ -2621,7 +2631,10 @@ The tracking unit sends one ``trk_loop_prop`` request per enabled channel
 with the channel's state at sample 64S, its mode and generation, and the
 sample count n = 64 x (R - S), and sends the next request only after the
 answer. The loop unit chooses the propagation rates of Section 9.6 from
-the request and its own state of the channel. The request also
+the request and its own state of the channel. It takes CODE_AID for a
+channel when it receives the channel's request, so a CODE_AID write during
+the propagation sequence applies to the channels requested after it. The
+request also
 carries the flag a (``start_epoch``), which is 1 when sample 64S has an
 epoch, that is, when the step from sample 64S - 1 to sample 64S carried
 the chip index from 1022 to 0. That epoch lies in the stop block, so it

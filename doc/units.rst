@@ -67,7 +67,8 @@ Signal                           Rule
 ``trk_loop_mask``                ``trk_tbase_mask``, which also tells the
                                  loop when each block's processing starts
 ``host_loop_cfg``                loop register fields, static between
-                                 writes, sampled once per dump
+                                 writes, sampled once per dump, and
+                                 CODE_AID once per propagation request
 ``loop_post_result``             strobe, one per processed dump, in the
                                  order in which the loop processes them,
                                  at least 32 cycles apart; FIRST marks the
