@@ -31,6 +31,9 @@ tests that clear or set MEAS_EN, write PPS_CTRL and enable a ring around
 the latch block and the steps of a sleep, and by a reading of the units
 against the rule that a register write or a sleep step can withdraw a
 broadcast in any cycle. The checkers, the RTL and the specification were
+changed to remove them. DR39 and DR40 were found by a reading of every
+unit for multi-cycle computations that read a register or an input that
+a write or a sleep step can change before they end, and the RTL was
 changed to remove them.
 
 2 Findings
@@ -447,6 +450,29 @@ and the test or run that covers it.
        force there, and exempts the bursts issued before an RPTR write that
        lands behind them.
      - ``host_rptr_shrink``, ``host_rptr_stalled_aw``
+   * - DR39
+     - The PPS move of a wake divided by the live PPS_PERIOD in each of its
+       48 steps and at the finish, so a write during the division put the
+       moved pulse on neither period or before the resume block. An EN
+       cleared during the division still counted the skipped pulses, and
+       one set again before the finish had its new PPS_TIME overwritten by
+       the old grid. The last pulse flag took the period one cycle later
+       than the next target.
+     - high
+     - The divisor is loaded at the move strobe, an EN clear ends the move
+       with nothing skipped, and the last pulse flag is registered with the
+       next target (Sections 5.3 and 9.7.4).
+     - ``tb_tbase_pps_wake_period``, ``tb_tbase_pps_wake_enable``,
+       ``tb_tbase_pps_period``
+   * - DR40
+     - A dump handled by the post stage in the commit cycle of a FULL
+       commit of its channel still offered a reacquisition job with the
+       G2_INIT of the replaced commit, because the generation was compared
+       before the commit updated it.
+     - medium
+     - A FULL commit of the channel in the handling cycle withholds the
+       offer (Section 7.11).
+     - ``loop_post_full_offer``
    * - R1
      - The ACQ domain is powered up with no reset. Pass tags, valid bits
        and segment flags hold random values, so the first search after
