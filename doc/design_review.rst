@@ -31,10 +31,10 @@ tests that clear or set MEAS_EN, write PPS_CTRL and enable a ring around
 the latch block and the steps of a sleep, and by a reading of the units
 against the rule that a register write or a sleep step can withdraw a
 broadcast in any cycle. The checkers, the RTL and the specification were
-changed to remove them. DR39 and DR40 were found by a reading of every
-unit for multi-cycle computations that read a register or an input that
-a write or a sleep step can change before they end, and the RTL was
-changed to remove them.
+changed to remove them. DR39 was found by PPS_PERIOD writes during the
+PPS move of a wake, and DR40 by a reading of every unit for multi-cycle
+computations that read a register or an input that a write or a sleep
+step can change before they end. The RTL was changed to remove both.
 
 2 Findings
 ==========
