@@ -2990,8 +2990,10 @@ only the fields that differ. SNAP_CTRL.CAPTURE reads back the value last
 written, and a capture is requested only by a write with CAPTURE = 1. A
 capture requested with AT_TIME = 1 starts at SNAP_TIME, and every other
 capture, including that of a job with FRESH = 1, is a capture *now*
-(Section 8.1). The saturating counts other than those that COUNT_CLEAR and
-POST_CLEAR clear restart only at a core reset.
+(Section 8.1). A capture keeps the AT_TIME and SNAP_TIME that the
+registers hold after the SNAP_CTRL write that requests it, whatever is
+written to them later. The saturating counts other than those that
+COUNT_CLEAR and POST_CLEAR clear restart only at a core reset.
 
 The registers from 0x440 to 0x47F belong to the loop's bit and lock stage
 (Sections 7.8 to 7.11). A write to one of its configuration registers

@@ -93,7 +93,10 @@ and record form that the specification gives. ``acq_path_capture_abort``
 runs the real snapshot unit with the control and the correlator: a timed
 capture far ahead and a capture in mid-write are aborted with a job
 waiting on each, and the fresh captures after them must take the next
-snapshot numbers and search their own samples.
+snapshot numbers and search their own samples. In ``acq_path_snap_time``
+an earlier SNAP_TIME is written and AT_TIME cleared while a timed capture
+waits, and the capture must still start at the first snapshot sample at
+or after the time of its request.
 
 MEAS_EN clears around an epoch are checked in ``tb_tbase_meas_clear``,
 with 24 channels enabled. In 65 cases MEAS_EN is cleared between 600

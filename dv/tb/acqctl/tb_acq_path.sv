@@ -912,6 +912,53 @@ module tb_acq_path;
     $finish;
   endtask
 
+  // Timed capture with SNAP_TIME and AT_TIME written while it waits. It must
+  // start at the first snapshot sample at or after the time of its request.
+  task automatic run_snap_time();
+    rxtime_t capture_time;
+    rxtime_t expected_time;
+    @(posedge clk);
+    capture_time  = rxtime + 48'd20003;
+    expected_time = (capture_time + 48'd7) & ~48'd7;
+    snap_cfg.retain          <= 1'b1;
+    snap_cfg.capture_at_time <= 1'b1;
+    snap_cfg.capture_time    <= capture_time;
+    host_capture             <= 1'b1;
+    @(posedge clk);
+    host_capture <= 1'b0;
+
+    // An earlier time, then a capture now, both ahead of the request's time
+    wait_cycles(200);
+    snap_cfg.capture_time <= rxtime + 48'd800;
+    wait_cycles(600);
+    if (snapshot_base.exists(1) || snap_status.valid) begin
+      fail("timed capture started at the time written after its request");
+    end
+    snap_cfg.capture_at_time <= 1'b0;
+    snap_cfg.capture_time    <= '0;
+    wait_cycles(600);
+    if (snapshot_base.exists(1) || snap_status.valid) begin
+      fail("timed capture started after AT_TIME was cleared");
+    end
+
+    push_job(make_job(31, 2, 256, 1, 0, 1), 8'd1, 1'b0);
+    if (snapshot_base[1] * 8 != longint'(expected_time)) begin
+      fail($sformatf("snapshot time %0d, want %0d", snapshot_base[1] * 8, expected_time));
+    end
+    if (status.snapshot_time != expected_time) begin
+      fail($sformatf("SNAP_T0 %0d, want %0d", status.snapshot_time, expected_time));
+    end
+    wait (expected.size() == 0);
+    wait_cycles(50);
+    $display("ACQ records %0d", acq_records);
+    if (errors == 0 && acq_records == 1) begin
+      $display("TEST PASSED acq_path_snap_time");
+    end else begin
+      $display("TEST FAILED acq_path_snap_time: %0d errors, %0d records", errors, acq_records);
+    end
+    $finish;
+  endtask
+
   initial begin
     acq_job_t job;
     host_job = '0;
@@ -926,6 +973,9 @@ module tb_acq_path;
     wait_cycles(20);
     if ($test$plusargs("capture_abort")) begin
       run_capture_abort();
+    end
+    if ($test$plusargs("snap_time")) begin
+      run_snap_time();
     end
 
     // Capture at once, with the jobs searching while it is written
