@@ -1331,9 +1331,10 @@ before the capture has written its samples and then waits for them. The
 snapshot is *valid* once its capture has started and until its SNAP power
 is released, the next capture is requested or its capture is aborted
 (Section 8.10.1), whichever comes first. Power is released when no queued
-or running job uses the snapshot, no capture is running, no flush is being
-carried out (Section 8.10) and SNAP_CTRL.RETAIN is 0, so a capture that no
-job needs any more still runs to its end unless software aborts it.
+or running job uses the snapshot, no capture is waiting or running, no
+flush is being carried out (Section 8.10) and SNAP_CTRL.RETAIN is 0, so a
+capture that no job needs any more still runs to its end unless software
+aborts it.
 
 8.2 Jobs
 --------
