@@ -169,7 +169,9 @@ def moved_epochs(epochs, sleeps):
 
 
 def moved_pulses(pulses, sleeps):
-    """PPS pulses still driven, and per sleep the pulses skipped.
+    """PPS pulses still driven, and per sleep the pulses skipped, for a
+    PPS_PERIOD that no write changes across the sleeps (pps_run takes the
+    writes).
 
     No pulse starts from the note until the move at the set, and the next
     pulse not made moves to its first slot at or after the start of block
@@ -188,6 +190,197 @@ def moved_pulses(pulses, sleeps):
         else:
             skipped[inside] += 1
     return kept, skipped
+
+
+# ------------------------------------------------------------------------------
+# PPS by core cycle through register writes and sleeps
+# ------------------------------------------------------------------------------
+
+PPS_TIME_LO = 0x090
+PPS_TIME_HI = 0x094
+PPS_PERIOD = 0x098
+PPS_CTRL = 0x09C
+PPS_PERIOD_RESET = 0x00F9C180
+PPS_CTRL_RESET = 0x003FF000
+
+# A PPS_PERIOD write sets the distance after the first pulse rising this
+# many cycles after its access cycle or later.
+PPS_PERIOD_LEAD = 3
+
+# The move takes P from writes up to this many cycles after the set strobe,
+# and ends this many cycles after it when it divides, or when it does not.
+PPS_MOVE_TAKES = 1
+PPS_MOVE_CYCLES = 52
+PPS_MOVE_CYCLES_UNDIVIDED = 3
+
+
+class SlotClock:
+    """Slot strobes by core cycle: one strobe of the stretch of receiver
+    time before the first wake, and the strobe that carries t1 at each
+    wake. Strobes are five cycles apart throughout, and every jump is
+    forwards."""
+
+    def __init__(self, first, jumps):
+        self.first = first
+        self.jumps = sorted(jumps)
+
+    def strobe(self, slot):
+        cycle, base = self.first
+        for jump_cycle, t1 in self.jumps:
+            if slot >= t1:
+                cycle, base = jump_cycle, t1
+        return cycle + CORE_PER_SLOT * (slot - base)
+
+
+@dataclasses.dataclass
+class PpsWrite:
+    cycle: int
+    address: int
+    value: int
+
+
+@dataclasses.dataclass
+class PpsWake:
+    note_cycle: int
+    set_cycle: int
+    resume_block: int
+
+
+@dataclasses.dataclass
+class PpsPulse:
+    slot: int
+    rise: int
+    fall: int = None
+
+
+@dataclasses.dataclass
+class PpsMove:
+    """The move of one wake: Q, P, the moved slot, the skipped counts
+    allowed in the SKIPPED record and the cycle in which the move ends."""
+    due: int = None
+    period: int = 0
+    moved: int = None
+    skipped: set = dataclasses.field(default_factory=lambda: {0})
+    end: int = 0
+
+
+@dataclasses.dataclass
+class PpsRun:
+    pulses: list
+    moves: list
+    undecided: list
+
+
+def pps_run(writes, wakes, clock, last_cycle):
+    """Pulses on pps and the move of each wake for the PPS register writes
+    (by access cycle) and the note and set strobes of the wakes.
+
+    A PPS_PERIOD write sets the distance after every pulse rising three
+    cycles or more after its access cycle. At the set, the pulse not made
+    at the note moves by P, the PPS_PERIOD written last up to the cycle
+    after the strobe. An EN clear taking effect before the move ends
+    cancels it and leaves no pulse counted as skipped, and one in the cycle
+    in which the move ends may find it either way. Cases that the rules
+    leave open to one cycle are listed in undecided rather than guessed.
+    """
+    writes = sorted(writes, key=lambda write: write.cycle)
+    periods = [(write.cycle, write.value) for write in writes if write.address == PPS_PERIOD]
+
+    def period_at(cycle):
+        value = PPS_PERIOD_RESET
+        for access, written in periods:
+            if access <= cycle:
+                value = written
+        return value
+
+    events = [(write.cycle, 1, "write", write) for write in writes if write.address != PPS_PERIOD]
+    for index, wake in enumerate(wakes):
+        events.append((wake.note_cycle, 0, "note", index))
+        events.append((wake.set_cycle, 0, "set", index))
+    events.sort(key=lambda event: event[:2])
+
+    control = PPS_CTRL_RESET
+    pps_time = 0
+    due = None
+    held = False
+    pulses = []
+    moves = [PpsMove() for _ in wakes]
+    undecided = []
+    last_move = None
+
+    def enabled():
+        return bool(control & 1)
+
+    def rise_of(slot):
+        return clock.strobe(slot) + (control >> 4 & 0x7)
+
+    def advance(before):
+        """Make every pulse that rises before cycle before."""
+        nonlocal due
+        while enabled() and not held and due is not None and rise_of(due) < before:
+            rise = rise_of(due)
+            width = (control >> 8) or 1
+            pulses.append(PpsPulse(due, rise, clock.strobe(due + width) + (control >> 4 & 0x7)))
+            step = period_at(rise - PPS_PERIOD_LEAD)
+            due = due + step if step else None
+
+    def near(cycle, what):
+        if enabled() and not held and due is not None and abs(rise_of(due) - cycle) <= PPS_PERIOD_LEAD:
+            undecided.append(f"pulse at slot {due} rises in cycle {rise_of(due)}, next to {what} in cycle {cycle}")
+
+    for cycle, _, kind, value in events:
+        if kind == "write":
+            if value.address == PPS_TIME_LO:
+                pps_time = (pps_time & ~MASK32) | value.value
+                continue
+            if value.address == PPS_TIME_HI:
+                pps_time = (pps_time & MASK32) | (value.value & 0xFFFF) << 32
+                continue
+            near(cycle + 1, "a PPS_CTRL write")
+            advance(cycle + 1)
+            was = enabled()
+            if was and value.value & 1 and (value.value ^ control) & ~1:
+                undecided.append(f"OFFSET or WIDTH changed while EN is 1 in cycle {cycle}")
+            control = value.value
+            if was and not enabled():
+                due = None
+                if last_move is not None:
+                    move = moves[last_move]
+                    if cycle + 1 < move.end:
+                        move.skipped = {0}
+                    elif cycle + 1 == move.end:
+                        move.skipped = move.skipped | {0}
+            elif enabled() and not was:
+                due = pps_time
+                if rise_of(due) <= cycle + PPS_PERIOD_LEAD:
+                    undecided.append(f"EN set in cycle {cycle} with the first pulse at slot {due} already due")
+        elif kind == "note":
+            near(cycle, "the note")
+            advance(cycle + 1)
+            for pulse in pulses:
+                if pulse.rise <= cycle < pulse.fall:
+                    pulse.fall = None
+            held = True
+        else:
+            start = SLOTS_PER_BLOCK * wakes[value].resume_block
+            period = period_at(cycle + PPS_MOVE_TAKES)
+            move = PpsMove(due=due if enabled() else None, period=period, end=cycle + PPS_MOVE_CYCLES_UNDIVIDED)
+            if move.due is None or move.due >= start:
+                move.moved = move.due
+            elif period == 0:
+                move.skipped = {1}
+                due = None
+            else:
+                steps = -(-(start - due) // period)
+                due += steps * period
+                move.moved = due
+                move.skipped = {steps}
+                move.end = cycle + PPS_MOVE_CYCLES
+            moves[value] = move
+            last_move = value
+            held = False
+    advance(last_cycle + 1)
+    return PpsRun(pulses=pulses, moves=moves, undecided=undecided)
 
 
 def skipped_record(sleep, epochs, pulses, lost_count=0):

@@ -196,6 +196,69 @@ def check_moved_events():
 
 
 # ------------------------------------------------------------------------------
+# PPS move with PPS_PERIOD and PPS_CTRL writes around the set
+# ------------------------------------------------------------------------------
+
+def pps_case(extra, set_cycle=50000):
+    """Pulses due at 344 + k x 2679 with OFFSET 3 and WIDTH 27, slot 0 at
+    cycle 0, and a sleep noted at t0 = 8983 whose set gives t1 = 26466, so
+    Q = 11060 and T_R = 28416. extra holds (cycle after the set, address,
+    value)."""
+    writes = [sleep.PpsWrite(10, sleep.PPS_PERIOD, 2679), sleep.PpsWrite(11, sleep.PPS_TIME_LO, 344),
+              sleep.PpsWrite(20, sleep.PPS_CTRL, 27 << 8 | 3 << 4 | 1)]
+    writes += [sleep.PpsWrite(set_cycle + offset, address, value) for offset, address, value in extra]
+    clock = sleep.SlotClock((0, 0), [(set_cycle + 3, 26466)])
+    wake = sleep.PpsWake(note_cycle=5 * 8983 + 1, set_cycle=set_cycle, resume_block=sleep.resume_block(26466))
+    return sleep.pps_run(writes, [wake], clock, set_cycle + 5 * 40000)
+
+
+def rises(run, after=0):
+    return [pulse.slot for pulse in run.pulses if pulse.slot > after]
+
+
+def check_pps_moves():
+    run = pps_case([])
+    expect(rises(run, 0)[:4] == [344, 3023, 5702, 8381] and run.moves[0].due == 11060 and not run.undecided,
+           "PPS before the sleep, Q = 11060", (rises(run)[:5], run.moves[0]))
+    expect(run.moves[0].moved == 29813 and run.moves[0].skipped == {7} and rises(run, 8381)[:2] == [29813, 32492],
+           "Q moved on the grid of 2679 to 29813 with 7 skipped", (run.moves[0], rises(run, 8381)[:2]))
+    expect(run.pulses[3].fall == 5 * (8381 + 27) + 3, "pulse falls WIDTH slots after its rise")
+    for offset in (2, 48, 52):
+        run = pps_case([(offset, sleep.PPS_PERIOD, 352)])
+        expect(run.moves[0].moved == 29813 and run.moves[0].skipped == {7}
+               and rises(run, 8381)[:3] == [29813, 30165, 30517],
+               f"PPS_PERIOD 352 written {offset} cycles after the set keeps P and sets the next distance",
+               (run.moves[0], rises(run, 8381)[:3]))
+    for offset in (-12, 1):
+        run = pps_case([(offset, sleep.PPS_PERIOD, 352)])
+        expect(run.moves[0].moved == 28660 and run.moves[0].skipped == {50} and rises(run, 8381)[:2] == [28660, 29012],
+               f"PPS_PERIOD 352 written {offset} cycles from the set is P", (run.moves[0], rises(run, 8381)[:2]))
+    run = pps_case([(1, sleep.PPS_PERIOD, 0)])
+    expect(run.moves[0].skipped == {1} and rises(run, 8381) == [], "P = 0 skips the pulse and none follows",
+           (run.moves[0], rises(run, 8381)))
+    run = pps_case([(20, sleep.PPS_PERIOD, 0)])
+    expect(run.moves[0].skipped == {7} and rises(run, 8381) == [29813], "0 written after the set ends with the moved pulse",
+           rises(run, 8381))
+    for offset, counts in ((10, {0}), (49, {0}), (51, {0, 7}), (60, {7})):
+        run = pps_case([(offset, sleep.PPS_CTRL, 27 << 8 | 3 << 4)])
+        expect(run.moves[0].skipped == counts and rises(run, 8381) == [],
+               f"EN cleared {offset} cycles after the set", (run.moves[0], rises(run, 8381)))
+    run = pps_case([(10, sleep.PPS_CTRL, 27 << 8 | 3 << 4), (14, sleep.PPS_TIME_LO, 27000),
+                    (30, sleep.PPS_CTRL, 27 << 8 | 3 << 4 | 1)])
+    expect(run.moves[0].skipped == {0} and rises(run, 8381)[:2] == [27000, 29679],
+           "EN set again after a clear in the move starts from PPS_TIME", (run.moves[0], rises(run, 8381)[:2]))
+
+    # A write three cycles before a rise sets the distance after that pulse
+    rise = 5 * 3023 + 3
+    run = pps_case([(rise - 3 - 50000, sleep.PPS_PERIOD, 1000)])
+    expect(rises(run)[:4] == [344, 3023, 4023, 5023], "write 3 cycles before a rise", rises(run)[:4])
+    run = pps_case([(rise - 2 - 50000, sleep.PPS_PERIOD, 1000)])
+    expect(rises(run)[:4] == [344, 3023, 5702, 6702], "write 2 cycles before a rise", rises(run)[:4])
+    run = pps_case([(-(50000 - 5 * 8983 - 1), sleep.PPS_PERIOD, 352)])
+    expect(run.moves[0].due == 11060 and run.moves[0].moved == 28660, "write at the note cycle is P", run.moves[0])
+
+
+# ------------------------------------------------------------------------------
 # Tracking across a sleep on a sky
 # ------------------------------------------------------------------------------
 
@@ -415,6 +478,6 @@ def check_disable_bits():
 
 if __name__ == "__main__":
     run([check_wake_time, check_propagation_arithmetic, check_filter_rates, check_propagation_engine, check_gold_jump,
-         check_moved_events, check_bits_across_sleep, check_disable_bits, check_truth_after_sleep,
+         check_moved_events, check_pps_moves, check_bits_across_sleep, check_disable_bits, check_truth_after_sleep,
          check_closed_loop_sleep])
     sys.exit(finish())
