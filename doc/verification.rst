@@ -545,7 +545,9 @@ a slot strobe. Receiver time and SLEEP_STATUS are read every six cycles
 from the request to the return to AWAKE, except while the clock can
 stop, and are checked against t0 of the SKIPPED record and t1 from the
 model, together with WAKE_T1, SLEEP_RESUME, SLEEP_ELAPSED and the slot
-strobe of t1 (``top_sleep_fast_wake``).
+strobe of t1 (``top_sleep_fast_wake``). The PPS move at wake against
+PPS_PERIOD and PPS_CTRL writes around the ``set`` strobe is tested as
+given in Section 1.16.
 
 AON resets are placed at 21 points of a sleep with no channel enabled, one
 per sleep of 8 ticks, after an ordinary sleep and before another. The
@@ -701,6 +703,15 @@ set cannot be chosen from the pins. The latch block of such an epoch is
 never processed, and Section 9.7.3 of the specification leaves it to the
 three-block rule of Section 5.2 without saying so. The tests accept
 either outcome for it, and none of their runs made one.
+
+The PPS tests of Section 1.16 place a write before the ``set`` strobe only
+by aiming it from the tick step before it, so the strobe cycle and the
+cycle after it, the last whose PPS_PERIOD write the move takes, are hit
+only where a write lands. No test clears PPS_CTRL.EN in the cycle in which
+the move ends. Section 9.7.4 of the specification does not say whether a
+clear that takes effect in that cycle comes before the end, so the model
+accepts the skipped pulses or none there. The other sleep tests predict
+the pulses of a PPS_PERIOD that no write changes across their sleeps.
 
 1.11 DISABLE against a dump in flight
 -------------------------------------
@@ -1027,6 +1038,67 @@ before or after the end of the epoch move (Section 9.7.3 of the
 specification), so the SKIPPED record of that wake may count the skipped
 epochs or none, and both are accepted there.
 
+1.16 PPS across sleep
+---------------------
+
+The tests of this section run on ``tb_top`` with no channel enabled, the
+nominal calibration, sleeps of 29 ticks and PPS_CTRL with OFFSET 3 and
+WIDTH 27. The testbench logs every PPS register access with its access
+cycle, every rise and fall of ``pps``, and the ``note`` and ``set`` strobes
+and the jump of receiver time of each sleep. After each wake it reads
+SLEEP_ELAPSED, SLEEP_RESUME, WAKE_T1 and SKIP_COUNT. ``sleep_pps_case.py``
+runs the model's PPS over the logged writes and sleeps by Sections 5.3 and
+9.7.4 of the specification. It compares every rise by slot and cycle, every
+fall of a pulse that no note cut short, the SKIPPED record of each wake and
+SKIP_COUNT, and it checks t1, WAKE_T1 and the resume block. Slot strobes
+stay five cycles apart through every stop of the clock, so they are placed
+from the jump of receiver time at each wake.
+
+A write 2 or more cycles after the ``set`` strobe waits for the probe of
+the strobe and lands in the cycle it names. An earlier one is aimed from
+the tick step before the set, as in Section 1.15, and lands within a few
+cycles of its aim. The model takes the cycle in which each write landed. A
+train of seven PPS_PERIOD writes 3 cycles apart, each with a value of its
+own, straddles the set, so one write lands at or before the cycle after the
+strobe and the next one 2 to 4 cycles after it, and the moved pulse shows
+which of them the move took as P. The period tests fail unless one wake has
+such a pair. A case that the rules leave open to one cycle fails as
+undecided (see the readings of the model's README). The tests are listed
+below.
+
+=========================== ===================================================
+Test                        Steps
+=========================== ===================================================
+``top_sleep_pps_shorter``   PPS_TIME 344 and PPS_PERIOD 2679, one sleep per
+                            write of 352 aimed at 200, 12 and 1 cycles before
+                            the set strobe and at 0 and 1 cycles after it,
+                            made 2, 3, 10, 25, 40, 48, 51, 52, 53 and 200
+                            cycles after it, and in two trains, each sleep
+                            requested just after a pulse and 2679 written
+                            back after the moved pulse and two more, then 0
+                            written 20 cycles after a set
+``top_sleep_pps_longer``    the same with 2468 and 4125
+``top_sleep_pps_clear``     EN cleared by a write aimed at 12 cycles before
+                            the set strobe and made 2, 3, 25, 49, 80 and 400
+                            cycles after it, and set again 6,000 slots after
+                            the resume block
+``top_sleep_pps_clear_set`` EN cleared 10 cycles after the set strobe and set
+                            again 30 cycles after it with the first pulse
+                            before the resume block, cleared 5 cycles after
+                            it and set again in RESUME, and PPS_PERIOD 1500
+                            written 20 cycles and a clear 48 cycles after it
+                            with EN set again once AWAKE
+=========================== ===================================================
+
+In ``make test`` the writes aimed at 200, 12 and 1 cycles before the set
+strobe landed 201, 11 and 0 cycles before it in ``top_sleep_pps_shorter``
+and 200, 13 and 1 cycles before it in ``top_sleep_pps_longer``, and those
+aimed at 0 and 1 cycles after it all landed 1 cycle after it. The last
+write of a train taken as P landed 1 cycle before and 1 cycle after the
+strobe in ``top_sleep_pps_shorter`` and 1 cycle before and in the strobe
+cycle in ``top_sleep_pps_longer``. The clear aimed at 12 cycles before the
+strobe landed 11 before it.
+
 2 Test Lists
 ============
 
@@ -1055,8 +1127,9 @@ List                  Contents
                       timemarks lost behind four waiting records, AXI errors
                       on each of four outstanding bursts and stalls,
                       interrupts and resets at the top level
-``sleep.list``        sleep and wake at the top level, and measurement epochs
-                      against sleep entry, wake and MEAS_CTRL writes
+``sleep.list``        sleep and wake at the top level, measurement epochs
+                      against sleep entry, wake and MEAS_CTRL writes, and the
+                      PPS move against PPS_PERIOD and PPS_CTRL writes
 ``sleep_gaps.list``   commits in sleep entry and while asleep, AON resets
                       through entry and wake and a timemark after t1, at the
                       top level

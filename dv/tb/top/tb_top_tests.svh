@@ -14,6 +14,7 @@
 `include "tests_sleep_fast.svh"
 `include "tests_sleep_aon.svh"
 `include "tests_meas_sleep.svh"
+`include "tests_sleep_pps.svh"
 `include "tests_snap_abort.svh"
 `include "tests_collide.svh"
 `include "tests_collide_reacq.svh"
@@ -33,6 +34,7 @@ task automatic run_test(input string name, output bit known);
   if (!known) run_sleep_fast_test(name, known);
   if (!known) run_sleep_aon_test(name, known);
   if (!known) run_meas_sleep_test(name, known);
+  if (!known) run_sleep_pps_test(name, known);
   if (!known) run_snap_abort_test(name, known);
   if (!known) run_collide_test(name, known);
 endtask

@@ -292,6 +292,6 @@ point is listed as a known miss, and no proof is marked `known` in
 - A write to AGC_WINDOW can end the running window one slot early and raise an AGC interrupt for the short window (Section 4.5), because the window restarts at the first slot strobed two cycles after the write.
 - `top_records_lost` needs at least one timemark lost outside a sleep, which depends on how long EVENT records wait behind the epoch records of 24 channels, a wait the specification does not give (verification 1.10).
 - No top-level test sets MEAS_EN after the set so that the lead of Section 5.2 alone would place its first epoch before the resume block, because receiver time at the set cannot be chosen from the pins. `tb_tbase_meas_after_set` checks that case on the unit (verification 1.15).
-- A PPS_PERIOD write in the cycles in which the PPS move of Section 9.7.4 divides by the period (up to about 50 cycles after the set of a sleep) changes the divisor in mid-division, so the next pulse and the skipped pulse count of that wake can be wrong. This was found by reading `mnm_tbase_pps` and has not been simulated. Loading the period into the divider at the move strobe would mend it and would also take PPS_PERIOD off the worst layout path of `mnm_tbase`.
 - The latch checker `a_latch_flag_matches` accepts the latch flag on a report of a block whose broadcast a MEAS_EN clear withdrew, and also after a clear in the very cycle in which the epoch closes, where no further report can come. No assertion checks the reverse, a report without the latch flag for a block that started with the broadcast valid.
+- The PPS tests place a write before the `set` strobe of a wake only by aiming it from the tick step, so the strobe cycle and the cycle after it are hit only where a write lands, and no test clears PPS_CTRL.EN in the cycle in which the PPS move ends, for which the model accepts either skipped count (verification 1.10).
 - `top_sbas_bits` compares the GEN field of BITS records with the generation of the channel's dumps and MEAS records, not with the value counted from reset that Section 6.5 of the specification gives (verification 1.10).
