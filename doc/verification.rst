@@ -1070,14 +1070,18 @@ below.
 Test                        Steps
 =========================== ===================================================
 ``top_sleep_pps_shorter``   PPS_TIME 344 and PPS_PERIOD 2679, one sleep per
-                            write of 352 aimed at 200, 12 and 1 cycles before
-                            the set strobe and at 0 and 1 cycles after it,
-                            made 2, 3, 10, 25, 40, 48, 51, 52, 53 and 200
-                            cycles after it, and in two trains, each sleep
-                            requested just after a pulse and 2679 written
-                            back after the moved pulse and two more, then 0
-                            written 20 cycles after a set
-``top_sleep_pps_longer``    the same with 2468 and 4125
+                            write of 352, the first made 48 cycles after the
+                            set strobe with the fifth pulse to move, then
+                            writes aimed at 200, 12 and 1 cycles before the
+                            strobe and at 0 and 1 cycles after it, made 2, 3,
+                            10, 25, 40, 51, 52, 53 and 200 cycles after it,
+                            and in two trains, each sleep requested just
+                            after a pulse and 2679 written back after the
+                            moved pulse and two more, then 0 written 20
+                            cycles after a set
+``top_sleep_pps_longer``    the same with PPS_TIME 296, 2468 and 4125, and
+                            the first write made 45 cycles after the set
+                            strobe
 ``top_sleep_pps_clear``     EN cleared by a write aimed at 12 cycles before
                             the set strobe and made 2, 3, 25, 49, 80 and 400
                             cycles after it, and set again 6,000 slots after
@@ -1091,13 +1095,16 @@ Test                        Steps
 =========================== ===================================================
 
 In ``make test`` the writes aimed at 200, 12 and 1 cycles before the set
-strobe landed 201, 11 and 0 cycles before it in ``top_sleep_pps_shorter``
-and 200, 13 and 1 cycles before it in ``top_sleep_pps_longer``, and those
-aimed at 0 and 1 cycles after it all landed 1 cycle after it. The last
-write of a train taken as P landed 1 cycle before and 1 cycle after the
-strobe in ``top_sleep_pps_shorter`` and 1 cycle before and in the strobe
-cycle in ``top_sleep_pps_longer``. The clear aimed at 12 cycles before the
-strobe landed 11 before it.
+strobe landed 199, 12 and 1 cycles before it in ``top_sleep_pps_shorter``
+and 199 and 13 cycles before it and in the strobe cycle in
+``top_sleep_pps_longer``. Those aimed at 0 and 1 cycles after it landed in
+the strobe cycle in ``top_sleep_pps_shorter``, and 1 cycle before it and in
+it in ``top_sleep_pps_longer``. The last write of a train taken as P landed
+in the strobe cycle and 1 cycle after it in ``top_sleep_pps_shorter``, and
+1 cycle after it and 1 cycle before it in ``top_sleep_pps_longer``. The
+first sleep of each test moved its fifth pulse, due at slot 11060 and
+10168, to slots 29813 and 29912 with 7 and 8 pulses skipped. The clear
+aimed at 12 cycles before the strobe landed 11 before it.
 
 2 Test Lists
 ============

@@ -196,15 +196,17 @@ endtask
 // PPS_PERIOD written across the move
 // ---------------------------------------------------------------------------
 // Each sleep is requested just after a pulse and the new period is written
-// once at its offset from the set, or as a train across it. The moved pulse
+// once at its offset from the set, or as a train across it. The first sleep
+// follows the third pulse, so the fifth is the one moved. The moved pulse
 // and two after it are awaited before the old period is written back. A
 // last sleep takes a period of 0 after the set.
 task automatic test_top_sleep_pps_period(input string name, input logic [31:0] old_period,
-                                         input logic [31:0] new_period, input longint unsigned pps_time);
-  int offsets[] = '{-200, -12, -1, SPP_TRAIN, 0, 1, 2, 3, 10, 25, 40, 48, 51, 52, 53, SPP_TRAIN, 200};
+                                         input logic [31:0] new_period, input longint unsigned pps_time,
+                                         input int first_offset);
+  int offsets[] = '{first_offset, -200, -12, -1, SPP_TRAIN, 0, 1, 2, 3, 10, 25, 40, 51, 52, 53, SPP_TRAIN, 200};
   longint unsigned resume_slot;
   spp_begin(name, old_period, pps_time);
-  spp_wait_rises(3);
+  spp_wait_rises(2);
   foreach (offsets[i]) begin
     spp_wait_rises(1);
     spp_request();
@@ -293,8 +295,8 @@ endtask
 task automatic run_sleep_pps_test(input string name, output bit known);
   known = 1'b1;
   case (name)
-    "top_sleep_pps_shorter":   test_top_sleep_pps_period(name, 2679, 352, 344);
-    "top_sleep_pps_longer":    test_top_sleep_pps_period(name, 2468, 4125, 344);
+    "top_sleep_pps_shorter":   test_top_sleep_pps_period(name, 2679, 352, 344, 48);
+    "top_sleep_pps_longer":    test_top_sleep_pps_period(name, 2468, 4125, 296, 45);
     "top_sleep_pps_clear":     test_top_sleep_pps_clear(name);
     "top_sleep_pps_clear_set": test_top_sleep_pps_clear_set(name);
     default: known = 1'b0;
