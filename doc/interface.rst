@@ -2531,26 +2531,27 @@ T_R = 256 x ``resume_block``.
 9.7.4 PPS
 ^^^^^^^^^
 
-A pulse that is high at the ``note`` ends in the cycle after the strobe, and
-no pulse starts from the note until the move at the ``set``. The move is
-taken in the second cycle after the ``set`` strobe from the PPS registers of
-that cycle, so writes whose access cycle is at or before the cycle after
-the strobe count. Let Q be the slot of the next pulse not yet made and P
-the PPS_PERIOD of that cycle. If PPS_CTRL.EN = 0, no pulse remains
-(PPS_PERIOD = 0 after its pulse), or Q is at or after T_R, nothing moves.
-Otherwise, with P = 0 the pulse is skipped and none follows, and with P not
-0 the next pulse moves to Q + k x P with k = ceil((T_R - Q) / P) and k
-pulses are skipped. An EN cleared and set again before that cycle therefore
-moves the first pulse at the new PPS_TIME. A later PPS_PERIOD write sets
-the distance from the moved pulse to the one after it as in Section 5.3.
-Pulses keep PPS_CTRL.OFFSET and WIDTH. A wake before the note moves no
-pulse.
+A pulse that is high at the ``note`` ends in the cycle after the strobe,
+and no pulse starts from the note until the move at the ``set``. The move
+is taken in the second cycle after the ``set`` strobe from the PPS
+registers of that cycle, so writes whose access cycle is at or before the
+cycle after the strobe count. Let Q be the slot of the next pulse not yet
+made and P the PPS_PERIOD of that cycle. If PPS_CTRL.EN = 0, no pulse
+remains (PPS_PERIOD = 0 after its pulse), or Q is at or after T_R, nothing
+moves. Otherwise, with P = 0 the pulse is skipped, counted as one, and none
+follows, and with P not 0 the next pulse moves to Q + k x P with k =
+ceil((T_R - Q) / P) and k pulses are skipped. An EN cleared and set again
+before that cycle therefore moves the first pulse at the new PPS_TIME. A
+later PPS_PERIOD write sets the distance from the moved pulse to the one
+after it as in Section 5.3. Pulses keep PPS_CTRL.OFFSET and WIDTH. A wake
+before the note moves no pulse.
 
 The move ends 52 cycles after the ``set`` strobe, or 3 cycles after it when
 nothing is divided (nothing moves or P = 0). A PPS_CTRL.EN clear that takes
-effect after the move is taken and before it ends cancels the pulse and
-ends the move at once, and the SKIPPED record then counts no skipped pulse.
-Pulses start again only from a later EN set, as in Section 5.3.
+effect after the move is taken and before the cycle in which it ends
+cancels the pulse and ends the move at once, and the SKIPPED record then
+counts no skipped pulse. Pulses start again only from a later EN set, as in
+Section 5.3.
 
 9.7.5 SKIPPED record
 ^^^^^^^^^^^^^^^^^^^^

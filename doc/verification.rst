@@ -741,10 +741,9 @@ either outcome for it, and none of their runs made one.
 The PPS tests of Section 1.16 place a write before the ``set`` strobe only
 by aiming it from the tick step before it, so the strobe cycle and the
 cycle after it, the last whose PPS_PERIOD write the move takes, are hit
-only where a write lands. No test clears PPS_CTRL.EN in the cycle in which
-the move ends. Section 9.7.4 of the specification does not say whether a
-clear that takes effect in that cycle comes before the end, so the model
-accepts the skipped pulses or none there. The other sleep tests predict
+only where a write lands. No top-level test clears PPS_CTRL.EN in the
+cycle in which the move ends, which ``tb_tbase_pps_wake_enable`` does on
+the unit. The other sleep tests predict
 the pulses of a PPS_PERIOD that no write changes across their sleeps.
 
 1.11 DISABLE against a dump in flight
@@ -986,7 +985,7 @@ the number of MEAS_HDR records in the ring.
 The tests are listed below, with each clear given in cycles from the
 strobe of the latch block's last slot unless stated.
 
-======================== ======== ========================================
+======================== ======== ===============================================
 Test                     Channels Clears, one epoch each
 ======================== ======== ===============================================
 ``top_meas_clear_latch`` 3        38, 12 and 60 (cancelled), then one epoch
@@ -1000,7 +999,7 @@ Test                     Channels Clears, one epoch each
                                   cancels the next epoch until the set arms it
                                   again, and 236 (written)
 ======================== ======== ===============================================
-=======
+
 1.15 Measurement epochs across sleep
 ------------------------------------
 

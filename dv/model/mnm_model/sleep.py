@@ -278,10 +278,10 @@ def pps_run(writes, wakes, clock, last_cycle):
     A PPS_PERIOD write sets the distance after every pulse rising three
     cycles or more after its access cycle. At the set, the pulse not made
     at the note moves by P, the PPS_PERIOD written last up to the cycle
-    after the strobe. An EN clear taking effect before the move ends
-    cancels it and leaves no pulse counted as skipped, and one in the cycle
-    in which the move ends may find it either way. Cases that the rules
-    leave open to one cycle are listed in undecided rather than guessed.
+    after the strobe. An EN clear taking effect before the cycle in which
+    the move ends cancels it and leaves no pulse counted as skipped. Cases
+    that the rules leave open to one cycle are listed in undecided rather
+    than guessed.
     """
     writes = sorted(writes, key=lambda write: write.cycle)
     periods = [(write.cycle, write.value) for write in writes if write.address == PPS_PERIOD]
@@ -348,8 +348,6 @@ def pps_run(writes, wakes, clock, last_cycle):
                     move = moves[last_move]
                     if cycle + 1 < move.end:
                         move.skipped = {0}
-                    elif cycle + 1 == move.end:
-                        move.skipped = move.skipped | {0}
             elif enabled() and not was:
                 due = pps_time
                 if rise_of(due) <= cycle + PPS_PERIOD_LEAD:

@@ -239,7 +239,7 @@ def check_pps_moves():
     run = pps_case([(20, sleep.PPS_PERIOD, 0)])
     expect(run.moves[0].skipped == {7} and rises(run, 8381) == [29813], "0 written after the set ends with the moved pulse",
            rises(run, 8381))
-    for offset, counts in ((10, {0}), (49, {0}), (51, {0, 7}), (60, {7})):
+    for offset, counts in ((10, {0}), (49, {0}), (50, {0}), (51, {7}), (60, {7})):
         run = pps_case([(offset, sleep.PPS_CTRL, 27 << 8 | 3 << 4)])
         expect(run.moves[0].skipped == counts and rises(run, 8381) == [],
                f"EN cleared {offset} cycles after the set", (run.moves[0], rises(run, 8381)))

@@ -293,6 +293,6 @@ point is listed as a known miss, and no proof is marked `known` in
 - `top_records_lost` needs at least one timemark lost outside a sleep, which depends on how long EVENT records wait behind the epoch records of 24 channels, a wait the specification does not give (verification 1.10).
 - No top-level test sets MEAS_EN after the set so that the lead of Section 5.2 alone would place its first epoch before the resume block, because receiver time at the set cannot be chosen from the pins. `tb_tbase_meas_after_set` checks that case on the unit (verification 1.15).
 - The latch checker `a_latch_flag_matches` accepts the latch flag on a report of a block whose broadcast a MEAS_EN clear withdrew, and also after a clear in the very cycle in which the epoch closes, where no further report can come. No assertion checks the reverse, a report without the latch flag for a block that started with the broadcast valid.
-- The PPS tests place a write before the `set` strobe of a wake only by aiming it from the tick step, so the strobe cycle and the cycle after it are hit only where a write lands, and no test clears PPS_CTRL.EN in the cycle in which the PPS move ends, for which the model accepts either skipped count (verification 1.10).
+- The PPS tests place a write before the `set` strobe of a wake only by aiming it from the tick step, so the strobe cycle and the cycle after it are hit only where a write lands. The clears of PPS_CTRL.EN in each cycle around the end of the move are made on the unit by `tb_tbase_pps_wake_enable` (verification 1.10).
 - `top_sbas_bits` compares the GEN field of BITS records with the generation of the channel's dumps and MEAS records, not with the value counted from reset that Section 6.5 of the specification gives (verification 1.10).
 - TMARK_LO and TMARK_HI have no copy taken at the first read, unlike RXTIME_LO and RXTIME_HI, so a timemark that comes between the two reads gives a value made of two marks. The TIMEMARK EVENT record carries the value whole. This was found by reading `mnm_host` and has not been simulated.
