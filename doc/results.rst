@@ -956,22 +956,22 @@ test in 18 s, against 52 s from an empty cache.
 7.1 Block Timing
 ----------------
 
-On tree ``fece943`` ``make synth-sta`` times the netlist at the slow and
+On tree ``3038ae0`` ``make synth-sta`` times the netlist at the slow and
 the fast corner after repair (method in ``syn/sta/README.rst``) and passes.
 The RTL of that tree is the RTL of this release. The APB slave answers
 from flops, so no path runs from an input of the block to an output. The
-figures are given below, with synthesis in 41 minutes beside two layout
-runs and simulations, and 396,148 cells, 46,229 buffers, 51,216 flops and
-13 SRAM macros as synthesized (405,470 cells after repair). The worst input path runs from ``paddr`` to a
-configuration register of the host, and the worst register path is the
-two-step threshold product of ``mnm_acqctl``. The crossing check found
-all 71 synchronizer inputs and outputs to other domains driven from a
-flop or a block input. The timing took 18 minutes.
+figures are given below, with synthesis in 38 minutes beside a layout run
+and simulations, and 398,701 cells, 46,492 buffers, 51,249 flops and 13
+SRAM macros as synthesized (408,113 cells after repair). The worst input
+path runs from ``paddr`` to a configuration register of the host, and the
+worst register path is the two-step threshold product of ``mnm_acqctl``.
+The crossing check found all 71 synchronizer inputs and outputs to other
+domains driven from a flop or a block input. The timing took 26 minutes.
 
 ===================== ============ ============
 Figure (ns)           Slow         Fast
 ===================== ============ ============
-Register to register  3.195        8.409
+Register to register  3.248        8.438
 Input to register     2.089        4.261
 Register to output    5.362        5.970
 Input to output       no path      no path
@@ -1584,8 +1584,9 @@ their reset values, writes and reads back five, checks four refusals, and
 sends a timemark as an EVENT record to the measurement ring, whose burst,
 eight words, write pointer and interrupt are checked against the
 specification. The bench waits for ``pready`` in the ready cycle of each
-access. It passed on the netlist of ``make synth`` of tree ``fece943``
-(561 core cycles, 59 s to compile and simulate beside other runs), and
-earlier on those of trees ``6f5fc4b`` (561 core cycles), ``de0ed6a`` (506 core cycles, before the APB
-wait state) and ``9cce774`` (503 core cycles). It runs with zero delays and an ``aon_clk`` of 32 core
+access. It passed on the netlist of ``make synth`` of tree ``3038ae0``
+(561 core cycles, 122 s to compile and simulate beside other runs), and
+earlier on those of trees ``fece943`` and ``6f5fc4b`` (561 core cycles),
+``de0ed6a`` (506 core cycles, before the APB wait state) and ``9cce774``
+(503 core cycles). It runs with zero delays and an ``aon_clk`` of 32 core
 periods, not on a routed netlist.

@@ -153,9 +153,9 @@ and mutants in [doc/verification.rst](doc/verification.rst).
 | Mutants | 30 drawn one-line faults, each killed or proved equivalent, at most two waived | 49 rows: 45 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` | `667e6f0`, `.ci/run` |
 | Continuous integration | aims at half an hour | passed in 53 min on a fresh clone with an empty home folder and compiler cache, at a load average of 5 to 10. After it only documents, a banner comment of `mnm_host.sv` and a shared check task of `tb_host` changed, checked by `make lint` and the four host unit tests | `.ci/run` (`make ci`) | `667e6f0` |
 | Layout | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners, with the ports split at half the period (in thirds on the paths through the job queue) | `mnm_codegen`, `mnm_fe`, `mnm_pwr` and `mnm_snap` pass on the present rule. `mnm_acqctl` misses it (-2.79 ns after global routing), `mnm_tbase` misses it (-0.238 ns), `mnm_loop` and `mnm_host` (three times) failed global routing, and the other units were stopped in detailed routing (see below and known issues) | `make pnr` | see the layout table |
-| Synthesis of the full-size block | synthesized | 396,148 cells, 46,229 buffers, 51,216 flops, 13 SRAM macros | `make synth` (41 min beside two layout runs) | `fece943` |
-| Block timing at 81.84 MHz after repair, both corners | no negative setup or recovery slack, every crossing from a flop | met: register to register 3.195 ns slow and 8.409 ns fast, input to register 2.089 and 4.261 ns, register to output 5.362 and 5.970 ns, no path from an input to an output, recovery 10.673 ns, removal 0.731 ns, 71 crossings checked with none through logic | `make synth-sta` | `fece943` |
-| Gate-level simulation from X | one top-level test passes, every control output known after reset | `gl_top_regs` passed (561 core cycles) | `make gl` | `fece943` |
+| Synthesis of the full-size block | synthesized | 398,701 cells, 46,492 buffers, 51,249 flops, 13 SRAM macros | `make synth` (38 min beside a layout run and simulations) | `3038ae0` |
+| Block timing at 81.84 MHz after repair, both corners | no negative setup or recovery slack, every crossing from a flop | met: register to register 3.248 ns slow and 8.438 ns fast, input to register 2.089 and 4.261 ns, register to output 5.362 and 5.970 ns, no path from an input to an output, recovery 10.673 ns, removal 0.731 ns, 71 crossings checked with none through logic | `make synth-sta` | `3038ae0` |
+| Gate-level simulation from X | one top-level test passes, every control output known after reset | `gl_top_regs` passed (561 core cycles) | `make gl` | `3038ae0` |
 | Release proofs | tracking from the rings, hardware loops, phase continuity across sleep | all passed with the figures of the results, Section 2, at the earlier reset gains. `top_trk_hwloop4` and `top_sleep_proof` now run at the present reset registers and have not been run on this tree | `make test-long` | an earlier tree for `top_trk_track4`, the tree before this one for `top_trk_hwloop4` and `top_sleep_proof` |
 | Release proof run time | under 30 minutes each | `top_trk_track4` 26.4 min and `top_sleep_proof` 22.2 min (26.5 min beside the final `.ci/run`) meet it, `top_acq_budget` 32.6 min and `top_trk_hwloop4` 41.6 min miss | `make test-long` | the previous tree, and the 22.2 min run on its branch |
 
