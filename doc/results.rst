@@ -903,6 +903,14 @@ thread, and the first 700,000 cycles of ``top_acq_search`` took 445 s
 6 Continuous Integration Runs
 =============================
 
+``.ci/run`` on a fresh clone of tree ``cb73947``, with an empty home
+folder and an empty compiler cache, passed in 72 min 23 s of wall time
+beside a layout run of four threads, a synthesis and its timing: lint,
+elab, 645 model checks, every proof (955 s), 226 tests on the coverage
+builds (3,843 s) with the coverage report (lines 1444/1459, branches
+1610/1628, all 50 cover points), and 49 mutant rows (45 killed, 2 proved
+equivalent, 2 waived). After it only documents changed.
+
 ``.ci/run`` on a fresh clone of tree ``667e6f0``, with an empty home
 folder and an empty compiler cache, passed in 53 min 22 s of wall time
 at a load average of 5 to 10 on 8 cores: lint, elab, 626 model checks,

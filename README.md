@@ -146,12 +146,12 @@ and mutants in [doc/verification.rst](doc/verification.rst).
 | C/N0 estimate against the sky, 30 to 50 dB-Hz, windows of 32 dumps or more | mean within 1 dB (Section 7.7) | met in the fixed-point model: mean -0.49 to +0.08 dB for 32-dump windows, 8 skies per point | `make cn0` | the C/N0 change alone, before the reset gain and handover changes were merged |
 | Bit-period intervals at the reset registers, 45 and 35 dB-Hz | phase lock kept and the carrier error bounded for 1 s (Section 7.4) | phase lock in every block, carrier phase error at most 0.021 cycle (floating-point loop 0.021) | `make test-long` (`trk_path_bit_update`) | the reset-gain change alone, without the FLL handover and C/N0 changes |
 | Shortest wake period of the duty cycle at the reset values | stated in the specification (Section 9.6.5) | 150 ms for channels at 40 dB-Hz or above, in the model on 1 to 3 skies per point, and no period from 70 to 150 ms at 35 dB-Hz | `make wake-sweep` | a merge of the loop changes in the model |
-| Lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passed | `make lint` | `667e6f0`, `.ci/run` |
-| Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | passed | `make elab` | `667e6f0`, `.ci/run` |
-| Coverage | 90 % of lines and branches, every cover point of the plan | lines 1440/1457 (98.8 %), branches 1610/1628 (98.9 %), all 50 cover points hit, over 213 passing tests | `make coverage`, `dv/coverage/report.py` | `667e6f0`, `.ci/run` |
-| Formal | every proof passes, a bounded proof states its depth | every proof passed (depths in the verification plan, Section 6), 764 s with four at a time | `make formal` | `667e6f0`, `.ci/run` |
-| Mutants | 30 drawn one-line faults, each killed or proved equivalent, at most two waived | 49 rows: 45 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` | `667e6f0`, `.ci/run` |
-| Continuous integration | aims at half an hour | passed in 53 min on a fresh clone with an empty home folder and compiler cache, at a load average of 5 to 10. After it only documents, a banner comment of `mnm_host.sv` and a shared check task of `tb_host` changed, checked by `make lint` and the four host unit tests | `.ci/run` (`make ci`) | `667e6f0` |
+| Lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passed | `make lint` | `cb73947`, `.ci/run` |
+| Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | passed | `make elab` | `cb73947`, `.ci/run` |
+| Coverage | 90 % of lines and branches, every cover point of the plan | lines 1444/1459 (99.0 %), branches 1610/1628 (98.9 %), all 50 cover points hit, over 226 passing tests | `make coverage`, `dv/coverage/report.py` | `cb73947`, `.ci/run` |
+| Formal | every proof passes, a bounded proof states its depth | every proof passed (depths in the verification plan, Section 6), 955 s with four at a time | `make formal` | `cb73947`, `.ci/run` |
+| Mutants | 30 drawn one-line faults, each killed or proved equivalent, at most two waived | 49 rows: 45 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` | `cb73947`, `.ci/run` |
+| Continuous integration | aims at half an hour | passed in 72 min on a fresh clone with an empty home folder and compiler cache, beside a layout run of four threads, a synthesis and its timing. After it only documents changed | `.ci/run` (`make ci`) | `cb73947` |
 | Layout | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners, with the ports split at half the period (in thirds on the paths through the job queue) | `mnm_codegen`, `mnm_fe`, `mnm_pwr` and `mnm_snap` pass on the present rule. `mnm_acqctl` misses it (-2.79 ns after global routing), `mnm_tbase` misses it (-0.238 ns), `mnm_loop` and `mnm_host` (three times) failed global routing, and the other units were stopped in detailed routing (see below and known issues) | `make pnr` | see the layout table |
 | Synthesis of the full-size block | synthesized | 398,701 cells, 46,492 buffers, 51,249 flops, 13 SRAM macros | `make synth` (38 min beside a layout run and simulations) | `3038ae0` |
 | Block timing at 81.84 MHz after repair, both corners | no negative setup or recovery slack, every crossing from a flop | met: register to register 3.248 ns slow and 8.438 ns fast, input to register 2.089 and 4.261 ns, register to output 5.362 and 5.970 ns, no path from an input to an output, recovery 10.673 ns, removal 0.731 ns, 71 crossings checked with none through logic | `make synth-sta` | `3038ae0` |
