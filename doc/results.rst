@@ -1509,6 +1509,24 @@ mend it. The other figures are hold 0.376 / 0.180 ns, fast setup
 Metal5 (1,245). The change added one flop and one gate input, so the
 rise from 721 on tree ``8e948f1`` was not analysed.
 
+The PPS move then took a divisor register loaded at the move strobe, and
+the last pulse flag of the PPS a register beside the next target
+(Sections 5.3 and 9.7.4), so ``mnm_tbase`` was laid out again on tree
+``8a9b949``, whose ``mnm_tbase`` RTL is that of this release, with
+``PNR_CORES=4`` beside two syntheses, ``.ci/run`` and simulations. It
+routed with no DRC violation and no pin over its capacitance limit in
+11,722 s, and misses setup at the slow corner by 0.273 ns. The failing
+path runs from the PPS_PERIOD bits of ``host_tbase_cfg``, with half the
+period at the port, through the 48-bit adder of the next pulse target
+into ``target_next_q``, and the hold repair put five delay cells on it.
+The block report path of tree ``614cb66`` is not the worst on this run.
+The other figures are hold 0.466 / 0.191 ns, fast setup 3.559 ns,
+recovery 1.895 / 4.478 ns and removal 1.413 / 0.596 ns, with 32,799
+cells, 4,031 flops, one macro and 622,298 um2 at 41.4 %. One slew
+violation of 0.01 ns is reported at a data input of the capture RAM.
+This is the third layout of ``mnm_tbase`` on the present rule, so the miss
+is listed with its figures.
+
 =================== =========== ==============================================
 Unit                Tree        State, worst slow setup slack after global routing
 =================== =========== ==============================================

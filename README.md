@@ -152,7 +152,7 @@ and mutants in [doc/verification.rst](doc/verification.rst).
 | Formal | every proof passes, a bounded proof states its depth | every proof passed (depths in the verification plan, Section 6), 955 s with four at a time | `make formal` | `cb73947`, `.ci/run` |
 | Mutants | 30 drawn one-line faults, each killed or proved equivalent, at most two waived | 49 rows: 45 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` | `cb73947`, `.ci/run` |
 | Continuous integration | aims at half an hour | passed in 72 min on a fresh clone with an empty home folder and compiler cache, beside a layout run of four threads, a synthesis and its timing. After it only documents changed | `.ci/run` (`make ci`) | `cb73947` |
-| Layout | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners, with the ports split at half the period (in thirds on the paths through the job queue) | `mnm_codegen`, `mnm_fe`, `mnm_pwr` and `mnm_snap` pass on the present rule. `mnm_acqctl` misses it (-2.79 ns after global routing), `mnm_tbase` misses it (-0.238 ns), `mnm_loop` and `mnm_host` (three times) failed global routing, and the other units were stopped in detailed routing (see below and known issues) | `make pnr` | see the layout table |
+| Layout | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners, with the ports split at half the period (in thirds on the paths through the job queue) | `mnm_codegen`, `mnm_fe`, `mnm_pwr` and `mnm_snap` pass on the present rule. `mnm_acqctl` misses it (-2.79 ns after global routing), `mnm_tbase` misses it (-0.273 ns on the release RTL, -0.238 ns before the PPS move divisor), `mnm_loop` and `mnm_host` (three times) failed global routing, and the other units were stopped in detailed routing (see below and known issues) | `make pnr` | see the layout table |
 | Synthesis of the full-size block | synthesized | 398,701 cells, 46,492 buffers, 51,249 flops, 13 SRAM macros | `make synth` (38 min beside a layout run and simulations) | `3038ae0` |
 | Block timing at 81.84 MHz after repair, both corners | no negative setup or recovery slack, every crossing from a flop | met: register to register 3.248 ns slow and 8.438 ns fast, input to register 2.089 and 4.261 ns, register to output 5.362 and 5.970 ns, no path from an input to an output, recovery 10.673 ns, removal 0.731 ns, 71 crossings checked with none through logic | `make synth-sta` | `3038ae0` |
 | Gate-level simulation from X | one top-level test passes, every control output known after reset | `gl_top_regs` passed (561 core cycles) | `make gl` | `3038ae0` |
@@ -193,9 +193,11 @@ synthesis and `.ci/run` at a load average of 16 to 35, and the SRAM
 output buffers after global placement from tree `622d8ee` on. A unit's
 RTL and the constraints on its ports did not change after the tree of its row, except
 `mnm_pwr` after `f48bdb8`, `mnm_host` after `652f759` and `8e948f1`,
-and `mnm_tbase` after `622d8ee`. The runs of `mnm_tbase` on `614cb66` and
-`mnm_host` on `fece943` ran beside a synthesis and simulations at a load
-average of 5 to 12. A run marked "stopped" was ended in
+`mnm_tbase` after `622d8ee` and `614cb66`, and `mnm_loop_post` after
+`31258c5`. The runs of `mnm_tbase` on `614cb66` and `mnm_host` on
+`fece943` ran beside a synthesis and simulations at a load average of 5
+to 12, and that of `mnm_tbase` on `8a9b949` beside two syntheses, `.ci/run`
+and simulations at a load average of 10 to 23. A run marked "stopped" was ended in
 detailed routing before it finished, so it has no result, and the slack
 given is the last the flow reported before that stage.
 
@@ -205,7 +207,8 @@ given is the last the flow reported before that stage.
 | `mnm_fe` | `f48bdb8`, present rule | 5,725 | 92,946 um2, 39.6 % | yes, 0 | 0.672 / 3.948 | 0.466 / 0.192 | 5,466 s, 2 threads | pass, recovery 4.103 / 5.349, removal 0.664 / 0.281 |
 | `mnm_pwr` | `f48bdb8`, present rule, before the AON reset change | 10,288 | 158,072 um2, 38.5 % | yes, 0 | 0.346 / 3.814 | 0.395 / 0.146 | 8,169 s, 2 threads | pass, recovery 3.462 / 5.088, removal 0.909 / 0.409 |
 | `mnm_snap` | `31258c5`, present rule | 6,014 | 796,834 um2, 36.6 % | yes, 0 | 0.068 / 2.646 | 0.466 / 0.189 | 13,362 s, 2 threads | pass, recovery 3.659 / 5.198, removal 1.160 / 0.471, no pin over its capacitance limit, 14 slew violations reported |
-| `mnm_tbase` | `614cb66`, present rule, RTL as released | 32,801 | 618,239 um2, 41.4 % | yes, 0 | -0.238 / 3.608 | 0.376 / 0.180 | 9,756 s, 4 threads | miss: block reports through the epoch completion test, recovery 2.328 / 4.665, removal 1.710 / 0.701 |
+| `mnm_tbase` | `8a9b949`, present rule, RTL as released | 32,799 | 622,298 um2, 41.4 % | yes, 0 | -0.273 / 3.559 | 0.466 / 0.191 | 11,722 s, 4 threads | miss: PPS_PERIOD input through the next-target adder of the PPS, lengthened by hold delay cells, recovery 1.895 / 4.478, removal 1.413 / 0.596, one slew violation of 0.01 ns at a capture RAM input |
+| `mnm_tbase` | `614cb66`, present rule, before the PPS move divisor | 32,801 | 618,239 um2, 41.4 % | yes, 0 | -0.238 / 3.608 | 0.376 / 0.180 | 9,756 s, 4 threads | miss: block reports through the epoch completion test, recovery 2.328 / 4.665, removal 1.710 / 0.701 |
 | `mnm_tbase` | `622d8ee`, present rule | | | stopped in detailed routing | -0.06 slow after the repair of global routing | | | no result |
 | `mnm_trkeng` | `622d8ee`, present rule | | | stopped in detailed routing | 0.00 slow after the repair of global routing | | | no result |
 | `mnm_loop` | `622d8ee`, present rule | | | global routing too congested after 157 antenna diodes | +0.20 slow after the repair of global routing | | | fail, first attempt on the present rule |
@@ -258,7 +261,7 @@ point is listed as a known miss, and no proof is marked `known` in
 
 - `mnm_acqctl` keeps 14 paths from an input port to an output port, through which it answers the host's strobes, the sleep stop, the snapshot status and the reacquisition offer in the cycle in which they arrive. Registering them would move by a cycle outcomes that the specification fixes (Sections 7.11, 8.10.1, 9.5.2 and 10.2), so the ports of these paths share the period in thirds instead of halves (`syn/constraint.sdc`, results 8.1), which leaves the driving and receiving units 4.07 ns on those ports.
 - `mnm_acqcorr` fails `make sta` on input to register at 16 lanes, from the pass descriptor through the fold NCO adders to the held descriptor (-0.753 ns at the slow corner before layout, -0.12 ns after the repair of global routing), because the port rule leaves the unit half the period on that input. Registering the descriptor before the fold steps would mend it. Listed as a miss after the second attempt at the layouts under the present rule (results 7.2 and 8.3).
-- `make pnr` on the present rule has passed for `mnm_codegen`, `mnm_fe`, `mnm_pwr` and `mnm_snap` only. `mnm_acqctl` misses it: its two-step coarse test reaches the flush outputs `acqctl_snap_flush` and `acqctl_acqcorr_abort` 37 cells deep, with -2.79 ns at the slow corner after the repair of global routing, and registering the test decision would move the collision row of Section 11 on a coarse test passing while later passes are in flight by a cycle. `mnm_loop` failed global routing after the antenna repair (first attempt on the present rule), and `mnm_host` failed global routing with an overflow of 898 at 35 % utilization, of 721 at 20 % and, with the drain hold of Section 9.5.2, of 7,758 at 20 %, whose cause was not analysed beyond its 3,690 ports. `mnm_tbase` routes with no DRC violation but misses setup by 0.238 ns at the slow corner, on the path from the block reports through the completion test of the epoch to its record registers, which the hold repair lengthened with delay cells. Registering the reports before the test would mend it. `mnm_trkeng` (0.00 ns), `mnm_loop_post` (+0.03 ns) and the 16-lane `mnm_acqcorr` (-0.12 ns) were stopped in detailed routing, with the worst slow setup slack after global routing given here, and the flow repairs no timing after detailed routing. These are listed as misses after the second attempt at the layouts, and the paths between units and the correlator at 256 lanes are timed by `make synth-sta` alone (results 8.3).
+- `make pnr` on the present rule has passed for `mnm_codegen`, `mnm_fe`, `mnm_pwr` and `mnm_snap` only. `mnm_acqctl` misses it: its two-step coarse test reaches the flush outputs `acqctl_snap_flush` and `acqctl_acqcorr_abort` 37 cells deep, with -2.79 ns at the slow corner after the repair of global routing, and registering the test decision would move the collision row of Section 11 on a coarse test passing while later passes are in flight by a cycle. `mnm_loop` failed global routing after the antenna repair (first attempt on the present rule), and `mnm_host` failed global routing with an overflow of 898 at 35 % utilization, of 721 at 20 % and, with the drain hold of Section 9.5.2, of 7,758 at 20 %, whose cause was not analysed beyond its 3,690 ports. `mnm_tbase` routes with no DRC violation but misses setup at the slow corner, by 0.273 ns on the release RTL, on the path from the PPS_PERIOD input through the 48-bit adder of the next pulse target, and by 0.238 ns on the tree before the PPS move divisor, on the path from the block reports through the completion test of the epoch to its record registers. The hold repair lengthened both with delay cells on the input side. Registering PPS_PERIOD inside the unit would take the input off the first path but adds a cycle to the PPS_PERIOD rule of Section 5.3, and registering the reports before the completion test would mend the second. `mnm_trkeng` (0.00 ns), `mnm_loop_post` (+0.03 ns) and the 16-lane `mnm_acqcorr` (-0.12 ns) were stopped in detailed routing, with the worst slow setup slack after global routing given here, and the flow repairs no timing after detailed routing. These are listed as misses after the second attempt at the layouts, and the paths between units and the correlator at 256 lanes are timed by `make synth-sta` alone (results 8.3).
 - At 35 dB-Hz no wake period from 70 to 150 ms keeps phase lock after every wake at the reset values, so Section 9.6.5 of the specification asks for wakes of at least 150 ms for channels at 40 dB-Hz or above, a rule measured on one to three model skies per point and 300 ms sleeps (results 4.1).
 - `top_trk_hwloop4` and `top_sleep_proof` now run at the reset loop registers, and neither has been run against the RTL with the FLL handover and the C/N0 change, because each takes 40 to 60 minutes on a loaded machine (results 4.2).
 - Propagation runs on its own serial multiplier and divider in `mnm_loop` (about 400 flops), not on the microprogram's multiplier-accumulator and ALU, so the loop unit carries a second multiplier (results 4.1).
