@@ -1518,7 +1518,7 @@ routed with no DRC violation and no pin over its capacitance limit in
 11,722 s, and misses setup at the slow corner by 0.273 ns. The failing
 path runs from the PPS_PERIOD bits of ``host_tbase_cfg``, with half the
 period at the port, through the 48-bit adder of the next pulse target
-into ``target_next_q``, and the hold repair put five delay cells on it.
+into ``target_next_q``, and the hold repair put six delay cells on it.
 The block report path of tree ``614cb66`` is not the worst on this run.
 The other figures are hold 0.466 / 0.191 ns, fast setup 3.559 ns,
 recovery 1.895 / 4.478 ns and removal 1.413 / 0.596 ns, with 32,799
