@@ -2087,6 +2087,37 @@ module tb_tbase;
     end
   endtask
 
+  // Reset release and the pulse log shared by the PPS write tests
+  task automatic pps_log_start();
+    wait_cycles(10);
+    core_rst_raw_n = 1'b1;
+    wait_cycles(3000);
+    pps_by_log = 1'b1;
+  endtask
+
+  // Every wake must have made its SKIPPED record and its rises checked
+  task automatic pps_wake_report(string test, int cases, int unsigned rises);
+    if (log_cases != cases || skipped_records != cases || log_rises_checked != rises ||
+        events_checked != cases) begin
+      fail($sformatf(
+           "too few checks: cases %0d SKIPPED %0d records %0d rises %0d",
+           log_cases,
+           skipped_records,
+           events_checked,
+           log_rises_checked
+           ));
+    end
+    if (expected_records.size() != 0) begin
+      fail($sformatf("%0d records not delivered", expected_records.size()));
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED %s", test);
+      $display("tb_tbase: %0d wakes, %0d rises checked", log_cases, log_rises_checked);
+    end else begin
+      $display("tb_tbase: FAIL, %0d errors in %0d of %0d wakes", errors, log_cases_failed, cases);
+    end
+  endtask
+
   function automatic longint unsigned ceil_div(longint unsigned value, longint unsigned divisor);
     return (value + divisor - 1) / divisor;
   endfunction
@@ -2231,10 +2262,7 @@ module tb_tbase;
     int              cases = 0;
     int unsigned     rises = 0;
 
-    wait_cycles(10);
-    core_rst_raw_n = 1'b1;
-    wait_cycles(3000);
-    pps_by_log = 1'b1;
+    pps_log_start();
 
     foreach (old_periods[pair]) begin
       for (int access_offset = FIRST_ACCESS; access_offset <= LAST_ACCESS; access_offset++) begin
@@ -2248,25 +2276,7 @@ module tb_tbase;
     cfg.pps_enable <= 1'b0;
     wait_cycles(200);
 
-    if (log_cases != cases || skipped_records != cases || log_rises_checked != rises ||
-        events_checked != cases) begin
-      fail($sformatf(
-           "too few checks: cases %0d SKIPPED %0d records %0d rises %0d",
-           log_cases,
-           skipped_records,
-           events_checked,
-           log_rises_checked
-           ));
-    end
-    if (expected_records.size() != 0) begin
-      fail($sformatf("%0d records not delivered", expected_records.size()));
-    end
-    if (errors == 0) begin
-      $display("TEST PASSED tb_tbase_pps_wake_period");
-      $display("tb_tbase: %0d wakes, %0d rises checked", log_cases, log_rises_checked);
-    end else begin
-      $display("tb_tbase: FAIL, %0d errors in %0d of %0d wakes", errors, log_cases_failed, cases);
-    end
+    pps_wake_report("tb_tbase_pps_wake_period", cases, rises);
   endtask
 
   // EN cleared at the given offset from the set strobe. A clear seen before
@@ -2341,10 +2351,7 @@ module tb_tbase;
     int          cases = 0;
     int unsigned rises = 0;
 
-    wait_cycles(10);
-    core_rst_raw_n = 1'b1;
-    wait_cycles(3000);
-    pps_by_log = 1'b1;
+    pps_log_start();
 
     foreach (set_delays[variant]) begin
       set_delay = set_delays[variant];
@@ -2356,25 +2363,7 @@ module tb_tbase;
     end
     wait_cycles(200);
 
-    if (log_cases != cases || skipped_records != cases || events_checked != cases ||
-        log_rises_checked != rises) begin
-      fail($sformatf(
-           "too few checks: cases %0d SKIPPED %0d records %0d rises %0d",
-           log_cases,
-           skipped_records,
-           events_checked,
-           log_rises_checked
-           ));
-    end
-    if (expected_records.size() != 0) begin
-      fail($sformatf("%0d records not delivered", expected_records.size()));
-    end
-    if (errors == 0) begin
-      $display("TEST PASSED tb_tbase_pps_wake_enable");
-      $display("tb_tbase: %0d wakes, %0d rises checked", log_cases, log_rises_checked);
-    end else begin
-      $display("tb_tbase: FAIL, %0d errors in %0d of %0d wakes", errors, log_cases_failed, cases);
-    end
+    pps_wake_report("tb_tbase_pps_wake_enable", cases, rises);
   endtask
 
   // PPS_PERIOD written with its access cycle at the given offset from the
@@ -2426,10 +2415,7 @@ module tb_tbase;
     int              cases = 0;
     int unsigned     rises = 0;
 
-    wait_cycles(10);
-    core_rst_raw_n = 1'b1;
-    wait_cycles(3000);
-    pps_by_log = 1'b1;
+    pps_log_start();
 
     foreach (offsets[offset]) begin
       foreach (new_periods[value]) begin
