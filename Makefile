@@ -125,16 +125,21 @@ FLOW_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/f
 synth: $(TOP_F)
 	$(MAKE) -C $(FLOW_HOME) $(FLOW_ARGS) synth
 
-# The block is laid out unit by unit, smallest first, each in its own flow
-# folder. The correlator is laid out at the reduced lane count that
-# syn/config.mk gives it. make -j3 pnr runs three units side by side.
-PNR_UNITS ?= mnm_pwr mnm_codegen mnm_snap mnm_fe mnm_loop_post mnm_tbase mnm_host mnm_loop \
-             mnm_trkeng mnm_acqctl mnm_acqcorr
+# The block is laid out unit by unit, each in its own flow folder. The
+# correlator is laid out at the reduced lane count that syn/config.mk gives
+# it. PNR_JOBS units run side by side with PNR_CORES threads each, longest
+# first, and every unit runs to its end even when another fails, so that one
+# run reports them all. The target fails when any unit fails.
+PNR_UNITS ?= mnm_tbase mnm_trkeng mnm_acqctl mnm_snap mnm_acqcorr mnm_loop mnm_host mnm_pwr \
+             mnm_loop_post mnm_fe mnm_codegen
+PNR_JOBS  ?= 4
 PNR_CORES ?= 2
 PNR_RUNS   = $(addprefix pnr-,$(PNR_UNITS))
 
+pnr:
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) -Otarget $(PNR_RUNS)
+
 .PHONY: $(PNR_RUNS)
-pnr: $(PNR_RUNS)
 
 # The flow's own makefile misses an order between stages under a jobserver,
 # so each unit runs its stages one after another
