@@ -69,9 +69,9 @@ export PDN_TCL               = $(MNM_ROOT)/syn/pdn.tcl
 export CORNERS           = slow fast
 export CORE_UTILIZATION  = 35
 
-# mnm_host has 3,690 ports. At 35 % global routing overflowed 898 times
-# and at 20 % still 721 times (446 on Metal5), so a longer pin edge does
-# not clear it alone.
+# mnm_host holds two ring RAMs of about 700 um each. At 35 % its core is
+# 1,333 um wide, too narrow for both in one row with a halo between them
+# (syn/host_floorplan.tcl).
 ifeq ($(TOP),mnm_host)
   export CORE_UTILIZATION = 20
 endif
@@ -102,6 +102,16 @@ export MACRO_PLACE_HALO = 40 40
 # it lies against are kept free of pins.
 ifeq ($(TOP),mnm_tbase)
   export MACRO_PLACEMENT_TCL = $(MNM_ROOT)/syn/tbase_floorplan.tcl
+endif
+
+# The macro placer put both ring RAMs of mnm_host along the bottom edge, and
+# the pin placer then put 1,397 ports on the die edge behind them and 252
+# beside the corner one. Global routing of that pin placement overflowed
+# 6,145 times, all of it in the strip of the RAMs and their halos, and not
+# at all with those edge lengths kept free of pins. The RAMs are therefore
+# placed by hand as in mnm_tbase.
+ifeq ($(TOP),mnm_host)
+  export MACRO_PLACEMENT_TCL = $(MNM_ROOT)/syn/host_floorplan.tcl
 endif
 
 # The SRAM outputs allow only 0.064 pF, and repair does not buffer a net
