@@ -126,8 +126,7 @@ module mnm_acqctl_step
   logic                       decide_q;
   logic                       decide_last_q;
   peak_list_t                 test_peaks_q;
-  logic       [PRODUCT_W-1:0] threshold_product_q;
-  logic       [PRODUCT_W-1:0] e1_scaled_q;
+  logic                       passed_q;
   logic       [    NCO_W-1:0] next_doppler_q;
   logic       [ACQ_BIN_W-1:0] next_bins_q;
   logic                       passed;
@@ -268,6 +267,7 @@ module mnm_acqctl_step
   always_ff @(posedge clk) begin
     logic [ACQ_ENERGY_W-1:0] e1;
     logic [ACQ_ENERGY_W-1:0] ek;
+    logic [PRODUCT_W:0] margin;
     logic [NCO_W-1:0] coarse_offset;
     logic use_fine;
     if (test_q) begin
@@ -279,8 +279,14 @@ module mnm_acqctl_step
         ek = peaks[ACQ_PEAKS-1].valid ? peaks[ACQ_PEAKS-1].energy : '0;
       end
       test_peaks_q <= peaks;
-      threshold_product_q <= PRODUCT_W'(use_fine ? run_job.threshold_fine : run_job.threshold_coarse) * PRODUCT_W'(ek);
-      e1_scaled_q <= PRODUCT_W'({e1, 8'h00});
+
+      // The test is decided here, a cycle before it acts, so that the step
+      // entries and the flush strobes leaving the unit start at a flop. The
+      // product is subtracted in the same sum as E1 x 256 and the sign read.
+      // No test passes on an all-zero list.
+      margin = (PRODUCT_W + 1)'({e1, 8'h00})
+          - (PRODUCT_W + 1)'(use_fine ? run_job.threshold_fine : run_job.threshold_coarse) * (PRODUCT_W + 1)'(ek);
+      passed_q <= !margin[PRODUCT_W] && peaks[0].valid && peaks[0].energy != '0;
 
       // Start of the step that a passing test opens. An extension opens
       // only when the first peak lies in the newest bin, so its first bin
@@ -298,9 +304,7 @@ module mnm_acqctl_step
     end
   end
 
-  // No test passes on an all-zero list
-  assign passed = e1_scaled_q >= threshold_product_q && test_peaks_q[0].valid
-      && test_peaks_q[0].energy != '0;
+  assign passed = passed_q;
 
   // The abort waits on a test from the cell onwards, judged before the
   // flush gating of the cell to avoid a loop through the abort
