@@ -33,7 +33,9 @@ module mnm_tbase
   // Note and set
   // ---------------------------------------------------------------------------
   rxtime_t t0_q;
+  rxtime_t elapsed_q;
   rxtime_t t1_q;
+  rxtime_t t1;
   logic    set_q;
   logic    set_slot_q;
   logic    stale_q;
@@ -45,6 +47,7 @@ module mnm_tbase
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       t0_q       <= '0;
+      elapsed_q  <= '0;
       t1_q       <= '0;
       set_q      <= 1'b0;
       set_slot_q <= 1'b0;
@@ -59,10 +62,13 @@ module mnm_tbase
       end
 
       if (pwr_tbase_sleep.set) begin
-        t1_q       <= t0_q + pwr_tbase_sleep.elapsed;
+        elapsed_q  <= pwr_tbase_sleep.elapsed;
         set_seen_q <= 1'b1;
       end else if (pwr_tbase_sleep.resume) begin
         set_seen_q <= 1'b0;
+      end
+      if (set_q) begin
+        t1_q <= t1;
       end
 
       // Receiver time is known again from the slot that carries t1. With no
@@ -77,6 +83,10 @@ module mnm_tbase
     end
   end
 
+  // t1 is summed in the cycle after the set from the registered elapsed
+  // time, which keeps the elapsed input off the 48-bit adder. Nothing
+  // takes t1 in the set cycle itself.
+  assign t1    = set_q ? t0_q + elapsed_q : t1_q;
   assign stale = stale_q && !(slot_q && set_slot_q);
 
   // ---------------------------------------------------------------------------
@@ -90,7 +100,7 @@ module mnm_tbase
   rxtime_t       rxtime_next_q;
   rxtime_t       slot_time;
 
-  assign slot_time = set_q ? t1_q : rxtime_next_q;
+  assign slot_time = set_q ? t1 : rxtime_next_q;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -107,7 +117,7 @@ module mnm_tbase
       end else begin
         phase_q <= phase_q + 1'b1;
         if (set_q) begin
-          rxtime_next_q <= t1_q;
+          rxtime_next_q <= t1;
         end
       end
     end
@@ -159,7 +169,7 @@ module mnm_tbase
   // A t1 behind the running time is loaded all the same, and the power unit
   // then takes the resume block from the running time. The moves use the
   // same block, so that no epoch or pulse lands before block R.
-  assign time_block = t1_q > rxtime_q ? t1_q[RXTIME_W-1:BLOCK_SLOTS_LOG2] :
+  assign time_block = t1 > rxtime_q ? t1[RXTIME_W-1:BLOCK_SLOTS_LOG2] :
       rxtime_q[RXTIME_W-1:BLOCK_SLOTS_LOG2];
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -189,8 +199,8 @@ module mnm_tbase
 
       if (set_q) begin
         skip_t0_q   <= t0_q;
-        skip_t1_q   <= t1_q;
-        wake_time_q <= t1_q;
+        skip_t1_q   <= t1;
+        wake_time_q <= t1;
       end else if (wake_early) begin
         skip_t0_q <= rxtime_q;
         skip_t1_q <= rxtime_q;

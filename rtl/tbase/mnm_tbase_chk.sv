@@ -359,7 +359,7 @@ bind mnm_tbase mnm_tbase_chk u_tbase_chk (
     .resume_block           (pwr_tbase_sleep.resume_block),
     .set_slot               (set_slot_q),
     .set_seen               (set_seen_q),
-    .t1                     (t1_q),
+    .t1                     (t1),
     .prop_valid             (trk_tbase_prop.valid),
     .prop_channel           (trk_tbase_prop.channel),
     .count_clear            (u_count.clear_q),

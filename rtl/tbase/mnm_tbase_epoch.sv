@@ -44,39 +44,48 @@ module mnm_tbase_epoch
     MOVE
   } state_e;
 
-  state_e                        state_q;
-  rxtime_t                       first_slot_q;
-  rxtime_t                       base_q;
-  logic                          moving_q;
-  logic                          move_pending_q;
-  logic                          move_start;
-  logic                          move_keep;
-  logic                          move_done_q;
-  logic          [   SKIP_W-1:0] move_skipped_q;
-  logic          [DIV_STEPS-1:0] quotient_steps;
-  logic          [ PERIOD_W-1:0] period_slots_q;
-  logic          [ PERIOD_W-1:0] remainder_q;
-  logic          [   PERIOD_W:0] trial;
-  logic          [DIV_STEPS-1:0] dividend_q;
-  logic          [   STEP_W-1:0] steps_left_q;
-  logic                          round_up_q;
-  rxtime_t                       epoch_q;
-  block_t                        late_block_q;
-  logic                          latch_valid_q;
-  rxtime_t                       lead_slot;
-  rxtime_t                       start_slot;
+  state_e                          state_q;
+  rxtime_t                         first_slot_q;
+  rxtime_t                         base_q;
+  logic                            moving_q;
+  logic                            move_pending_q;
+  logic                            move_start;
+  logic                            move_go;
+  logic                            move_keep;
+  logic                            move_done_q;
+  logic          [     SKIP_W-1:0] move_skipped_q;
+  logic          [  DIV_STEPS-1:0] quotient_steps;
+  logic          [           15:0] period_ms_q;
+  logic          [   PERIOD_W-1:0] period_slots_q;
+  logic          [   PERIOD_W-1:0] remainder_q;
+  logic          [     PERIOD_W:0] trial;
+  logic          [  DIV_STEPS-1:0] dividend_q;
+  logic          [     STEP_W-1:0] steps_left_q;
+  logic                            round_up_q;
+  rxtime_t                         epoch_q;
+  rxtime_t                         epoch_step;
+  block_t                          block_ahead;
+  block_t                          late_block_q;
+  logic                            latch_valid_q;
+  rxtime_t                         lead_slot;
+  rxtime_t                         start_slot;
 
-  logic                          mask_seen_q;
-  channel_mask_t                 scheduled_q;
-  channel_mask_t                 reported_q;
-  channel_mask_t                 reported_next;
-  block_t                        latch_block;
-  logic                          mask_hit;
-  logic                          mask_later;
-  logic                          all_in;
-  logic                          late;
-  logic                          late_allowed;
-  logic                          complete;
+  logic                            mask_seen_q;
+  channel_mask_t                   scheduled_q;
+  channel_mask_t                   reported_q;
+  channel_mask_t                   reported_next;
+  block_t                          latch_block;
+  logic                            mask_hit;
+  logic                            mask_later;
+  logic          [NUM_ENGINES-1:0] report_hit;
+  channel_mask_t                   report_channel   [NUM_ENGINES];
+  logic                            all_in_mask;
+  logic                            all_in_scheduled;
+  logic                            all_in;
+  logic                            late;
+  logic                            late_allowed;
+  logic                            complete;
+  logic                            closed_all_in;
 
   assign latch_block = epoch_q[RXTIME_W-1:BLOCK_SLOTS_LOG2];
 
@@ -96,6 +105,10 @@ module mnm_tbase_epoch
   // remainder of (limit - epoch) is that of the limit and the same division
   // gives the new epoch and, from its quotient, the count of skipped ones.
   assign move_start = state_q == ARMED && move_pending_q && !mask_seen_q && !mask_hit;
+  // With a move pending and the latch block not started, only a mask of a
+  // later block can close the epoch, so the move tests that compare alone
+  // and stays off the rest of the completion test
+  assign move_go    = move_start && !mask_later;
   // The limit is held by the caller from the move strobe to the next one
   assign move_keep = move_limit <= epoch_q;
 
@@ -104,7 +117,7 @@ module mnm_tbase_epoch
       move_pending_q <= 1'b0;
     end else if (move) begin
       move_pending_q <= meas_enable && period_ms != '0;
-    end else if (!meas_enable || (move_start && !complete)) begin
+    end else if (!meas_enable || move_go) begin
       move_pending_q <= 1'b0;
     end
   end
@@ -141,11 +154,11 @@ module mnm_tbase_epoch
         end
         NEXT:    state_q <= ARMED;
         ARMED: begin
-          if (complete) begin
-            state_q <= NEXT;
-          end else if (move_start && !move_keep) begin
+          if (move_go && !move_keep) begin
             state_q  <= MOVE;
             moving_q <= 1'b1;
+          end else if (complete) begin
+            state_q <= NEXT;
           end
         end
         MOVE:    state_q <= SETUP;
@@ -163,9 +176,9 @@ module mnm_tbase_epoch
   always_ff @(posedge clk) begin
     unique case (state_q)
       IDLE: begin
-        first_slot_q   <= start_slot;
-        base_q         <= start_slot;
-        period_slots_q <= (PERIOD_W'(period_ms) << 14) - (PERIOD_W'(period_ms) << 4);
+        first_slot_q <= start_slot;
+        base_q       <= start_slot;
+        period_ms_q  <= period_ms;
       end
       MOVE: begin
         first_slot_q <= move_limit - epoch_q;
@@ -174,6 +187,10 @@ module mnm_tbase_epoch
       SETUP: begin
         remainder_q <= PERIOD_W'(first_slot_q[RXTIME_W-1:DIV_STEPS]);
         dividend_q  <= first_slot_q[DIV_STEPS-1:0];
+        // A move keeps the period of the first epoch
+        if (!moving_q) begin
+          period_slots_q <= (PERIOD_W'(period_ms_q) << 14) - (PERIOD_W'(period_ms_q) << 4);
+        end
       end
       DIVIDE: begin
         remainder_q <= trial >= {1'b0, period_slots_q} ? PERIOD_W'(trial - {1'b0, period_slots_q}) :
@@ -184,11 +201,17 @@ module mnm_tbase_epoch
         round_up_q <= remainder_q != '0;
       end
       NEXT: begin
-        late_block_q <= latch_block + BLOCK_W'(LATE_BLOCKS);
+        late_block_q <= block_ahead + BLOCK_W'(LATE_BLOCKS);
       end
       default: ;
     endcase
   end
+
+  // A closed epoch advances in NEXT, where epoch_done marks the way in from
+  // ARMED, rather than with the completion test. The latch is not valid in
+  // that cycle, and the test then reaches no wide register.
+  assign epoch_step  = epoch_q + RXTIME_W'(period_slots_q);
+  assign block_ahead = epoch_done ? epoch_step[RXTIME_W-1:BLOCK_SLOTS_LOG2] : latch_block;
 
   // The epoch drives the latch outputs and is reset to keep them known
   always_ff @(posedge clk or negedge rst_n) begin
@@ -196,8 +219,8 @@ module mnm_tbase_epoch
       epoch_q <= '0;
     end else if (state_q == FINISH) begin
       epoch_q <= base_q - RXTIME_W'(remainder_q);
-    end else if ((state_q == ROUND && round_up_q) || (state_q == ARMED && complete)) begin
-      epoch_q <= epoch_q + RXTIME_W'(period_slots_q);
+    end else if ((state_q == ROUND && round_up_q) || (state_q == NEXT && epoch_done)) begin
+      epoch_q <= epoch_step;
     end
   end
 
@@ -211,8 +234,10 @@ module mnm_tbase_epoch
   always_comb begin
     reported_next = reported_q;
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      if (report[engine].valid && report[engine].block == latch_block) begin
-        reported_next[report[engine].channel] = 1'b1;
+      report_hit[engine]     = report[engine].valid && report[engine].block == latch_block;
+      report_channel[engine] = channel_mask_t'(1) << report[engine].channel;
+      if (report_hit[engine]) begin
+        reported_next |= report_channel[engine];
       end
     end
   end
@@ -226,23 +251,44 @@ module mnm_tbase_epoch
   // past it at the set
   assign late_allowed = !(asleep || move_pending_q) || mask_seen_q;
 
+  // The test is taken for every combination of the two report hits and
+  // the hits then pick one. The 40-bit block compares of the inputs run
+  // beside the channel reductions, not ahead of them.
+  function automatic logic covered(channel_mask_t owed, logic [NUM_ENGINES-1:0] hit,
+                                   channel_mask_t channel[NUM_ENGINES]);
+    channel_mask_t left;
+    left = owed;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (hit[engine]) begin
+        left &= ~channel[engine];
+      end
+    end
+    return left == '0;
+  endfunction
+
+  logic [2**NUM_ENGINES-1:0] covered_mask;
+  logic [2**NUM_ENGINES-1:0] covered_scheduled;
+
   always_comb begin
-    all_in = 1'b0;
-    if (mask_hit) begin
-      all_in = (reported_next & mask.channels) == mask.channels;
-    end else if (mask_seen_q) begin
-      all_in = (reported_next & scheduled_q) == scheduled_q;
+    for (int hits = 0; hits < 2 ** NUM_ENGINES; hits++) begin
+      covered_mask[hits] = covered(mask.channels & ~reported_q, NUM_ENGINES'(hits), report_channel);
+      covered_scheduled[hits] =
+          covered(scheduled_q & ~reported_q, NUM_ENGINES'(hits), report_channel);
     end
   end
 
-  assign complete = state_q == ARMED && (all_in || mask_later || (late && late_allowed));
+  assign all_in_mask      = covered_mask[report_hit];
+  assign all_in_scheduled = covered_scheduled[report_hit];
+  assign all_in           = mask_hit ? all_in_mask : mask_seen_q && all_in_scheduled;
+
+  assign complete         = state_q == ARMED && (all_in || mask_later || (late && late_allowed));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mask_seen_q <= 1'b0;
       scheduled_q <= '0;
       reported_q  <= '0;
-    end else if (state_q != ARMED || complete) begin
+    end else if (state_q != ARMED) begin
       mask_seen_q <= 1'b0;
       scheduled_q <= '0;
       reported_q  <= '0;
@@ -268,17 +314,18 @@ module mnm_tbase_epoch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      epoch_done     <= 1'b0;
-      epoch_time     <= '0;
-      epoch_channels <= '0;
+      epoch_done <= 1'b0;
     end else begin
       epoch_done <= meas_enable && complete;
-      if (meas_enable && complete) begin
-        epoch_time     <= epoch_q;
-        epoch_channels <= all_in ? (mask_hit ? mask.channels : scheduled_q) : reported_next;
-      end
     end
   end
+
+  // The record takes the closed epoch in NEXT, from registers that still
+  // hold it. The epoch advances only at the end of that cycle, and the
+  // channel sets are cleared then, so the completion test drives neither.
+  assign closed_all_in  = mask_seen_q && (scheduled_q & ~reported_q) == '0;
+  assign epoch_time     = epoch_q;
+  assign epoch_channels = closed_all_in ? scheduled_q : reported_q;
 
   // The quotient counts whole periods from the old epoch, and a remainder
   // adds the one that rounding up passes

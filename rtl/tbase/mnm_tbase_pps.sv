@@ -33,8 +33,10 @@ module mnm_tbase_pps
   logic    [         2:0] tick_phase;
   logic                   tick_next;
   rxtime_t                target_q;
-  rxtime_t                target_next_q;
-  logic                   last_pulse_q;
+  rxtime_t                target_last_q;
+  logic    [PERIOD_W-1:0] period_q;
+  rxtime_t                target_next;
+  logic                   last_pulse;
   logic                   armed_q;
   logic                   due_now_q;
   logic                   passed_now_q;
@@ -82,12 +84,19 @@ module mnm_tbase_pps
     passed_now_q  <= rxtime > target_q;
     due_next_q    <= rxtime_next == target_q;
     passed_next_q <= rxtime_next > target_q;
-    target_next_q <= target_q + RXTIME_W'(period);
-    last_pulse_q  <= period == '0;
+    target_last_q <= target_q;
+    period_q      <= period;
   end
 
-  assign due    = tick_next ? due_next_q : due_now_q;
-  assign passed = tick_next ? passed_next_q : passed_now_q;
+  // The next target is summed in the tick cycle from copies of the target
+  // and the period of the cycle before. The period input then reaches only
+  // a flop, and the hold cells that its short paths need stay off the
+  // 48-bit adder.
+  assign target_next = target_last_q + RXTIME_W'(period_q);
+  assign last_pulse  = period_q == '0;
+
+  assign due         = tick_next ? due_next_q : due_now_q;
+  assign passed      = tick_next ? passed_next_q : passed_now_q;
 
   // ---------------------------------------------------------------------------
   // Move past the resume block
@@ -204,10 +213,10 @@ module mnm_tbase_pps
           pps_q        <= 1'b1;
           width_left_q <= width == '0 ? 24'd1 : width;
         end
-        if (last_pulse_q) begin
+        if (last_pulse) begin
           armed_q <= 1'b0;
         end else begin
-          target_q <= target_next_q;
+          target_q <= target_next;
         end
       end
     end
