@@ -49,7 +49,7 @@ module mnm_acqcorr
   logic                                      pass_ready_q;
   logic                                      latest_sel_q;
   logic                                      held_valid_q;
-  pass_desc_t                                held_q;
+  held_desc_t                                held_q;
 
   logic                                      active_valid_q;
   logic                                      active_started_q;
@@ -179,22 +179,20 @@ module mnm_acqcorr
   logic finish;
 
   // Fold NCO words, D + l x fold_step
-  nco_words_t transfer_doppler;
-  logic [FOLD_NCOS-1:0] transfer_nco_on;
+  // The words are formed from the held descriptor as it is promoted, where
+  // the adders have a whole cycle. On the descriptor input they would have
+  // only the half period that the port rule leaves the unit.
+  nco_words_t promote_doppler;
+  logic [FOLD_NCOS-1:0] promote_nco_on;
   logic [NCO_W-1:0] fold_step_twice;
 
-  assign fold_step_twice = acqctl_acqcorr_pass.fold_step << 1;
-  assign transfer_doppler[0] = acqctl_acqcorr_pass.doppler;
-  assign transfer_doppler[1] = acqctl_acqcorr_pass.doppler + acqctl_acqcorr_pass.fold_step;
-  assign transfer_doppler[2] = acqctl_acqcorr_pass.doppler + fold_step_twice;
-  assign transfer_doppler[3] = acqctl_acqcorr_pass.doppler + fold_step_twice + acqctl_acqcorr_pass.fold_step;
+  assign fold_step_twice = held_q.fold_step << 1;
+  assign promote_doppler[0] = held_q.doppler;
+  assign promote_doppler[1] = held_q.doppler + held_q.fold_step;
+  assign promote_doppler[2] = held_q.doppler + fold_step_twice;
+  assign promote_doppler[3] = held_q.doppler + fold_step_twice + held_q.fold_step;
 
-  assign transfer_nco_on = {
-    acqctl_acqcorr_pass.fold == 2'd3,
-    acqctl_acqcorr_pass.fold >= 2'd2,
-    acqctl_acqcorr_pass.fold != 2'd0,
-    1'b1
-  };
+  assign promote_nco_on = {held_q.fold == 2'd3, held_q.fold >= 2'd2, held_q.fold != 2'd0, 1'b1};
 
   assign transfer = acqctl_acqcorr_pass.valid && pass_ready_q;
   assign transfer_keep = transfer && !transfer_kill;
@@ -220,8 +218,9 @@ module mnm_acqcorr
     if (transfer_keep) begin
       held_q <= '{
           tag: acqctl_acqcorr_pass.pass_tag,
-          doppler: transfer_doppler,
-          nco_on: transfer_nco_on,
+          doppler: acqctl_acqcorr_pass.doppler,
+          fold_step: acqctl_acqcorr_pass.fold_step,
+          fold: acqctl_acqcorr_pass.fold,
           code_block: acqctl_acqcorr_pass.code_block,
           code_base: acqctl_acqcorr_pass.code_base,
           g2_init: acqctl_acqcorr_pass.g2_init,
@@ -268,11 +267,12 @@ module mnm_acqcorr
   assign start = accept && !active_started_q;
   assign start_line = !line_free[0];
   assign sample_line = active_started_q ? active_line_q : start_line;
-  assign segment_end = sample_left_q == '0;
+  assign segment_end = sample_left_q == ACQ_SEG_W'(1);
   assign last_segment = segment_index_q == active_q.segment_count - 1'b1;
   assign pass_end = segment_end && last_segment;
   assign finish = accept && pass_end;
-  assign checkpoint = pass_end || (active_q.checkpoint_spacing != '0 && checkpoint_left_q == '0);
+  assign checkpoint = pass_end
+      || (active_q.checkpoint_spacing != '0 && checkpoint_left_q == SEGMENT_W'(1));
 
   // Bubbles may enter only between passes, where they cannot split a pass
   assign flush = !midpass && tail_q != '0 && !acqctl_acqcorr_abort;
@@ -280,6 +280,10 @@ module mnm_acqcorr
 
   assign acqcorr_snap_ready = sample_ready;
 
+  // The sample and checkpoint counters load the descriptor fields unchanged
+  // and end at 1. A reload of the field minus one lets synthesis share one
+  // subtractor between reload and count, and the abort then reaches its carry
+  // chain through the promote select.
   always_ff @(posedge acq_clk or negedge acq_rst_n) begin
     if (!acq_rst_n) begin
       active_valid_q    <= 1'b0;
@@ -294,9 +298,9 @@ module mnm_acqcorr
       active_valid_q    <= 1'b1;
       active_started_q  <= 1'b0;
       theta_q           <= '0;
-      sample_left_q     <= held_q.segment_length - 1'b1;
+      sample_left_q     <= held_q.segment_length;
       segment_index_q   <= '0;
-      checkpoint_left_q <= held_q.checkpoint_spacing - 1'b1;
+      checkpoint_left_q <= held_q.checkpoint_spacing;
       segment_first_q   <= 1'b1;
     end else if (finish || active_kill) begin
       active_valid_q   <= 1'b0;
@@ -309,9 +313,9 @@ module mnm_acqcorr
       end
       segment_first_q <= segment_end;
       if (segment_end) begin
-        sample_left_q <= active_q.segment_length - 1'b1;
+        sample_left_q <= active_q.segment_length;
         segment_index_q <= segment_index_q + 1'b1;
-        checkpoint_left_q <= checkpoint_left_q == '0 ? active_q.checkpoint_spacing - 1'b1
+        checkpoint_left_q <= checkpoint_left_q == SEGMENT_W'(1) ? active_q.checkpoint_spacing
                              : checkpoint_left_q - 1'b1;
       end else begin
         sample_left_q <= sample_left_q - 1'b1;
@@ -321,48 +325,64 @@ module mnm_acqcorr
 
   always_ff @(posedge acq_clk) begin
     if (promote) begin
-      active_q <= held_q;
+      active_q <= '{
+          tag: held_q.tag,
+          doppler: promote_doppler,
+          nco_on: promote_nco_on,
+          code_block: held_q.code_block,
+          code_base: held_q.code_base,
+          g2_init: held_q.g2_init,
+          code_sel: held_q.code_sel,
+          segment_length: held_q.segment_length,
+          segment_count: held_q.segment_count,
+          checkpoint_spacing: held_q.checkpoint_spacing,
+          energy_shift: held_q.energy_shift
+      };
     end
   end
 
   // ---------------------------------------------------------------------------
   // Wipeoff
   // ---------------------------------------------------------------------------
-  // Each NCO term lies within plus and minus 15 and four of them within 60,
-  // so the adder tree is exact in the 7-bit wiped sample. Tables and sums
-  // are all narrow and fit one cycle after the theta registers.
-  wiped_t                 sample_i;
-  wiped_t                 sample_q;
-  wiped_t [FOLD_NCOS-1:0] term_i;
-  wiped_t [FOLD_NCOS-1:0] term_q;
-  wiped_t                 wiped_i;
-  wiped_t                 wiped_q;
+  // The wiped sample is s_i x C + s_q x S, with C and S the sums of the cosine
+  // and sine values of the NCOs in use. It is formed for all 16 sample values
+  // from the theta registers, and the sample input only selects one, because
+  // the adders do not fit the half period that the port rule leaves the input.
+  // Each NCO term lies within plus and minus 15 and four of them within 60, so
+  // every sum is exact in the 7-bit wiped sample.
+  localparam int unsigned SAMPLE_VALUES = 2 ** $bits(sample_t);
 
-  always_comb begin
-    sample_i = snap_acqcorr_sample.sample.i_mag ? 7'sd3 : 7'sd1;
-    sample_q = snap_acqcorr_sample.sample.q_mag ? 7'sd3 : 7'sd1;
-    if (snap_acqcorr_sample.sample.i_sign) begin
-      sample_i = -sample_i;
-    end
-    if (snap_acqcorr_sample.sample.q_sign) begin
-      sample_q = -sample_q;
-    end
-  end
+  wiped_t [    FOLD_NCOS-1:0] cos_value;
+  wiped_t [    FOLD_NCOS-1:0] sin_value;
+  wiped_t                     cos_sum;
+  wiped_t                     sin_sum;
+  wiped_t [SAMPLE_VALUES-1:0] wiped_i_table;
+  wiped_t [SAMPLE_VALUES-1:0] wiped_q_table;
+  wiped_t                     wiped_i;
+  wiped_t                     wiped_q;
 
   for (genvar nco = 0; nco < FOLD_NCOS; nco++) begin : g_wipe
-    logic   [3:0] phase;
-    wiped_t       cos_value;
-    wiped_t       sin_value;
+    logic [3:0] phase;
 
     assign phase = theta_q[nco][NCO_W-1:NCO_W-4];
-    assign cos_value = wiped_t'(wipe_cos(phase));
-    assign sin_value = wiped_t'(wipe_sin(phase));
-    assign term_i[nco] = active_q.nco_on[nco] ? sample_i * cos_value + sample_q * sin_value : '0;
-    assign term_q[nco] = active_q.nco_on[nco] ? sample_q * cos_value - sample_i * sin_value : '0;
+    assign cos_value[nco] = active_q.nco_on[nco] ? wiped_t'(wipe_cos(phase)) : '0;
+    assign sin_value[nco] = active_q.nco_on[nco] ? wiped_t'(wipe_sin(phase)) : '0;
   end
 
-  assign wiped_i = (term_i[0] + term_i[1]) + (term_i[2] + term_i[3]);
-  assign wiped_q = (term_q[0] + term_q[1]) + (term_q[2] + term_q[3]);
+  assign cos_sum = (cos_value[0] + cos_value[1]) + (cos_value[2] + cos_value[3]);
+  assign sin_sum = (sin_value[0] + sin_value[1]) + (sin_value[2] + sin_value[3]);
+
+  for (genvar code = 0; code < SAMPLE_VALUES; code++) begin : g_sample_value
+    localparam sample_t SAMPLE = sample_t'(code);
+    localparam wiped_t SAMPLE_I = sample_level(SAMPLE.i_sign, SAMPLE.i_mag);
+    localparam wiped_t SAMPLE_Q = sample_level(SAMPLE.q_sign, SAMPLE.q_mag);
+
+    assign wiped_i_table[code] = SAMPLE_I * cos_sum + SAMPLE_Q * sin_sum;
+    assign wiped_q_table[code] = SAMPLE_Q * cos_sum - SAMPLE_I * sin_sum;
+  end
+
+  assign wiped_i = wiped_i_table[snap_acqcorr_sample.sample];
+  assign wiped_q = wiped_q_table[snap_acqcorr_sample.sample];
 
   // ---------------------------------------------------------------------------
   // Input stage and shift enables

@@ -74,6 +74,22 @@ package mnm_acqcorr_pkg;
     logic [SHIFT_W-1:0]      energy_shift;
   } pass_desc_t;
 
+  // Pass as accepted, before its fold NCO words are formed
+  typedef struct packed {
+    logic [TAG_W-1:0]        tag;
+    logic [NCO_W-1:0]        doppler;
+    logic [NCO_W-1:0]        fold_step;
+    logic [1:0]              fold;
+    logic [CODE_BLOCK_W-1:0] code_block;
+    logic [ACQ_PHASE_W-1:0]  code_base;
+    logic [CHIP_W-1:0]       g2_init;
+    logic                    code_sel;
+    logic [ACQ_SEG_W-1:0]    segment_length;
+    logic [SEGMENT_W-1:0]    segment_count;
+    logic [SEGMENT_W-1:0]    checkpoint_spacing;
+    logic [SHIFT_W-1:0]      energy_shift;
+  } held_desc_t;
+
   // Facts of one segment end, shared by all its lane ends
   typedef struct packed {
     logic [TAG_W-1:0]     tag;
@@ -89,6 +105,13 @@ package mnm_acqcorr_pkg;
   // Wipeoff tables
   // ---------------------------------------------------------------------------
   typedef logic signed [3:0] table_t;
+
+  // Sample levels plus and minus 1 and 3
+  function automatic wiped_t sample_level(input logic sign, input logic magnitude);
+    wiped_t level;
+    level = magnitude ? 7'sd3 : 7'sd1;
+    return sign ? -level : level;
+  endfunction
 
   function automatic table_t wipe_cos(input logic [3:0] phase);
     case (phase)
