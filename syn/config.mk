@@ -104,6 +104,18 @@ ifeq ($(TOP),mnm_tbase)
   export MACRO_PLACEMENT_TCL = $(MNM_ROOT)/syn/tbase_floorplan.tcl
 endif
 
+# In mnm_loop the macro placer put the dump store RAM in the upper left
+# corner and the state RAM in the lower left, and the pin placer then put
+# 533 ports on the top edge behind the store RAM. Their routes crowded
+# past its right end, and the antenna repair of global routing added
+# jumpers and diodes there until the reroute failed. Pins are therefore
+# kept off the die edges behind and beside both macros. The flow clears
+# MACRO_PLACE_HALO before pin placement, so the halo is passed again.
+ifeq ($(TOP),mnm_loop)
+  export PRE_IO_PLACEMENT_TCL = $(MNM_ROOT)/syn/macro_pin_keepout.tcl
+  export MNM_MACRO_HALO       = $(lastword $(MACRO_PLACE_HALO))
+endif
+
 # The SRAM outputs allow only 0.064 pF, and repair does not buffer a net
 # driven by a macro, so each loaded output gets one buffer after the
 # floorplan (for make sta) and again after global placement, because the
