@@ -416,10 +416,20 @@ module mnm_loop_prop
     end
   end
 
+  // The epoch count is summed into a register as the count is loaded, so
+  // the port leaves a flop. It is read only with the strobe that follows.
+  logic [PROP_COUNT_W-1:0] post_epochs_q;
+
+  always_ff @(posedge core_clk) begin
+    if (state_q == PROP_FINISH) begin
+      post_epochs_q <= dividend_q[PROP_COUNT_W-1:0] + PROP_COUNT_W'(start_epoch_q);
+    end
+  end
+
   always_comb begin
     loop_post_prop.valid   = post_valid_q;
     loop_post_prop.channel = channel_q;
-    loop_post_prop.epochs  = code_epochs_q + PROP_COUNT_W'(start_epoch_q);
+    loop_post_prop.epochs  = post_epochs_q;
   end
 
   always_comb begin
