@@ -126,6 +126,16 @@ ifeq ($(TOP),mnm_loop)
   export MNM_MACRO_HALO       = $(lastword $(MACRO_PLACE_HALO))
 endif
 
+# With the pins moved, global routing of mnm_loop ends with no overflow,
+# but the antenna repair of that stage still put in 579 jumpers and 255
+# diodes, and the reroute after it ran for ten minutes in the maze router
+# without an end. The antennas of this unit are therefore repaired after
+# detailed routing alone, where the flow repairs and checks them for every
+# unit.
+ifeq ($(TOP),mnm_loop)
+  export SKIP_ANTENNA_REPAIR = 1
+endif
+
 # The SRAM outputs allow only 0.064 pF, and repair does not buffer a net
 # driven by a macro, so each loaded output gets one buffer after the
 # floorplan (for make sta) and again after global placement, because the
