@@ -30,6 +30,7 @@ module mnm_loop_status
   loop_status_t                    status_q;
   target_t                         result_target;
   block_t                          mask_block_q;
+  block_t                          expected_block;
   logic                            after_sleep;
 
   assign result_target = result.block[TARGET_W-1:0] + TARGET_W'(UPDATE_DELAY);
@@ -48,19 +49,23 @@ module mnm_loop_status
     end
   end
 
-  assign after_sleep = trk_loop_mask.block != mask_block_q + 1'b1;
+  assign expected_block = mask_block_q + 1'b1;
+  assign after_sleep    = trk_loop_mask.block != expected_block;
 
   // ---------------------------------------------------------------------------
   // Pending values
   // ---------------------------------------------------------------------------
+  // The target compare uses the block that follows the last one, which the
+  // mask carries whenever it is not the first after a sleep. It is taken from
+  // registers, so the mask input reaches only the block compare.
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
     logic take;
+    logic reached;
     logic due;
 
-    assign take = result.valid && result.channel == channel_t'(c);
-    assign due = trk_loop_mask.valid && pending_q[c] && (after_sleep || $signed(
-        trk_loop_mask.block[TARGET_W-1:0] - target_q[c]
-    ) >= 0);
+    assign take    = result.valid && result.channel == channel_t'(c);
+    assign reached = $signed(expected_block[TARGET_W-1:0] - target_q[c]) >= 0;
+    assign due     = trk_loop_mask.valid && pending_q[c] && (after_sleep || reached);
 
     always_ff @(posedge core_clk) begin
       if (take) begin
