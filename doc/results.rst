@@ -1140,25 +1140,55 @@ stopped after 20 minutes, still in mapping on a loaded machine.
 At 16 lanes, the count that ``syn/config.mk`` gives its layout, the
 correlator was timed by the steps of ``syn/sta/run.sh`` with
 ``-G LANES=16`` added to the file list, because ``make sta`` has no lane
-setting. Before the abort was taken out of the sample ready and the drain
-valid, its feedthrough report listed the abort to
-``acqcorr_snap_ready`` (-0.205 ns), and the abort and all 16 mask bits to
-the valid bit of ``acqcorr_acqctl_drain`` (worst -0.662 ns). Now it lists
-none. The unit still fails on input to register, from the pass
-descriptor through the fold NCO adders to the held descriptor, with
--2.094 ns before and -0.753 ns after on the same logic, so that figure
-moves with the mapping. The figures after the change are given below.
+setting. Its feedthrough report lists no path from an input to an output.
+The held descriptor now keeps the pass as it arrives, and the fold NCO
+words are formed from it when the pass moves to the active register, so
+the descriptor input reaches only flops. The wiped sample is formed for
+all 16 sample values from the NCO registers and the sample input selects
+one, and the sample and checkpoint counters load their descriptor fields
+unchanged. Before these changes the unit failed on input to register, from
+the pass descriptor through the fold NCO adders to the held descriptor
+(-0.753 ns). The figures before and after are given below (slow corner,
+cells after repair).
 
-===================== ============
-Figure                Value
-===================== ============
-Cells after repair    36,208
-Flops                 5,004
-Register to register  5.826 ns
-Input to register     -0.753 ns
-Register to output    4.309 ns
-Input to output       none
-===================== ============
+===================== ============ ============
+Figure                Before       After
+===================== ============ ============
+Cells after repair    36,208       35,620
+Flops                 5,004        4,941
+Register to register  5.826 ns     6.955 ns
+Input to register     -0.753 ns    2.663 ns
+Register to output    4.309 ns     4.307 ns
+Input to output       none         none
+===================== ============ ============
+
+The worst input path of the 16-lane unit now runs from the sample valid
+through the increment of the segment index (2.663 ns), followed by the
+abort (2.693 ns) and the abort mask (2.786 ns). The pass descriptor has
+4.135 ns.
+
+Three more units were retimed for their layouts, each without moving a
+cycle at its ports, and timed again with ``bash syn/sta/run.sh <unit>``
+(the steps of ``make sta``) at the slow corner. In ``mnm_acqctl`` the
+two-step and exhaustive peak test is decided in the cycle in which the
+peak list is copied, so the step entries and the flush strobes start at a
+flop. Its register-to-output slack rose from 1.449 ns (34 cells) to
+4.068 ns (14 cells), register to register from 3.445 to 3.896 ns, input
+to register stays at 4.155 ns, and the 14 input-to-output paths have
+3.350 to 3.875 ns against their third of the period. In ``mnm_tbase``
+PPS_PERIOD, the sleep time and MEAS_PERIOD_MS reach only flops, the next
+pulse target is summed in the tick cycle from copies of the target and
+the period of the cycle before, and the completion test of an epoch is
+taken for every combination of the two report hits, so the block
+compares run beside the channel reductions. The worst input-to-register
+slack rose from 1.410 ns (PPS_PERIOD to the next target) to 2.950 ns (the
+block mask to the move registers). In ``mnm_loop`` the epoch count to the
+bit stage leaves a register, and the status target compare takes the
+block that follows the last one from registers, so the block mask input
+reaches only the block compare. The worst slack after repair rose from
+1.862 ns (the epoch count output) to 3.153 ns with the first change, and
+is 3.051 ns with both, still from the block mask through the block
+compare into the status registers (13 cells), with 38,938 cells.
 
 The ``mnm_fe`` and ``mnm_tbase`` rows were measured again with ``make sta
 STA_UNITS="mnm_fe mnm_tbase"`` after receiver time, epochs, PPS,

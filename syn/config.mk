@@ -136,6 +136,15 @@ ifeq ($(TOP),mnm_loop)
   export SKIP_ANTENNA_REPAIR = 1
 endif
 
+# In mnm_trkeng and mnm_loop global routing with the platform's 5 % layer
+# adjustment put almost every wire on Metal2 and Metal3 (Metal4 0.4 %
+# used), and detailed routing then began with 43,575 and 51,673
+# violations, nearly all Metal2 shorts and spacing faults, and converged
+# too slowly to finish. Half of Metal2 and Metal3 is kept back for them.
+ifneq ($(filter $(TOP),mnm_trkeng mnm_loop),)
+  export MNM_LOWER_LAYER_ADJUSTMENT = 0.5
+endif
+
 # The SRAM outputs allow only 0.064 pF, and repair does not buffer a net
 # driven by a macro, so each loaded output gets one buffer after the
 # floorplan (for make sta) and again after global placement, because the
@@ -148,7 +157,7 @@ export CAP_MARGIN            = 20
 # Repair after global routing aims higher at the SRAM inputs, whose clock
 # tree loses less delay in detailed routing than the register tree, and the
 # flow repairs nothing after detailed routing (sram_hold_add.tcl)
-export PRE_GLOBAL_ROUTE_TCL  = $(MNM_ROOT)/syn/sram_hold_add.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(MNM_ROOT)/syn/global_route_setup.tcl
 export POST_GLOBAL_ROUTE_TCL = $(MNM_ROOT)/syn/sram_hold_remove.tcl
 
 # Recovery and removal are left out of the floorplan repair, because the
