@@ -964,29 +964,34 @@ test in 18 s, against 52 s from an empty cache.
 7.1 Block Timing
 ----------------
 
-On tree ``3038ae0`` ``make synth-sta`` times the netlist at the slow and
+On tree ``f3e3aa8`` ``make synth-sta`` times the netlist at the slow and
 the fast corner after repair (method in ``syn/sta/README.rst``) and passes.
 The RTL of that tree is the RTL of this release. The APB slave answers
 from flops, so no path runs from an input of the block to an output. The
-figures are given below, with synthesis in 38 minutes beside a layout run
-and simulations, and 398,701 cells, 46,492 buffers, 51,249 flops and 13
-SRAM macros as synthesized (408,113 cells after repair). The worst input
-path runs from ``paddr`` to a configuration register of the host, and the
-worst register path is the two-step threshold product of ``mnm_acqctl``.
-The crossing check found all 71 synchronizer inputs and outputs to other
-domains driven from a flop or a block input. The timing took 26 minutes.
+figures are given below, with synthesis in 1,523 s beside seven layout
+runs and ``.ci/run``, and 395,794 cells, 46,034 buffers, 51,114 flops and
+13 SRAM macros as synthesized (405,168 cells after repair). The worst
+input path runs from ``paddr`` to a job register of the host, and the
+worst register path from a snapshot RAM output to the replay prefetch
+FIFO. The crossing check found all 71 synchronizer inputs and outputs to
+other domains driven from a flop or a block input. The timing took
+1,009 s.
 
 ===================== ============ ============
 Figure (ns)           Slow         Fast
 ===================== ============ ============
-Register to register  3.248        8.438
-Input to register     2.089        4.261
+Register to register  3.705        8.793
+Input to register     2.129        4.279
 Register to output    5.362        5.970
 Input to output       no path      no path
-Recovery              10.673       11.567
+Recovery              10.829       11.633
 Removal               0.731        0.300
 Hold (ideal clocks)   -0.677       -0.303
 ===================== ============ ============
+
+On tree ``3038ae0``, before the retiming of Section 7.2, the same run gave
+3.248 / 8.438 ns register to register, with the two-step threshold product
+of ``mnm_acqctl`` as the worst register path, and 398,701 cells.
 
 Hold before layout is reported and does not fail the run. Its worst paths
 are SRAM inputs with a 0.947 ns hold time and flop-to-pin outputs against
@@ -1275,17 +1280,8 @@ recovery, removal, input setup and hold or output setup and hold slack at
 the slow (1.08 V, 125 C) or fast (1.32 V, -40 C) corner
 (``syn/pnr_check.sh``).
 
-The floorplan repair times data pins only, because the reset nets are
-buffered at placement, and every loaded SRAM output gets a buffer after
-the floorplan, because ``repair_design`` does not buffer a net that a
-macro drives. With that buffer ``make sta STA_UNITS=mnm_trkeng`` shows
-none of the eight context RAM outputs over its capacitance limit. In a
-layout the buffer removal at the start of placement takes these buffers
-out again, and none is left in the routed ``mnm_trkeng`` of tree
-``9e2494e``. Its context RAM outputs are within their limit all the same
-(its one pin over the limit is a hold buffer). The macro halo is 40 um,
-because with 20 um global routing of ``mnm_snap`` could not clear the
-channel between two banks whose pin edges face each other.
+The flow settings that depart from the platform's are given in Section
+8.2, each with its reason.
 
 A port of a unit meets a flop of a neighbouring unit on the same clock
 tree, so the SDC takes every port delay from a virtual copy of the port's
@@ -1307,299 +1303,191 @@ The timing exceptions are the false paths from the block's own reset pins,
 ``cg_test_en`` held at 0. The APB slave answers from flops after one wait
 state, so no path runs from an APB input to ``prdata`` or ``pslverr``.
 
-The hold buffer counts of Section 8 were measured under an earlier rule,
-with maximum delays of 30 % of the period and a minimum output delay of
-zero. Under it the hold repair put 252 hold buffers into ``mnm_codegen``,
-against 337 when minimum delays were taken from the ideal edge. They sit on
-input paths that reach a flop with no logic and come from the 0.2 ns hold
-margin of the repair rather than from the port delays.
+8.2 Flow Settings
+-----------------
 
-8.2 Flow Settings and Run History
----------------------------------
+The settings of ``syn/config.mk`` that depart from the platform's, and
+the reason for each, are given below.
 
-The earlier layout of ``mnm_codegen`` took 7,552 s. Run again alone on an
-idle machine with 8 threads, synthesis took 11 s, the floorplan 7 s,
-placement 26 s, clock-tree synthesis 14 s and global routing 95 s, and
-detailed routing left 1,699 violations after its first pass (2.5 min) and
-5 after its fifth, where it stayed up to its 27th iteration, 31 minutes
-in all, when it was stopped. Other builds loaded the machine from the
-third pass on. All 5 were Metal3 spacing violations between pins placed
-at the die edge and the via stacks of the platform's core ring, which
-with the platform's core margin of 17.5 um reaches to 1 um of the edge.
-The router cannot move a pin or the ring, so it ran towards its 64
-iterations. The core margin is now 25 um (``syn/config.mk``), and the
-same unit then routed with no violation after 4 iterations.
+.. list-table::
+   :header-rows: 1
 
-Two other settings were needed for the units with SRAM macros. The flow's
-own makefile misses an order between stages under a jobserver, so ``make
-pnr`` runs each unit's stages one after another and ``make -jN pnr`` still
-runs N units side by side. The macros block Metal2 to Metal4, so no
-vertical route could cross one, and global routing of ``mnm_tbase``
-overflowed 2,924 times around the ends of its 700 um wide capture RAM
-macro. TopMetal1, which is vertical, is now a routing layer, and the
-overflow fell to 232, still a failure.
+   * - Setting
+     - Units
+     - Reason
+   * - ``CORE_MARGIN = 25``
+     - all
+     - With the platform's 17.5 um the core ring reaches to 1 um of the die
+       edge, and Metal3 pins placed there broke spacing to its via stacks,
+       which the detailed router cannot mend.
+   * - ``MAX_ROUTING_LAYER = TopMetal1``
+     - all
+     - The SRAM macros block Metal2 to Metal4, so a vertical route can cross
+       a macro only on TopMetal1.
+   * - ``MACRO_PLACE_HALO = 40 40``
+     - all
+     - With 20 um global routing could not clear the channel between two
+       SRAM banks whose pin edges face each other (``mnm_snap``).
+   * - ``syn/sram_buffers.tcl`` after the floorplan and after global
+       placement
+     - all
+     - An SRAM output allows only 0.064 pF and repair does not buffer a net
+       that a macro drives, so one buffer goes behind each loaded output.
+       The buffer removal at the start of timing-driven placement takes the
+       first ones out, so they are put in again after it.
+   * - ``syn/global_route_setup.tcl`` and ``syn/sram_hold_remove.tcl``
+       around global routing
+     - all
+     - The repair after global routing aims 0.6 ns above the hold margin at
+       every SRAM clock pin, because detailed routing shortens the register
+       clock tree more than the separate tree of a macro (0.58 ns at the
+       context RAM of ``mnm_trkeng``). The target is removed before the
+       stage writes its SDC, so the later stages and the final checks see
+       ``syn/constraint.sdc`` alone.
+   * - ``syn/floorplan_timing.tcl`` before the floorplan
+     - all
+     - Recovery and removal are left out of the floorplan repair, because
+       the reset nets are unbuffered until placement.
+   * - ``syn/tbase_floorplan.tcl`` and ``syn/host_floorplan.tcl``
+     - ``mnm_tbase``, ``mnm_host``
+     - The macro placer put the RAMs along the bottom edge and the pin
+       placer then put hundreds of ports on the die edge behind them (730
+       of 1,725 in ``mnm_tbase``, 1,397 and 252 beside the corner RAM in
+       ``mnm_host``), from where a route could leave only around a RAM end
+       or on TopMetal1. The RAMs are placed by hand in the lower left
+       corner, pin edges up, and the die edges behind and beside them are
+       kept free of pins. Global routing of the pin placement of
+       ``mnm_host`` then fell from an overflow of 6,145 to none.
+   * - ``CORE_UTILIZATION = 20``
+     - ``mnm_host``
+     - At 35 % the core is too narrow for both ring RAMs in one row with a
+       halo between them.
+   * - ``syn/macro_pin_keepout.tcl`` before pin placement
+     - ``mnm_loop``
+     - The pin placer put 533 ports on the die edge behind the dump store
+       RAM, and global routing crowded past the end of the macro. Every die
+       edge that a macro lies against is kept free of pins.
+   * - ``SKIP_ANTENNA_REPAIR = 1``
+     - ``mnm_loop``
+     - The antenna repair of global routing put in 579 jumpers and 255
+       diodes and the reroute after it did not end. The antennas of this
+       unit are repaired after detailed routing, as in every unit.
+   * - ``MNM_LOWER_LAYER_ADJUSTMENT = 0.5``
+     - ``mnm_trkeng``, ``mnm_loop``
+     - The platform takes 5 % off every routing layer, and global routing
+       then kept nearly every wire on Metal2 and Metal3 (Metal4 0.4 %
+       used). Detailed routing began with 43,575 and 51,673 violations,
+       nearly all Metal2 shorts and spacing faults, and ``mnm_trkeng``
+       still had 23,057 after its third pass. With half of Metal2 and Metal3 kept back, Metal4 and
+       Metal5 carry 8 to 14 % and the first pass ends with about half as
+       many violations (Section 8.3).
 
-The cause in ``mnm_tbase`` was the pin placement. At 35 % utilization its
-die is 1,261 um square. The macro placer put the macro 40 um inside the
-lower left corner of the core with its pin edge up, and the pin placer
-then put 730 of the 1,725 ports on the die edge behind the macro and
-beside it, from where a route could leave only around the macro ends or
-on TopMetal1. For this unit ``syn/tbase_floorplan.tcl`` now places the
-macro in the corner of the core itself, in the same orientation, makes
-the 40 um halo blockage that the macro placer would have made, and keeps
-pins off the bottom edge up to the halo right of the macro and off the
-left edge up to the halo above it. The routing estimate of global
-placement (flow stage ``3_3_place_gp`` with the settings of ``make
-pnr-mnm_tbase``) fell from an overflow of 29.3 in 585 tiles (1.46 %) to
-3.0 in 106 tiles (0.27 %).
-
-On this tree ``make pnr-mnm_codegen PNR_CORES=6`` took 752 s, with ``make
-synth`` of the whole block running beside it on one core. Synthesis took
-8 s, the floorplan 5 s, placement 19 s, clock-tree synthesis 7 s, global
-routing 85 s, detailed routing 516 s (774 violations after its second
-pass, 9 after its third and none after its fourth) and fill and reports
-16 s. Against the 3,471 s run of Section 8.3, the same
-settings differ only in threads and load. Against the 7,552 s run they
-also differ in the router passes that the wider core margin removed.
-``mnm_pwr`` then took 1,198 s in the same way, 841 s of it in detailed
-routing and 137 s in global routing. The hold repair inserted 269
-buffers in ``mnm_codegen`` and 362 in ``mnm_pwr``, against 528 in
-``mnm_pwr`` with minimum delays from the ideal edge. A
-layout run beside other work takes several times as long as on an idle
-machine.
+The flow's own makefile misses an order between stages under a
+jobserver, so each unit runs its stages one after another, and ``make
+pnr`` runs ``PNR_JOBS`` units side by side with ``-k``, so that every unit
+runs to its end and the target fails if any unit failed.
 
 8.3 Results per Unit
 --------------------
 
-The results of each unit that ``make pnr`` has finished or failed on
-with these settings (``make pnr PNR_UNITS=<unit>``) are kept in one table,
-with the tree each ran on, in the layout section of the README
-(``README.md``). The run of ``mnm_codegen`` on tree ``5611719`` routed to
-Metal5, before TopMetal1 became a routing layer, and passed in 3,471 s
-with 2 threads at a load average of about 30. The two runs of
-``mnm_tbase`` (trees ``5611719`` and ``5d0b3ba``) failed in global routing,
-with an overflow of 2,924 and then 232 with TopMetal1, after 20 and 16
-minutes.
+The last layout of each unit with these settings is given in one table,
+with its tree, in the layout section of the README (``README.md``). The
+figures below add the state of the units whose run had not ended when
+this tree was submitted, and the causes behind the settings and RTL
+changes of Section 8.2 and 7.2.
 
-Earlier runs of ``mnm_loop`` and the 16-lane ``mnm_acqcorr`` (tree
-``5d0b3ba``), and of ``mnm_snap`` and ``mnm_fe`` (tree ``394d715``), had
-passed global routing with TopMetal1 and were stopped in detailed
-routing when their tree was submitted, beside other work at load averages
-of 15 to 40.
+``mnm_codegen`` (tree ``1b4b1e8``), ``mnm_fe`` (``f48bdb8``), ``mnm_pwr``
+(``6f5fc4b``) and ``mnm_snap`` (``31258c5``) passed, and neither their RTL
+nor the constraints and settings that they see changed after those trees,
+so they were not laid out again. ``mnm_loop_post`` passed on tree
+``ad3dc1c``, whose ``mnm_loop_post`` RTL is that of this tree. The only
+later change that it sees is the wrapper ``syn/global_route_setup.tcl``,
+which for this unit only sources ``syn/sram_hold_add.tcl`` as before. Its
+setup slack at the slow corner is 0.013 ns, which the repair after global
+routing had left at +0.023 ns with a 0 ns target. The figures of the
+five passing units are given below.
 
-On tree ``9e2494e`` ``mnm_fe`` and ``mnm_acqctl`` passed and ``mnm_trkeng``
-failed on hold (README layout table). Of ``mnm_acqctl``'s 6,283 s,
-synthesis took 90 s, placement 5 minutes, clock-tree synthesis 2 minutes,
-global routing with its repair 11 minutes, detailed routing 80 minutes
-(30,760 violations after the first pass, 15,510 after the second and none
-after the seventh) and the final reports 4.5 minutes. In ``mnm_trkeng``
-the hold repair after global routing inserted 105 buffers at 140 flop
-endpoints, and after detailed routing the data input of the context RAM
-(hold time 0.91 ns at the slow corner) was left at -0.174 ns slow and
--0.022 ns fast, and ``B_ADDR`` at -0.013 ns slow. Clock-tree synthesis
-gave the RAM its own tree, balanced against the register tree of 7,862
-sinks by ten delay buffers. With the global-routing parasitics the path
-had +0.401 ns slow and +0.402 ns fast, above the 0.2 ns margin, so the
-repair left it. Extraction after detailed routing shortened the register
-tree by 0.53 ns but the RAM tree by only 0.15 ns, which paths between two
-flops do not see but paths from a flop into the RAM do (0.380 ns of the
-0.575 ns lost at the slow corner, the rest a shorter data path and a
-larger hold time). The flow repairs no timing after detailed routing.
-These figures come from loading ``5_1_grt.odb`` and ``6_final.odb`` of
-the run in OpenROAD at both corners. The
-layout of ``mnm_tbase`` with the floorplan of Section 8.2 and the units
-without a result were started or queued on tree ``c507218``. Units laid
-out alone do not cover the paths between units.
+======================== =============== ============== ================ =============== =================
+Figure (ns)              ``mnm_codegen`` ``mnm_fe``     ``mnm_pwr``      ``mnm_snap``    ``mnm_loop_post``
+======================== =============== ============== ================ =============== =================
+Setup slow / fast        1.424 / 4.184   0.672 / 3.948  0.288 / 3.255    0.068 / 2.646   0.013 / 2.611
+Hold slow / fast         0.473 / 0.193   0.466 / 0.192  0.462 / 0.191    0.466 / 0.189   0.463 / 0.191
+Recovery slow / fast     5.499 / 5.871   4.103 / 5.349  3.377 / 5.049    3.659 / 5.198   1.848 / 4.443
+Removal slow / fast      0.661 / 0.318   0.664 / 0.281  0.921 / 0.417    1.160 / 0.471   1.573 / 0.661
+Output setup slow / fast 1.424 / 4.184   4.982 / 5.635  see below        1.467 / 3.162   1.922 / 3.145
+Output hold slow / fast  0.713 / 0.247   0.748 / 0.271  0.784 / 0.269    1.013 / 0.419   1.165 / 0.468
+Cells, flops, macros     3,033, 197, 0   5,725, 810, 0  10,226, 1,218, 0 6,014, 656, 5   24,738, 3,791, 1
+Area (um2), utilization  40,176, 47.3 %  92,946, 39.6 % 157,477, 38.4 %  796,834, 36.6 % 532,989, 40.6 %
+Run time (s), threads    5,064, 2        5,466, 2       9,582, 2         13,362, 2       17,737, 2
+Tree                     ``1b4b1e8``     ``f48bdb8``    ``6f5fc4b``      ``31258c5``     ``ad3dc1c``
+======================== =============== ============== ================ =============== =================
 
-This tree adds a hold target at the SRAM inputs for the repair after
-global routing (``syn/sram_hold_add.tcl``). Before that repair every SRAM
-clock pin gets a hold uncertainty of 0.6 ns, so the repair aims 0.6 ns
-above the hold margin at the macro inputs, and
-``syn/sram_hold_remove.tcl`` takes it off before the SDC of the stage is
-written, so detailed routing and the final checks see
-``syn/constraint.sdc`` alone. The value covers the 0.58 ns that the
-context RAM inputs of ``mnm_trkeng`` lost between the global-route and the
-detailed-route parasitics. No timing check is relaxed by it.
+The input setup and hold figures equal the recovery and removal figures
+in every unit, because the reset ports are the inputs with the least
+slack. The output setup figure of ``mnm_pwr`` is that of ``core_clk_req``
+against the ``aon_clk`` period (15,257.905 / 15,258.420 ns). ``mnm_snap``
+reports 14 slew violations, which the requirements do not limit.
 
-On tree ``acb6de9`` ``mnm_trkeng``, ``mnm_loop`` and the 16-lane
-``mnm_acqcorr`` ran with ``PNR_CORES=3`` side by side, beside eight other
-jobs at a load average of 25 to 57 on 8 cores, and ``mnm_snap`` joined
-them after 74 minutes. The hold repair after global routing found 187
-endpoints in ``mnm_trkeng`` and inserted 292 hold buffers (105 at 140
-endpoints before the SRAM target), 320 in ``mnm_loop`` and 5 in
-``mnm_acqcorr``. After that repair the worst setup slack at the slow
-corner with global-route parasitics was +0.20 ns for ``mnm_trkeng``,
-+0.13 ns for ``mnm_loop`` and -0.00 ns for ``mnm_acqcorr``. The three
-were still in the first iteration of detailed routing after 3 hours 12
-minutes (``mnm_acqcorr`` 70 % through it with 9,362 violations,
-``mnm_trkeng`` 40 % through it with 8,189) and were stopped there, so
-they have no result, and whether the SRAM target mends the hold failure
-of ``mnm_trkeng`` is not known. ``mnm_tbase``, ``mnm_host`` and
-``mnm_loop_post`` were not started.
+The other six units were laid out on this tree with the RTL changes of
+Section 7.2 and the settings of Section 8.2, and none had finished
+detailed routing when the tree was submitted. Every one passed global
+routing with no overflow, where the earlier runs of ``mnm_host`` and
+``mnm_loop`` had failed. Their state is given below, with the worst setup
+slack after the repair of global routing (``5_global_route.rpt``), which
+aims at 0 ns, and the violations that the detailed router reported last.
 
-``mnm_snap`` routed with no DRC violation and positive setup and hold
-slack at both corners (README layout table) in 7,459 s, and failed on
-three ``A_DOUT`` pins of one bank at 0.07 to 0.08 pF against their
-0.064 pF limit, with four slew violations. The 160 buffers that
-``syn/sram_buffers.tcl`` puts behind the loaded SRAM outputs after the
-floorplan were all taken out by the buffer removal at the start of
-timing-driven global placement, and repair does not buffer a net driven
-by a macro. Marking the buffers as not to be touched kept them, but
-global placement then stopped, because repair could not insert a buffer
-before the loads of such a buffer (RSZ-3006), so that change was
-withdrawn. The flow now inserts the same buffers again after global
-placement, where no later step removes them, and ``mnm_snap`` then passed
-with no pin over its capacitance limit (below).
+.. list-table::
+   :header-rows: 1
 
-On the present rule for port delays and reset ports (Section 8.1) the
-units were laid out again with ``PNR_CORES=2``, four at a time beside
-the simulation and synthesis runs of the same trees at a load average of
-10 to 28 on 8 cores. ``mnm_codegen`` (tree ``1b4b1e8``) and ``mnm_fe``
-(tree ``f48bdb8``, with the enable pin from a flop) passed with the
-figures below, from ``syn/pnr_check.sh``. Neither unit changed after
-those trees.
+   * - Unit
+     - Tree
+     - Setup after global routing (ns)
+     - Detailed routing at submission
+   * - ``mnm_tbase``
+     - ``7b81976``
+     - +0.01
+     - 20,906 at 90 % of its first pass
+   * - ``mnm_acqctl``
+     - ``7b81976``
+     - +0.03
+     - 11,796 at 60 % of its first pass
+   * - ``mnm_acqcorr``
+     - ``7b81976``
+     - +0.36
+     - 14,385 at 90 % of its first pass
+   * - ``mnm_host``
+     - ``7b81976``
+     - -0.05 (``u_regs/prdata``)
+     - 17,437 at 70 % of its first pass
+   * - ``mnm_trkeng``
+     - ``f3e3aa8``
+     - +0.02
+     - 21,151 after its first pass; 10,140 at 90 % of its second pass
+   * - ``mnm_loop``
+     - ``f3e3aa8``
+     - -0.01 (``u_status``)
+     - 23,528 after its first pass; 16,488 at 60 % of its second pass
 
-=========================== ================== ==================
-Figure (ns)                 ``mnm_codegen``    ``mnm_fe``
-=========================== ================== ==================
-Setup slow / fast           1.424 / 4.184      0.672 / 3.948
-Hold slow / fast            0.473 / 0.193      0.466 / 0.192
-Recovery slow / fast        5.499 / 5.871      4.103 / 5.349
-Removal slow / fast         0.661 / 0.318      0.664 / 0.281
-Input setup slow / fast     5.499 / 5.871      4.103 / 5.349
-Output setup slow / fast    1.424 / 4.184      4.982 / 5.635
-Input hold slow / fast      0.661 / 0.318      0.664 / 0.281
-Output hold slow / fast     0.713 / 0.247      0.748 / 0.271
-Cells, flops                3,033, 197         5,725, 810
-Area, utilization           40,176 um2, 47.3 % 92,946 um2, 39.6 %
-Run time                    5,064 s            5,466 s
-=========================== ================== ==================
+The trees ``7b81976`` and ``f3e3aa8`` hold the RTL and settings of this
+tree for the units laid out on them. The runs of ``mnm_trkeng`` and
+``mnm_loop`` before the lower-layer adjustment of Section 8.2 had begun
+detailed routing with 43,575 and 51,673 violations after the first pass,
+nearly all Metal2 shorts and spacing faults with Metal4 almost unused,
+and ``mnm_trkeng`` still had 23,057 after its third pass. They were
+restarted from their clock-tree result with the adjustment. Global
+routing then put 8.4 % (``mnm_trkeng``) and 11.5 % (``mnm_loop``) of
+Metal4 to use, and the first pass of detailed routing ended with 21,151
+and 23,528 violations, about half as many.
 
-``mnm_tbase`` (tree ``1b4b1e8``, with the floorplan of Section 8.2) went
-through global routing with no overflow for the first time (12.9 % of the
-routing resources used), with a worst setup slack of -0.00 ns at the slow
-corner after the repair of that stage, on an input path from
-``host_tbase_cfg`` to the PPS remainder. It was stopped in the first pass
-of detailed routing, 2.4 hours into its run, so it has no result.
-``mnm_loop_post`` (tree ``c11ae04``) reached global routing with +0.05 ns
-after clock-tree synthesis and was stopped there. ``mnm_pwr`` (tree
-``f48bdb8``) passed in 8,169 s with 10,288 cells, setup 0.346 / 3.814 ns,
-hold 0.395 / 0.146 ns, recovery 3.462 / 5.088 ns and removal 0.909 /
-0.409 ns (slow / fast). Its output setup figure is that of
-``core_clk_req`` against the ``aon_clk`` period. The other units were not
-run on these trees.
-
-The remaining units were laid out on the trees of this release under the
-present rule, with the SRAM output buffers after global placement and the
-through-port budget of Section 8.1, each on the tree named below, after
-which neither its RTL nor its constraints changed. They ran with
-``PNR_CORES=2`` (``mnm_loop_post`` with 1), up to nine at a time beside
-synthesis, ``.ci/run`` and the simulation of six branches, at a load
-average of 16 to 35 on 8 cores. ``mnm_snap`` (tree ``31258c5``) passed in
-13,362 s and ``mnm_pwr`` (tree ``6f5fc4b``, with the AON reset change) in
-9,582 s, with the figures below. ``mnm_snap`` has 14 slew violations,
-which the check reports and the requirements do not limit.
-
-=========================== ==================== ====================
-Figure (ns)                 ``mnm_snap``         ``mnm_pwr``
-=========================== ==================== ====================
-Setup slow / fast           0.068 / 2.646        0.288 / 3.255
-Hold slow / fast            0.466 / 0.189        0.462 / 0.191
-Recovery slow / fast        3.659 / 5.198        3.377 / 5.049
-Removal slow / fast         1.160 / 0.471        0.921 / 0.417
-Input setup slow / fast     3.659 / 5.198        3.377 / 5.049
-Output setup slow / fast    1.467 / 3.162        15,257.905 / 15,258.420
-Input hold slow / fast      1.160 / 0.471        0.921 / 0.417
-Output hold slow / fast     1.013 / 0.419        0.784 / 0.269
-Cells, flops, macros        6,014, 656, 5        10,226, 1,218, 0
-Area, utilization           796,834 um2, 36.6 %  157,477 um2, 38.4 %
-Run time                    13,362 s             9,582 s
-=========================== ==================== ====================
-
-The other units were stopped before they finished, and their state is
-given below with the worst setup slack at the slow corner after the
-repair of global routing, which is the last timing the flow reports
-before detailed routing.
-
-The RTL of ``mnm_tbase`` and ``mnm_host`` changed after those runs (the
-PPS compare, the first epoch after a sleep, the epoch move and the drain
-hold of Sections 5.3, 9.7.3 and 9.5.2), so both were laid out again on
-the release RTL with ``PNR_CORES=4`` and 3 beside a synthesis and
-simulations. ``mnm_tbase`` (tree ``614cb66``) routed with no DRC
-violation, no pin over its capacitance limit and no slew violation in
-9,756 s, and misses setup at the slow corner by 0.238 ns. The failing
-path runs from the block report input through the completion test of
-the epoch into its record registers (``epoch_time``), and the hold repair
-put delay cells on it. Registering the reports before the test would
-mend it. The other figures are hold 0.376 / 0.180 ns, fast setup
-3.608 ns, recovery 2.328 / 4.665 ns and removal 1.710 / 0.701 ns, with
-32,801 cells, 3,998 flops, one macro and 618,239 um2 at 41.4 %.
-``mnm_host`` (tree ``fece943``, 20 %) failed global routing again after
-51 minutes, with an overflow of 7,758, most of it on Metal4 (4,865) and
-Metal5 (1,245). The change added one flop and one gate input, so the
-rise from 721 on tree ``8e948f1`` was not analysed.
-
-The PPS move then took a divisor register loaded at the move strobe, and
-the last pulse flag of the PPS a register beside the next target
-(Sections 5.3 and 9.7.4), so ``mnm_tbase`` was laid out again on tree
-``8a9b949``, whose ``mnm_tbase`` RTL is that of this release, with
-``PNR_CORES=4`` beside two syntheses, ``.ci/run`` and simulations. It
-routed with no DRC violation and no pin over its capacitance limit in
-11,722 s, and misses setup at the slow corner by 0.273 ns. The failing
-path runs from the PPS_PERIOD bits of ``host_tbase_cfg``, with half the
-period at the port, through the 48-bit adder of the next pulse target
-into ``target_next_q``, and the hold repair put six delay cells on it.
-The block report path of tree ``614cb66`` is not the worst on this run.
-The other figures are hold 0.466 / 0.191 ns, fast setup 3.559 ns,
-recovery 1.895 / 4.478 ns and removal 1.413 / 0.596 ns, with 32,799
-cells, 4,031 flops, one macro and 622,298 um2 at 41.4 %. One slew
-violation of 0.01 ns is reported at a data input of the capture RAM.
-This is the third layout of ``mnm_tbase`` on the present rule, so the miss
-is listed with its figures.
-
-=================== =========== ==============================================
-Unit                Tree        State, worst slow setup slack after global routing
-=================== =========== ==============================================
-``mnm_tbase``       ``622d8ee`` stopped in detailed routing, third pass,
-                                -0.06 ns from ``host_tbase_cfg`` to the PPS
-                                target register
-``mnm_trkeng``      ``622d8ee`` detailed routing, second pass, no negative
-                                slack
-``mnm_loop``        ``622d8ee`` failed in global routing, which had no
-                                overflow and +0.20 ns after its repair until
-                                the antenna repair put in 157 diodes and left
-                                it too congested
-``mnm_loop_post``   ``31258c5`` detailed routing, second pass, +0.03 ns
-``mnm_acqctl``      ``31258c5`` detailed routing, second pass, -2.79 ns from
-                                the two-step threshold product to
-                                ``acqctl_snap_flush``
-``mnm_acqcorr``     ``73138c8`` detailed routing, third pass, -0.12 ns from
-                                ``acqctl_acqcorr_pass`` to the held descriptor
-``mnm_host``        ``8e948f1`` failed in global routing at 20 % utilization
-                                with an overflow of 721 (446 on Metal5)
-=================== =========== ==============================================
-
-Three of these slacks are negative, and the flow repairs no timing after
-detailed routing, so those units would fail ``make pnr`` as they stand
-unless detailed routing shortens the paths.
-In ``mnm_acqctl`` the path runs from the two-step threshold product
-through the coarse test to the flush strobe ``acqctl_snap_flush`` (and
-``acqctl_acqcorr_abort``), 37 cells deep, which the half period of the
-port rule cannot hold once the output pin lies across the die. The cure
-is to register the test decision, which moves the flush by a cycle and
-with it the collision row of Section 11 on a coarse test passing while
-later passes are in flight. In ``mnm_acqcorr`` the pass descriptor runs
-from its input port through the fold NCO adders into the held descriptor
-(Section 7.2), and in ``mnm_tbase`` a ``host_tbase_cfg`` input reaches
-the PPS target register, both with half the period. In ``mnm_pwr`` the
-slack after global routing was -0.03 ns and detailed routing ended at
-+0.288 ns. The output setup figure of ``mnm_pwr`` is that of
-``core_clk_req`` against the ``aon_clk`` period.
-``mnm_host`` failed global routing at 35 % utilization on tree
-``652f759`` with an overflow of 898 (Metal4 386, TopMetal1 360). Its
-3,690 ports suggested a die edge too short for its pins, but at 20 %
-utilization it still overflowed 721 times (446 on Metal5), so that is not
-the whole cause, which was not analysed further.
+The repair after global routing aims at a setup slack of 0 ns, so the
+units end that stage at a few picoseconds above or below it, and
+detailed routing then moves the slack by a few tens of picoseconds either
+way (``mnm_loop_post`` lost 0.010 ns). ``mnm_host`` and ``mnm_loop``
+ended global routing below zero, on the read data flops of the register
+file and on the status registers behind the block mask input, so they
+are likely to miss setup after detailed routing. A setup target above
+0 ns for the repair (``SETUP_SLACK_MARGIN``) would leave room for the
+detailed router and was not tried.
 
 8.4 Reduced Correlator
 ----------------------
@@ -1640,9 +1528,10 @@ their reset values, writes and reads back five, checks four refusals, and
 sends a timemark as an EVENT record to the measurement ring, whose burst,
 eight words, write pointer and interrupt are checked against the
 specification. The bench waits for ``pready`` in the ready cycle of each
-access. It passed on the netlist of ``make synth`` of tree ``3038ae0``
-(561 core cycles, 122 s to compile and simulate beside other runs), and
-earlier on those of trees ``fece943`` and ``6f5fc4b`` (561 core cycles),
+access. It passed on the netlist of ``make synth`` of tree ``f3e3aa8``
+(561 core cycles, 102 s to compile and simulate beside other runs), and
+earlier on those of trees ``3038ae0``, ``fece943`` and ``6f5fc4b`` (561
+core cycles),
 ``de0ed6a`` (506 core cycles, before the APB wait state) and ``9cce774``
 (503 core cycles). It runs with zero delays and an ``aon_clk`` of 32 core
 periods, not on a routed netlist.

@@ -146,16 +146,16 @@ and mutants in [doc/verification.rst](doc/verification.rst).
 | C/N0 estimate against the sky, 30 to 50 dB-Hz, windows of 32 dumps or more | mean within 1 dB (Section 7.7) | met in the fixed-point model: mean -0.49 to +0.08 dB for 32-dump windows, 8 skies per point | `make cn0` | the C/N0 change alone, before the reset gain and handover changes were merged |
 | Bit-period intervals at the reset registers, 45 and 35 dB-Hz | phase lock kept and the carrier error bounded for 1 s (Section 7.4) | phase lock in every block, carrier phase error at most 0.021 cycle (floating-point loop 0.021) | `make test-long` (`trk_path_bit_update`) | the reset-gain change alone, without the FLL handover and C/N0 changes |
 | Shortest wake period of the duty cycle at the reset values | stated in the specification (Section 9.6.5) | 150 ms for channels at 40 dB-Hz or above, in the model on 1 to 3 skies per point, and no period from 70 to 150 ms at 35 dB-Hz | `make wake-sweep` | a merge of the loop changes in the model |
-| Lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passed | `make lint` | `cb73947`, `.ci/run` |
-| Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | passed | `make elab` | `cb73947`, `.ci/run` |
-| Coverage | 90 % of lines and branches, every cover point of the plan | lines 1444/1459 (99.0 %), branches 1610/1628 (98.9 %), all 50 cover points hit, over 226 passing tests | `make coverage`, `dv/coverage/report.py` | `cb73947`, `.ci/run` |
-| Formal | every proof passes, a bounded proof states its depth | every proof passed (depths in the verification plan, Section 6), 955 s with four at a time | `make formal` | `cb73947`, `.ci/run` |
-| Mutants | 30 drawn one-line faults, each killed or proved equivalent, at most two waived | 49 rows: 45 killed, 2 proved equivalent, 2 waived, none survived | `make mutants` | `cb73947`, `.ci/run` |
-| Continuous integration | aims at half an hour | passed in 72 min on a fresh clone with an empty home folder and compiler cache, beside a layout run of four threads, a synthesis and its timing. After it only documents changed | `.ci/run` (`make ci`) | `cb73947` |
-| Layout | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners, with the ports split at half the period (in thirds on the paths through the job queue) | `mnm_codegen`, `mnm_fe`, `mnm_pwr` and `mnm_snap` pass on the present rule. `mnm_acqctl` misses it (-2.79 ns after global routing), `mnm_tbase` misses it (-0.273 ns on the release RTL, -0.238 ns before the PPS move divisor), `mnm_loop` and `mnm_host` (three times) failed global routing, and the other units were stopped in detailed routing (see below and known issues) | `make pnr` | see the layout table |
-| Synthesis of the full-size block | synthesized | 398,701 cells, 46,492 buffers, 51,249 flops, 13 SRAM macros | `make synth` (38 min beside a layout run and simulations) | `3038ae0` |
-| Block timing at 81.84 MHz after repair, both corners | no negative setup or recovery slack, every crossing from a flop | met: register to register 3.248 ns slow and 8.438 ns fast, input to register 2.089 and 4.261 ns, register to output 5.362 and 5.970 ns, no path from an input to an output, recovery 10.673 ns, removal 0.731 ns, 71 crossings checked with none through logic | `make synth-sta` | `3038ae0` |
-| Gate-level simulation from X | one top-level test passes, every control output known after reset | `gl_top_regs` passed (561 core cycles) | `make gl` | `3038ae0` |
+| Lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passed | `make lint` | `46b510d`, `.ci/run` |
+| Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | passed | `make elab` | `46b510d`, `.ci/run` |
+| Coverage | 90 % of lines and branches, every cover point of the plan | lines 1446/1462 (98.9 %), branches 1610/1628 (98.9 %), all 50 cover points hit, over 218 passing tests. The other 8 tests passed their checks but ran into the 1,200 s wall-clock limit at a load average of about 25 and were run again alone (see below), and one line exclusion pointed at a line that had moved, which was mended after the run | `make coverage`, `dv/coverage/report.py` | `46b510d`, `.ci/run` |
+| Formal | every proof passes, a bounded proof states its depth | every proof passed (depths in the verification plan, Section 6), 2,554 s with four at a time beside the layout runs | `make formal` | `46b510d`, `.ci/run` |
+| Mutants | 30 drawn one-line faults, each killed or proved equivalent, at most two waived | 49 rows: 45 killed, 2 proved equivalent, 2 waived, none survived, on `cb73947`. On this tree the 9 rows on lines of changed files (two of them moved to the lines that now do their jobs) were run again and all were killed | `make mutants` (`dv/mutants/run.sh` on those rows for this tree) | `cb73947`, and this tree for the 9 rows |
+| Continuous integration | aims at half an hour | on `46b510d` `.ci/run` ran lint, elaboration, 645 model checks, every proof and the 226 tests, beside seven layout runs and `make synth` at a load average of about 25, and failed on the 8 wall-clock time-outs and the moved exclusion of the coverage row, after 2 h 39 min. Its mutant step was stopped. On `cb73947` it passed in 72 min | `.ci/run` (`make ci`) | `46b510d`, `cb73947` |
+| Layout | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners, with the ports split at half the period (in thirds on the paths through the job queue) | `mnm_codegen`, `mnm_fe`, `mnm_pwr`, `mnm_snap` and `mnm_loop_post` pass. `mnm_tbase`, `mnm_acqctl`, `mnm_acqcorr`, `mnm_host`, `mnm_trkeng` and `mnm_loop` passed global routing and had not finished detailed routing at submission, so `make pnr` is not shown to pass (see below and known issues) | `make pnr` | see the layout table |
+| Synthesis of the full-size block | synthesized | 395,794 cells, 46,034 buffers, 51,114 flops, 13 SRAM macros | `make synth` (1,523 s beside seven layout runs and `.ci/run`) | `f3e3aa8` |
+| Block timing at 81.84 MHz after repair, both corners | no negative setup or recovery slack, every crossing from a flop | met: register to register 3.705 ns slow and 8.793 ns fast, input to register 2.129 and 4.279 ns, register to output 5.362 and 5.970 ns, no path from an input to an output, recovery 10.829 ns, removal 0.731 ns, 71 crossings checked with none through logic | `make synth-sta` | `f3e3aa8` |
+| Gate-level simulation from X | one top-level test passes, every control output known after reset | `gl_top_regs` passed (561 core cycles) | `make gl` | `f3e3aa8` |
 | Release proofs | tracking from the rings, hardware loops, phase continuity across sleep | all passed with the figures of the results, Section 2, at the earlier reset gains. `top_trk_hwloop4` and `top_sleep_proof` now run at the present reset registers and have not been run on this tree | `make test-long` | an earlier tree for `top_trk_track4`, the tree before this one for `top_trk_hwloop4` and `top_sleep_proof` |
 | Release proof run time | under 30 minutes each | `top_trk_track4` 26.4 min and `top_sleep_proof` 22.2 min (26.5 min beside the final `.ci/run`) meet it, `top_acq_budget` 32.6 min and `top_trk_hwloop4` 41.6 min miss | `make test-long` | the previous tree, and the 22.2 min run on its branch |
 
@@ -173,83 +173,51 @@ recovery and removal are checked behind them. `syn/pnr_check.sh` fails the
 unit on a missing or unreadable report, an unrouted net, a router DRC
 violation, a pin over its capacitance limit, or a negative or missing
 setup, hold, recovery, removal, input or output slack at the slow (1.08 V,
-125 C) or fast (1.32 V, -40 C) corner. The correlator, about 200,000 cells, is laid out
+125 C) or fast (1.32 V, -40 C) corner.
+
+Every unit is laid out. The correlator, about 200,000 cells, is laid out
 at 16 of its 256 lanes through the module parameter `LANES`, while `make
-synth` and `make synth-sta` keep all 256 lanes in the whole block. `make
+synth` and `make synth-sta` keep all 256 lanes in the whole block.
+`mnm_trkeng` (about 52,000 cells) and `mnm_acqctl` (about 48,000) are
+laid out whole, above the 40,000 cells past which the requirements allow
+reduced sizes. `make pnr` runs `PNR_JOBS` units side by side (4 by
+default) with `PNR_CORES` threads each (2), longest first, carries on
+past a failing unit and fails at the end if any unit failed. `make
 pnr-<unit>` or `make pnr PNR_UNITS=<unit>` runs single units. The flow
-settings, the port delay rule and the run history are in
+settings and the causes of the misses are in
 [doc/results.rst](doc/results.rst), Section 8.
 
-The table below gives each unit that `make pnr` has finished or failed on
-with these settings (`make pnr-<unit>`), with the tree it ran on. The area
-is that of the cells and macros, without fill. The runs of `9e2494e` used
-`PNR_CORES=4` beside one other layout run and other builds, at a load
-average of 12 to 23 on 8 cores. Only the rows marked "present rule" were
-laid out with the port split and the timed reset ports above. The earlier
-rows gave each port 30 % of the period outside the unit and made every
-reset port a false path, so they do not stand for the present constraints.
-The present-rule runs used `PNR_CORES=2`, up to nine at a time beside a
-synthesis and `.ci/run` at a load average of 16 to 35, and the SRAM
-output buffers after global placement from tree `622d8ee` on. A unit's
-RTL and the constraints on its ports did not change after the tree of its row, except
-`mnm_pwr` after `f48bdb8`, `mnm_host` after `652f759` and `8e948f1`,
-`mnm_tbase` after `622d8ee` and `614cb66`, and `mnm_loop_post` after
-`31258c5`. The runs of `mnm_tbase` on `614cb66` and `mnm_host` on
-`fece943` ran beside a synthesis and simulations at a load average of 5
-to 12, and that of `mnm_tbase` on `8a9b949` beside two syntheses, `.ci/run`
-and simulations at a load average of 10 to 23. A run marked "stopped" was ended in
-detailed routing before it finished, so it has no result, and the slack
-given is the last the flow reported before that stage.
+The table below gives the last layout of each unit with these settings,
+with the tree it ran on. The area is that of the cells and macros,
+without fill. Neither the RTL of a unit nor the constraints and flow
+settings that it sees changed after the tree of its row. `mnm_codegen`,
+`mnm_fe`, `mnm_pwr` and `mnm_snap` were not laid out again after their
+trees. The runs of this tree ran with `PNR_CORES=2` (`mnm_trkeng` 3
+until its restart), seven at a time beside `.ci/run`, `make synth` and
+simulations, at a load average of 18 to 32 on 8 cores, which is why they
+took several times as long as on an idle machine.
 
 | Unit | Tree | Cells placed | Area, utilization | Routed, DRC | Setup slow / fast (ns) | Hold slow / fast (ns) | Run time | Result |
 |---|---|---|---|---|---|---|---|---|
-| `mnm_codegen` | `1b4b1e8`, present rule | 3,033 | 40,176 um2, 47.3 % | yes, 0 | 1.424 / 4.184 | 0.473 / 0.193 | 5,064 s, 2 threads | pass, recovery 5.499 / 5.871, removal 0.661 / 0.318 |
-| `mnm_fe` | `f48bdb8`, present rule | 5,725 | 92,946 um2, 39.6 % | yes, 0 | 0.672 / 3.948 | 0.466 / 0.192 | 5,466 s, 2 threads | pass, recovery 4.103 / 5.349, removal 0.664 / 0.281 |
-| `mnm_pwr` | `f48bdb8`, present rule, before the AON reset change | 10,288 | 158,072 um2, 38.5 % | yes, 0 | 0.346 / 3.814 | 0.395 / 0.146 | 8,169 s, 2 threads | pass, recovery 3.462 / 5.088, removal 0.909 / 0.409 |
-| `mnm_snap` | `31258c5`, present rule | 6,014 | 796,834 um2, 36.6 % | yes, 0 | 0.068 / 2.646 | 0.466 / 0.189 | 13,362 s, 2 threads | pass, recovery 3.659 / 5.198, removal 1.160 / 0.471, no pin over its capacitance limit, 14 slew violations reported |
-| `mnm_tbase` | `8a9b949`, present rule, RTL as released | 32,799 | 622,298 um2, 41.4 % | yes, 0 | -0.273 / 3.559 | 0.466 / 0.191 | 11,722 s, 4 threads | miss: PPS_PERIOD input through the next-target adder of the PPS, lengthened by hold delay cells, recovery 1.895 / 4.478, removal 1.413 / 0.596, one slew violation of 0.01 ns at a capture RAM input |
-| `mnm_tbase` | `614cb66`, present rule, before the PPS move divisor | 32,801 | 618,239 um2, 41.4 % | yes, 0 | -0.238 / 3.608 | 0.376 / 0.180 | 9,756 s, 4 threads | miss: block reports through the epoch completion test, recovery 2.328 / 4.665, removal 1.710 / 0.701 |
-| `mnm_tbase` | `622d8ee`, present rule | | | stopped in detailed routing | -0.06 slow after the repair of global routing | | | no result |
-| `mnm_trkeng` | `622d8ee`, present rule | | | stopped in detailed routing | 0.00 slow after the repair of global routing | | | no result |
-| `mnm_loop` | `622d8ee`, present rule | | | global routing too congested after 157 antenna diodes | +0.20 slow after the repair of global routing | | | fail, first attempt on the present rule |
-| `mnm_loop_post` | `31258c5`, present rule | | | stopped in detailed routing | +0.03 slow after the repair of global routing | | | no result |
-| `mnm_acqctl` | `31258c5`, present rule | | | stopped in detailed routing | -2.79 slow after the repair of global routing | | | miss: the two-step test reaches the flush outputs (results 8.3) |
-| `mnm_acqcorr` | `73138c8`, 16 lanes, present rule | | | stopped in detailed routing | -0.12 slow after the repair of global routing | | | miss: the pass descriptor input reaches the held descriptor (results 8.3) |
-| `mnm_pwr` | `6f5fc4b`, present rule | 10,226 | 157,477 um2, 38.4 % | yes, 0 | 0.288 / 3.255 | 0.462 / 0.191 | 9,582 s, 2 threads | pass, recovery 3.377 / 5.049, removal 0.921 / 0.417 |
-| `mnm_host` | `652f759`, present rule, 35 % | | | global routing overflow 898 | | | 66 min of global routing | fail, first attempt |
-| `mnm_host` | `8e948f1`, present rule, 20 % | | | global routing overflow 721 (446 on Metal5) | | | | fail, second attempt |
-| `mnm_host` | `fece943`, present rule, 20 %, RTL as released | | | global routing overflow 7,758 (4,865 on Metal4) | | | 51 min of global routing, 3 threads | fail, third attempt |
-| `mnm_codegen` | `5611719`, routing to Metal5 | 3,000 | 39,656 um2, 46.7 % | yes, 0 | 3.908 / 6.663 | 0.470 / 0.192 | 3,471 s, 2 threads, load average about 30 | pass |
-| `mnm_codegen` | `9cce774` | 2,999 | 39,657 um2, 46.7 % | yes, 0 | 3.903 / 6.651 | 0.474 / 0.194 | 752 s, 6 threads | pass |
-| `mnm_pwr` | `9cce774` | 10,536 | 159,649 um2, 38.1 % | yes, 0 | 0.167 / 5.215 | 0.450 / 0.183 | 1,198 s, 6 threads | pass |
-| `mnm_fe` | `9e2494e` | 5,764 | 93,389 um2, 39.8 % | yes, 0 | 3.681 / 4.758 | 0.330 / 0.191 | 843 s, 4 threads | pass |
-| `mnm_acqctl` | `9e2494e` | 47,842 | 743,229 um2, 39.0 % | yes, 0 | 0.582 / 3.149 | 0.430 / 0.192 | 6,283 s, 4 threads | pass |
-| `mnm_trkeng` | `9e2494e` | 52,034 | 1,099,924 um2, 42.4 % | yes, 0 | 0.109 / 3.293 | -0.174 / -0.022 | 8,155 s, 4 threads | fail, one attempt: hold at the context RAM data input, one hold buffer at 0.34 pF over its 0.30 pF limit |
-| `mnm_snap` | `acb6de9` | 6,263 | 799,967 um2, 36.7 % | yes, 0 | 0.814 / 3.543 | 0.471 / 0.194 | 7,459 s, 3 threads, load average 25 to 57 | fail, first attempt: three SRAM data outputs at 0.07 to 0.08 pF over their 0.064 pF limit, and four slew violations |
-| `mnm_tbase` | `5611719` and `5d0b3ba` | | | global routing overflow 2,924, then 232 with TopMetal1 | | | 20 and 16 min of global routing | fail, two attempts before the floorplan of `syn/tbase_floorplan.tcl` |
+| `mnm_codegen` | `1b4b1e8` | 3,033 | 40,176 um2, 47.3 % | yes, 0 | 1.424 / 4.184 | 0.473 / 0.193 | 5,064 s | pass, recovery 5.499 / 5.871, removal 0.661 / 0.318 |
+| `mnm_fe` | `f48bdb8` | 5,725 | 92,946 um2, 39.6 % | yes, 0 | 0.672 / 3.948 | 0.466 / 0.192 | 5,466 s | pass, recovery 4.103 / 5.349, removal 0.664 / 0.281 |
+| `mnm_pwr` | `6f5fc4b` | 10,226 | 157,477 um2, 38.4 % | yes, 0 | 0.288 / 3.255 | 0.462 / 0.191 | 9,582 s | pass, recovery 3.377 / 5.049, removal 0.921 / 0.417 |
+| `mnm_snap` | `31258c5` | 6,014 | 796,834 um2, 36.6 % | yes, 0 | 0.068 / 2.646 | 0.466 / 0.189 | 13,362 s | pass, recovery 3.659 / 5.198, removal 1.160 / 0.471, 14 slew violations reported |
+| `mnm_loop_post` | `ad3dc1c` | 24,738 | 532,989 um2, 40.6 % | yes, 0 | 0.013 / 2.611 | 0.463 / 0.191 | 17,737 s | pass, recovery 1.848 / 4.443, removal 1.573 / 0.661 |
+| `mnm_tbase` | `7b81976` | | | no overflow in global routing, detailed routing: 20,906 at 90 % of its first pass | +0.01 after the repair of global routing | | | no result, still routing at submission |
+| `mnm_acqctl` | `7b81976` | | | no overflow in global routing, detailed routing: 11,796 at 60 % of its first pass | +0.03 after the repair of global routing | | | no result, still routing at submission |
+| `mnm_acqcorr` | `7b81976`, 16 lanes | | | no overflow in global routing, detailed routing: 14,385 at 90 % of its first pass | +0.36 after the repair of global routing | | | no result, still routing at submission |
+| `mnm_host` | `7b81976` | | | no overflow in global routing, detailed routing: 17,437 at 70 % of its first pass | -0.05 after the repair of global routing | | | no result, still routing at submission |
+| `mnm_trkeng` | `f3e3aa8` | | | no overflow in global routing, detailed routing: 21,151 after its first pass; 10,140 at 90 % of its second pass | +0.02 after the repair of global routing | | | no result, still routing at submission |
+| `mnm_loop` | `f3e3aa8` | | | no overflow in global routing, detailed routing: 23,528 after its first pass; 16,488 at 60 % of its second pass | -0.01 after the repair of global routing | | | no result, still routing at submission |
 
-`mnm_acqctl` and `mnm_trkeng` are above the 40,000 cells to which the
-requirements limit one layout run, and were laid out whole because they
-routed. Detailed routing took 80 minutes of `mnm_acqctl`'s run. The worst
-hold path of `mnm_trkeng` runs from the propagation unit's write data
-through the context arbiter into `A_DIN` of the 512 x 32 context RAM,
-whose hold time at the slow corner is 0.91 ns. The hold repair after
-global routing found no macro input among its 140 endpoints, so the
-violation appeared only after detailed routing, where the flow has no
-repair step. The changes since `9e2494e` touch `mnm_acqctl` (the all-zero
-peak list), so its row predates that change.
-
-Under the earlier rule the SRAM outputs of `mnm_snap` failed their
-capacitance limit, because the buffer that `syn/sram_buffers.tcl` puts
-behind each loaded output after the floorplan was taken out again by the
-buffer removal at the start of timing-driven placement. The flow now
-inserts the buffers again after global placement, and `mnm_snap` passed
-with no pin over its limit. The hold target at the SRAM inputs for the
-repair after global routing (`syn/sram_hold_add.tcl`) is in every
-present-rule run. `mnm_trkeng`, whose earlier run failed hold at its
-context RAM after detailed routing, had no negative hold after global
-routing on the present rule and was stopped in detailed routing, so
-whether the target mends that failure is still not known (results 8.3).
+A run that had not ended at submission has no result. Its setup figure
+is the worst slack after the repair of global routing, which aims at
+0 ns, and the routing column gives the violations that the detailed
+router reported last, with the pass and the share of the unit that it
+had covered. The trees `7b81976` and `f3e3aa8` hold the RTL and settings
+of this tree for their units. All five passing units ran with 2
+threads.
 
 ## Known issues
 
@@ -260,8 +228,10 @@ point is listed as a known miss, and no proof is marked `known` in
 [doc/verification.rst](doc/verification.rst) (verification).
 
 - `mnm_acqctl` keeps 14 paths from an input port to an output port, through which it answers the host's strobes, the sleep stop, the snapshot status and the reacquisition offer in the cycle in which they arrive. Registering them would move by a cycle outcomes that the specification fixes (Sections 7.11, 8.10.1, 9.5.2 and 10.2), so the ports of these paths share the period in thirds instead of halves (`syn/constraint.sdc`, results 8.1), which leaves the driving and receiving units 4.07 ns on those ports.
-- `mnm_acqcorr` fails `make sta` on input to register at 16 lanes, from the pass descriptor through the fold NCO adders to the held descriptor (-0.753 ns at the slow corner before layout, -0.12 ns after the repair of global routing), because the port rule leaves the unit half the period on that input. Registering the descriptor before the fold steps would mend it. Listed as a miss after the second attempt at the layouts under the present rule (results 7.2 and 8.3).
-- `make pnr` on the present rule has passed for `mnm_codegen`, `mnm_fe`, `mnm_pwr` and `mnm_snap` only. `mnm_acqctl` misses it: its two-step coarse test reaches the flush outputs `acqctl_snap_flush` and `acqctl_acqcorr_abort` 37 cells deep, with -2.79 ns at the slow corner after the repair of global routing, and registering the test decision would move the collision row of Section 11 on a coarse test passing while later passes are in flight by a cycle. `mnm_loop` failed global routing after the antenna repair (first attempt on the present rule), and `mnm_host` failed global routing with an overflow of 898 at 35 % utilization, of 721 at 20 % and, with the drain hold of Section 9.5.2, of 7,758 at 20 %, whose cause was not analysed beyond its 3,690 ports. `mnm_tbase` routes with no DRC violation but misses setup at the slow corner, by 0.273 ns on the release RTL, on the path from the PPS_PERIOD input through the 48-bit adder of the next pulse target, and by 0.238 ns on the tree before the PPS move divisor, on the path from the block reports through the completion test of the epoch to its record registers. The hold repair lengthened both with delay cells on the input side. Registering PPS_PERIOD inside the unit would take the input off the first path but adds a cycle to the PPS_PERIOD rule of Section 5.3, and registering the reports before the completion test would mend the second. `mnm_trkeng` (0.00 ns), `mnm_loop_post` (+0.03 ns) and the 16-lane `mnm_acqcorr` (-0.12 ns) were stopped in detailed routing, with the worst slow setup slack after global routing given here, and the flow repairs no timing after detailed routing. These are listed as misses after the second attempt at the layouts, and the paths between units and the correlator at 256 lanes are timed by `make synth-sta` alone (results 8.3).
+- `make pnr` has passed for `mnm_codegen`, `mnm_fe`, `mnm_pwr`, `mnm_snap` and `mnm_loop_post` on the present rule. The layouts of `mnm_tbase`, `mnm_acqctl`, `mnm_acqcorr`, `mnm_host`, `mnm_trkeng` and `mnm_loop` with the RTL and flow changes of this tree all passed global routing with no overflow but had not finished detailed routing when the tree was submitted, so whether they pass is not known, and `make pnr` is not shown to pass. Their worst setup slack after the repair of global routing was +0.01, +0.03, +0.36, -0.05, +0.02 and -0.01 ns. That repair aims at 0 ns, so `mnm_host` (read data flops of the register file) and `mnm_loop` (status registers behind the block mask input) are likely to miss setup by a few tens of picoseconds, and the others may. A setup target above 0 ns for the repair (`SETUP_SLACK_MARGIN` of the flow) was not tried (results 8.3).
+- `make pnr` takes many hours. On this tree the seven runs, side by side with 2 threads each beside `.ci/run` and `make synth`, spent 1 to 3 hours in detailed routing alone, and `mnm_loop_post` took 17,737 s. The layer adjustment of Metal2 and Metal3 that halved the violations after the first pass of detailed routing in `mnm_trkeng` and `mnm_loop` is set for those two units only, and was not tried on the others (results 8.2).
+- `syn/pnr_check.sh` does not read the antenna report that the flow writes after detailed routing (`drt_antennas.log`), so a layout with antenna violations left after the flow's own repair would pass.
+- The hold repair after clock-tree synthesis inserts 4,894 hold buffers at 2,454 endpoints in `mnm_loop` (worst hold -1.260 ns before it, at the operand register of the datapath), 2,480 in `mnm_trkeng` and 2,053 in `mnm_acqctl`, against 252 to 862 in the other units laid out on this tree. The cause was not analysed. Both `mnm_loop` and `mnm_trkeng` take more than one gated clock as separate ports, whose trees a unit layout does not balance against each other.
 - At 35 dB-Hz no wake period from 70 to 150 ms keeps phase lock after every wake at the reset values, so Section 9.6.5 of the specification asks for wakes of at least 150 ms for channels at 40 dB-Hz or above, a rule measured on one to three model skies per point and 300 ms sleeps (results 4.1).
 - `top_trk_hwloop4` and `top_sleep_proof` now run at the reset loop registers, and neither has been run against the RTL with the FLL handover and the C/N0 change, because each takes 40 to 60 minutes on a loaded machine (results 4.2).
 - Propagation runs on its own serial multiplier and divider in `mnm_loop` (about 400 flops), not on the microprogram's multiplier-accumulator and ALU, so the loop unit carries a second multiplier (results 4.1).
