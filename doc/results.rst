@@ -1429,8 +1429,8 @@ against the ``aon_clk`` period (15,257.905 / 15,258.420 ns). ``mnm_snap``
 reports 14 slew violations, which the requirements do not limit.
 
 The other six units were laid out on this tree with the RTL changes of
-Section 7.2 and the settings of Section 8.2, and none had finished
-detailed routing when the tree was submitted. Every one passed global
+Section 7.2 and the settings of Section 8.2. Only ``mnm_trkeng`` had
+finished when the tree was submitted. Every one passed global
 routing with no overflow, where the earlier runs of ``mnm_host`` and
 ``mnm_loop`` had failed. Their state is given below, with the worst setup
 slack after the repair of global routing (``5_global_route.rpt``), which
@@ -1446,27 +1446,27 @@ aims at 0 ns, and the violations that the detailed router reported last.
    * - ``mnm_tbase``
      - ``7b81976``
      - +0.01
-     - 20,906 at 90 % of its first pass
+     - 16,486 after its first pass
    * - ``mnm_acqctl``
      - ``7b81976``
      - +0.03
-     - 11,796 at 60 % of its first pass
+     - 13,871 after its first pass
    * - ``mnm_acqcorr``
      - ``7b81976``
      - +0.36
-     - 14,385 at 90 % of its first pass
+     - no violation, then in the antenna repair of the flow
    * - ``mnm_host``
      - ``7b81976``
      - -0.05 (``u_regs/prdata``)
-     - 17,437 at 70 % of its first pass
+     - 24,972 after its first pass
    * - ``mnm_trkeng``
      - ``f3e3aa8``
      - +0.02
-     - 21,151 after its first pass; 10,140 at 90 % of its second pass
+     - finished, routed with no violation, misses setup (below)
    * - ``mnm_loop``
      - ``f3e3aa8``
      - -0.01 (``u_status``)
-     - 23,528 after its first pass; 16,488 at 60 % of its second pass
+     - no violation after its tenth pass, then in the antenna repair and reroute of the flow
 
 The trees ``7b81976`` and ``f3e3aa8`` hold the RTL and settings of this
 tree for the units laid out on them. The runs of ``mnm_trkeng`` and
@@ -1478,6 +1478,14 @@ restarted from their clock-tree result with the adjustment. Global
 routing then put 8.4 % (``mnm_trkeng``) and 11.5 % (``mnm_loop``) of
 Metal4 to use, and the first pass of detailed routing ended with 21,151
 and 23,528 violations, about half as many.
+
+``mnm_trkeng`` routed with no DRC violation and no hold violation, so the
+SRAM hold target mends its earlier failure at the context RAM, but it
+misses setup at the slow corner by 0.348 ns (fast 3.585 ns, hold 0.463 /
+0.190 ns, recovery 3.149 / 4.981 ns, removal 1.231 / 0.515 ns), and one
+hold buffer sits at its 0.30 pF limit. It has 52,184 cells and 8,052
+flops in 1,101,385 um2 (42.4 %) and took 17,273 s. Its failing path was
+not analysed.
 
 The repair after global routing aims at a setup slack of 0 ns, so the
 units end that stage at a few picoseconds above or below it, and

@@ -148,11 +148,11 @@ and mutants in [doc/verification.rst](doc/verification.rst).
 | Shortest wake period of the duty cycle at the reset values | stated in the specification (Section 9.6.5) | 150 ms for channels at 40 dB-Hz or above, in the model on 1 to 3 skies per point, and no period from 70 to 150 ms at 35 dB-Hz | `make wake-sweep` | a merge of the loop changes in the model |
 | Lint | Verilator -Wall and slang on each shipped build, every waiver with a reason | passed | `make lint` | `46b510d`, `.ci/run` |
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | passed | `make elab` | `46b510d`, `.ci/run` |
-| Coverage | 90 % of lines and branches, every cover point of the plan | lines 1446/1462 (98.9 %), branches 1610/1628 (98.9 %), all 50 cover points hit, over 218 passing tests. The other 8 tests passed their checks but ran into the 1,200 s wall-clock limit at a load average of about 25 and were run again alone (see below), and one line exclusion pointed at a line that had moved, which was mended after the run | `make coverage`, `dv/coverage/report.py` | `46b510d`, `.ci/run` |
+| Coverage | 90 % of lines and branches, every cover point of the plan | lines 1446/1462 (98.9 %), branches 1610/1628 (98.9 %), all 50 cover points hit, over 218 passing tests. The other 8 tests ran into the 1,200 s wall-clock limit at a load average of about 25 and passed when run again with a longer limit (774 to 1,071 s each), and one line exclusion pointed at a line that had moved. With it mended, `dv/coverage/report.py` on the same data gives lines 1446/1461 (99.0 %) | `make coverage`, `dv/coverage/report.py` | `46b510d`, `.ci/run` |
 | Formal | every proof passes, a bounded proof states its depth | every proof passed (depths in the verification plan, Section 6), 2,554 s with four at a time beside the layout runs | `make formal` | `46b510d`, `.ci/run` |
 | Mutants | 30 drawn one-line faults, each killed or proved equivalent, at most two waived | 49 rows: 45 killed, 2 proved equivalent, 2 waived, none survived, on `cb73947`. On this tree the 9 rows on lines of changed files (two of them moved to the lines that now do their jobs) were run again and all were killed | `make mutants` (`dv/mutants/run.sh` on those rows for this tree) | `cb73947`, and this tree for the 9 rows |
 | Continuous integration | aims at half an hour | on `46b510d` `.ci/run` ran lint, elaboration, 645 model checks, every proof and the 226 tests, beside seven layout runs and `make synth` at a load average of about 25, and failed on the 8 wall-clock time-outs and the moved exclusion of the coverage row, after 2 h 39 min. Its mutant step was stopped. On `cb73947` it passed in 72 min | `.ci/run` (`make ci`) | `46b510d`, `cb73947` |
-| Layout | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners, with the ports split at half the period (in thirds on the paths through the job queue) | `mnm_codegen`, `mnm_fe`, `mnm_pwr`, `mnm_snap` and `mnm_loop_post` pass. `mnm_tbase`, `mnm_acqctl`, `mnm_acqcorr`, `mnm_host`, `mnm_trkeng` and `mnm_loop` passed global routing and had not finished detailed routing at submission, so `make pnr` is not shown to pass (see below and known issues) | `make pnr` | see the layout table |
+| Layout | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at the slow and fast corners, with the ports split at half the period (in thirds on the paths through the job queue) | `mnm_codegen`, `mnm_fe`, `mnm_pwr`, `mnm_snap` and `mnm_loop_post` pass. `mnm_trkeng` misses setup by 0.348 ns at the slow corner. `mnm_tbase`, `mnm_acqctl`, `mnm_acqcorr`, `mnm_host` and `mnm_loop` passed global routing and had not finished at submission, so `make pnr` fails (see below and known issues) | `make pnr` | see the layout table |
 | Synthesis of the full-size block | synthesized | 395,794 cells, 46,034 buffers, 51,114 flops, 13 SRAM macros | `make synth` (1,523 s beside seven layout runs and `.ci/run`) | `f3e3aa8` |
 | Block timing at 81.84 MHz after repair, both corners | no negative setup or recovery slack, every crossing from a flop | met: register to register 3.705 ns slow and 8.793 ns fast, input to register 2.129 and 4.279 ns, register to output 5.362 and 5.970 ns, no path from an input to an output, recovery 10.829 ns, removal 0.731 ns, 71 crossings checked with none through logic | `make synth-sta` | `f3e3aa8` |
 | Gate-level simulation from X | one top-level test passes, every control output known after reset | `gl_top_regs` passed (561 core cycles) | `make gl` | `f3e3aa8` |
@@ -204,12 +204,12 @@ took several times as long as on an idle machine.
 | `mnm_pwr` | `6f5fc4b` | 10,226 | 157,477 um2, 38.4 % | yes, 0 | 0.288 / 3.255 | 0.462 / 0.191 | 9,582 s | pass, recovery 3.377 / 5.049, removal 0.921 / 0.417 |
 | `mnm_snap` | `31258c5` | 6,014 | 796,834 um2, 36.6 % | yes, 0 | 0.068 / 2.646 | 0.466 / 0.189 | 13,362 s | pass, recovery 3.659 / 5.198, removal 1.160 / 0.471, 14 slew violations reported |
 | `mnm_loop_post` | `ad3dc1c` | 24,738 | 532,989 um2, 40.6 % | yes, 0 | 0.013 / 2.611 | 0.463 / 0.191 | 17,737 s | pass, recovery 1.848 / 4.443, removal 1.573 / 0.661 |
-| `mnm_tbase` | `7b81976` | | | no overflow in global routing, detailed routing: 20,906 at 90 % of its first pass | +0.01 after the repair of global routing | | | no result, still routing at submission |
-| `mnm_acqctl` | `7b81976` | | | no overflow in global routing, detailed routing: 11,796 at 60 % of its first pass | +0.03 after the repair of global routing | | | no result, still routing at submission |
-| `mnm_acqcorr` | `7b81976`, 16 lanes | | | no overflow in global routing, detailed routing: 14,385 at 90 % of its first pass | +0.36 after the repair of global routing | | | no result, still routing at submission |
-| `mnm_host` | `7b81976` | | | no overflow in global routing, detailed routing: 17,437 at 70 % of its first pass | -0.05 after the repair of global routing | | | no result, still routing at submission |
-| `mnm_trkeng` | `f3e3aa8` | | | no overflow in global routing, detailed routing: 21,151 after its first pass; 10,140 at 90 % of its second pass | +0.02 after the repair of global routing | | | no result, still routing at submission |
-| `mnm_loop` | `f3e3aa8` | | | no overflow in global routing, detailed routing: 23,528 after its first pass; 16,488 at 60 % of its second pass | -0.01 after the repair of global routing | | | no result, still routing at submission |
+| `mnm_tbase` | `7b81976` | | | no overflow in global routing, detailed routing: 16,486 after its first pass | +0.01 after the repair of global routing | | | no result, still routing at submission |
+| `mnm_acqctl` | `7b81976` | | | no overflow in global routing, detailed routing: 13,871 after its first pass | +0.03 after the repair of global routing | | | no result, still routing at submission |
+| `mnm_acqcorr` | `7b81976`, 16 lanes | | | no overflow in global routing, detailed routing reached no violation, then in the antenna repair of the flow | +0.36 after the repair of global routing | | | no result, still running at submission |
+| `mnm_host` | `7b81976` | | | no overflow in global routing, detailed routing: 24,972 after its first pass | -0.05 after the repair of global routing | | | no result, still routing at submission |
+| `mnm_trkeng` | `f3e3aa8` | 52,184 | 1,101,385 um2, 42.4 % | yes, 0 | -0.348 / 3.585 | 0.463 / 0.190 | 17,273 s | fail: setup at the slow corner (path not analysed), and one hold buffer at its 0.30 pF limit (-0.00), recovery 3.149 / 4.981, removal 1.231 / 0.515 |
+| `mnm_loop` | `f3e3aa8` | | | no overflow in global routing, detailed routing reached no violation, then in the antenna repair and reroute of the flow | -0.01 after the repair of global routing | | | no result, still running at submission |
 
 A run that had not ended at submission has no result. Its setup figure
 is the worst slack after the repair of global routing, which aims at
@@ -228,7 +228,7 @@ point is listed as a known miss, and no proof is marked `known` in
 [doc/verification.rst](doc/verification.rst) (verification).
 
 - `mnm_acqctl` keeps 14 paths from an input port to an output port, through which it answers the host's strobes, the sleep stop, the snapshot status and the reacquisition offer in the cycle in which they arrive. Registering them would move by a cycle outcomes that the specification fixes (Sections 7.11, 8.10.1, 9.5.2 and 10.2), so the ports of these paths share the period in thirds instead of halves (`syn/constraint.sdc`, results 8.1), which leaves the driving and receiving units 4.07 ns on those ports.
-- `make pnr` has passed for `mnm_codegen`, `mnm_fe`, `mnm_pwr`, `mnm_snap` and `mnm_loop_post` on the present rule. The layouts of `mnm_tbase`, `mnm_acqctl`, `mnm_acqcorr`, `mnm_host`, `mnm_trkeng` and `mnm_loop` with the RTL and flow changes of this tree all passed global routing with no overflow but had not finished detailed routing when the tree was submitted, so whether they pass is not known, and `make pnr` is not shown to pass. Their worst setup slack after the repair of global routing was +0.01, +0.03, +0.36, -0.05, +0.02 and -0.01 ns. That repair aims at 0 ns, so `mnm_host` (read data flops of the register file) and `mnm_loop` (status registers behind the block mask input) are likely to miss setup by a few tens of picoseconds, and the others may. A setup target above 0 ns for the repair (`SETUP_SLACK_MARGIN` of the flow) was not tried (results 8.3).
+- `make pnr` has passed for `mnm_codegen`, `mnm_fe`, `mnm_pwr`, `mnm_snap` and `mnm_loop_post` on the present rule, and fails for `mnm_trkeng`, which routed with no DRC violation and no hold violation but misses setup at the slow corner by 0.348 ns (path not analysed) and has one hold buffer at its 0.30 pF capacitance limit (second attempt under the present rule, first with the lower-layer adjustment). The layouts of `mnm_tbase`, `mnm_acqctl`, `mnm_acqcorr`, `mnm_host` and `mnm_loop` with the RTL and flow changes of this tree all passed global routing with no overflow but had not finished when the tree was submitted (`mnm_acqcorr` and `mnm_loop` had reached no detailed-routing violation and were in the antenna repair of the flow), so whether they pass is not known, and `make pnr` fails. Their worst setup slack after the repair of global routing was +0.01, +0.03, +0.36, -0.05 and -0.01 ns. That repair aims at 0 ns, so `mnm_host` (read data flops of the register file) and `mnm_loop` (status registers behind the block mask input) are likely to miss setup by a few tens of picoseconds, and the others may. A setup target above 0 ns for the repair (`SETUP_SLACK_MARGIN` of the flow) was not tried (results 8.3).
 - `make pnr` takes many hours. On this tree the seven runs, side by side with 2 threads each beside `.ci/run` and `make synth`, spent 1 to 3 hours in detailed routing alone, and `mnm_loop_post` took 17,737 s. The layer adjustment of Metal2 and Metal3 that halved the violations after the first pass of detailed routing in `mnm_trkeng` and `mnm_loop` is set for those two units only, and was not tried on the others (results 8.2).
 - `syn/pnr_check.sh` does not read the antenna report that the flow writes after detailed routing (`drt_antennas.log`), so a layout with antenna violations left after the flow's own repair would pass.
 - The hold repair after clock-tree synthesis inserts 4,894 hold buffers at 2,454 endpoints in `mnm_loop` (worst hold -1.260 ns before it, at the operand register of the datapath), 2,480 in `mnm_trkeng` and 2,053 in `mnm_acqctl`, against 252 to 862 in the other units laid out on this tree. The cause was not analysed. Both `mnm_loop` and `mnm_trkeng` take more than one gated clock as separate ports, whose trees a unit layout does not balance against each other.
