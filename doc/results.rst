@@ -1378,9 +1378,9 @@ the reason for each, are given below.
        then kept nearly every wire on Metal2 and Metal3 (Metal4 0.4 %
        used). Detailed routing began with 43,575 and 51,673 violations,
        nearly all Metal2 shorts and spacing faults, and ``mnm_trkeng``
-       still had 23,057 after its third pass. With half of Metal2 and Metal3 kept back, Metal4 and
-       Metal5 carry 8 to 14 % and the first pass ends with about half as
-       many violations (Section 8.3).
+       still had 23,057 after its third pass. With half of Metal2 and
+       Metal3 kept back, Metal4 and Metal5 carry 8 to 14 % and the first
+       pass ends with about half as many violations (Section 8.3).
 
 The flow's own makefile misses an order between stages under a
 jobserver, so each unit runs its stages one after another, and ``make
@@ -1390,11 +1390,11 @@ runs to its end and the target fails if any unit failed.
 8.3 Results per Unit
 --------------------
 
-The last layout of each unit with these settings is given in one table,
-with its tree, in the layout section of the README (``README.md``). The
-figures below add the state of the units whose run had not ended when
-this tree was submitted, and the causes behind the settings and RTL
-changes of Section 8.2 and 7.2.
+The layout section of the README (``README.md``) lists the last layout
+of each unit with these settings and its tree. The figures below add the
+port slacks of the passing units, the state of the units whose run had
+not ended when this tree was submitted, and the causes behind the
+settings and RTL changes of Sections 8.2 and 7.2.
 
 ``mnm_codegen`` (tree ``1b4b1e8``), ``mnm_fe`` (``f48bdb8``), ``mnm_pwr``
 (``6f5fc4b``) and ``mnm_snap`` (``31258c5``) passed, and neither their RTL

@@ -175,7 +175,7 @@ violation, a pin over its capacitance limit, or a negative or missing
 setup, hold, recovery, removal, input or output slack at the slow (1.08 V,
 125 C) or fast (1.32 V, -40 C) corner.
 
-Every unit is laid out. The correlator, about 200,000 cells, is laid out
+Every unit is in the unit list of `make pnr`. The correlator, about 200,000 cells, is laid out
 at 16 of its 256 lanes through the module parameter `LANES`, while `make
 synth` and `make synth-sta` keep all 256 lanes in the whole block.
 `mnm_trkeng` (about 52,000 cells) and `mnm_acqctl` (about 48,000) are
